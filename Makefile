@@ -1,0 +1,100 @@
+# Cochin-PHY build, lint, test and sign-off targets
+
+COC_ROOT := $(abspath .)
+export COC_ROOT
+BUILD ?= $(COC_ROOT)/build
+JOBS ?= $(shell nproc)
+export TMPDIR ?= /tmp
+
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+
+# Builds: subchannels, nibbles, ranks, code width
+PARAMS_min := 1 5 1 6
+PARAMS_default := 8 10 2 7
+PARAMS_max := 8 10 4 8
+PARAMS_proof := 2 2 1 4
+SHIPPED := min default max
+
+vl_params = $(foreach p,$(join NumSubch= NumNibbles= NumRanks= CodeWidth=,$(PARAMS_$(1))),-G$(p))
+sl_params = $(foreach p,$(join NumSubch= NumNibbles= NumRanks= CodeWidth=,$(PARAMS_$(1))),-G $(p))
+
+VL_SIM_FLAGS := --binary --timing --assert -O2 -Wno-fatal --x-assign unique --x-initial unique \
+  --build-jobs $(JOBS) -CFLAGS -O1
+
+.PHONY: all lint lint-verilator lint-slang test benches elab model mutants clean
+
+all: lint test elab
+
+# Lint
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@set -e; for b in $(SHIPPED); do \
+	  echo "verilator lint: $$b build"; \
+	  $(VERILATOR) --lint-only -Wall -f rtl/coc.f --top-module coc_top $(call vl_params,$$b) || exit 1; \
+	done
+
+lint-slang:
+	@set -e; for b in $(SHIPPED); do \
+	  echo "slang lint: $$b build"; \
+	  $(SLANG) --quiet -Weverything -Wno-unused-def -f rtl/coc.f --top coc_top $(call sl_params,$$b) || exit 1; \
+	done
+
+# Simulation benches, one binary per bench and build
+
+TOP_BENCHES := top_default top_min top_max
+UNIT_BENCHES := eye_default eye_cw6 eye_cw8 cmp_default cmp_min
+
+$(BUILD)/top_%/Vcoc_tb_top: $(wildcard rtl/*.sv rtl/*.svh dv/tb/*.sv dv/tb/*.svh)
+	$(VERILATOR) $(VL_SIM_FLAGS) -f rtl/coc.f -f dv/tb/tb.f --top-module coc_tb_top \
+	  $(call vl_params,$*) -Mdir $(BUILD)/top_$* -o Vcoc_tb_top > $(BUILD)/top_$*.build.log 2>&1 \
+	  || { tail -40 $(BUILD)/top_$*.build.log; exit 1; }
+
+$(BUILD)/eye_%/Vcoc_eye_tb: $(wildcard rtl/*.sv rtl/*.svh dv/unit/*.sv)
+	$(VERILATOR) $(VL_SIM_FLAGS) -f dv/unit/eye_tb.f --top-module coc_eye_tb \
+	  $(EYE_PARAMS_$*) -Mdir $(BUILD)/eye_$* -o Vcoc_eye_tb > $(BUILD)/eye_$*.build.log 2>&1 \
+	  || { tail -40 $(BUILD)/eye_$*.build.log; exit 1; }
+
+$(BUILD)/cmp_%/Vcoc_cmp_tb: $(wildcard rtl/*.sv rtl/*.svh dv/unit/*.sv)
+	$(VERILATOR) $(VL_SIM_FLAGS) -f dv/unit/cmp_tb.f --top-module coc_cmp_tb \
+	  $(CMP_PARAMS_$*) -Mdir $(BUILD)/cmp_$* -o Vcoc_cmp_tb > $(BUILD)/cmp_$*.build.log 2>&1 \
+	  || { tail -40 $(BUILD)/cmp_$*.build.log; exit 1; }
+
+EYE_PARAMS_default :=
+EYE_PARAMS_cw6 := -GCodeWidth=6 -GNumNibbles=5
+EYE_PARAMS_cw8 := -GCodeWidth=8
+CMP_PARAMS_default :=
+CMP_PARAMS_min := -GNumSubch=1 -GNumNibbles=5
+
+BENCH_BINS := $(foreach b,$(TOP_BENCHES),$(BUILD)/$(b)/Vcoc_tb_top) \
+  $(foreach b,$(filter eye_%,$(UNIT_BENCHES)),$(BUILD)/$(b)/Vcoc_eye_tb) \
+  $(foreach b,$(filter cmp_%,$(UNIT_BENCHES)),$(BUILD)/$(b)/Vcoc_cmp_tb)
+
+$(BUILD):
+	mkdir -p $(BUILD)
+
+benches: | $(BUILD)
+	$(MAKE) -j$(JOBS) $(BENCH_BINS)
+
+test: benches
+	dv/run_tests.sh $(BUILD) dv/tests/regression.list dv/tests/known_issues.list
+
+# Elaboration: latches, loops, undriven and multiply driven nets
+
+elab: | $(BUILD)
+	@set -e; for b in $(SHIPPED) proof; do \
+	  echo "yosys elaboration: $$b build"; \
+	  BUILD_PARAMS="$(call sl_params,$$b)" $(YOSYS) -q -l $(BUILD)/elab_$$b.log -c syn/elab.tcl || exit 1; \
+	done
+
+# Murphi models, run outside CI
+
+model: | $(BUILD)
+	dv/model/run.sh dv/model/coc_handshake.m $(BUILD)/model
+	dv/model/run.sh dv/model/coc_dlypipe.m $(BUILD)/model
+
+clean:
+	rm -rf $(BUILD)

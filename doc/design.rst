@@ -1,0 +1,457 @@
+Cochin-PHY design specification
+===============================
+
+Cochin-PHY trains and tracks the DDR5 PHY timing of up to eight subchannels
+with one shared sweep-and-compare engine. The scheduler hands the engine to one
+subchannel at a time in slices, and each slice runs inside a DFI PHY-master
+window of that subchannel, where the memory controller has stopped its traffic.
+Tracking runs beside training for every subchannel and lands its small
+corrections inside PHY-update windows. A subchannel that misbehaves is fenced
+without touching anything of the others.
+
+The block runs on one clock, the DFI clock at 333 MHz (3.0 ns), at 1:8 to the
+DRAM clock. There is one asynchronous active-low reset, released synchronously
+by ``coc_rst_sync``. Ports, registers and tables are specified in the interface
+specification (Cochin-PHY interface specification). This document gives the
+behaviour and every number that verification needs.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Shipped range
+     - Default
+     - Proof build
+   * - ``NumSubch``
+     - 1 to 8
+     - 8
+     - 2
+   * - ``NumNibbles``
+     - 5 to 10
+     - 10
+     - 2
+   * - ``NumRanks``
+     - 1 to 4
+     - 2
+     - 1 or 2
+   * - ``CodeWidth``
+     - 6 to 8
+     - 7
+     - 4
+
+A subchannel has ``4*NumNibbles`` DQ bits. DQ ``d`` belongs to nibble ``d/4``
+and is bit ``d%4`` of it. A delay code is a phase on a circle of
+``N = 2**CodeWidth`` codes that spans 2 UI, so the default step is 1/64 UI.
+Code arithmetic wraps modulo ``N``. Codes travel in 8-bit fields and only the
+low ``CodeWidth`` bits are used; the upper bits are zero on every output.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Job
+   * - ``coc_regs``
+     - APB completer, global and subchannel pages, step table, mode-register table, shadow readback, interrupts
+   * - ``coc_sched``
+     - job queues, periodic timers, deficit round robin, slice limits, budget accounting
+   * - ``coc_dfi``
+     - PHY-master and PHY-update handshakes, timeouts, fencing, recovery, window flags
+   * - ``coc_seq``
+     - the single sequencer: step tables, commands, sweeps, commits, slice context
+   * - ``coc_cmp``
+     - read-data select, pattern generators, per-bit compare, MRR capture, write bursts
+   * - ``coc_eye``
+     - streaming edge search with hysteresis, wrap handling, centers, 2D fold
+   * - ``coc_track``
+     - phase-detector accumulation, PI loop, dead band, step limit, update batching
+   * - ``coc_dly``
+     - delay port, source alternation, window check, shadow RAM
+
+Jobs
+----
+
+A job is a class (initial, firmware or periodic), a mask of training kinds and
+a mask of ranks. Kinds run in the fixed order of the table below, and each kind
+runs over the ranks of the mask in ascending order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Code
+     - What it does
+   * - write leveling
+     - 0
+     - sweeps write DQS per nibble and finds the 0-to-1 edge of the feedback
+   * - read gate
+     - 1
+     - coarse cycle search for the DQS preamble, then the fine search to the DQS edge
+   * - read centering
+     - 2
+     - sweeps read DQ of every bit together and commits per-bit centers
+   * - write centering
+     - 3
+     - writes and reads back patterns while sweeping write DQ, commits per-bit centers
+   * - read Vref 2D
+     - 4
+     - host Vref rows, a read DQS sweep per row, 2D fold, final per-bit deskew
+   * - write Vref 2D
+     - 5
+     - DRAM Vref rows by MRW, a write DQ sweep per row, shared Vref per rank
+   * - write drift
+     - 6
+     - starts the DQS interval oscillator and reads its count by MRR
+
+Each subchannel has three queues of two entries, one per class. With no job in
+progress, a subchannel starts the head of the first non-empty queue in the
+order initial, firmware, periodic. A started job keeps the subchannel's job
+slot across as many slices as it needs, until it completes or fails. A submit
+to a full queue is dropped and sets the page's submit-dropped error. A periodic
+timer that fires while the periodic queue is full counts a missed job.
+
+Jobs of one subchannel run one at a time, because later kinds depend on the
+results of earlier ones. The 40,000-cycle wait bound therefore covers the wait
+of a subchannel's active job, from becoming active to its first slice and
+between any two of its slices.
+
+Scheduling
+----------
+
+The scheduler visits subchannels in round-robin order and credits each visit
+with a quantum of ``weight * quantum_unit`` cycles. The quantum is clamped at
+the slice maximum of the page, and the clamp is shown in the page status. The
+deficit is capped at one quantum plus the worst overrun of a slice (the release
+timeout plus 64 cycles), so it never grows without bound, and it is cleared
+whenever the subchannel has neither a job nor a cleanup to run.
+
+A subchannel is eligible when all of these hold:
+
+* the page is enabled and the engine is enabled in the global page,
+* it is not fenced,
+* it has an active job, or its dirty record asks for a cleanup window,
+* its deficit is positive,
+* its budget left in the current budget window is at least
+  ``release_allowance + mstr_ack_timeout + slice_min``,
+* ``coc_dfi`` can raise its PHY-master request (no PHY-update window open).
+
+The slice limit is the smallest of the page's slice maximum (at most 4,096),
+the deficit, and the budget left less the release allowance. The slice is
+counted from the cycle the PHY-master request rises. The deficit and the budget
+are charged one cycle for every cycle from the request rising to the
+acknowledge falling, and each cycle is charged to the budget window in which it
+falls. Budget windows are a free-running count of ``budget_window`` cycles,
+common to all subchannels.
+
+The next candidate is chosen while the current slice runs, so a handoff costs
+only the DFI handshake. ``coc_dfi`` withdraws an unacknowledged PHY-update
+request of the next candidate and holds off new ones until its PHY-master
+request has risen, so a refused update request never delays a slice.
+
+Fairness condition. Let the round be the sum of the quanta of the requesting
+subchannels plus, for each, one handshake (acknowledge latency and release)
+and the unused tail of its slice. A subchannel's share of engine cycles stays
+within 5% of its weight's share over every 262,144-cycle window when the round
+is at most 13,107 cycles (5% of 262,144) and no quantum is clamped. The default
+registers (``quantum_unit`` 256, weight 4) give a round of 8 quanta of 1,024
+cycles, 8,192 cycles plus handshakes, which meets it. A subchannel with budget
+left is granted within one round, so the grant bound is
+``(NumSubch - 1) * (slice_max + mstr_ack_timeout + release_timeout + 64)``
+cycles, 7 * (4,096 + 2,000 + 2,000 + 64) = 57,120 cycles at the register
+limits and far less at the defaults. At the default registers the active-job
+wait is below 7 * (1,024 + 2 * 200) = 9,968 cycles with the reference
+controller model.
+
+Settings whose smallest quantum is below the PHY-master acknowledge timeout
+plus the costliest indivisible code step plus the release allowance can grant
+a subchannel forever without progress. Firmware programs ``slice_min`` at
+least as large as the costliest code step of its tables, and a write that
+enables the engine while an enabled page has a quantum below
+``mstr_ack_timeout + slice_min + release_allowance`` is refused with
+``pslverr``.
+
+Slices and the sequencer
+------------------------
+
+Each kind has a step table of 32 entries. A table holds a prologue, one or more
+sweep steps with their parameters, and an epilogue. The prologue is every entry
+before the first ``OP_SWEEP`` or ``OP_VREF``. The epilogue is every entry after
+``OP_EPILOGUE`` up to ``OP_END``. Opcode zero ends a table. Command spacing
+(tRCD, tRP, tMRD, read latency) comes from the entries' wait fields as cycle
+counts. No DDR5 timing or mode-register address is a constant in the RTL.
+
+A slice runs as follows.
+
+1. The scheduler pulses ``slice_start`` with the grant. ``coc_dfi`` raises the
+   PHY-master request in the next cycle, and the sequencer starts counting the
+   slice limit.
+2. When the window is granted, the sequencer first runs a cleanup if the dirty
+   record asks for one (the exit entries of the recorded kinds and a restore
+   of the swept fields from the shadow).
+3. It loads the subchannel's context, runs the prologue of the current kind for
+   the current rank, and resumes the sweep where it stopped.
+4. Before each code step it checks that the step's worst-case cost, the
+   write-back of the swept field and the epilogue all fit in the cycles left.
+5. At the slice end it writes the swept field back from the shadow (restore
+   writes), restores Vref, runs the epilogue and releases the request.
+
+Costs are counted at the sequencer's guaranteed share of the delay port, one
+write every two cycles. A code step of a sweep costs
+``2*W + settle + bursts*burst_gap + data_timeout + NumNibbles + 8`` cycles,
+where ``W`` is the number of writes per code (``4*NumNibbles`` for a per-bit
+field, ``NumNibbles`` for a per-nibble field). The write-back costs ``2*W``
+cycles. An epilogue costs the sum of ``1 + wait_cycles`` over its entries. The
+costs assume the command port accepts a command every cycle. A PHY that stalls
+the command port longer can push a slice up to the ownership watchdog, which
+fences the subchannel.
+
+Sweep codes are scratch writes, which change the PHY and leave the shadow
+alone. Final centers are commit writes, which update the PHY and the shadow
+together. When write leveling commits a nibble's write DQS, the sequencer
+commits each of that nibble's write DQ codes moved by the same amount in the
+same window, so live writes always see a matched DQS and DQ pair.
+
+Sweep reads and writes use the bank and row of the last ``OP_CMD`` ACT entry
+run in the slice, and columns from zero in steps of 16 per burst, wrapping at
+1,024. Each code step writes the code to every bit (or nibble) of the swept
+field, waits ``settle`` cycles after the last write has transferred, issues
+``bursts`` RD commands ``burst_gap`` cycles apart, and waits for the compare
+result. With ``write_first`` set, it first issues ``bursts`` WR commands with
+generated bursts, then the RDs.
+
+Training in the tracked frame
+-----------------------------
+
+Tracking keeps running through a job, between its slices. At each slice start
+the sequencer reads the tracked DQS codes (read DQS, write DQS) of the swept
+rank from the shadow. When the swept field is itself a tracked DQS field, every
+sweep code is offset by the tracking change since the job began, and a commit
+writes the measured center plus that change. Read DQ and write DQ sweeps are
+measured relative to DQS, which tracking already keeps in place, so they are
+swept and committed without an offset. Offsetting them as well would correct
+the drift twice.
+
+When a training job commits a tracked field, the pending tracking moves for
+that field, computed against the old code, are dropped, so the retrain result
+wins. The integrator is kept.
+
+Dirty record and cleanup
+------------------------
+
+Each subchannel keeps a dirty record of what a slice has changed and not yet
+restored: the kind, its rank, the swept field, DRAM Vref and the training mode.
+A fence does not clear it. When a fence is raised while the window still holds
+(empty eye, dead lane, data timeout), the sequencer finishes the restore and
+epilogue before releasing. When the window is already lost, the record stays
+dirty. A dirty record makes an enabled, unfenced subchannel eligible without a
+job, and its first window runs the cleanup before any job or tracking move.
+Recovery is reported complete only after that cleanup. After reset every
+record is dirty, so the first window of each subchannel runs the exit entries
+of every kind, and tracking moves no field until it has been committed since
+reset.
+
+Compare datapath
+----------------
+
+The owner's read data is registered through a select, compared against the
+expected pattern and reduced to an error count per bit per burst (0 to 16),
+which is accumulated per bit with saturation at 4,095. The pipeline takes every
+cycle with no stall. A compare step counts the first ``bursts`` valid read
+bursts of the owner after it starts. At the end of the step, each bit passes
+when its accumulated count is at or below the step's threshold.
+
+Read data of a cycle holds 16 beats. Beat ``b`` of DQ ``d`` is bit
+``b*4*NumNibbles + d`` of the capture word. The expected bit of beat ``b``,
+DQ ``d`` is ``p[b] ^ d[0]``, where ``p`` is the beat pattern of the burst:
+
+* fixed pattern: ``p`` is the step's 16-bit pattern field, the same for every
+  burst;
+* PRBS: ``p[0]`` to ``p[15]`` are 16 successive output bits of a PRBS-15
+  generator (``x^15 + x^14 + 1``). The state ``s[14:0]`` is seeded from
+  ``pattern[14:0]`` (zero is replaced by one) at each code step. Each step
+  computes ``n = s[14] ^ s[13]``, outputs ``n`` and shifts
+  ``s = {s[13:0], n}``. Successive bursts continue the sequence.
+
+Write bursts of a ``write_first`` code step come from a second generator with
+the same seed, in the same order, so the data read back should equal the data
+written.
+
+A data timeout is raised when ``data_timeout`` cycles pass with no burst while
+bursts of the step are still missing. The counter restarts at the step start
+and at every counted burst. A data timeout restores the codes and runs the
+epilogue while the window holds, then fences.
+
+An MRR result is the first valid read burst of the owner after the MRR is
+issued. The device of nibble ``n`` returns its 8-bit value on DQ ``4n``, bit
+``i`` on beat ``i``.
+
+Eye search
+----------
+
+The eye unit turns the per-bit pass results of a sweep into one interval per
+bit. Hysteresis ``H`` (1 to 7) keeps glitches shorter than ``H`` codes from
+splitting or creating an eye. The result is defined on the circle of codes:
+
+1. If the circle contains a run of at least ``H`` consecutive failing codes,
+   rotate the sweep so that it starts right after the last such run.
+   Otherwise the bit's eye is the whole circle when it has at least ``H``
+   passes in a row (width ``N``, center code 0), and empty when it has not.
+2. Scan the rotated sequence once. A run opens at the first of ``H``
+   consecutive passing codes and closes after ``H`` consecutive failing
+   codes. Its last code is the last passing code before those failures. A run
+   still open at the end of the scan ends at its last passing code.
+3. The longest run wins. Runs of equal length are broken in favour of the one
+   whose first code is the smallest code number.
+4. The center is ``(start + (len - 1) / 2) mod N`` with integer division, and
+   the width is ``len``. A bit with no run has an empty eye.
+
+The RTL does not rotate. It scans from code zero and, at the end of the sweep,
+merges the first and last runs when the circular gap between them is shorter
+than ``H``, extends a run open at the top code by the raw passes counted from
+code zero, and extends a first run starting at code zero downwards by the raw
+passes ending at the top code. Both give the same result for every pass
+pattern, which the eye unit testbench checks against an independent
+implementation of the rotation above.
+
+Write leveling and read gate use the same machinery as 0-to-1 transition
+searches.
+
+For the 2D kinds, each Vref row's composite per-nibble interval goes into a row
+history and is folded as the row completes. The trained point is the center of
+the largest square inside the composite pass region, with one Vref row counted
+as the step's ``codes_per_row`` delay codes.
+
+Tracking
+--------
+
+Early and late counts are accumulated every cycle for every nibble of every
+subchannel, except from the rise of that subchannel's PHY-master request to
+the fall of its acknowledge. A subchannel's interval restarts, with its partial
+counts dropped, when a move of it lands and when one of its jobs ends. When the
+interval expires, its nibbles go through the shared PI datapath, one nibble a
+cycle. The output passes the dead band, is limited to the programmed step and
+becomes a pending read DQS move. The integrator holds while a move is pending.
+A read DQS move applies to the nibble in every rank, in ascending rank order,
+and is written as the shadow value plus the move (a delta write). Tracking
+moves no field that has not been committed since reset.
+
+A subchannel with pending moves raises its own PHY-update request. Requests of
+different subchannels are independent. A batch is at most
+``2*NumNibbles*NumRanks`` writes.
+
+Delay port and shadow
+---------------------
+
+``coc_dly`` takes write requests from the sequencer and from tracking. When
+both wait, they alternate, so each is served at least every other cycle. The
+write kinds are scratch (code to the PHY only), commit (code to the PHY and the
+shadow), delta (shadow value plus a signed move, to the PHY and the shadow) and
+restore (shadow value to the PHY). A sequencer write may transfer only while
+its subchannel's PHY-master window is live, and a tracking write only while
+its PHY-update window is live. A write whose window is gone while it waits is
+dropped, and its source is told.
+
+The shadow is a 1R1W RAM with one word per subchannel, rank and nibble. A
+commit or delta is a pipelined read-merge-write at one write a cycle, with a
+bypass for back-to-back writes to one word. The shadow word is written when
+the write transfers at the port, so a dropped write leaves it unchanged. The
+read port serves the pipeline first, then sequencer reads, then APB readback,
+and an APB read waits at most 16 cycles.
+
+Handshakes and fencing
+----------------------
+
+``coc_dfi`` runs a PHY-master and a PHY-update state machine per subchannel
+and never has both requests active on one subchannel. It exports a
+window-granted flag per subchannel, and a live flag that is the window flag
+and the acknowledge in the same cycle. Command and delay-port valids are gated
+by the live flag of their subchannel, so a transfer never completes in the
+cycle the acknowledge falls. Such a valid may fall without a transfer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Detected by
+     - Action
+   * - PHY-master acknowledge not given within ``mstr_ack_timeout``
+     - ``coc_dfi``
+     - request withdrawn, slice charged, fenced
+   * - acknowledge still high ``release_timeout`` cycles after its request falls
+     - ``coc_dfi``
+     - fenced
+   * - acknowledge falls while its request is high
+     - ``coc_dfi``
+     - window closed at once, fenced, dirty record kept
+   * - acknowledge rises with no request, outside a crossed grant
+     - ``coc_dfi``
+     - fenced
+   * - PHY-master window held 4,096 cycles from the request rise
+     - ``coc_dfi``
+     - request withdrawn, fenced (ownership watchdog)
+   * - PHY-update acknowledge not given within ``upd_ack_timeout``
+     - ``coc_dfi``
+     - request withdrawn, refusal counted, retried after ``upd_backoff``, never fenced
+   * - PHY-update acknowledge rises within ``response_window`` cycles after a withdrawal
+     - ``coc_dfi``
+     - crossed grant: nothing is written, the acknowledge must fall within the release timeout, refusal counted
+   * - read data missing past ``data_timeout``
+     - ``coc_cmp``
+     - codes restored and epilogue run while the window holds, then fenced
+   * - empty eye or dead lane
+     - ``coc_eye``
+     - good bits committed, failing bit keeps its code, restore and epilogue, job stopped, fenced
+
+A fence drops the subchannel's requests, flushes its queues and reports the
+dropped jobs, stops its tracking and blocks its delay writes. Its status and
+interrupt are set in its own page. Nothing of another subchannel changes.
+Firmware recovers a subchannel by writing its recover bit. The fence clears
+after both acknowledges have been low for ``recover_time`` cycles, and the
+subchannel rejoins the round robin with a cleared deficit and fresh tracking
+state. The acknowledge and release timeouts are limited to 2,000 cycles, so
+detection and fencing land within 2,048 cycles of the cycle in which the
+acknowledge should have changed.
+
+RAMs
+----
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Kind
+     - Words
+     - Content
+   * - shadow
+     - 1R1W
+     - ``NumSubch*NumRanks*NumNibbles``
+     - every committed code and its committed flags
+   * - eye state
+     - 1R1W
+     - ``NumSubch*NumNibbles``
+     - per-bit edge-search state and Vref row history
+   * - step tables
+     - 1-port
+     - 256 (32 per kind)
+     - one table per training kind
+
+The mode-register table, the sequencer context and the PI state are flops.
+Arrays over 4,096 bits map to the ASAP7 fakeram and fakeregfile macros in
+synthesis. After reset each RAM owner clears its RAM in an initialization
+sweep. APB accesses stretch and the engine cannot be enabled until every sweep
+is done.
+
+Reset
+-----
+
+``rst_ni`` is asserted asynchronously and released synchronously. While it is
+asserted every output is low (the DFI requests, the command and delay valids,
+``pready_o``, ``pslverr_o``, the status flags and the interrupts), every
+register holds its reset value, and the RAM contents are undefined until the
+initialization sweep that follows the release. No port accepts a transfer
+while the logic behind it is in reset or in its initialization sweep.

@@ -1,0 +1,195 @@
+Design review
+=============
+
+The architecture was reviewed before any RTL was written, by working concrete
+cases through it: operations that meet on the same state, full queues, errors
+and resets in mid-operation, and a recomputation of every budget. A second
+round of cases was worked through the plan and the requirements later. The
+table keeps each fault that held, the fix now in the design, and the test or
+run that covers it. The status column says whether that test exists and
+passes today. A test marked "planned" is in the test plan of the verification
+document and has not been written yet.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run, status
+   * - R1
+     - A periodic read Vref 2D job takes about 60 slices. With read DQS
+       tracking frozen for the job, a drift of one step per 20,000 cycles
+       leaves live traffic 20 steps off, and the Vref rows are measured at
+       different drift.
+     - high
+     - Tracking runs through every job. DQS sweeps are offset by the tracking
+       change since the job began, read from the shadow at each slice start,
+       and a DQS commit adds that change. Pending moves of a committed field
+       are dropped and the integrator is kept.
+     - top-level drift ramp through a multi-slice read Vref 2D job, planned
+   * - R2
+     - A read deskew retrain sweeps DQ with back-to-back reads, and the phase
+       detector counts those training reads, so the loop walks live read DQS
+       the wrong way. Counts taken before a move are reused after it.
+     - high
+     - No accumulation from the PHY-master request rise to the acknowledge
+       fall. The interval restarts with its counts dropped when a move lands
+       or a job ends.
+     - top-level retrain with phase-detector activity inside the windows,
+       planned
+   * - R3
+     - Write drift of 3 steps with a step limit of 1. Moving write DQS does
+       not change the DRAM's oscillator count, so every drift job moves
+       again, and a write retrain that absorbed the drift is undone.
+     - high
+     - Per rank and nibble a baseline count and an applied correction. The
+       move is the wanted correction less the applied one. A write DQS or
+       write DQ commit zeroes the correction, drops pending write moves and
+       reads a new baseline.
+     - top-level fixed drift converging in 3 updates, then write retrain and
+       drift jobs moving nothing, planned
+   * - R4
+     - Hysteresis 4, 7-bit codes, an eye passing at codes 110 to 127 and 0 to
+       2. The three passes from zero never open a run, and the center comes
+       out at 118.5 instead of 120.
+     - medium
+     - The eye rule is defined on the circle. The RTL counts raw passes from
+       code zero and extends a run open at the top code by them.
+     - eye unit testbench wrap cases, top-level ``rd_center_wrap``
+   * - R5
+     - Weights 10,1,1,1,1,1,1,1 with a unit of 512. One slice per visit caps
+       subchannel 0 at 4,096 cycles a round (53% against 59%), and its
+       deficit grows without bound.
+     - medium
+     - Quantum clamped at the slice maximum with the clamp in status, deficit
+       capped at one quantum plus the worst overrun, fairness condition
+       stated with handshakes and unused slice tails.
+     - top-level fairness test at equal and unequal weights, planned
+   * - R6
+     - Tracking had priority at the delay port. Seven batches of up to 560
+       writes queue ahead of the owner's last step and write-back, and push
+       the owner past its slice limit.
+     - high
+     - Sequencer and tracking alternate when both wait. Step, write-back and
+       epilogue are costed at that share. The update interval has a minimum.
+     - top-level test with every tracking interval expiring during an owner's
+       last step, planned
+   * - R7
+     - Budget left is the release allowance plus 100, so the slice limit is
+       100. A legal acknowledge after 300 cycles puts occupancy 200 cycles
+       over budget.
+     - medium
+     - The slice is counted from the request rise. Eligibility needs budget
+       for the release allowance, the acknowledge timeout and a minimum
+       slice. Each cycle is charged to the window in which it falls.
+     - top-level budget test with slow acknowledges and straddling slices,
+       and the formal budget property, planned
+   * - R8
+     - A firmware job queued behind a long job of its own subchannel waits
+       about 164,000 cycles.
+     - medium
+     - Jobs of one subchannel run one at a time. The 40,000-cycle bound covers
+       the active job's wait, first slice and between slices, and the queue
+       status shows jobs waiting behind their own subchannel.
+     - top-level fairness test printing the largest wait, planned
+   * - R9
+     - The acknowledge falls early in a write Vref 2D slice. Scratch DQ codes
+       and a swept DRAM Vref stay in place, and traffic resumes on them after
+       recovery. A watchdog cut or a reset mid-slice does the same.
+     - high
+     - A dirty record per subchannel survives a fence. A fence inside a held
+       window finishes restore and epilogue first. Otherwise the first
+       window after recovery runs a cleanup. After reset every record is
+       dirty.
+     - top-level early acknowledge fall then recovery, and reset mid-slice,
+       planned
+   * - R10
+     - A PHY-update request is withdrawn at its timeout T and the controller
+       acknowledges at T+1. The acknowledge rises with no request, and a
+       healthy subchannel is fenced.
+     - medium
+     - An acknowledge rising within the response window after a withdrawal is
+       a crossed grant. Nothing is written, the acknowledge must fall within
+       the release timeout, and a refusal is counted.
+     - top-level acknowledges at T, T+1, T+2 and past the window, planned
+   * - R11
+     - A delay write waits with ready low. The acknowledge falls in cycle t
+       and ready rises in cycle t, so the write transfers outside the window.
+     - medium
+     - Command and delay valids are gated in the same cycle by the live
+       acknowledge and may fall without a transfer.
+     - top-port assertions in every top-level test, and the formal window
+       proofs (planned)
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run, status
+   * - S1
+     - Tracking has moved write DQS from 40 to 52. A periodic job's write
+       leveling commits 40 again and leaves write DQ behind, so live writes
+       run 12 steps off until write centering commits, and for good if the
+       mask holds only write leveling.
+     - high
+     - When write leveling commits a nibble's write DQS, the nibble's write
+       DQ codes move by the same amount in the same window, in the PHY and
+       the shadow.
+     - rule in the specification, top-level test planned with write leveling
+   * - S2
+     - The acknowledge falls early during a sweep and the subchannel recovers
+       with no job. Cleanup waits for a window that is granted only to a
+       subchannel with a job, so live reads keep the scratch codes.
+     - high
+     - A dirty record makes an enabled, unfenced subchannel eligible without
+       a job, and recovery is reported complete after the cleanup.
+     - rule in the specification and the scheduler, top-level recovery test
+       without a job planned
+   * - S3
+     - Offsetting a read DQ sweep by the read DQS tracking change corrects the
+       drift twice. A bit centered at 35 is committed at 30.
+     - high
+     - The offset applies only when the swept field is itself a tracked DQS
+       field. DQ sweeps and commits carry none.
+     - rule in the specification, covered by the R1 drift test (planned)
+   * - S4
+     - A quantum shorter than the acknowledge latency. The slice limit passes
+       before the window opens, the deficit never builds up, and the job is
+       granted forever without progress.
+     - medium
+     - Enabling the engine is refused while an enabled page has a quantum
+       below the acknowledge timeout plus the minimum slice plus the release
+       allowance.
+     - APB test of the refused enable, planned
+   * - S5
+     - Hysteresis 8 and an eye at codes 121 to 127 and 0 to 20. The seven
+       passes at the top never open a run, so the center comes out at 10
+       instead of 6.5.
+     - medium
+     - The eye rule is defined on the circle. The RTL extends a first run
+       that starts at code zero downwards by the raw passes ending at the top
+       code.
+     - eye unit testbench wrap cases
+   * - S6
+     - All controllers refuse PHY updates for a long stretch. A subchannel's
+       PHY-master request waits about 1,000 cycles for its pending update
+       request to time out, uncharged, and the round grows past the fairness
+       bound.
+     - medium
+     - The next candidate's unacknowledged update request is withdrawn, and
+       no new one rises until its PHY-master request has risen.
+     - rule in the specification and in the handshake unit, top-level test
+       planned

@@ -1,0 +1,502 @@
+Cochin-PHY interface specification
+==================================
+
+This document gives what is seen at the ports and registers of ``coc_top``.
+The behaviour behind them is in the Cochin-PHY design specification. All
+signals are sampled on the rising edge of ``clk_i``. Widths below use the
+default build (``NumSubch`` 8, ``NumNibbles`` 10, ``NumRanks`` 2,
+``CodeWidth`` 7), and ``[s]`` marks a per-subchannel vector.
+
+Top-level ports
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Timing and reset
+   * - ``clk_i``
+     - in
+     - 1
+     - DFI clock, 333 MHz
+   * - ``rst_ni``
+     - in
+     - 1
+     - asynchronous assert, released through a two-flop synchronizer
+   * - ``psel_i``, ``penable_i``, ``pwrite_i``
+     - in
+     - 1
+     - APB4 control
+   * - ``paddr_i``
+     - in
+     - 16
+     - byte address, bits 1:0 ignored
+   * - ``pwdata_i``, ``pstrb_i``, ``pprot_i``
+     - in
+     - 32, 4, 3
+     - ``pstrb_i`` must be all ones for register writes (else ``pslverr``), ``pprot_i`` is ignored
+   * - ``prdata_o``, ``pready_o``, ``pslverr_o``
+     - out
+     - 32, 1, 1
+     - low in reset
+   * - ``dfi_phymstr_req_o[s]``
+     - out
+     - 1
+     - registered, low in reset
+   * - ``dfi_phymstr_type_o[s]``
+     - out
+     - 2
+     - page ``MSTR_CFG.type``, valid with the request
+   * - ``dfi_phymstr_cs_state_o[s]``
+     - out
+     - ``NumRanks``
+     - one bit per rank of the job, valid with the request
+   * - ``dfi_phymstr_ack_i[s]``
+     - in
+     - 1
+     - from the memory controller
+   * - ``dfi_phyupd_req_o[s]``
+     - out
+     - 1
+     - registered, low in reset
+   * - ``dfi_phyupd_type_o[s]``
+     - out
+     - 2
+     - page ``MSTR_CFG.upd_type``
+   * - ``dfi_phyupd_cs_state_o[s]``
+     - out
+     - ``NumRanks``
+     - ranks with pending moves, valid with the request
+   * - ``dfi_phyupd_ack_i[s]``
+     - in
+     - 1
+     - from the memory controller
+   * - ``rd_valid_i[s]``, ``rd_data_i[s]``
+     - in
+     - 1, 640
+     - one burst of captured read data, no backpressure
+   * - ``wl_valid_i[s]``, ``wl_fb_i[s]``
+     - in
+     - 1, ``NumNibbles``
+     - write-leveling feedback per nibble
+   * - ``gate_valid_i[s]``, ``gate_dqs_i[s]``
+     - in
+     - 1, ``NumNibbles``
+     - read-gate DQS samples per nibble
+   * - ``pd_valid_i[s]``, ``pd_early_i[s]``, ``pd_late_i[s]``
+     - in
+     - 1, 4 per nibble
+     - phase-detector counts of one cycle of live reads
+   * - ``cmd_valid_o``, ``cmd_ready_i``
+     - out, in
+     - 1
+     - command handshake, valid low in reset
+   * - ``cmd_o``
+     - out
+     - ``cmd_t``
+     - subchannel, kind, rank, all-banks flag, bank, row, column, MR address, MR data
+   * - ``cmd_wdata_o``
+     - out
+     - 640
+     - the write burst of a WR, valid with it
+   * - ``dly_valid_o``, ``dly_ready_i``
+     - out, in
+     - 1
+     - delay write handshake, valid low in reset
+   * - ``dly_write_o``
+     - out
+     - ``dly_write_t``
+     - subchannel, rank, nibble, bit, field, code
+   * - ``fenced_o[s]``, ``busy_o[s]``, ``trained_o[s]``, ``tracking_o[s]``
+     - out
+     - 1
+     - status flags, low in reset
+   * - ``irq_o[s]``
+     - out
+     - 1
+     - level interrupt, the OR of enabled, set interrupt status bits
+
+Command port
+------------
+
+A command transfers in a cycle where ``cmd_valid_o`` and ``cmd_ready_i`` are
+both high. ``cmd_valid_o`` is high only for the subchannel that owns the engine
+and only in cycles where that subchannel's PHY-master window is granted and
+``dfi_phymstr_ack_i`` is high in the same cycle. When the acknowledge falls,
+``cmd_valid_o`` falls in that cycle without a transfer. Apart from that case,
+a valid command stays stable until it transfers. A WR carries its burst on
+``cmd_wdata_o`` in the same cycle, with beat ``b`` of DQ ``d`` at bit
+``b*4*NumNibbles + d``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``cmd_kind_e``
+     - Code
+     - Fields used
+   * - ``CMD_ACT``
+     - 0
+     - rank, bank, row
+   * - ``CMD_RD``
+     - 1
+     - rank, bank, column
+   * - ``CMD_WR``
+     - 2
+     - rank, bank, column, ``cmd_wdata_o``
+   * - ``CMD_PRE``
+     - 3
+     - rank, bank, or all banks with ``all_banks``
+   * - ``CMD_REF``
+     - 4
+     - rank, all banks with ``all_banks``
+   * - ``CMD_MRW``
+     - 5
+     - rank, MR address, MR data
+   * - ``CMD_MRR``
+     - 6
+     - rank, MR address
+
+Delay write port
+----------------
+
+A write transfers in a cycle where ``dly_valid_o`` and ``dly_ready_i`` are both
+high. ``dly_valid_o`` is high only while the write's own subchannel has a
+granted window with its acknowledge high in the same cycle: the PHY-master
+window for sequencer writes and the PHY-update window for tracking writes.
+When that acknowledge falls, ``dly_valid_o`` falls in the same cycle without a
+transfer and the write is dropped. Apart from that case, a valid write stays
+stable until it transfers. Writes of one source transfer in the order they
+were issued. The order between sequencer and tracking writes is free, because
+they never target one subchannel at the same time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``dly_field_e``
+     - Code
+     - Scope
+   * - ``DLY_RD_DQ``
+     - 0
+     - per bit
+   * - ``DLY_RD_DQS``
+     - 1
+     - per nibble, bit ignored
+   * - ``DLY_GATE_COARSE``
+     - 2
+     - per nibble, code is a cycle count
+   * - ``DLY_GATE_FINE``
+     - 3
+     - per nibble
+   * - ``DLY_WR_DQS``
+     - 4
+     - per nibble
+   * - ``DLY_WR_DQ``
+     - 5
+     - per bit
+   * - ``DLY_HOST_VREF``
+     - 6
+     - per nibble, code is a Vref setting
+
+Read capture and training samples
+---------------------------------
+
+A valid read capture of the owner during a compare step counts as one burst of
+that step. Captures of other subchannels, and of the owner outside a step, are
+ignored by the engine. An MRR returns the value of the device of nibble ``n``
+on DQ ``4n``, bit ``i`` on beat ``i``. Phase-detector counts of a subchannel
+are ignored from the cycle its PHY-master request rises to the cycle after its
+acknowledge falls.
+
+APB
+---
+
+Every access takes at least one wait state (``pready_o`` is low in the first
+cycle of the access phase). Accesses stretch further during the RAM
+initialization sweep after reset and for shadow readback. An unmapped address
+returns ``pslverr`` and changes nothing. Reads of write-only and reserved bits
+return zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Region
+   * - ``0x0000`` to ``0x00FF``
+     - global page
+   * - ``0x1000 + s*0x100``
+     - page of subchannel ``s``
+   * - ``0x2000`` to ``0x27FF``
+     - step tables, kind ``k`` entry ``e`` at ``0x2000 + k*0x100 + e*8`` (low word) and ``+4`` (high word)
+   * - ``0x3000`` to ``0x307F``
+     - mode-register table, entry ``i`` at ``0x3000 + i*4``
+   * - ``0x4000`` to ``0x7FFF``
+     - shadow readback, subchannel ``s``, rank ``r``, nibble ``n``, slot ``f`` at ``0x4000 + s*0x800 + r*0x200 + n*0x20 + f*4``
+
+A step-table or mode-register-table write while the engine is not idle
+returns ``pslverr`` and changes nothing. Table reads are always allowed.
+
+Global page
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - ``0x00``
+     - ``ID``
+     - RO
+     - ``0x434F4331``
+     - block identifier
+   * - ``0x04``
+     - ``PARAMS``
+     - RO
+     - build
+     - [3:0] ``NumSubch``, [11:8] ``NumNibbles``, [19:16] ``NumRanks``, [27:24] ``CodeWidth``
+   * - ``0x08``
+     - ``CTRL``
+     - RW
+     - 0
+     - [0] engine enable
+   * - ``0x0C``
+     - ``STATUS``
+     - RO
+     - 0
+     - [0] initialization done, [1] engine idle, [4] owner valid, [10:8] owner
+   * - ``0x10``
+     - ``QUANTUM``
+     - RW
+     - 256
+     - [11:0] quantum unit in cycles
+   * - ``0x14``
+     - ``BUDGET_WINDOW``
+     - RW
+     - 65,536
+     - [19:0] budget window in cycles
+   * - ``0x18``
+     - ``SLICE_MIN``
+     - RW
+     - 256
+     - [11:0] minimum useful slice in cycles
+   * - ``0x1C``
+     - ``RELEASE_ALLOW``
+     - RW
+     - 64
+     - [9:0] release allowance in cycles
+   * - ``0x20``
+     - ``IRQ_SUMMARY``
+     - RO
+     - 0
+     - [7:0] ``irq_o``
+
+Subchannel page
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - ``0x00``
+     - ``CTRL``
+     - RW
+     - 0
+     - [0] enable, [1] tracking enable, [8] recover (write one, reads zero)
+   * - ``0x04``
+     - ``JOB_INITIAL``
+     - WO
+     - --
+     - submit an initial job: [6:0] kinds, [11:8] ranks
+   * - ``0x08``
+     - ``JOB_FIRMWARE``
+     - WO
+     - --
+     - submit a firmware job, same fields
+   * - ``0x0C``
+     - ``JOB_PERIODIC``
+     - RW
+     - 0
+     - the periodic job, same fields. A write also submits it once.
+   * - ``0x10``
+     - ``WEIGHT``
+     - RW
+     - 4
+     - [7:0] weight
+   * - ``0x14``
+     - ``BUDGET``
+     - RW
+     - 65,536
+     - [19:0] DFI cycles per budget window
+   * - ``0x18``
+     - ``SLICE_MAX``
+     - RW
+     - 4,096
+     - [12:0] slice maximum, values above 4,096 read back as 4,096
+   * - ``0x1C``
+     - ``MSTR_TIMEOUT``
+     - RW
+     - 200, 200
+     - [11:0] PHY-master acknowledge timeout, [27:16] release timeout, each clamped at 2,000
+   * - ``0x20``
+     - ``UPD_TIMEOUT``
+     - RW
+     - 200, 32, 8
+     - [11:0] PHY-update acknowledge timeout (clamped at 2,000), [23:16] backoff, [31:24] response window
+   * - ``0x24``
+     - ``RECOVER_TIME``
+     - RW
+     - 64
+     - [11:0] cycles both acknowledges must stay low before a fence clears
+   * - ``0x28``
+     - ``DATA_TIMEOUT``
+     - RW
+     - 256
+     - [15:0] data timeout in cycles
+   * - ``0x2C``
+     - ``PERIODIC_TIMER``
+     - RW
+     - 0
+     - [23:0] periodic interval in cycles, 0 stops the timer
+   * - ``0x30``
+     - ``MSTR_CFG``
+     - RW
+     - 0
+     - [1:0] PHY-master type, [5:4] PHY-update type
+   * - ``0x34``
+     - ``TRACK_GAIN``
+     - RW
+     - 16, 2
+     - [7:0] proportional gain, [15:8] integral gain
+   * - ``0x38``
+     - ``TRACK_CTRL``
+     - RW
+     - 1, 1, 4,096
+     - [3:0] dead band, [7:4] step limit, [31:16] interval in cycles
+   * - ``0x3C``
+     - ``WR_DRIFT_GAIN``
+     - RW
+     - 256
+     - [15:0] write-drift gain
+   * - ``0x40``
+     - ``STATUS``
+     - RO
+     - 0
+     - [0] fenced, [1] busy, [2] trained, [3] tracking, [4] dirty, [5] quantum clamped, [9:8] initial queue level, [11:10] firmware queue level, [13:12] periodic queue level
+   * - ``0x44``
+     - ``ERROR``
+     - W1C
+     - 0
+     - bit ``c`` set by error cause ``c`` (``err_cause_e``), [16] submit dropped, [17] periodic missed
+   * - ``0x48``
+     - ``ERROR_INFO``
+     - RO
+     - 0
+     - the first error since the last clear: [3:0] cause, [6:4] kind, [9:8] rank, [15:12] nibble, [17:16] bit
+   * - ``0x4C``
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - [0] fence, [1] job done, [2] error
+   * - ``0x50``
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - [0] fence, [1] job done, [2] error
+   * - ``0x60``
+     - ``FENCE_COUNT``
+     - RO
+     - 0
+     - [15:0] fences
+   * - ``0x64``
+     - ``REFUSAL_COUNT``
+     - RO
+     - 0
+     - [15:0] PHY-update refusals
+   * - ``0x68``
+     - ``UPDATE_COUNT``
+     - RO
+     - 0
+     - [15:0] tracking updates applied
+   * - ``0x6C``
+     - ``JOB_COUNT``
+     - RO
+     - 0
+     - [15:0] jobs done
+   * - ``0x70``
+     - ``MISSED_COUNT``
+     - RO
+     - 0
+     - [15:0] periodic jobs missed
+   * - ``0x74``
+     - ``DROPPED_COUNT``
+     - RO
+     - 0
+     - [15:0] jobs flushed by fences
+
+An APB write and a unit event that meet on one error or interrupt status bit
+in the same cycle leave the bit set: the event wins over the clear. Counters
+saturate at their maximum.
+
+Mode-register table
+~~~~~~~~~~~~~~~~~~~
+
+Entry ``i`` holds [7:0] MR address and [15:8] MR data. Step entries name an
+entry by index, so no DRAM mode-register address is fixed in the block.
+
+Shadow readback
+~~~~~~~~~~~~~~~
+
+A read returns [7:0] the code and [8] the committed flag of one slot of one
+shadow word. Slots 0 to 3 are read DQ of bits 0 to 3, slots 4 to 7 write DQ of
+bits 0 to 3, and slots 8 to 12 are read DQS, gate coarse, gate fine, write DQS
+and host Vref. Other slots are unmapped. A readback waits behind the delay
+pipeline and sequencer reads for at most 16 cycles. It sees every write that
+transferred before the read was granted.
+
+Step table entries
+------------------
+
+Each entry is 64 bits: [63:60] the opcode and [59:0] its arguments. An entry
+is written as two 32-bit words, low word first. Reserved fields must be zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Opcode
+     - Code
+     - Arguments, from bit 59 down
+   * - ``OP_END``
+     - 0
+     - none, ends the table
+   * - ``OP_MRW``
+     - 1
+     - reserved, MRR destination [22:21], MR table index [20:16], wait [15:0]
+   * - ``OP_MRR``
+     - 2
+     - as ``OP_MRW``. Destination 0 discards, 1 and 2 hand the low and high oscillator count byte to tracking
+   * - ``OP_CMD``
+     - 3
+     - reserved, kind [42:40], all banks [39], bank [38:34], row [33:16], wait [15:0]
+   * - ``OP_WAIT``
+     - 4
+     - reserved, wait [15:0]
+   * - ``OP_SWEEP``
+     - 5
+     - reserved [59:56], field [55:53], pattern kind [52] (0 fixed, 1 PRBS), write first [51], hysteresis [50:48], threshold [47:40], bursts [39:32], burst gap [31:24], settle [23:16], pattern or seed [15:0]
+   * - ``OP_VREF``
+     - 6
+     - reserved, target [49] (0 host, 1 DRAM), MR table index [48:44], first row [43:36], row count [35:28], row step [27:24], codes per row [23:16], wait [15:0]
+   * - ``OP_EPILOGUE``
+     - 7
+     - none, the entries after it form the epilogue
+
+Wait fields count cycles after the command transfers and before the next
+entry starts. MRW and MRR go to the rank being trained.

@@ -1,0 +1,339 @@
+-- coc_dly write pipeline, cycle by cycle: arbitration, shadow read, merge, port
+
+const
+  SequencerRequests: 3;
+  TrackingRequests: 2;
+
+  -- rule switches, all true in the decided pipeline
+  ForwardLandingToRead: true;
+  DropInStageB: true;
+
+type
+  source_t: 0..1;   -- 0 sequencer, 1 tracking
+  word_t: 0..1;     -- one word per subchannel
+  field_t: 0..1;
+  code_t: 0..3;
+  count_t: 0..3;
+
+  kind_t: enum { SCRATCH, COMMIT, DELTA, RESTORE };
+  window_t: enum { W_NONE, W_LIVE, W_FALLING };
+
+  shadow_word_t: array [field_t] of code_t;
+
+  request_t: record
+    valid: boolean;
+    kind: kind_t;
+    word: word_t;
+    field: field_t;
+    code: code_t;       -- the move for DELTA, 1 or 3 (minus one)
+    number: count_t;
+  end;
+
+  stage_t: record
+    valid: boolean;
+    source: source_t;
+    request: request_t;
+    data: shadow_word_t;
+    port_code: code_t;
+  end;
+
+var
+  waiting: array [source_t] of request_t;
+  issued: array [source_t] of count_t;
+  retired: array [source_t] of count_t;
+  transferred: array [source_t] of 0..4;   -- issue number plus one of the last transfer
+  wait_count: array [source_t] of count_t;
+  last_grant: source_t;
+  stage_b: stage_t;
+  stage_c: stage_t;
+  shadow: array [word_t] of shadow_word_t;
+  expected: array [word_t] of shadow_word_t;
+  window: array [word_t] of window_t;
+
+function Limit(s: source_t): count_t;
+begin
+  if s = 0 then
+    return SequencerRequests;
+  else
+    return TrackingRequests;
+  end;
+end;
+
+function WritesShadow(k: kind_t): boolean;
+begin
+  return k = COMMIT | k = DELTA;
+end;
+
+procedure ClearRequest(var r: request_t);
+begin
+  r.valid := false;
+  undefine r.kind;
+  undefine r.word;
+  undefine r.field;
+  undefine r.code;
+  undefine r.number;
+end;
+
+procedure ClearStage(var x: stage_t);
+begin
+  x.valid := false;
+  undefine x.source;
+  ClearRequest(x.request);
+  undefine x.data;
+  undefine x.port_code;
+end;
+
+procedure Retire(s: source_t);
+begin
+  retired[s] := retired[s] + 1;
+end;
+
+-- port transfer, checked against the reference shadow
+procedure Transfer(x: stage_t);
+var
+  want: code_t;
+begin
+  alias r: x.request do
+    assert window[r.word] = W_LIVE "delay write outside the live window of its subchannel";
+
+    switch r.kind
+    case SCRATCH, COMMIT:
+      want := r.code;
+    case DELTA:
+      want := (expected[r.word][r.field] + r.code) % 4;
+    case RESTORE:
+      want := expected[r.word][r.field];
+    end;
+    assert x.port_code = want "port code differs from the reference";
+
+    if WritesShadow(r.kind) then
+      for f: field_t do
+        if f = r.field then
+          assert x.data[f] = want "shadow word written with a wrong field";
+        else
+          assert x.data[f] = expected[r.word][f] "shadow write clobbers another field";
+        end;
+      end;
+      expected[r.word][r.field] := want;
+    end;
+
+    assert r.number + 1 > transferred[x.source] "writes of one source transfer out of issue order";
+    transferred[x.source] := r.number + 1;
+    Retire(x.source);
+  end;
+end;
+
+-- one clock: C retires or holds, B merges into C, A issues the shadow read
+
+ruleset ready: boolean; next0: window_t; next1: window_t do
+  rule "cycle"
+    (window[0] = W_LIVE -> next0 != W_NONE)
+    & (window[0] = W_FALLING -> next0 = W_NONE)
+    & (window[0] = W_NONE -> next0 != W_FALLING)
+    & (window[1] = W_LIVE -> next1 != W_NONE)
+    & (window[1] = W_FALLING -> next1 = W_NONE)
+    & (window[1] = W_NONE -> next1 != W_FALLING)
+  ==>
+  var
+    old_shadow: array [word_t] of shadow_word_t;
+    old_c: stage_t;
+    next_c: stage_t;
+    next_b: stage_t;
+    landing: boolean;
+    c_free: boolean;
+    b_free: boolean;
+    base: shadow_word_t;
+    pick: source_t;
+    choose: boolean;
+  begin
+    old_shadow := shadow;
+    old_c := stage_c;
+    next_c := stage_c;
+    next_b := stage_b;
+    ClearStage(next_c);
+    landing := false;
+
+    -- stage C
+    c_free := true;
+    if stage_c.valid then
+      alias r: stage_c.request do
+        if window[r.word] = W_NONE then
+          Retire(stage_c.source);
+        elsif window[r.word] = W_LIVE & ready then
+          Transfer(stage_c);
+          if WritesShadow(r.kind) then
+            shadow[r.word] := stage_c.data;
+            landing := true;
+          end;
+        else
+          next_c := stage_c;
+          c_free := false;
+        end;
+      end;
+    end;
+
+    -- stage B, merge into C
+    b_free := true;
+    if stage_b.valid then
+      alias r: stage_b.request do
+        if DropInStageB & window[r.word] = W_NONE then
+          Retire(stage_b.source);
+        elsif c_free then
+          if old_c.valid & old_c.request.word = r.word then
+            base := old_c.data;
+          else
+            base := stage_b.data;
+          end;
+
+          next_c.valid := true;
+          next_c.source := stage_b.source;
+          next_c.request := r;
+          next_c.data := base;
+          switch r.kind
+          case SCRATCH:
+            next_c.port_code := r.code;
+          case COMMIT:
+            next_c.port_code := r.code;
+            next_c.data[r.field] := r.code;
+          case DELTA:
+            next_c.port_code := (base[r.field] + r.code) % 4;
+            next_c.data[r.field] := next_c.port_code;
+          case RESTORE:
+            next_c.port_code := base[r.field];
+          end;
+        else
+          b_free := false;
+        end;
+      end;
+    end;
+    if b_free then
+      ClearStage(next_b);
+    end;
+
+    -- stage A, alternate when both wait
+    if b_free & (waiting[0].valid | waiting[1].valid) then
+      if waiting[0].valid & waiting[1].valid then
+        pick := 1 - last_grant;
+      elsif waiting[0].valid then
+        pick := 0;
+      else
+        pick := 1;
+      end;
+
+      next_b.valid := true;
+      next_b.source := pick;
+      next_b.request := waiting[pick];
+      -- the RAM returns old data when the same word is written in the read cycle
+      if ForwardLandingToRead & landing & old_c.request.word = waiting[pick].word then
+        next_b.data := old_c.data;
+      else
+        next_b.data := old_shadow[waiting[pick].word];
+      end;
+      undefine next_b.port_code;
+      last_grant := pick;
+      ClearRequest(waiting[pick]);
+      wait_count[pick] := 0;
+
+      if waiting[1 - pick].valid then
+        wait_count[1 - pick] := wait_count[1 - pick] + 1;
+        assert wait_count[1 - pick] < 2 "source waits two free cycles of stage A";
+      end;
+    end;
+
+    stage_b := next_b;
+    stage_c := next_c;
+    window[0] := next0;
+    window[1] := next1;
+  end;
+end;
+
+-- sources
+
+ruleset word: word_t; field: field_t; code: code_t do
+  rule "sequencer scratch"
+    !waiting[0].valid & issued[0] < SequencerRequests
+  ==>
+  begin
+    waiting[0].valid := true;
+    waiting[0].kind := SCRATCH;
+    waiting[0].word := word;
+    waiting[0].field := field;
+    waiting[0].code := code;
+    waiting[0].number := issued[0];
+    issued[0] := issued[0] + 1;
+  end;
+
+  rule "sequencer commit"
+    !waiting[0].valid & issued[0] < SequencerRequests
+  ==>
+  begin
+    waiting[0].valid := true;
+    waiting[0].kind := COMMIT;
+    waiting[0].word := word;
+    waiting[0].field := field;
+    waiting[0].code := code;
+    waiting[0].number := issued[0];
+    issued[0] := issued[0] + 1;
+  end;
+
+  rule "tracking move"
+    !waiting[1].valid & issued[1] < TrackingRequests & (code = 1 | code = 3)
+  ==>
+  begin
+    waiting[1].valid := true;
+    waiting[1].kind := DELTA;
+    waiting[1].word := word;
+    waiting[1].field := field;
+    waiting[1].code := code;
+    waiting[1].number := issued[1];
+    issued[1] := issued[1] + 1;
+  end;
+end;
+
+ruleset word: word_t; field: field_t do
+  rule "sequencer restore"
+    !waiting[0].valid & issued[0] < SequencerRequests
+  ==>
+  begin
+    waiting[0].valid := true;
+    waiting[0].kind := RESTORE;
+    waiting[0].word := word;
+    waiting[0].field := field;
+    waiting[0].code := 0;
+    waiting[0].number := issued[0];
+    issued[0] := issued[0] + 1;
+  end;
+end;
+
+startstate "reset"
+begin
+  for s: source_t do
+    ClearRequest(waiting[s]);
+    issued[s] := 0;
+    retired[s] := 0;
+    transferred[s] := 0;
+    wait_count[s] := 0;
+  end;
+  last_grant := 1;
+  ClearStage(stage_b);
+  ClearStage(stage_c);
+  for w: word_t do
+    for f: field_t do
+      shadow[w][f] := 0;
+      expected[w][f] := 0;
+    end;
+    window[w] := W_NONE;
+  end;
+end;
+
+-- properties
+
+invariant "shadow holds the last commit or move that transferred"
+  forall w: word_t do
+    forall f: field_t do
+      shadow[w][f] = expected[w][f]
+    end
+  end;
+
+liveness "every request retires"
+  retired[0] = SequencerRequests & retired[1] = TrackingRequests;
