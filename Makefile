@@ -24,6 +24,7 @@ VL_SIM_FLAGS := --binary --timing --assert -O2 -Wno-fatal --x-assign unique --x-
   --build-jobs $(JOBS) -CFLAGS -O1
 
 .PHONY: all lint lint-verilator lint-slang test benches elab model mutants clean
+.PHONY: lint-verilator-% lint-slang-% elab-%
 
 all: lint test elab
 
@@ -31,17 +32,21 @@ all: lint test elab
 
 lint: lint-verilator lint-slang
 
-lint-verilator:
-	@set -e; for b in $(SHIPPED); do \
-	  echo "verilator lint: $$b build"; \
-	  $(VERILATOR) --lint-only -Wall -f rtl/coc.f --top-module coc_top $(call vl_params,$$b) || exit 1; \
-	done
+lint-verilator: $(addprefix lint-verilator-,$(SHIPPED))
 
-lint-slang:
-	@set -e; for b in $(SHIPPED); do \
-	  echo "slang lint: $$b build"; \
-	  $(SLANG) --quiet -Weverything -Wno-unused-def -f rtl/coc.f --top coc_top $(call sl_params,$$b) || exit 1; \
-	done
+lint-verilator-%:
+	@echo "verilator lint: $* build"
+	$(VERILATOR) --lint-only -Wall -f rtl/coc.f --top-module coc_top $(call vl_params,$*)
+
+# Fully decoded case statements keep a default so that an unknown state goes
+# somewhere known, which slang's extra set reports as redundant.
+SLANG_WARN := -Wextra -Wno-case-redundant-default -Werror
+
+lint-slang: $(addprefix lint-slang-,$(SHIPPED))
+
+lint-slang-%:
+	@echo "slang lint: $* build"
+	$(SLANG) --quiet $(SLANG_WARN) -f rtl/coc.f --top coc_top $(call sl_params,$*)
 
 # Simulation benches, one binary per bench and build
 
@@ -84,11 +89,11 @@ test: benches
 
 # Elaboration: latches, loops, undriven and multiply driven nets
 
-elab: | $(BUILD)
-	@set -e; for b in $(SHIPPED) proof; do \
-	  echo "yosys elaboration: $$b build"; \
-	  BUILD_PARAMS="$(call sl_params,$$b)" $(YOSYS) -q -l $(BUILD)/elab_$$b.log -c syn/elab.tcl || exit 1; \
-	done
+elab: $(addprefix elab-,$(SHIPPED) proof)
+
+elab-%: | $(BUILD)
+	@echo "yosys elaboration: $* build"
+	BUILD_PARAMS="$(call sl_params,$*)" $(YOSYS) -q -l $(BUILD)/elab_$*.log -c syn/elab.tcl
 
 # Murphi models, run outside CI
 

@@ -16,7 +16,6 @@ package coc_pkg;
   localparam int unsigned RankIdWidth = 2;
   localparam int unsigned NibbleIdWidth = 4;
   localparam int unsigned BitIdWidth = 2;
-  localparam int unsigned LaneIdWidth = 6;
 
   // DRAM address widths
   localparam int unsigned BankWidth = 5;

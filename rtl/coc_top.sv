@@ -474,15 +474,35 @@ module coc_top
   `COC_ASSERT_INIT(nibble_range_a, NumNibbles >= 2 && NumNibbles <= MaxNibbles)
   `COC_ASSERT_INIT(rank_range_a, NumRanks >= 1 && NumRanks <= MaxRanks)
   `COC_ASSERT_INIT(code_range_a, CodeWidth >= 4 && CodeWidth <= MaxCodeWidth)
+  `COC_ASSERT_INIT(bit_range_a, NumBits <= MaxBits)
+
+  // The engine is never enabled before the RAM sweeps end
+  `COC_ASSERT(enable_after_init_a, glb_cfg.engine_enable |-> init_done, clk_i, rst_sync_n)
+
+`ifndef SYNTHESIS
+  logic cmd_subch_live;
+  logic dly_subch_live;
+
+  always_comb begin
+    cmd_subch_live = 1'b0;
+    dly_subch_live = 1'b0;
+    for (int s = 0; s < NumSubch; s++) begin
+      if (cmd_o.subch == subch_id_t'(s)) begin
+        cmd_subch_live = mstr_live[s];
+      end
+      if (dly_write_o.subch == subch_id_t'(s)) begin
+        dly_subch_live = mstr_live[s] | upd_live[s];
+      end
+    end
+  end
+`endif
 
   // Commands go only to the owner, inside its live window
   `COC_ASSERT(cmd_owner_a, cmd_valid_o |-> owner_valid && cmd_o.subch == owner, clk_i, rst_sync_n)
-  `COC_ASSERT(cmd_window_a, cmd_valid_o |-> mstr_live[cmd_o.subch], clk_i, rst_sync_n)
+  `COC_ASSERT(cmd_window_a, cmd_valid_o |-> cmd_subch_live, clk_i, rst_sync_n)
 
   // Delay writes only inside a live window of their own subchannel
-  `COC_ASSERT(dly_window_a,
-              dly_valid_o |-> (mstr_live[dly_write_o.subch] || upd_live[dly_write_o.subch]),
-              clk_i, rst_sync_n)
+  `COC_ASSERT(dly_window_a, dly_valid_o |-> dly_subch_live, clk_i, rst_sync_n)
 
   // At most one window open per subchannel
   `COC_ASSERT(window_exclusive_a, (mstr_win & upd_win) == '0, clk_i, rst_sync_n)

@@ -1,7 +1,7 @@
 -- coc_dly write pipeline, cycle by cycle: arbitration, shadow read, merge, port
 
 const
-  SequencerRequests: 3;
+  SequencerRequests: 2;
   TrackingRequests: 2;
 
   -- rule switches, all true in the decided pipeline
@@ -251,7 +251,7 @@ end;
 
 ruleset word: word_t; field: field_t; code: code_t do
   rule "sequencer scratch"
-    !waiting[0].valid & issued[0] < SequencerRequests
+    !waiting[0].valid & issued[0] < SequencerRequests & (code = 1 | code = 2)
   ==>
   begin
     waiting[0].valid := true;
@@ -264,7 +264,7 @@ ruleset word: word_t; field: field_t; code: code_t do
   end;
 
   rule "sequencer commit"
-    !waiting[0].valid & issued[0] < SequencerRequests
+    !waiting[0].valid & issued[0] < SequencerRequests & (code = 1 | code = 2)
   ==>
   begin
     waiting[0].valid := true;

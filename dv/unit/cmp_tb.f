@@ -1,0 +1,6 @@
++incdir+${COC_ROOT}/rtl
+${COC_ROOT}/rtl/coc_pkg.sv
+${COC_ROOT}/rtl/coc_ram_1r1w.sv
+${COC_ROOT}/rtl/coc_ram_1p.sv
+${COC_ROOT}/rtl/coc_cmp.sv
+${COC_ROOT}/dv/unit/coc_cmp_tb.sv

@@ -1,0 +1,714 @@
+// APB register block of Cochin-PHY
+//
+// We decode each access in its setup phase and answer from flops at least one
+// cycle later. Register accesses take one wait state, while step-table reads
+// and writes wait for cycles in which the sequencer leaves the table RAM free,
+// and shadow reads go out to coc_dly and come back. After reset the table RAM
+// is swept to zero, and every access stretches until that sweep and the other
+// units' sweeps are done.
+
+`include "coc_assert.svh"
+
+// The assertion macros sample rst_ni in their disable condition, and the
+// linter takes that for a synchronous use of the asynchronous reset.
+// verilator lint_off SYNCASYNCNET
+module coc_regs
+  import coc_pkg::*;
+#(
+  parameter int unsigned NumSubch = 8,
+  parameter int unsigned NumNibbles = 10,
+  parameter int unsigned NumRanks = 2,
+  parameter int unsigned CodeWidth = 7,
+  parameter int unsigned ApbAddrWidth = 16
+) (
+  input  logic clk_i,
+  input  logic rst_ni,
+
+  // APB4 completer
+  input  logic psel_i,
+  input  logic penable_i,
+  input  logic pwrite_i,
+  input  logic [ApbAddrWidth-1:0] paddr_i,
+  input  logic [31:0] pwdata_i,
+  input  logic [3:0] pstrb_i,
+  input  logic [2:0] pprot_i,
+  output logic [31:0] prdata_o,
+  output logic pready_o,
+  output logic pslverr_o,
+
+  // Configuration
+  output glb_cfg_t glb_cfg_o,
+  output page_cfg_t [NumSubch-1:0] page_cfg_o,
+  output logic [NumSubch-1:0] job_submit_o,
+  output job_t [NumSubch-1:0] job_o,
+  output logic [NumSubch-1:0] recover_o,
+
+  // Step table, read by the sequencer with one cycle of latency and priority over APB
+  input  logic step_rd_req_i,
+  input  logic [StepAddrWidth-1:0] step_rd_addr_i,
+  output step_entry_t step_rd_data_o,
+
+  // Mode-register table
+  output mr_entry_t [MrTableDepth-1:0] mr_table_o,
+
+  // Shadow readback through the lowest-priority read port of coc_dly
+  output logic shadow_rd_req_o,
+  output shadow_addr_t shadow_rd_addr_o,
+  input  logic shadow_rd_gnt_i,
+  input  logic shadow_rd_valid_i,
+  input  shadow_word_t shadow_rd_data_i,
+
+  // Initialization and engine state
+  input  logic ram_init_done_i,
+  output logic init_done_o,
+  input  logic engine_idle_i,
+  input  logic owner_valid_i,
+  input  subch_id_t owner_i,
+
+  // Status from the units
+  input  sched_status_t [NumSubch-1:0] sched_status_i,
+  input  dfi_status_t [NumSubch-1:0] dfi_status_i,
+  input  seq_status_t [NumSubch-1:0] seq_status_i,
+  input  track_status_t [NumSubch-1:0] track_status_i,
+
+  output logic [NumSubch-1:0] irq_o
+);
+
+  localparam int unsigned WordWidth = 32;
+  localparam int unsigned StrbWidth = WordWidth / 8;
+  localparam int unsigned MapAddrWidth = 16;
+  localparam int unsigned OffsetWidth = 6;
+  localparam int unsigned SlotWidth = 4;
+  localparam logic [31:0] BlockId = 32'h434F_4331;
+  localparam logic [MaxCodeWidth-1:0] CodeMask = MaxCodeWidth'((1 << CodeWidth) - 1);
+
+  // Address map, by address bits [15:12]
+  localparam logic [3:0] MapGlobal = 4'h0;
+  localparam logic [3:0] MapPage = 4'h1;
+  localparam logic [3:0] MapStep = 4'h2;
+  localparam logic [3:0] MapMr = 4'h3;
+  localparam logic [3:0] MapShadowFirst = 4'h4;
+  localparam logic [3:0] MapShadowLast = MapShadowFirst + 4'(MaxSubch - 1);
+
+  typedef enum logic [2:0] {
+    REGION_NONE   = 3'd0,
+    REGION_GLOBAL = 3'd1,
+    REGION_PAGE   = 3'd2,
+    REGION_STEP   = 3'd3,
+    REGION_MR     = 3'd4,
+    REGION_SHADOW = 3'd5
+  } region_e;
+
+  // Global page, word offsets
+  typedef enum logic [OffsetWidth-1:0] {
+    GLB_ID            = 6'h00,
+    GLB_PARAMS        = 6'h01,
+    GLB_CTRL          = 6'h02,
+    GLB_STATUS        = 6'h03,
+    GLB_QUANTUM       = 6'h04,
+    GLB_BUDGET_WINDOW = 6'h05,
+    GLB_SLICE_MIN     = 6'h06,
+    GLB_RELEASE_ALLOW = 6'h07,
+    GLB_IRQ_SUMMARY   = 6'h08
+  } glb_reg_e;
+
+  // Shadow readback slots
+  typedef enum logic [SlotWidth-1:0] {
+    SLOT_RD_DQ_0      = 4'd0,
+    SLOT_RD_DQ_1      = 4'd1,
+    SLOT_RD_DQ_2      = 4'd2,
+    SLOT_RD_DQ_3      = 4'd3,
+    SLOT_WR_DQ_0      = 4'd4,
+    SLOT_WR_DQ_1      = 4'd5,
+    SLOT_WR_DQ_2      = 4'd6,
+    SLOT_WR_DQ_3      = 4'd7,
+    SLOT_RD_DQS       = 4'd8,
+    SLOT_GATE_COARSE  = 4'd9,
+    SLOT_GATE_FINE    = 4'd10,
+    SLOT_WR_DQS       = 4'd11,
+    SLOT_HOST_VREF    = 4'd12
+  } slot_e;
+
+  typedef enum logic [2:0] {
+    APB_IDLE        = 3'd0,
+    APB_ACCESS      = 3'd1,
+    APB_TABLE_READ  = 3'd2,
+    APB_SHADOW_REQ  = 3'd3,
+    APB_SHADOW_WAIT = 3'd4,
+    APB_RESP        = 3'd5
+  } apb_state_e;
+
+  typedef enum logic {
+    SWEEP_RUN  = 1'b0,
+    SWEEP_DONE = 1'b1
+  } sweep_state_e;
+
+  typedef struct packed {
+    logic [3:0] reserved_31_28;
+    logic [3:0] code_width;
+    logic [3:0] reserved_23_20;
+    logic [3:0] ranks;
+    logic [3:0] reserved_15_12;
+    logic [3:0] nibbles;
+    logic [3:0] reserved_7_4;
+    logic [3:0] subch;
+  } params_reg_t;
+
+  typedef struct packed {
+    logic [20:0] reserved_31_11;
+    subch_id_t owner;
+    logic [2:0] reserved_7_5;
+    logic owner_valid;
+    logic [1:0] reserved_3_2;
+    logic engine_idle;
+    logic init_done;
+  } glb_status_reg_t;
+
+  localparam glb_cfg_t GlbCfgReset = '{
+    engine_enable: 1'b0,
+    quantum_unit: 12'd256,
+    budget_window: BudgetWidth'(65536),
+    slice_min: 12'd256,
+    release_allowance: 10'd64
+  };
+
+  // Setup phase
+  apb_state_e state_d, state_q;
+  region_e region_d, region_q;
+  logic [MapAddrWidth-1:2] addr_q;
+  logic write_q;
+  logic strobe_error_q;
+  logic setup;
+
+  // Access phase
+  logic [OffsetWidth-1:0] offset;
+  logic [StepAddrWidth-1:0] step_addr;
+  logic step_high_word;
+  logic [MrIndexWidth-1:0] mr_index;
+  logic access;
+  logic respond;
+  logic respond_error;
+  logic [WordWidth-1:0] respond_data;
+  logic commit;
+  logic pready_q;
+  logic pslverr_q;
+  logic [WordWidth-1:0] prdata_q;
+
+  // Registers and tables
+  glb_cfg_t glb_cfg_d, glb_cfg_q;
+  mr_entry_t [MrTableDepth-1:0] mr_q;
+  logic [WordWidth-1:0] step_low_q;
+  logic [NumSubch-1:0] page_write;
+  logic [NumSubch-1:0] page_select;
+  logic [NumSubch-1:0] page_mapped;
+  logic [NumSubch-1:0][WordWidth-1:0] page_rdata;
+  logic [NumSubch-1:0] quantum_short;
+  logic page_hit;
+  logic [WordWidth-1:0] page_word;
+  logic [WordWidth-1:0] glb_word;
+  logic enable_refused;
+
+  // Step table RAM port
+  sweep_state_e sweep_state_q;
+  logic [StepAddrWidth-1:0] sweep_addr_q;
+  logic sweep_write;
+  logic init_done_q;
+  logic table_free;
+  logic table_read;
+  logic table_write;
+  logic ram_req;
+  logic ram_we;
+  logic [StepAddrWidth-1:0] ram_addr;
+  logic [StepEntryWidth-1:0] ram_wdata;
+  logic [StepEntryWidth-1:0] ram_rdata;
+
+  // Shadow readback
+  logic shadow_req_q;
+  shadow_addr_t shadow_addr_q;
+  slot_e slot;
+  logic [MaxCodeWidth-1:0] shadow_code;
+  logic shadow_committed;
+
+  // Setup decode. Only the region and the static errors are kept, the fields
+  // are taken from the held address in the access phase.
+  logic [MapAddrWidth-1:2] setup_addr;
+  logic upper_zero;
+  logic [3:0] setup_map;
+  logic [2:0] setup_subch;
+  logic [RankIdWidth-1:0] setup_rank;
+  logic [NibbleIdWidth-1:0] setup_nibble;
+  logic [SlotWidth-1:0] setup_slot;
+
+  assign setup = (state_q == APB_IDLE) && psel_i && !penable_i;
+  assign setup_addr = paddr_i[MapAddrWidth-1:2];
+  assign setup_map = setup_addr[15:12];
+  assign setup_subch = 3'(setup_map - MapShadowFirst);
+  assign setup_rank = setup_addr[11:10];
+  assign setup_nibble = setup_addr[9:6];
+  assign setup_slot = setup_addr[5:2];
+
+  if (ApbAddrWidth > MapAddrWidth) begin : g_upper
+    assign upper_zero = (paddr_i[ApbAddrWidth-1:MapAddrWidth] == '0);
+  end else begin : g_no_upper
+    assign upper_zero = 1'b1;
+  end
+
+  always_comb begin
+    region_d = REGION_NONE;
+    if (upper_zero) begin
+      if (setup_map == MapGlobal) begin
+        if (setup_addr[11:8] == '0 && setup_addr[7:2] <= GLB_IRQ_SUMMARY) begin
+          region_d = REGION_GLOBAL;
+        end
+      end else if (setup_map == MapPage) begin
+        if (32'(setup_addr[11:8]) < NumSubch) begin
+          region_d = REGION_PAGE;
+        end
+      end else if (setup_map == MapStep) begin
+        if (!setup_addr[11]) begin
+          region_d = REGION_STEP;
+        end
+      end else if (setup_map == MapMr) begin
+        if (setup_addr[11:7] == '0) begin
+          region_d = REGION_MR;
+        end
+      end else if (setup_map >= MapShadowFirst && setup_map <= MapShadowLast) begin
+        if (32'(setup_subch) < NumSubch && 32'(setup_rank) < NumRanks &&
+            32'(setup_nibble) < NumNibbles && setup_slot <= SLOT_HOST_VREF) begin
+          region_d = REGION_SHADOW;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      region_q <= REGION_NONE;
+      addr_q <= '0;
+      write_q <= 1'b0;
+      strobe_error_q <= 1'b0;
+    end else if (setup) begin
+      region_q <= region_d;
+      addr_q <= setup_addr;
+      write_q <= pwrite_i;
+      strobe_error_q <= pwrite_i && (pstrb_i != {StrbWidth{1'b1}});
+    end
+  end
+
+  // Access fields
+  assign offset = addr_q[7:2];
+  assign step_addr = addr_q[10:3];
+  assign step_high_word = addr_q[2];
+  assign mr_index = addr_q[6:2];
+
+  // Pages
+  always_comb begin
+    for (int s = 0; s < NumSubch; s++) begin
+      page_select[s] = (region_q == REGION_PAGE) && (addr_q[10:8] == 3'(s));
+    end
+  end
+
+  assign page_hit = |(page_select & page_mapped);
+
+  always_comb begin
+    page_word = '0;
+    for (int s = 0; s < NumSubch; s++) begin
+      page_word |= page_select[s] ? page_rdata[s] : '0;
+    end
+  end
+
+  assign page_write = (commit && write_q) ? page_select : '0;
+
+  for (genvar s = 0; s < NumSubch; s++) begin : g_page
+    coc_regs_page #(
+      .NumRanks(NumRanks)
+    ) u_page (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .offset_i       (offset),
+      .write_i        (page_write[s]),
+      .wdata_i        (pwdata_i),
+      .mapped_o       (page_mapped[s]),
+      .rdata_o        (page_rdata[s]),
+      .quantum_unit_i (glb_cfg_q.quantum_unit),
+      .slice_min_i    (glb_cfg_q.slice_min),
+      .release_allow_i(glb_cfg_q.release_allowance),
+      .quantum_short_o(quantum_short[s]),
+      .cfg_o          (page_cfg_o[s]),
+      .job_submit_o   (job_submit_o[s]),
+      .job_o          (job_o[s]),
+      .recover_o      (recover_o[s]),
+      .sched_status_i (sched_status_i[s]),
+      .dfi_status_i   (dfi_status_i[s]),
+      .seq_status_i   (seq_status_i[s]),
+      .track_status_i (track_status_i[s]),
+      .irq_o          (irq_o[s])
+    );
+  end
+
+  // Global page
+  params_reg_t rd_params;
+  glb_status_reg_t rd_glb_status;
+
+  always_comb begin
+    rd_params = '0;
+    rd_params.subch = 4'(NumSubch);
+    rd_params.nibbles = 4'(NumNibbles);
+    rd_params.ranks = 4'(NumRanks);
+    rd_params.code_width = 4'(CodeWidth);
+
+    rd_glb_status = '0;
+    rd_glb_status.init_done = init_done_q;
+    rd_glb_status.engine_idle = engine_idle_i;
+    rd_glb_status.owner_valid = owner_valid_i;
+    rd_glb_status.owner = owner_i;
+  end
+
+  always_comb begin
+    glb_word = '0;
+    unique case (offset)
+      GLB_ID: glb_word = BlockId;
+      GLB_PARAMS: glb_word = rd_params;
+      GLB_CTRL: glb_word[0] = glb_cfg_q.engine_enable;
+      GLB_STATUS: glb_word = rd_glb_status;
+      GLB_QUANTUM: glb_word[11:0] = glb_cfg_q.quantum_unit;
+      GLB_BUDGET_WINDOW: glb_word[BudgetWidth-1:0] = glb_cfg_q.budget_window;
+      GLB_SLICE_MIN: glb_word[11:0] = glb_cfg_q.slice_min;
+      GLB_RELEASE_ALLOW: glb_word[9:0] = glb_cfg_q.release_allowance;
+      GLB_IRQ_SUMMARY: glb_word[NumSubch-1:0] = irq_o;
+      default: ;
+    endcase
+  end
+
+  // Enabling the engine is refused while an enabled page has a quantum too
+  // small to make progress
+  assign enable_refused = pwdata_i[0] && (quantum_short != '0);
+
+  always_comb begin
+    glb_cfg_d = glb_cfg_q;
+    if (commit && write_q && region_q == REGION_GLOBAL) begin
+      unique case (offset)
+        GLB_CTRL: glb_cfg_d.engine_enable = pwdata_i[0];
+        GLB_QUANTUM: glb_cfg_d.quantum_unit = pwdata_i[11:0];
+        GLB_BUDGET_WINDOW: glb_cfg_d.budget_window = pwdata_i[BudgetWidth-1:0];
+        GLB_SLICE_MIN: glb_cfg_d.slice_min = pwdata_i[11:0];
+        GLB_RELEASE_ALLOW: glb_cfg_d.release_allowance = pwdata_i[9:0];
+        default: ;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      glb_cfg_q <= GlbCfgReset;
+    end else begin
+      glb_cfg_q <= glb_cfg_d;
+    end
+  end
+
+  assign glb_cfg_o = glb_cfg_q;
+
+  // Mode-register table
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mr_q <= '0;
+    end else if (commit && write_q && region_q == REGION_MR) begin
+      mr_q[mr_index].mr_addr <= pwdata_i[7:0];
+      mr_q[mr_index].mr_data <= pwdata_i[15:8];
+    end
+  end
+
+  assign mr_table_o = mr_q;
+
+  // Access phase. An access runs once the initialization is done. Register
+  // and table-write decisions are taken in the first cycle that may commit,
+  // and the response goes out from flops in the cycle after.
+  assign access = (state_q == APB_ACCESS) && init_done_q;
+  assign table_free = !step_rd_req_i;
+
+  always_comb begin
+    state_d = state_q;
+    respond = 1'b0;
+    respond_error = 1'b0;
+    respond_data = '0;
+    commit = 1'b0;
+    table_read = 1'b0;
+    table_write = 1'b0;
+
+    unique case (state_q)
+      APB_IDLE: begin
+        if (setup) begin
+          state_d = APB_ACCESS;
+        end
+      end
+
+      APB_ACCESS: begin
+        if (init_done_q) begin
+          unique case (region_q)
+            REGION_GLOBAL: begin
+              respond = 1'b1;
+              respond_data = write_q ? '0 : glb_word;
+              respond_error = write_q && (strobe_error_q || (offset == GLB_CTRL && enable_refused));
+              commit = !respond_error;
+            end
+            REGION_PAGE: begin
+              respond = 1'b1;
+              respond_data = write_q ? '0 : page_word;
+              respond_error = !page_hit || (write_q && strobe_error_q);
+              commit = !respond_error;
+            end
+            REGION_MR: begin
+              respond = 1'b1;
+              respond_data = write_q ? '0 : {16'b0, mr_q[mr_index].mr_data, mr_q[mr_index].mr_addr};
+              respond_error = write_q && (strobe_error_q || !engine_idle_i);
+              commit = !respond_error;
+            end
+            REGION_STEP: begin
+              if (write_q && (strobe_error_q || !engine_idle_i)) begin
+                respond = 1'b1;
+                respond_error = 1'b1;
+              end else if (write_q && !step_high_word) begin
+                respond = 1'b1;
+                commit = 1'b1;
+              end else if (table_free) begin
+                if (write_q) begin
+                  respond = 1'b1;
+                  commit = 1'b1;
+                  table_write = 1'b1;
+                end else begin
+                  table_read = 1'b1;
+                  state_d = APB_TABLE_READ;
+                end
+              end
+            end
+            REGION_SHADOW: begin
+              if (write_q) begin
+                respond = 1'b1;
+                respond_error = 1'b1;
+              end else begin
+                state_d = APB_SHADOW_REQ;
+              end
+            end
+            default: begin
+              respond = 1'b1;
+              respond_error = 1'b1;
+            end
+          endcase
+        end
+      end
+
+      APB_TABLE_READ: begin
+        respond = 1'b1;
+        respond_data = step_high_word ? ram_rdata[2*WordWidth-1:WordWidth] :
+                                        ram_rdata[WordWidth-1:0];
+      end
+
+      APB_SHADOW_REQ: begin
+        if (shadow_rd_gnt_i) begin
+          state_d = APB_SHADOW_WAIT;
+        end
+      end
+
+      APB_SHADOW_WAIT: begin
+        if (shadow_rd_valid_i) begin
+          respond = 1'b1;
+          respond_data = {23'b0, shadow_committed, shadow_code & CodeMask};
+        end
+      end
+
+      APB_RESP: begin
+        state_d = APB_IDLE;
+      end
+
+      default: state_d = APB_IDLE;
+    endcase
+
+    if (respond) begin
+      state_d = APB_RESP;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= APB_IDLE;
+      pready_q <= 1'b0;
+      pslverr_q <= 1'b0;
+      prdata_q <= '0;
+    end else begin
+      state_q <= state_d;
+      pready_q <= respond;
+      pslverr_q <= respond && respond_error;
+      prdata_q <= (respond && !respond_error) ? respond_data : '0;
+    end
+  end
+
+  assign pready_o = pready_q;
+  assign pslverr_o = pslverr_q;
+  assign prdata_o = prdata_q;
+
+  // The low word of a step entry waits here for its high word
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_low_q <= '0;
+    end else if (commit && write_q && region_q == REGION_STEP && !step_high_word) begin
+      step_low_q <= pwdata_i;
+    end
+  end
+
+  // Initialization sweep, which yields to the sequencer like APB does
+  assign sweep_write = (sweep_state_q == SWEEP_RUN) && table_free;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_state_q <= SWEEP_RUN;
+      sweep_addr_q <= '0;
+    end else if (sweep_write) begin
+      sweep_addr_q <= sweep_addr_q + 1'b1;
+      if (sweep_addr_q == StepAddrWidth'(StepTableDepth - 1)) begin
+        sweep_state_q <= SWEEP_DONE;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_done_q <= 1'b0;
+    end else begin
+      init_done_q <= (sweep_state_q == SWEEP_DONE) && ram_init_done_i;
+    end
+  end
+
+  assign init_done_o = init_done_q;
+
+  // Step table RAM, the sequencer first
+  always_comb begin
+    ram_req = 1'b0;
+    ram_we = 1'b0;
+    ram_addr = step_addr;
+    ram_wdata = {pwdata_i, step_low_q};
+    if (step_rd_req_i) begin
+      ram_req = 1'b1;
+      ram_addr = step_rd_addr_i;
+    end else if (sweep_write) begin
+      ram_req = 1'b1;
+      ram_we = 1'b1;
+      ram_addr = sweep_addr_q;
+      ram_wdata = '0;
+    end else if (table_read || table_write) begin
+      ram_req = 1'b1;
+      ram_we = table_write;
+    end
+  end
+
+  coc_ram_1p #(
+    .Depth(StepTableDepth),
+    .Width(StepEntryWidth)
+  ) u_step_ram (
+    .clk_i  (clk_i),
+    .req_i  (ram_req),
+    .we_i   (ram_we),
+    .addr_i (ram_addr),
+    .wdata_i(ram_wdata),
+    .rdata_o(ram_rdata)
+  );
+
+  assign step_rd_data_o = step_entry_t'(ram_rdata);
+
+  // Shadow readback
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_req_q <= 1'b0;
+      shadow_addr_q <= '0;
+    end else if (access && region_q == REGION_SHADOW && !write_q) begin
+      shadow_req_q <= 1'b1;
+      shadow_addr_q.subch <= subch_id_t'(addr_q[15:12] - MapShadowFirst);
+      shadow_addr_q.rank <= addr_q[11:10];
+      shadow_addr_q.nibble <= addr_q[9:6];
+    end else if (shadow_rd_gnt_i) begin
+      shadow_req_q <= 1'b0;
+    end
+  end
+
+  assign shadow_rd_req_o = shadow_req_q;
+  assign shadow_rd_addr_o = shadow_addr_q;
+  assign slot = slot_e'(addr_q[5:2]);
+
+  always_comb begin
+    shadow_code = '0;
+    shadow_committed = 1'b0;
+    unique case (slot)
+      SLOT_RD_DQ_0, SLOT_RD_DQ_1, SLOT_RD_DQ_2, SLOT_RD_DQ_3: begin
+        shadow_code = shadow_rd_data_i.rd_dq[slot[1:0]];
+        shadow_committed = shadow_rd_data_i.committed[DLY_RD_DQ];
+      end
+      SLOT_WR_DQ_0, SLOT_WR_DQ_1, SLOT_WR_DQ_2, SLOT_WR_DQ_3: begin
+        shadow_code = shadow_rd_data_i.wr_dq[slot[1:0]];
+        shadow_committed = shadow_rd_data_i.committed[DLY_WR_DQ];
+      end
+      SLOT_RD_DQS: begin
+        shadow_code = shadow_rd_data_i.rd_dqs;
+        shadow_committed = shadow_rd_data_i.committed[DLY_RD_DQS];
+      end
+      SLOT_GATE_COARSE: begin
+        shadow_code = shadow_rd_data_i.gate_coarse;
+        shadow_committed = shadow_rd_data_i.committed[DLY_GATE_COARSE];
+      end
+      SLOT_GATE_FINE: begin
+        shadow_code = shadow_rd_data_i.gate_fine;
+        shadow_committed = shadow_rd_data_i.committed[DLY_GATE_FINE];
+      end
+      SLOT_WR_DQS: begin
+        shadow_code = shadow_rd_data_i.wr_dqs;
+        shadow_committed = shadow_rd_data_i.committed[DLY_WR_DQS];
+      end
+      SLOT_HOST_VREF: begin
+        shadow_code = shadow_rd_data_i.host_vref;
+        shadow_committed = shadow_rd_data_i.committed[DLY_HOST_VREF];
+      end
+      default: ;
+    endcase
+  end
+
+  // The protection bits carry no meaning for this block
+  logic unused_pprot;
+  assign unused_pprot = ^pprot_i;
+
+  `COC_ASSERT_INIT(subch_range_a, NumSubch >= 1 && NumSubch <= MaxSubch)
+  `COC_ASSERT_INIT(nibble_range_a, NumNibbles >= 2 && NumNibbles <= MaxNibbles)
+  `COC_ASSERT_INIT(rank_range_a, NumRanks >= 1 && NumRanks <= MaxRanks)
+  `COC_ASSERT_INIT(code_range_a, CodeWidth >= 4 && CodeWidth <= MaxCodeWidth)
+  `COC_ASSERT_INIT(addr_width_a, ApbAddrWidth >= MapAddrWidth)
+  `COC_ASSERT_INIT(table_depth_a, StepTableDepth == 2 ** StepAddrWidth)
+
+  // APB4 requester rules: the transfer holds until pready
+  `COC_ASSERT(apb_hold_a,
+              state_q != APB_IDLE && !pready_o |=> psel_i && penable_i && $stable(paddr_i) &&
+              $stable(pwrite_i) && $stable(pwdata_i) && $stable(pstrb_i))
+  `COC_ASSERT(apb_ready_in_access_a, pready_o |-> psel_i && penable_i)
+  `COC_ASSERT(apb_error_with_ready_a, pslverr_o |-> pready_o)
+  `COC_ASSERT(apb_access_a, setup |=> psel_i && penable_i && $stable(paddr_i))
+  `COC_ASSERT(apb_wait_state_a, setup |=> !pready_o)
+  `COC_ASSERT(apb_init_stretch_a, pready_o |-> init_done_q)
+
+  // The sequencer always gets the table RAM
+  `COC_ASSERT(step_priority_a, step_rd_req_i |-> ram_req && !ram_we && ram_addr == step_rd_addr_i)
+  `COC_ASSERT(table_write_idle_a, table_write |-> engine_idle_i)
+
+  // Shadow read handshake with coc_dly
+  `COC_ASSERT(shadow_req_hold_a,
+              shadow_rd_req_o && !shadow_rd_gnt_i |=> shadow_rd_req_o && $stable(shadow_rd_addr_o))
+  `COC_ASSERT(shadow_gnt_with_req_a, shadow_rd_gnt_i |-> shadow_rd_req_o)
+  `COC_ASSERT(shadow_valid_after_gnt_a, shadow_rd_req_o && shadow_rd_gnt_i |=> shadow_rd_valid_i)
+  `COC_ASSERT(shadow_valid_expected_a, shadow_rd_valid_i |-> state_q == APB_SHADOW_WAIT)
+
+  // Engine enable only after initialization and with no page short of quantum
+  `COC_ASSERT(init_done_stays_a, init_done_q |=> init_done_q)
+  `COC_ASSERT(enable_after_init_a, glb_cfg_q.engine_enable |-> init_done_q)
+  `COC_ASSERT(enable_checked_a, $rose(glb_cfg_q.engine_enable) |-> $past(quantum_short == '0))
+
+  `COC_ASSERT_KNOWN(pready_known_a, pready_o)
+  `COC_ASSERT_KNOWN(shadow_req_known_a, shadow_rd_req_o)
+  `COC_ASSERT_KNOWN(submit_known_a, job_submit_o)
+
+endmodule
+// verilator lint_on SYNCASYNCNET

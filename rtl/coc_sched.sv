@@ -1,0 +1,323 @@
+// Engine scheduler
+//
+// Subchannels share the engine by deficit round robin, one slice per visit.
+// While a slice runs we keep picking the next candidate from the registered
+// eligibility of every subchannel, so the handoff only waits for the
+// pipeline to settle on the final deficit and budget of the old slice. The
+// slice limit is the smallest of the slice maximum, the credited deficit and
+// the budget left less the release allowance.
+
+`include "coc_assert.svh"
+
+// The configuration structs carry the fields of every unit, and only some are
+// used here.
+// verilator lint_off UNUSEDSIGNAL
+// The assertion macros use rst_ni in their disable condition, which Verilator
+// counts as a synchronous use of an asynchronous reset.
+// verilator lint_off SYNCASYNCNET
+module coc_sched
+  import coc_pkg::*;
+#(
+  parameter int unsigned NumSubch = 8,
+  parameter int unsigned NumRanks = 2
+) (
+  input  logic clk_i,
+  input  logic rst_ni,
+
+  input  glb_cfg_t glb_cfg_i,
+  input  page_cfg_t [NumSubch-1:0] page_cfg_i,
+
+  // Job submission from the pages
+  input  logic [NumSubch-1:0] job_submit_i,
+  input  job_t [NumSubch-1:0] job_i,
+
+  // Handshake state from coc_dfi
+  input  logic [NumSubch-1:0] fenced_i,
+  input  logic [NumSubch-1:0] mstr_busy_i,
+  input  logic [NumSubch-1:0] mstr_ready_i,
+
+  // Cleanup still owed after a lost window or reset
+  input  logic [NumSubch-1:0] dirty_i,
+
+  // Slice grant to coc_dfi and coc_seq
+  output logic slice_start_o,
+  output slice_grant_t slice_grant_o,
+  output logic owner_valid_o,
+  output subch_id_t owner_o,
+  output logic [NumSubch-1:0] next_candidate_o,
+
+  // Slice end from coc_seq
+  input  logic slice_done_i,
+  input  slice_result_t slice_result_i,
+
+  output sched_status_t [NumSubch-1:0] status_o
+);
+// verilator lint_on SYNCASYNCNET
+// verilator lint_on UNUSEDSIGNAL
+
+  // Cycles from the last charge to a settled candidate: one per register stage
+  // of coc_sched_subch and one for the pick
+  localparam int unsigned SettleCycles = 3;
+  localparam int unsigned SettleWidth = 2;
+  localparam int unsigned DeficitWidth = 16;
+  localparam int unsigned IndexWidth = (NumSubch > 1) ? $clog2(NumSubch) : 1;
+
+  typedef logic [IndexWidth-1:0] index_t;
+
+  typedef enum logic [1:0] {
+    ENG_IDLE,
+    ENG_SLICE,
+    ENG_SETTLE
+  } engine_state_e;
+
+  engine_state_e state_q, state_d;
+  logic [SettleWidth-1:0] settle_q, settle_d;
+  logic done_seen_q, done_seen_d;
+
+  // Budget windows
+  logic [BudgetWidth-1:0] window_count_q;
+  logic window_first;
+
+  // Per-subchannel state
+  logic [NumSubch-1:0] eligible;
+  logic [NumSubch-1:0] short;
+  logic [NumSubch-1:0] grantable;
+  logic [NumSubch-1:0][SliceWidth-1:0] limit;
+  job_t [NumSubch-1:0] active_job;
+  logic [NumSubch-1:0] new_job;
+  logic [NumSubch-1:0] result_valid;
+
+  // Candidate pick
+  index_t pointer_q, pointer_d;
+  logic candidate_valid_q, candidate_valid_d;
+  index_t candidate_q, candidate_d;
+  logic [NumSubch-1:0] at_or_after_pointer;
+  logic [NumSubch-1:0] before_candidate;
+  logic [NumSubch-1:0] skipped;
+
+  // Grant
+  logic grant_fire;
+  logic credit_pass;
+  logic [NumSubch-1:0] grant;
+  logic [NumSubch-1:0] credit;
+  logic engine_free;
+  logic start_q;
+  slice_grant_t grant_q, grant_d;
+  logic owner_valid_q, owner_valid_d;
+  index_t owner_q, owner_d;
+
+  // Budget windows, common to every subchannel
+  assign window_first = (window_count_q == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_count_q <= '0;
+    end else if ((window_count_q + 1'b1) >= glb_cfg_i.budget_window) begin
+      window_count_q <= '0;
+    end else begin
+      window_count_q <= window_count_q + 1'b1;
+    end
+  end
+
+  for (genvar s = 0; s < NumSubch; s++) begin : g_subch
+    assign result_valid[s] = slice_done_i && (slice_result_i.subch == subch_id_t'(s));
+
+    coc_sched_subch #(
+      .DeficitWidth(DeficitWidth)
+    ) u_subch (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .glb_cfg_i      (glb_cfg_i),
+      .page_cfg_i     (page_cfg_i[s]),
+      .submit_i       (job_submit_i[s]),
+      .job_i          (job_i[s]),
+      .fenced_i       (fenced_i[s]),
+      .busy_i         (mstr_busy_i[s]),
+      .ready_i        (mstr_ready_i[s]),
+      .dirty_i        (dirty_i[s]),
+      .window_first_i (window_first),
+      .grant_i        (grant[s]),
+      .credit_i       (credit[s]),
+      .result_valid_i (result_valid[s]),
+      .result_done_i  (slice_result_i.job_done),
+      .result_failed_i(slice_result_i.job_failed),
+      .eligible_o     (eligible[s]),
+      .short_o        (short[s]),
+      .limit_o        (limit[s]),
+      .grantable_o    (grantable[s]),
+      .job_o          (active_job[s]),
+      .new_job_o      (new_job[s]),
+      .status_o       (status_o[s])
+    );
+  end
+
+  // Round-robin pick, first eligible at or after the pointer
+  always_comb begin
+    logic [NumSubch-1:0] ahead;
+
+    for (int s = 0; s < NumSubch; s++) begin
+      at_or_after_pointer[s] = (index_t'(s) >= pointer_q);
+      before_candidate[s]    = (index_t'(s) < candidate_q);
+    end
+
+    ahead             = eligible & at_or_after_pointer;
+    candidate_valid_d = (eligible != '0);
+    candidate_d       = '0;
+    for (int s = NumSubch - 1; s >= 0; s--) begin
+      if (ahead != '0 ? ahead[s] : eligible[s]) begin
+        candidate_d = index_t'(s);
+      end
+    end
+  end
+
+  // Visits passed over for want of deficit are credited at the grant
+  assign skipped = (candidate_q >= pointer_q) ? (at_or_after_pointer & before_candidate) :
+                                                (at_or_after_pointer | before_candidate);
+
+  // Engine handoff
+  assign engine_free = (done_seen_q || slice_done_i) &&
+                       (!mstr_busy_i[owner_q] || fenced_i[owner_q]);
+  assign grant_fire  = (state_q == ENG_IDLE) && candidate_valid_q && grantable[candidate_q];
+  assign credit_pass = (state_q == ENG_IDLE) && !candidate_valid_q && (short != '0);
+
+  always_comb begin
+    grant  = '0;
+    credit = '0;
+    if (grant_fire) begin
+      grant[candidate_q] = 1'b1;
+      credit             = skipped & short;
+    end else if (credit_pass) begin
+      credit = short;
+    end
+  end
+
+  always_comb begin
+    state_d       = state_q;
+    settle_d      = settle_q;
+    done_seen_d   = done_seen_q;
+    pointer_d     = pointer_q;
+    grant_d       = grant_q;
+    owner_valid_d = owner_valid_q;
+    owner_d       = owner_q;
+
+    unique case (state_q)
+      ENG_IDLE: begin
+        if (grant_fire) begin
+          state_d         = ENG_SLICE;
+          done_seen_d     = 1'b0;
+          owner_valid_d   = 1'b1;
+          owner_d         = candidate_q;
+          pointer_d       = (candidate_q == index_t'(NumSubch - 1)) ? '0 : candidate_q + 1'b1;
+          grant_d.subch   = subch_id_t'(candidate_q);
+          grant_d.job     = active_job[candidate_q];
+          grant_d.new_job = new_job[candidate_q];
+          grant_d.cleanup = dirty_i[candidate_q];
+          grant_d.limit   = limit[candidate_q];
+        end else if (credit_pass) begin
+          state_d  = ENG_SETTLE;
+          settle_d = '0;
+        end
+      end
+      ENG_SLICE: begin
+        if (slice_done_i) begin
+          done_seen_d = 1'b1;
+        end
+        if (engine_free) begin
+          state_d       = ENG_SETTLE;
+          settle_d      = '0;
+          owner_valid_d = 1'b0;
+        end
+      end
+      ENG_SETTLE: begin
+        settle_d = settle_q + 1'b1;
+        if (settle_q == SettleWidth'(SettleCycles - 1)) begin
+          state_d = ENG_IDLE;
+        end
+      end
+      default: state_d = ENG_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q           <= ENG_IDLE;
+      settle_q          <= '0;
+      done_seen_q       <= 1'b0;
+      pointer_q         <= '0;
+      candidate_valid_q <= 1'b0;
+      candidate_q       <= '0;
+      start_q           <= 1'b0;
+      grant_q           <= '0;
+      owner_valid_q     <= 1'b0;
+      owner_q           <= '0;
+    end else begin
+      state_q           <= state_d;
+      settle_q          <= settle_d;
+      done_seen_q       <= done_seen_d;
+      pointer_q         <= pointer_d;
+      candidate_valid_q <= candidate_valid_d;
+      candidate_q       <= candidate_d;
+      start_q           <= grant_fire;
+      grant_q           <= grant_d;
+      owner_valid_q     <= owner_valid_d;
+      owner_q           <= owner_d;
+    end
+  end
+
+  assign slice_start_o = start_q;
+  assign slice_grant_o = grant_q;
+  assign owner_valid_o = owner_valid_q;
+  assign owner_o       = subch_id_t'(owner_q);
+
+  always_comb begin
+    next_candidate_o = '0;
+    if (candidate_valid_q) begin
+      next_candidate_o[candidate_q] = 1'b1;
+    end
+  end
+
+  `COC_ASSERT_INIT(subch_range_a, NumSubch >= 1 && NumSubch <= MaxSubch)
+  `COC_ASSERT_INIT(rank_range_a, NumRanks >= 1 && NumRanks <= MaxRanks)
+
+`ifndef SYNTHESIS
+  logic [NumSubch-1:0] owner_mask;
+  logic [NumSubch-1:0] stray_busy_q;
+  logic [NumSubch-1:0] stray_busy;
+
+  always_comb begin
+    owner_mask = '0;
+    if (owner_valid_q) begin
+      owner_mask[owner_q] = 1'b1;
+    end
+  end
+
+  // An acknowledge outside the owner's handshake fences within a cycle
+  assign stray_busy = mstr_busy_i & ~fenced_i & ~owner_mask;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stray_busy_q <= '0;
+    end else begin
+      stray_busy_q <= stray_busy;
+    end
+  end
+
+  `COC_ASSERT(one_owner_a, (stray_busy & stray_busy_q) == '0)
+  `COC_ASSERT(owner_is_grant_a, owner_valid_q |-> owner_o == grant_q.subch)
+  `COC_ASSERT(start_sets_owner_a, slice_start_o |-> owner_valid_o)
+  `COC_ASSERT(grant_eligible_a,
+              grant_fire |-> glb_cfg_i.engine_enable && page_cfg_i[candidate_q].enable &&
+                             !fenced_i[candidate_q] && mstr_ready_i[candidate_q] &&
+                             (status_o[candidate_q].job_active || dirty_i[candidate_q]))
+  `COC_ASSERT(grant_limit_a, slice_start_o |-> slice_grant_o.limit <= SliceWidth'(SliceMaxCycles))
+  `COC_ASSERT(grant_stable_a, owner_valid_q && !slice_start_o |-> $stable(grant_q))
+  `COC_ASSERT(done_for_owner_a,
+              slice_done_i |-> state_q == ENG_SLICE && slice_result_i.subch == owner_o)
+  if (NumSubch < (1 << IndexWidth)) begin : g_range
+    `COC_ASSERT(candidate_in_range_a, candidate_valid_q |-> candidate_q <= index_t'(NumSubch - 1))
+  end
+  `COC_COVER(credit_pass_c, credit_pass)
+  `COC_COVER(handoff_c, slice_start_o && $past(state_q == ENG_SETTLE, 2))
+`endif
+
+endmodule

@@ -1,0 +1,355 @@
+// Delay writes and shadow reads of the sequencer
+//
+// A walk issues one write for every bit or nibble of one field and rank:
+// scratch codes of a sweep, commits of the eye centers as they stream in, or
+// restores from the shadow. Shadow reads at a pass start give the committed
+// flags for restores and the tracking change of the DQS codes since the pass
+// began, which offsets sweeps and commits of a DQS field.
+
+`include "coc_assert.svh"
+
+module coc_seq_dly
+  import coc_pkg::*;
+#(
+  parameter int unsigned NumNibbles = 10,
+  parameter int unsigned CodeWidth = 7
+) (
+  input  logic clk_i,
+  // verilator lint_off SYNCASYNCNET
+  // The assertions' disable iff samples the asynchronous reset synchronously
+  input  logic rst_ni,
+  // verilator lint_on SYNCASYNCNET
+
+  input  subch_id_t owner_i,
+  input  rank_id_t rank_i,
+  input  logic live_i,
+  input  logic flush_i,
+
+  // Shadow words of the rank
+  input  logic shadow_start_i,
+  output logic shadow_busy_o,
+  input  logic base_valid_i,
+  input  logic [NumNibbles-1:0][CodeWidth-1:0] base_rd_dqs_i,
+  input  logic [NumNibbles-1:0][CodeWidth-1:0] base_wr_dqs_i,
+  output logic base_write_o,
+  output nibble_id_t base_nibble_o,
+  output logic [CodeWidth-1:0] base_rd_dqs_o,
+  output logic [CodeWidth-1:0] base_wr_dqs_o,
+  output logic shadow_rd_req_o,
+  output shadow_addr_t shadow_rd_addr_o,
+  input  logic shadow_rd_gnt_i,
+  input  logic shadow_rd_valid_i,
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the committed flags and the tracked DQS codes are read here
+  input  shadow_word_t shadow_rd_data_i,
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Eye centers
+  input  logic result_clear_i,
+  input  logic result_valid_i,
+  // verilator lint_off UNUSEDSIGNAL
+  // Widths and the Vref row belong to the 2D kinds
+  input  eye_result_t result_i,
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Walks
+  input  logic walk_start_i,
+  input  dly_op_e walk_op_i,
+  input  dly_field_e walk_field_i,
+  input  logic [CodeWidth-1:0] walk_code_i,
+  output logic walk_idle_o,
+  output logic empty_found_o,
+  output logic empty_dead_o,
+  output nibble_id_t empty_nibble_o,
+  output bit_id_t empty_bit_o,
+
+  // Sequencer source of coc_dly
+  output logic dly_valid_o,
+  output dly_req_t dly_req_o,
+  input  logic dly_ready_i,
+  input  logic dly_done_i,
+  input  logic dly_drop_i
+);
+
+  localparam int unsigned NumBits = BitsPerNibble * NumNibbles;
+  localparam int unsigned OutstandingWidth = $clog2(NumBits + 4) + 1;
+  localparam int unsigned LastNibbleValue = NumNibbles - 1;
+  localparam bit_id_t LastBit = bit_id_t'(BitsPerNibble - 1);
+  localparam int unsigned ShadowCountWidth = $clog2(NumNibbles + 1);
+  localparam int unsigned NibbleIndexWidth = (NumNibbles > 1) ? $clog2(NumNibbles) : 1;
+
+  typedef logic [NibbleIndexWidth-1:0] nibble_index_t;
+
+  typedef logic [CodeWidth-1:0] code_short_t;
+
+  function automatic logic field_per_bit(dly_field_e field);
+    field_per_bit = (field == DLY_RD_DQ) || (field == DLY_WR_DQ);
+  endfunction
+
+  // Shadow read state
+  logic shadow_req_q;
+  logic shadow_busy_q;
+  nibble_index_t shadow_next_q;
+  nibble_index_t shadow_granted_q;
+  logic [ShadowCountWidth-1:0] shadow_count_q;
+  logic [NumNibbles-1:0][NumFields-1:0] committed_q;
+  code_short_t [NumNibbles-1:0] offset_rd_q;
+  code_short_t [NumNibbles-1:0] offset_wr_q;
+  logic base_write_q;
+  nibble_index_t base_nibble_q;
+  code_short_t base_rd_dqs_q;
+  code_short_t base_wr_dqs_q;
+
+  // Eye results
+  logic [NumNibbles-1:0] got_q;
+  logic [NumNibbles-1:0][BitsPerNibble-1:0] empty_q;
+  code_short_t [NumNibbles-1:0][BitsPerNibble-1:0] center_q;
+
+  // Walk state
+  logic walk_active_q;
+  dly_op_e walk_op_q;
+  dly_field_e walk_field_q;
+  logic walk_per_bit_q;
+  code_short_t walk_code_q;
+  nibble_index_t walk_nibble_q;
+  bit_id_t walk_bit_q;
+  logic out_valid_q;
+  dly_req_t out_req_q;
+  logic [OutstandingWidth-1:0] outstanding_q;
+  logic empty_found_q;
+  logic empty_dead_q;
+  nibble_index_t empty_nibble_q;
+  nibble_index_t result_nibble;
+  nibble_index_t commit_nibble;
+  bit_id_t empty_bit_q;
+
+  logic xfer;
+  logic slot_free;
+  logic walk_stall;
+  logic walk_skip;
+  logic walk_issue;
+  logic walk_last;
+  bit_id_t lane;
+  code_short_t offset;
+  code_short_t walk_code;
+
+  assign result_nibble = nibble_index_t'(result_i.nibble);
+  assign commit_nibble = nibble_index_t'(out_req_q.write.nibble);
+
+  // Shadow reads, one nibble per grant with data the cycle after
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_req_q <= 1'b0;
+      shadow_busy_q <= 1'b0;
+      shadow_next_q <= '0;
+      shadow_granted_q <= '0;
+      shadow_count_q <= '0;
+    end else if (shadow_start_i) begin
+      shadow_req_q <= 1'b1;
+      shadow_busy_q <= 1'b1;
+      shadow_next_q <= '0;
+      shadow_count_q <= '0;
+    end else begin
+      if (shadow_req_q && shadow_rd_gnt_i) begin
+        shadow_granted_q <= shadow_next_q;
+        shadow_next_q <= shadow_next_q + 1'b1;
+        if (int'(shadow_next_q) == LastNibbleValue) begin
+          shadow_req_q <= 1'b0;
+        end
+      end
+      if (shadow_rd_valid_i && shadow_busy_q) begin
+        shadow_count_q <= shadow_count_q + 1'b1;
+        if (shadow_count_q == ShadowCountWidth'(NumNibbles - 1)) begin
+          shadow_busy_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign shadow_rd_req_o = shadow_req_q;
+  assign shadow_rd_addr_o = '{subch: owner_i, rank: rank_i, nibble: nibble_id_t'(shadow_next_q)};
+  assign shadow_busy_o = shadow_busy_q;
+
+  // Offsets are the tracking change since the pass took its base
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      committed_q <= '0;
+      offset_rd_q <= '0;
+      offset_wr_q <= '0;
+      base_write_q <= 1'b0;
+      base_nibble_q <= '0;
+      base_rd_dqs_q <= '0;
+      base_wr_dqs_q <= '0;
+    end else begin
+      base_write_q <= 1'b0;
+      if (shadow_rd_valid_i && shadow_busy_q) begin
+        committed_q[shadow_granted_q] <= shadow_rd_data_i.committed;
+        if (base_valid_i) begin
+          offset_rd_q[shadow_granted_q] <= code_short_t'(shadow_rd_data_i.rd_dqs) -
+                                           base_rd_dqs_i[shadow_granted_q];
+          offset_wr_q[shadow_granted_q] <= code_short_t'(shadow_rd_data_i.wr_dqs) -
+                                           base_wr_dqs_i[shadow_granted_q];
+        end else begin
+          offset_rd_q[shadow_granted_q] <= '0;
+          offset_wr_q[shadow_granted_q] <= '0;
+          base_write_q <= 1'b1;
+          base_nibble_q <= shadow_granted_q;
+          base_rd_dqs_q <= code_short_t'(shadow_rd_data_i.rd_dqs);
+          base_wr_dqs_q <= code_short_t'(shadow_rd_data_i.wr_dqs);
+        end
+      end
+      if (out_valid_q && xfer && out_req_q.op == DLY_OP_COMMIT) begin
+        committed_q[commit_nibble][out_req_q.write.field] <= 1'b1;
+      end
+    end
+  end
+
+  assign base_write_o = base_write_q;
+  assign base_nibble_o = nibble_id_t'(base_nibble_q);
+  assign base_rd_dqs_o = base_rd_dqs_q;
+  assign base_wr_dqs_o = base_wr_dqs_q;
+
+  // Eye results, one nibble a beat
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      got_q <= '0;
+      empty_q <= '0;
+    end else if (result_clear_i) begin
+      got_q <= '0;
+    end else if (result_valid_i) begin
+      got_q[result_nibble] <= 1'b1;
+      empty_q[result_nibble] <= result_i.empty;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (result_valid_i && !result_clear_i) begin
+      for (int b = 0; b < BitsPerNibble; b++) begin
+        center_q[result_nibble][b] <= code_short_t'(result_i.center[b]);
+      end
+    end
+  end
+
+  // Walk step
+  assign xfer = dly_valid_o && dly_ready_i;
+  assign slot_free = !out_valid_q || xfer;
+  assign lane = walk_per_bit_q ? walk_bit_q : '0;
+  assign walk_stall = (walk_op_q == DLY_OP_COMMIT) && !got_q[walk_nibble_q];
+
+  always_comb begin
+    unique case (walk_op_q)
+      DLY_OP_COMMIT: walk_skip = empty_q[walk_nibble_q][lane];
+      DLY_OP_RESTORE: walk_skip = !committed_q[walk_nibble_q][walk_field_q];
+      default: walk_skip = 1'b0;
+    endcase
+  end
+
+  assign walk_issue = walk_active_q && slot_free && !walk_stall;
+  assign walk_last = (int'(walk_nibble_q) == LastNibbleValue) && (!walk_per_bit_q || walk_bit_q == LastBit);
+
+  always_comb begin
+    unique case (walk_field_q)
+      DLY_RD_DQS: offset = offset_rd_q[walk_nibble_q];
+      DLY_WR_DQS: offset = offset_wr_q[walk_nibble_q];
+      default: offset = '0;
+    endcase
+    unique case (walk_op_q)
+      DLY_OP_SCRATCH: walk_code = walk_code_q + offset;
+      DLY_OP_COMMIT: walk_code = center_q[walk_nibble_q][lane] + offset;
+      default: walk_code = '0;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_active_q <= 1'b0;
+      walk_op_q <= DLY_OP_SCRATCH;
+      walk_field_q <= DLY_RD_DQ;
+      walk_per_bit_q <= 1'b0;
+      walk_code_q <= '0;
+      walk_nibble_q <= '0;
+      walk_bit_q <= '0;
+      out_valid_q <= 1'b0;
+      out_req_q <= '0;
+      empty_found_q <= 1'b0;
+      empty_dead_q <= 1'b0;
+      empty_nibble_q <= '0;
+      empty_bit_q <= '0;
+    end else if (flush_i) begin
+      walk_active_q <= 1'b0;
+      out_valid_q <= 1'b0;
+    end else if (walk_start_i) begin
+      walk_active_q <= 1'b1;
+      walk_op_q <= walk_op_i;
+      walk_field_q <= walk_field_i;
+      walk_per_bit_q <= field_per_bit(walk_field_i);
+      walk_code_q <= walk_code_i;
+      walk_nibble_q <= '0;
+      walk_bit_q <= '0;
+      if (walk_op_i == DLY_OP_COMMIT) begin
+        empty_found_q <= 1'b0;
+      end
+    end else begin
+      if (xfer) begin
+        out_valid_q <= 1'b0;
+      end
+      if (walk_issue) begin
+        if (!walk_skip) begin
+          out_valid_q <= 1'b1;
+          out_req_q.op <= walk_op_q;
+          out_req_q.write.subch <= owner_i;
+          out_req_q.write.rank <= rank_i;
+          out_req_q.write.nibble <= nibble_id_t'(walk_nibble_q);
+          out_req_q.write.bit_sel <= lane;
+          out_req_q.write.field <= walk_field_q;
+          out_req_q.write.code <= code_t'(walk_code);
+        end else if (walk_op_q == DLY_OP_COMMIT && !empty_found_q) begin
+          empty_found_q <= 1'b1;
+          empty_dead_q <= !walk_per_bit_q || (&empty_q[walk_nibble_q]);
+          empty_nibble_q <= walk_nibble_q;
+          empty_bit_q <= lane;
+        end
+        if (walk_last) begin
+          walk_active_q <= 1'b0;
+        end else if (walk_per_bit_q && walk_bit_q != LastBit) begin
+          walk_bit_q <= walk_bit_q + 1'b1;
+        end else begin
+          walk_bit_q <= '0;
+          walk_nibble_q <= walk_nibble_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Writes in flight until coc_dly reports each done or dropped
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      outstanding_q <= '0;
+    end else begin
+      outstanding_q <= outstanding_q + OutstandingWidth'(xfer) - OutstandingWidth'(dly_done_i) -
+                       OutstandingWidth'(dly_drop_i);
+    end
+  end
+
+  assign dly_valid_o = out_valid_q && live_i;
+  assign dly_req_o = out_req_q;
+  assign walk_idle_o = !walk_active_q && !out_valid_q && (outstanding_q == '0);
+  assign empty_found_o = empty_found_q;
+  assign empty_dead_o = empty_dead_q;
+  assign empty_nibble_o = nibble_id_t'(empty_nibble_q);
+  assign empty_bit_o = empty_bit_q;
+
+  // Assertions
+  `COC_ASSERT(dly_stable_a, out_valid_q && !xfer && !flush_i |=> out_valid_q && $stable(out_req_q))
+  `COC_ASSERT(dly_live_a, dly_valid_o |-> live_i)
+  `COC_ASSERT(outstanding_no_underflow_a,
+              outstanding_q >= OutstandingWidth'(dly_done_i) + OutstandingWidth'(dly_drop_i))
+  `COC_ASSERT(walk_start_idle_a, walk_start_i |-> !walk_active_q && !out_valid_q)
+  `COC_ASSERT(shadow_req_held_a, shadow_rd_req_o && !shadow_rd_gnt_i |=> shadow_rd_req_o &&
+                                 $stable(shadow_rd_addr_o))
+  `COC_ASSERT(result_in_range_a, result_valid_i |-> int'(result_i.nibble) < NumNibbles)
+  `COC_ASSERT_KNOWN(dly_valid_known_a, dly_valid_o)
+  `COC_ASSERT_KNOWN(dly_req_known_a, dly_valid_o ? dly_req_o : '0)
+  `COC_ASSERT_KNOWN(shadow_req_known_a, shadow_rd_req_o)
+
+endmodule

@@ -1,0 +1,644 @@
+// Closed-loop read DQS tracking and write DQS drift moves
+//
+// Every nibble of every subchannel sums late minus early phase-detector counts
+// over its subchannel's interval. At expiry the subchannel's nibbles stream,
+// one a cycle, through one shared PI datapath, and a move that clears the dead
+// band becomes pending for every committed rank of the nibble. Pending moves
+// raise the subchannel's PHY-update request, and granted windows are drained in
+// grant order as delta writes through the delay port.
+
+`include "coc_assert.svh"
+
+// The assertion macros sample rst_ni in their disable condition, and the
+// linter takes that for a synchronous use of the asynchronous reset.
+// verilator lint_off SYNCASYNCNET
+module coc_track
+  import coc_pkg::*;
+#(
+  parameter int unsigned NumSubch = 8,
+  parameter int unsigned NumNibbles = 10,
+  parameter int unsigned NumRanks = 2,
+  parameter int unsigned CodeWidth = 7
+) (
+  input  logic clk_i,
+  input  logic rst_ni,
+
+  input  page_cfg_t [NumSubch-1:0] page_cfg_i,
+
+  // Phase detector counts from live reads
+  input  logic [NumSubch-1:0] pd_valid_i,
+  input  logic [NumSubch-1:0][NumNibbles-1:0][PdCountWidth-1:0] pd_early_i,
+  input  logic [NumSubch-1:0][NumNibbles-1:0][PdCountWidth-1:0] pd_late_i,
+
+  // Handshake state
+  input  logic [NumSubch-1:0] mstr_busy_i,
+  input  logic [NumSubch-1:0] fenced_i,
+  input  logic [NumSubch-1:0] dirty_i,
+  input  logic [NumSubch-1:0] upd_win_i,
+  output logic [NumSubch-1:0] upd_want_o,
+  output logic [NumSubch-1:0] upd_done_o,
+
+  // Moves to coc_dly
+  output logic dly_valid_o,
+  output dly_req_t dly_req_o,
+  input  logic dly_ready_i,
+  input  logic dly_done_i,
+  input  logic dly_drop_i,
+
+  // Writes that landed, from every source
+  input  logic dly_event_valid_i,
+  input  dly_event_t dly_event_i,
+
+  // Job ends and oscillator counts from coc_seq
+  input  logic [NumSubch-1:0] job_end_i,
+  input  logic osc_valid_i,
+  input  osc_tag_t osc_tag_i,
+  input  logic [NumNibbles-1:0][MrDataWidth-1:0] osc_data_i,
+
+  output track_status_t [NumSubch-1:0] status_o
+);
+
+  // Loop formats
+  localparam int unsigned IntervalWidth = 16;
+  localparam int unsigned IntervalMin = 256;
+  localparam int unsigned DiffWidth = 21;
+  localparam int unsigned IntegWidth = 24;
+  localparam int unsigned FracBits = 18;
+  localparam int unsigned GainWidth = 8;
+  localparam int unsigned StepWidth = 4;
+  localparam int unsigned MoveWidth = 5;
+
+  // Indices and drain
+  localparam int unsigned SubchSel = (NumSubch > 1) ? $clog2(NumSubch) : 1;
+  localparam int unsigned RankSel = (NumRanks > 1) ? $clog2(NumRanks) : 1;
+  localparam int unsigned NibbleSel = (NumNibbles > 1) ? $clog2(NumNibbles) : 1;
+  localparam int unsigned SlotsPerRank = 2 * NumNibbles;
+  localparam int unsigned SlotSel = $clog2(SlotsPerRank);
+  localparam int unsigned MaxOutstanding = 4;
+  localparam int unsigned OutstandingWidth = $clog2(MaxOutstanding + 1);
+
+  typedef logic signed [DiffWidth-1:0] diff_t;
+  typedef logic signed [IntegWidth-1:0] integ_t;
+  typedef logic signed [MoveWidth-1:0] move_t;
+
+  typedef enum logic [1:0] {
+    DRAIN_IDLE,
+    DRAIN_ISSUE,
+    DRAIN_WAIT
+  } drain_state_e;
+
+  // Subchannel state
+  logic [NumSubch-1:0] enabled;
+  logic [NumSubch-1:0] running;
+  logic [NumSubch-1:0] landed;
+  logic [NumSubch-1:0] restart;
+  logic [NumSubch-1:0] counting;
+  logic [NumSubch-1:0] expire;
+  logic [NumSubch-1:0] stream_done;
+
+  logic event_commit;
+  logic event_commit_rd_dqs;
+  logic event_delta_rd_dqs;
+
+  assign event_commit = dly_event_valid_i & dly_event_i.op == DLY_OP_COMMIT;
+  assign event_commit_rd_dqs = event_commit & dly_event_i.field == DLY_RD_DQS;
+  assign event_delta_rd_dqs = dly_event_valid_i & dly_event_i.op == DLY_OP_DELTA &
+                              dly_event_i.field == DLY_RD_DQS;
+
+  always_comb begin
+    for (int unsigned s = 0; s < NumSubch; s++) begin
+      enabled[s] = page_cfg_i[s].track_enable & ~fenced_i[s];
+      running[s] = enabled[s] & ~dirty_i[s];
+      // Counts taken on a code that has since changed are dropped
+      landed[s] = dly_event_valid_i & dly_event_i.subch == subch_id_t'(s) &
+                  (dly_event_i.op == DLY_OP_COMMIT | dly_event_i.op == DLY_OP_DELTA);
+      restart[s] = ~running[s] | job_end_i[s] | landed[s];
+    end
+  end
+
+  // Interval timers
+  logic [NumSubch-1:0][IntervalWidth-1:0] interval_q;
+  logic [NumSubch-1:0] expired_q;
+
+  always_comb begin
+    for (int unsigned s = 0; s < NumSubch; s++) begin
+      logic [IntervalWidth-1:0] limit;
+      limit = (page_cfg_i[s].track_interval < IntervalWidth'(IntervalMin)) ?
+              IntervalWidth'(IntervalMin) : page_cfg_i[s].track_interval;
+      counting[s] = running[s] & ~mstr_busy_i[s] & ~expired_q[s];
+      expire[s] = counting[s] & ~restart[s] & (interval_q[s] >= limit - 1'b1);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      interval_q <= '0;
+      expired_q <= '0;
+    end else begin
+      for (int unsigned s = 0; s < NumSubch; s++) begin
+        if (restart[s] || stream_done[s]) begin
+          interval_q[s] <= '0;
+          expired_q[s] <= 1'b0;
+        end else if (expire[s]) begin
+          expired_q[s] <= 1'b1;
+        end else if (counting[s]) begin
+          interval_q[s] <= interval_q[s] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Early and late counts, summed as late minus early
+  diff_t [NumSubch-1:0][NumNibbles-1:0] acc_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_q <= '0;
+    end else begin
+      for (int unsigned s = 0; s < NumSubch; s++) begin
+        for (int unsigned n = 0; n < NumNibbles; n++) begin
+          if (restart[s] || stream_done[s]) begin
+            acc_q[s][n] <= '0;
+          end else if (counting[s] && pd_valid_i[s]) begin
+            acc_q[s][n] <= acc_q[s][n] + diff_t'($signed({1'b0, pd_late_i[s][n]})) -
+                           diff_t'($signed({1'b0, pd_early_i[s][n]}));
+          end
+        end
+      end
+    end
+  end
+
+  // Committed read DQS fields and pending read DQS moves
+  logic [NumSubch-1:0][NumNibbles-1:0][NumRanks-1:0] committed_q;
+  logic [NumSubch-1:0][NumNibbles-1:0][NumRanks-1:0] pend_rank_q;
+  logic [NumSubch-1:0][NumNibbles-1:0][MoveWidth-1:0] pend_move_q;
+  integ_t [NumSubch-1:0][NumNibbles-1:0] integ_q;
+  logic [NumSubch-1:0][NumNibbles-1:0] integ_we;
+
+  // Stream to the PI datapath, round robin over expired subchannels
+  logic stream_active_q;
+  logic [SubchSel-1:0] stream_subch_q;
+  logic [NibbleSel-1:0] stream_nibble_q;
+  logic [SubchSel-1:0] rr_q;
+  logic [NumSubch-1:0] stream_req;
+  logic stream_start;
+  logic [SubchSel-1:0] stream_pick;
+  logic stream_last;
+  logic stream_abort;
+
+  always_comb begin
+    logic found;
+    stream_req = expired_q & ~restart;
+    stream_start = ~stream_active_q & (|stream_req);
+    stream_pick = rr_q;
+    found = 1'b0;
+    for (int unsigned k = 0; k < NumSubch; k++) begin
+      logic [SubchSel-1:0] s;
+      s = SubchSel'((32'(rr_q) + k) % NumSubch);
+      if (stream_req[s] && !found) begin
+        stream_pick = s;
+        found = 1'b1;
+      end
+    end
+  end
+
+  assign stream_last = stream_nibble_q == NibbleSel'(NumNibbles - 1);
+  assign stream_abort = restart[stream_subch_q];
+
+  always_comb begin
+    stream_done = '0;
+    stream_done[stream_subch_q] = stream_active_q & stream_last;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stream_active_q <= 1'b0;
+      stream_subch_q <= '0;
+      stream_nibble_q <= '0;
+      rr_q <= '0;
+    end else if (stream_start) begin
+      stream_active_q <= 1'b1;
+      stream_subch_q <= stream_pick;
+      stream_nibble_q <= '0;
+      rr_q <= (stream_pick == SubchSel'(NumSubch - 1)) ? '0 : stream_pick + 1'b1;
+    end else if (stream_active_q) begin
+      stream_active_q <= ~stream_last & ~stream_abort;
+      stream_nibble_q <= stream_nibble_q + 1'b1;
+    end
+  end
+
+  // PI entry register
+  logic pi_in_valid_q;
+  subch_id_t pi_in_subch_q;
+  nibble_id_t pi_in_nibble_q;
+  diff_t pi_in_diff_q;
+  integ_t pi_in_integ_q;
+  logic [GainWidth-1:0] pi_in_kp_q;
+  logic [GainWidth-1:0] pi_in_ki_q;
+  logic [StepWidth-1:0] pi_in_dead_band_q;
+  logic [StepWidth-1:0] pi_in_step_q;
+  logic stream_feed;
+
+  assign stream_feed = stream_active_q & ~stream_abort &
+                       (|committed_q[stream_subch_q][stream_nibble_q]) &
+                       ~(|pend_rank_q[stream_subch_q][stream_nibble_q]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pi_in_valid_q <= 1'b0;
+    end else begin
+      pi_in_valid_q <= stream_feed;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stream_active_q) begin
+      pi_in_subch_q <= subch_id_t'(stream_subch_q);
+      pi_in_nibble_q <= nibble_id_t'(stream_nibble_q);
+      pi_in_diff_q <= acc_q[stream_subch_q][stream_nibble_q];
+      pi_in_integ_q <= integ_q[stream_subch_q][stream_nibble_q];
+      pi_in_kp_q <= page_cfg_i[stream_subch_q].track_kp;
+      pi_in_ki_q <= page_cfg_i[stream_subch_q].track_ki;
+      pi_in_dead_band_q <= page_cfg_i[stream_subch_q].track_dead_band;
+      pi_in_step_q <= page_cfg_i[stream_subch_q].track_step;
+    end
+  end
+
+  logic pi_out_valid;
+  subch_id_t pi_out_subch;
+  nibble_id_t pi_out_nibble;
+  integ_t pi_out_integ;
+  move_t pi_out_move;
+
+  coc_track_pi #(
+    .NumSubch  (NumSubch),
+    .CodeWidth (CodeWidth),
+    .DiffWidth (DiffWidth),
+    .IntegWidth(IntegWidth),
+    .FracBits  (FracBits),
+    .GainWidth (GainWidth),
+    .StepWidth (StepWidth),
+    .MoveWidth (MoveWidth)
+  ) u_pi (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .in_valid_i     (pi_in_valid_q),
+    .in_subch_i     (pi_in_subch_q),
+    .in_nibble_i    (pi_in_nibble_q),
+    .in_diff_i      (pi_in_diff_q),
+    .in_integ_i     (pi_in_integ_q),
+    .in_kp_i        (pi_in_kp_q),
+    .in_ki_i        (pi_in_ki_q),
+    .in_dead_band_i (pi_in_dead_band_q),
+    .in_step_i      (pi_in_step_q),
+    .kill_subch_i   (~enabled),
+    .kill_valid_i   (event_commit_rd_dqs),
+    .kill_subch_id_i(dly_event_i.subch),
+    .kill_nibble_i  (dly_event_i.nibble),
+    .out_valid_o    (pi_out_valid),
+    .out_subch_o    (pi_out_subch),
+    .out_nibble_o   (pi_out_nibble),
+    .out_integ_o    (pi_out_integ),
+    .out_move_o     (pi_out_move)
+  );
+
+  // Write-back of integrators and read DQS moves
+  always_comb begin
+    for (int unsigned s = 0; s < NumSubch; s++) begin
+      for (int unsigned n = 0; n < NumNibbles; n++) begin
+        integ_we[s][n] = pi_out_valid & pi_out_subch == subch_id_t'(s) &
+                         pi_out_nibble == nibble_id_t'(n) & ~(|pend_rank_q[s][n]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      committed_q <= '0;
+      pend_rank_q <= '0;
+      pend_move_q <= '0;
+      integ_q <= '0;
+    end else begin
+      for (int unsigned s = 0; s < NumSubch; s++) begin
+        for (int unsigned n = 0; n < NumNibbles; n++) begin
+          if (integ_we[s][n]) begin
+            integ_q[s][n] <= pi_out_integ;
+            if (pi_out_move != '0) begin
+              pend_rank_q[s][n] <= committed_q[s][n];
+              pend_move_q[s][n] <= $unsigned(pi_out_move);
+            end
+          end
+
+          for (int unsigned r = 0; r < NumRanks; r++) begin
+            if (dly_event_i.subch == subch_id_t'(s) && dly_event_i.rank == rank_id_t'(r) &&
+                dly_event_i.nibble == nibble_id_t'(n)) begin
+              // A retrain of the field wins over its pending move
+              if (event_commit_rd_dqs) begin
+                committed_q[s][n][r] <= 1'b1;
+                pend_rank_q[s][n][r] <= 1'b0;
+              end
+              if (event_delta_rd_dqs) begin
+                pend_rank_q[s][n][r] <= 1'b0;
+              end
+            end
+          end
+
+          if (!enabled[s]) begin
+            pend_rank_q[s][n] <= '0;
+            integ_q[s][n] <= '0;
+          end
+        end
+      end
+    end
+  end
+
+  // Write DQS drift
+  logic [NumSubch-1:0][NumRanks-1:0][NumNibbles-1:0] wr_pend_valid;
+  logic [NumSubch-1:0][NumRanks-1:0][NumNibbles-1:0][MoveWidth-1:0] wr_pend_move;
+
+  coc_track_wdrift #(
+    .NumSubch  (NumSubch),
+    .NumNibbles(NumNibbles),
+    .NumRanks  (NumRanks),
+    .CodeWidth (CodeWidth),
+    .StepWidth (StepWidth),
+    .MoveWidth (MoveWidth)
+  ) u_wdrift (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .page_cfg_i   (page_cfg_i),
+    .enabled_i    (enabled),
+    .osc_valid_i  (osc_valid_i),
+    .osc_tag_i    (osc_tag_i),
+    .osc_data_i   (osc_data_i),
+    .event_valid_i(dly_event_valid_i),
+    .event_i      (dly_event_i),
+    .pend_valid_o (wr_pend_valid),
+    .pend_move_o  (wr_pend_move)
+  );
+
+  // Update requests
+  logic [NumSubch-1:0] has_pending;
+  logic [NumSubch-1:0] want_q;
+
+  always_comb begin
+    for (int unsigned s = 0; s < NumSubch; s++) begin
+      has_pending[s] = (|pend_rank_q[s]) | (|wr_pend_valid[s]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      want_q <= '0;
+    end else begin
+      want_q <= running & has_pending;
+    end
+  end
+
+  assign upd_want_o = want_q;
+
+  // Granted windows in grant order, ties to the lower subchannel
+  logic [NumSubch-1:0] win_q;
+  logic [NumSubch-1:0] arrive;
+  logic [NumSubch-1:0] waiting_q;
+  logic [NumSubch-1:0][NumSubch-1:0] older_q;
+  logic [NumSubch-1:0] head;
+  logic head_valid;
+  logic [SubchSel-1:0] head_subch;
+  logic drain_start;
+
+  assign arrive = upd_win_i & ~win_q;
+
+  always_comb begin
+    logic found;
+    head = '0;
+    for (int unsigned i = 0; i < NumSubch; i++) begin
+      head[i] = waiting_q[i];
+      for (int unsigned j = 0; j < NumSubch; j++) begin
+        if (j != i && waiting_q[j] && older_q[j][i]) begin
+          head[i] = 1'b0;
+        end
+      end
+    end
+    head_valid = |head;
+    head_subch = '0;
+    found = 1'b0;
+    for (int unsigned i = 0; i < NumSubch; i++) begin
+      if (head[i] && !found) begin
+        head_subch = SubchSel'(i);
+        found = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      win_q <= '0;
+      waiting_q <= '0;
+      older_q <= '0;
+    end else begin
+      win_q <= upd_win_i;
+      for (int unsigned i = 0; i < NumSubch; i++) begin
+        if (arrive[i]) begin
+          waiting_q[i] <= 1'b1;
+        end else if (!upd_win_i[i] || (drain_start && head_subch == SubchSel'(i))) begin
+          waiting_q[i] <= 1'b0;
+        end
+        for (int unsigned j = 0; j < NumSubch; j++) begin
+          if (arrive[i] && arrive[j]) begin
+            older_q[i][j] <= i < j;
+          end else if (arrive[j]) begin
+            older_q[i][j] <= waiting_q[i];
+          end else if (arrive[i]) begin
+            older_q[i][j] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Drain of one subchannel, ranks ascending, read DQS then write DQS slots
+  drain_state_e drain_state_q;
+  logic [SubchSel-1:0] drain_subch_q;
+  logic [RankSel-1:0] drain_rank_q;
+  logic [SlotsPerRank-1:0] issued_q;
+  logic [OutstandingWidth-1:0] outstanding_q;
+  logic req_valid_q;
+  dly_req_t req_q;
+  logic [NumSubch-1:0] done_q;
+
+  logic [SlotsPerRank-1:0] slots;
+  logic [SlotsPerRank-1:0] remaining;
+  logic [SlotSel-1:0] slot;
+  logic slot_valid;
+  logic req_free;
+  logic req_load;
+  logic accepted;
+  logic drain_win;
+  logic last_rank;
+  dly_req_t req_next;
+
+  assign drain_win = upd_win_i[drain_subch_q];
+  assign accepted = dly_valid_o & dly_ready_i;
+  assign req_free = ~req_valid_q | accepted;
+  assign last_rank = drain_rank_q == RankSel'(NumRanks - 1);
+  assign drain_start = (drain_state_q == DRAIN_IDLE) & head_valid;
+
+  always_comb begin
+    logic found;
+    for (int unsigned n = 0; n < NumNibbles; n++) begin
+      slots[n] = pend_rank_q[drain_subch_q][n][drain_rank_q];
+      slots[NumNibbles+n] = wr_pend_valid[drain_subch_q][drain_rank_q][n];
+    end
+    remaining = slots & ~issued_q;
+    slot_valid = |remaining;
+    slot = '0;
+    found = 1'b0;
+    for (int unsigned k = 0; k < SlotsPerRank; k++) begin
+      if (remaining[k] && !found) begin
+        slot = SlotSel'(k);
+        found = 1'b1;
+      end
+    end
+  end
+
+  // At CodeWidth 4 the move's top bit is dropped, and the step clamp keeps it
+  // equal to the bit below.
+  // verilator lint_off UNUSEDSIGNAL
+  always_comb begin
+    logic [MoveWidth-1:0] move;
+    logic [NibbleSel-1:0] nibble;
+    req_next = '0;
+    if (32'(slot) < NumNibbles) begin
+      nibble = NibbleSel'(slot);
+      move = pend_move_q[drain_subch_q][nibble];
+      req_next.write.field = DLY_RD_DQS;
+    end else begin
+      nibble = NibbleSel'(32'(slot) - NumNibbles);
+      move = wr_pend_move[drain_subch_q][drain_rank_q][nibble];
+      req_next.write.field = DLY_WR_DQS;
+    end
+    req_next.op = DLY_OP_DELTA;
+    req_next.write.subch = subch_id_t'(drain_subch_q);
+    req_next.write.rank = rank_id_t'(drain_rank_q);
+    req_next.write.nibble = nibble_id_t'(nibble);
+    req_next.write.bit_sel = '0;
+    // Two's complement in CodeWidth bits, upper code bits zero
+    req_next.write.code[CodeWidth-1:0] = $unsigned(CodeWidth'($signed(move)));
+  end
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign req_load = (drain_state_q == DRAIN_ISSUE) & drain_win & slot_valid & req_free;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_state_q <= DRAIN_IDLE;
+      drain_subch_q <= '0;
+      drain_rank_q <= '0;
+      issued_q <= '0;
+      req_valid_q <= 1'b0;
+      done_q <= '0;
+    end else begin
+      done_q <= '0;
+
+      if (req_load) begin
+        req_valid_q <= 1'b1;
+      end else if (accepted || !drain_win) begin
+        req_valid_q <= 1'b0;
+      end
+
+      case (drain_state_q)
+        DRAIN_IDLE: begin
+          if (drain_start) begin
+            drain_state_q <= DRAIN_ISSUE;
+            drain_subch_q <= head_subch;
+            drain_rank_q <= '0;
+            issued_q <= '0;
+          end
+        end
+
+        DRAIN_ISSUE: begin
+          if (!drain_win) begin
+            drain_state_q <= DRAIN_WAIT;
+          end else if (req_load) begin
+            issued_q[slot] <= 1'b1;
+          end else if (!slot_valid) begin
+            if (last_rank) begin
+              drain_state_q <= DRAIN_WAIT;
+            end else begin
+              drain_rank_q <= drain_rank_q + 1'b1;
+              issued_q <= '0;
+            end
+          end
+        end
+
+        DRAIN_WAIT: begin
+          if (!req_valid_q && outstanding_q == '0) begin
+            drain_state_q <= DRAIN_IDLE;
+            done_q[drain_subch_q] <= drain_win;
+          end
+        end
+
+        default: drain_state_q <= DRAIN_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (req_load) begin
+      req_q <= req_next;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      outstanding_q <= '0;
+    end else if (accepted && !dly_done_i) begin
+      outstanding_q <= outstanding_q + 1'b1;
+    end else if (!accepted && dly_done_i) begin
+      outstanding_q <= outstanding_q - 1'b1;
+    end
+  end
+
+  assign dly_valid_o = req_valid_q & drain_win;
+  assign dly_req_o = req_q;
+  assign upd_done_o = done_q & upd_win_i;
+
+  // Status
+  always_comb begin
+    for (int unsigned s = 0; s < NumSubch; s++) begin
+      status_o[s].tracking = enabled[s] & (|committed_q[s]);
+      status_o[s].update_applied = upd_done_o[s];
+    end
+  end
+
+  // Assertions
+  `COC_ASSERT_INIT(diff_width_a, DiffWidth >= IntervalWidth + PdCountWidth + 1)
+
+  `COC_ASSERT(delta_in_window_a, dly_valid_o |-> upd_win_i[dly_req_o.write.subch[SubchSel-1:0]])
+  `COC_ASSERT(delta_only_a, dly_valid_o |-> dly_req_o.op == DLY_OP_DELTA)
+  `COC_ASSERT(req_stable_a,
+              dly_valid_o && !dly_ready_i |=> !upd_win_i[drain_subch_q] ||
+                                              (dly_valid_o && $stable(dly_req_o)))
+  `COC_ASSERT(outstanding_range_a, outstanding_q < OutstandingWidth'(MaxOutstanding) &&
+                                   !(outstanding_q == '0 && dly_done_i && !accepted))
+  `COC_ASSERT(drop_with_done_a, dly_drop_i |-> dly_done_i)
+  `COC_ASSERT(done_in_window_a, |upd_done_o |-> (upd_done_o & upd_win_i) == upd_done_o)
+  `COC_ASSERT(one_done_a, $onehot0(upd_done_o))
+  `COC_ASSERT(stream_range_a, stream_active_q |-> 32'(stream_subch_q) < NumSubch)
+  `COC_ASSERT(event_range_a, dly_event_valid_i |-> 32'(dly_event_i.subch) < NumSubch &&
+                                                   32'(dly_event_i.rank) < NumRanks &&
+                                                   32'(dly_event_i.nibble) < NumNibbles)
+  `COC_ASSERT_KNOWN(dly_valid_known_a, dly_valid_o)
+  `COC_ASSERT_KNOWN(upd_want_known_a, upd_want_o)
+  `COC_ASSERT_KNOWN(upd_done_known_a, upd_done_o)
+
+  // An integrator never changes while a move of its nibble is pending
+  for (genvar s = 0; s < NumSubch; s++) begin : gen_integ_hold
+    for (genvar n = 0; n < NumNibbles; n++) begin : gen_nibble
+      `COC_ASSERT(integ_hold_a, (|pend_rank_q[s][n]) && enabled[s] |=> $stable(integ_q[s][n]))
+    end
+  end
+
+endmodule
+// verilator lint_on SYNCASYNCNET

@@ -1,0 +1,389 @@
+// Write DQS drift moves from DQS interval-oscillator counts
+//
+// A write-drift job reads each rank's oscillator counts by MRR, low byte then
+// high byte. A count tagged as baseline is stored and zeroes the rank's applied
+// corrections. Any other count runs, one nibble a cycle, through gain times the
+// change from the baseline, less the correction already applied, then the dead
+// band and step limit, and becomes a pending write DQS move. A move that lands
+// is added to the applied correction, so the same drift is never applied twice.
+
+`include "coc_assert.svh"
+
+// The assertion macros sample rst_ni in their disable condition, and the
+// linter takes that for a synchronous use of the asynchronous reset.
+// verilator lint_off SYNCASYNCNET
+module coc_track_wdrift
+  import coc_pkg::*;
+#(
+  parameter int unsigned NumSubch = 8,
+  parameter int unsigned NumNibbles = 10,
+  parameter int unsigned NumRanks = 2,
+  parameter int unsigned CodeWidth = 7,
+  parameter int unsigned StepWidth = 4,
+  parameter int unsigned MoveWidth = 5
+) (
+  input  logic clk_i,
+  input  logic rst_ni,
+
+  input  page_cfg_t [NumSubch-1:0] page_cfg_i,
+  input  logic [NumSubch-1:0] enabled_i,
+
+  input  logic osc_valid_i,
+  input  osc_tag_t osc_tag_i,
+  input  logic [NumNibbles-1:0][MrDataWidth-1:0] osc_data_i,
+
+  input  logic event_valid_i,
+  input  dly_event_t event_i,
+
+  output logic [NumSubch-1:0][NumRanks-1:0][NumNibbles-1:0] pend_valid_o,
+  output logic [NumSubch-1:0][NumRanks-1:0][NumNibbles-1:0][MoveWidth-1:0] pend_move_o
+);
+
+  localparam int unsigned CountWidth = 2 * MrDataWidth;
+  localparam int unsigned DiffWidth = CountWidth + 1;
+  localparam int unsigned GainWidth = 16;
+  localparam int unsigned GainFracBits = 8;
+  localparam int unsigned ProductWidth = DiffWidth + GainWidth;
+  localparam int unsigned AppliedWidth = 10;
+  localparam int unsigned DeltaWidth = AppliedWidth + 1;
+  localparam int unsigned SubchSel = (NumSubch > 1) ? $clog2(NumSubch) : 1;
+  localparam int unsigned RankSel = (NumRanks > 1) ? $clog2(NumRanks) : 1;
+  localparam int unsigned NibbleSel = (NumNibbles > 1) ? $clog2(NumNibbles) : 1;
+
+  localparam int unsigned MoveMax = (((1 << (CodeWidth - 1)) - 1) < ((1 << StepWidth) - 1)) ?
+                                    ((1 << (CodeWidth - 1)) - 1) : ((1 << StepWidth) - 1);
+
+  typedef logic signed [AppliedWidth-1:0] applied_t;
+  typedef logic signed [ProductWidth-1:0] product_t;
+  typedef logic signed [MoveWidth-1:0] move_t;
+
+  localparam applied_t AppliedMax = {1'b0, {(AppliedWidth - 1) {1'b1}}};
+  localparam applied_t AppliedMin = -AppliedMax;
+
+  typedef struct packed {
+    subch_id_t subch;
+    rank_id_t rank;
+  } rank_tag_t;
+
+  function automatic logic same_rank(input rank_tag_t a, input rank_tag_t b);
+    return a.subch == b.subch && a.rank == b.rank;
+  endfunction
+
+  // Per rank and nibble state
+  logic [NumSubch-1:0][NumRanks-1:0][NumNibbles-1:0][CountWidth-1:0] baseline_q;
+  logic [NumSubch-1:0][NumRanks-1:0] base_valid_q;
+  applied_t [NumSubch-1:0][NumRanks-1:0][NumNibbles-1:0] applied_q;
+  logic [NumSubch-1:0][NumRanks-1:0][NumNibbles-1:0] committed_q;
+  logic [NumSubch-1:0][NumRanks-1:0][NumNibbles-1:0] pend_valid_q;
+  logic [NumSubch-1:0][NumRanks-1:0][NumNibbles-1:0][MoveWidth-1:0] pend_move_q;
+
+  // Events that touch write drift
+  logic land_valid;
+  logic commit_wr_dqs;
+  logic commit_write;
+  rank_tag_t event_tag;
+
+  assign event_tag = '{subch: event_i.subch, rank: event_i.rank};
+  assign land_valid = event_valid_i & event_i.op == DLY_OP_DELTA & event_i.field == DLY_WR_DQS;
+  assign commit_wr_dqs = event_valid_i & event_i.op == DLY_OP_COMMIT &
+                         event_i.field == DLY_WR_DQS;
+  assign commit_write = event_valid_i & event_i.op == DLY_OP_COMMIT &
+                        (event_i.field == DLY_WR_DQS | event_i.field == DLY_WR_DQ);
+
+  // Count assembly, low byte first
+  logic low_valid_q;
+  subch_id_t low_subch_q;
+  rank_id_t low_rank_q;
+  logic low_baseline_q;
+  logic [NumNibbles-1:0][MrDataWidth-1:0] low_data_q;
+  logic count_valid;
+  logic [NumNibbles-1:0][CountWidth-1:0] count;
+
+  assign count_valid = osc_valid_i & osc_tag_i.high_byte & low_valid_q &
+                       low_subch_q == osc_tag_i.subch & low_rank_q == osc_tag_i.rank &
+                       low_baseline_q == osc_tag_i.baseline;
+
+  always_comb begin
+    for (int unsigned n = 0; n < NumNibbles; n++) begin
+      count[n] = {osc_data_i[n], low_data_q[n]};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      low_valid_q <= 1'b0;
+    end else if (osc_valid_i) begin
+      low_valid_q <= ~osc_tag_i.high_byte;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (osc_valid_i && !osc_tag_i.high_byte) begin
+      low_subch_q <= osc_tag_i.subch;
+      low_rank_q <= osc_tag_i.rank;
+      low_baseline_q <= osc_tag_i.baseline;
+      low_data_q <= osc_data_i;
+    end
+  end
+
+  // Measurement stream, one nibble a cycle
+  logic stream_active_q;
+  rank_tag_t stream_tag_q;
+  logic [NibbleSel-1:0] stream_nibble_q;
+  logic [NumNibbles-1:0][CountWidth-1:0] stream_count_q;
+  logic stream_start;
+  logic stream_kill;
+  logic stream_last;
+
+  assign stream_start = count_valid & ~osc_tag_i.baseline &
+                        base_valid_q[osc_tag_i.subch[SubchSel-1:0]][osc_tag_i.rank[RankSel-1:0]] &
+                        enabled_i[osc_tag_i.subch[SubchSel-1:0]];
+  assign stream_kill = (commit_write & same_rank(event_tag, stream_tag_q)) |
+                       ~enabled_i[stream_tag_q.subch[SubchSel-1:0]];
+  assign stream_last = stream_nibble_q == NibbleSel'(NumNibbles - 1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stream_active_q <= 1'b0;
+      stream_nibble_q <= '0;
+    end else if (stream_start) begin
+      stream_active_q <= 1'b1;
+      stream_nibble_q <= '0;
+    end else if (stream_active_q) begin
+      stream_active_q <= ~stream_last & ~stream_kill;
+      stream_nibble_q <= stream_nibble_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stream_start) begin
+      stream_tag_q <= '{subch: osc_tag_i.subch, rank: osc_tag_i.rank};
+      stream_count_q <= count;
+    end
+  end
+
+  // Change from the baseline
+  logic sub_valid_q;
+  rank_tag_t sub_tag_q;
+  logic [NibbleSel-1:0] sub_nibble_q;
+  logic signed [DiffWidth-1:0] sub_diff_q;
+  applied_t sub_applied_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sub_valid_q <= 1'b0;
+    end else begin
+      sub_valid_q <= stream_active_q & ~stream_kill;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stream_active_q) begin
+      sub_tag_q <= stream_tag_q;
+      sub_nibble_q <= stream_nibble_q;
+      sub_diff_q <= $signed({1'b0, stream_count_q[stream_nibble_q]}) -
+          $signed({1'b0, baseline_q[stream_tag_q.subch[SubchSel-1:0]]
+                                   [stream_tag_q.rank[RankSel-1:0]][stream_nibble_q]});
+      sub_applied_q <= applied_q[stream_tag_q.subch[SubchSel-1:0]]
+                                [stream_tag_q.rank[RankSel-1:0]][stream_nibble_q];
+    end
+  end
+
+  // Gain
+  logic mul_valid_q;
+  rank_tag_t mul_tag_q;
+  logic [NibbleSel-1:0] mul_nibble_q;
+  product_t mul_product_q;
+  applied_t mul_applied_q;
+  logic [GainWidth-1:0] gain;
+
+  assign gain = page_cfg_i[sub_tag_q.subch[SubchSel-1:0]].wr_drift_gain;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mul_valid_q <= 1'b0;
+    end else begin
+      mul_valid_q <= sub_valid_q & ~(commit_write & same_rank(event_tag, sub_tag_q)) &
+                     enabled_i[sub_tag_q.subch[SubchSel-1:0]];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sub_valid_q) begin
+      mul_tag_q <= sub_tag_q;
+      mul_nibble_q <= sub_nibble_q;
+      mul_product_q <= product_t'(sub_diff_q) * product_t'($signed(gain));
+      mul_applied_q <= sub_applied_q;
+    end
+  end
+
+  // Wanted correction, rounded and clamped
+  logic want_valid_q;
+  rank_tag_t want_tag_q;
+  logic [NibbleSel-1:0] want_nibble_q;
+  applied_t want_q;
+  applied_t want_applied_q;
+  product_t rounded;
+  applied_t wanted;
+
+  always_comb begin
+    rounded = (mul_product_q + product_t'(1 << (GainFracBits - 1))) >>> GainFracBits;
+    if (rounded > product_t'(AppliedMax)) begin
+      wanted = AppliedMax;
+    end else if (rounded < product_t'(AppliedMin)) begin
+      wanted = AppliedMin;
+    end else begin
+      wanted = AppliedWidth'(rounded);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      want_valid_q <= 1'b0;
+    end else begin
+      want_valid_q <= mul_valid_q & ~(commit_write & same_rank(event_tag, mul_tag_q)) &
+                      enabled_i[mul_tag_q.subch[SubchSel-1:0]];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (mul_valid_q) begin
+      want_tag_q <= mul_tag_q;
+      want_nibble_q <= mul_nibble_q;
+      want_q <= wanted;
+      want_applied_q <= mul_applied_q;
+    end
+  end
+
+  // Move, dead band and step limit
+  logic signed [DeltaWidth-1:0] delta;
+  logic [DeltaWidth-1:0] delta_mag;
+  logic [StepWidth-1:0] step_limit;
+  logic [StepWidth-1:0] move_mag;
+  move_t move;
+  logic result_valid;
+  logic [StepWidth-1:0] dead_band;
+  logic [StepWidth-1:0] step;
+
+  assign dead_band = page_cfg_i[want_tag_q.subch[SubchSel-1:0]].track_dead_band;
+  assign step = page_cfg_i[want_tag_q.subch[SubchSel-1:0]].track_step;
+
+  always_comb begin
+    delta = DeltaWidth'(want_q) - DeltaWidth'(want_applied_q);
+    delta_mag = delta[DeltaWidth-1] ? $unsigned(-delta) : $unsigned(delta);
+    step_limit = (32'(step) > MoveMax) ? StepWidth'(MoveMax) : step;
+    if (delta_mag <= DeltaWidth'(dead_band)) begin
+      move_mag = '0;
+    end else if (delta_mag > DeltaWidth'(step_limit)) begin
+      move_mag = step_limit;
+    end else begin
+      move_mag = StepWidth'(delta_mag);
+    end
+    move = delta[DeltaWidth-1] ? -$signed(MoveWidth'(move_mag)) : $signed(MoveWidth'(move_mag));
+  end
+
+  assign result_valid = want_valid_q & ~(commit_write & same_rank(event_tag, want_tag_q)) &
+                        enabled_i[want_tag_q.subch[SubchSel-1:0]];
+
+  // Applied correction after the landing move
+  logic signed [AppliedWidth:0] land_sum;
+  applied_t land_applied;
+
+  always_comb begin
+    logic [SubchSel-1:0] subch;
+    logic [RankSel-1:0] rank;
+    logic [NibbleSel-1:0] nibble;
+    subch = event_i.subch[SubchSel-1:0];
+    rank = event_i.rank[RankSel-1:0];
+    nibble = event_i.nibble[NibbleSel-1:0];
+    land_sum = (AppliedWidth + 1)'(applied_q[subch][rank][nibble]) +
+               (AppliedWidth + 1)'($signed(pend_move_q[subch][rank][nibble]));
+    if (land_sum > (AppliedWidth + 1)'(AppliedMax)) begin
+      land_applied = AppliedMax;
+    end else if (land_sum < (AppliedWidth + 1)'(AppliedMin)) begin
+      land_applied = AppliedMin;
+    end else begin
+      land_applied = AppliedWidth'(land_sum);
+    end
+  end
+
+  // State update
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      base_valid_q <= '0;
+      applied_q <= '0;
+      committed_q <= '0;
+      pend_valid_q <= '0;
+      pend_move_q <= '0;
+    end else begin
+      for (int unsigned s = 0; s < NumSubch; s++) begin
+        for (int unsigned r = 0; r < NumRanks; r++) begin
+          for (int unsigned n = 0; n < NumNibbles; n++) begin
+            // New measurement replaces the pending move
+            if (result_valid && want_tag_q.subch == subch_id_t'(s) &&
+                want_tag_q.rank == rank_id_t'(r) && want_nibble_q == NibbleSel'(n)) begin
+              pend_valid_q[s][r][n] <= committed_q[s][r][n] & (move_mag != '0);
+              pend_move_q[s][r][n] <= $unsigned(move);
+            end
+
+            // Landed move joins the applied correction
+            if (land_valid && event_i.subch == subch_id_t'(s) &&
+                event_i.rank == rank_id_t'(r) && event_i.nibble == nibble_id_t'(n) &&
+                pend_valid_q[s][r][n]) begin
+              pend_valid_q[s][r][n] <= 1'b0;
+              applied_q[s][r][n] <= land_applied;
+            end
+
+            if (commit_wr_dqs && event_i.subch == subch_id_t'(s) &&
+                event_i.rank == rank_id_t'(r) && event_i.nibble == nibble_id_t'(n)) begin
+              committed_q[s][r][n] <= 1'b1;
+            end
+
+            // A write commit restarts the rank from zero correction
+            if (commit_write && event_i.subch == subch_id_t'(s) &&
+                event_i.rank == rank_id_t'(r)) begin
+              applied_q[s][r][n] <= '0;
+              pend_valid_q[s][r][n] <= 1'b0;
+            end
+
+            if (count_valid && osc_tag_i.baseline && osc_tag_i.subch == subch_id_t'(s) &&
+                osc_tag_i.rank == rank_id_t'(r)) begin
+              applied_q[s][r][n] <= '0;
+              pend_valid_q[s][r][n] <= 1'b0;
+            end
+
+            if (!enabled_i[s]) begin
+              pend_valid_q[s][r][n] <= 1'b0;
+            end
+          end
+
+          if (count_valid && osc_tag_i.baseline && osc_tag_i.subch == subch_id_t'(s) &&
+              osc_tag_i.rank == rank_id_t'(r)) begin
+            base_valid_q[s][r] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned s = 0; s < NumSubch; s++) begin
+      for (int unsigned r = 0; r < NumRanks; r++) begin
+        if (count_valid && osc_tag_i.baseline && osc_tag_i.subch == subch_id_t'(s) &&
+            osc_tag_i.rank == rank_id_t'(r)) begin
+          baseline_q[s][r] <= count;
+        end
+      end
+    end
+  end
+
+  assign pend_valid_o = pend_valid_q;
+  assign pend_move_o = pend_move_q;
+
+  // Oscillator bytes come from MRRs many cycles apart
+  `COC_ASSERT(osc_spacing_a, stream_active_q |-> !(osc_valid_i && osc_tag_i.high_byte))
+  `COC_ASSERT(osc_tag_range_a, osc_valid_i |-> 32'(osc_tag_i.subch) < NumSubch &&
+                                                32'(osc_tag_i.rank) < NumRanks)
+  `COC_ASSERT(move_limit_a, want_valid_q |-> move_mag <= step)
+
+endmodule
+// verilator lint_on SYNCASYNCNET
