@@ -161,9 +161,11 @@ is at most 13,107 cycles (5% of 262,144) and no quantum is clamped. The default
 registers (``quantum_unit`` 256, weight 4) give a round of 8 quanta of 1,024
 cycles, 8,192 cycles plus handshakes, which meets it. A subchannel with budget
 left is granted within one round, so the grant bound is
-``(NumSubch - 1) * (slice_max + mstr_ack_timeout + release_timeout + 64)``
-cycles, 7 * (4,096 + 2,000 + 2,000 + 64) = 57,120 cycles at the register
-limits and far less at the defaults. At the default registers the active-job
+``(NumSubch - 1) * (slice_max + mstr_ack_timeout + release_timeout + response_window + 64)``
+cycles, 7 * (4,096 + 2,000 + 2,000 + 255 + 64) = 58,905 cycles at the register
+limits and far less at the defaults. The response window appears because a
+withdrawn update request of the next candidate must be allowed its crossed
+grant before the PHY-master request rises. At the default registers the active-job
 wait is below 7 * (1,024 + 2 * 200) = 9,968 cycles with the reference
 controller model.
 
@@ -250,7 +252,9 @@ A fence does not clear it. When a fence is raised while the window still holds
 epilogue before releasing. When the window is already lost, the record stays
 dirty. A dirty record makes an enabled, unfenced subchannel eligible without a
 job, and its first window runs the cleanup before any job or tracking move.
-Recovery is reported complete only after that cleanup. After reset every
+Recovery is reported complete when the fence clears on a clean record, and
+otherwise at the end of the cleanup. When a job is waiting, the cleanup
+window goes on into the job's slice. After reset every
 record is dirty, so the first window of each subchannel runs the exit entries
 of every kind, and tracking moves no field until it has been committed since
 reset.
@@ -340,6 +344,11 @@ A read DQS move applies to the nibble in every rank, in ascending rank order,
 and is written as the shadow value plus the move (a delta write). Tracking
 moves no field that has not been committed since reset.
 
+A commit of a tracked field restarts the subchannel's interval and drops its
+partial counts in the commit cycle, and also drops a PI result for that field
+still in the datapath. Without this a move computed from counts taken before
+the commit can land after it.
+
 A subchannel with pending moves raises its own PHY-update request. Requests of
 different subchannels are independent. A batch is at most
 ``2*NumNibbles*NumRanks`` writes.
@@ -359,7 +368,13 @@ dropped, and its source is told.
 The shadow is a 1R1W RAM with one word per subchannel, rank and nibble. A
 commit or delta is a pipelined read-merge-write at one write a cycle, with a
 bypass for back-to-back writes to one word. The shadow word is written when
-the write transfers at the port, so a dropped write leaves it unchanged. The
+the write transfers at the port, so a dropped write leaves it unchanged.
+Because the RAM returns old data when one word is read and written in the
+same cycle, a write that lands in the read cycle is forwarded into the read
+data, and the stage holding the next write to the port is a bypass source at
+merge time. The window check runs on the merge stage as well as the port
+stage, so two writes of a subchannel whose window is gone are dropped in the
+same cycle, and a dropped write is never a bypass source. The
 read port serves the pipeline first, then sequencer reads, then APB readback,
 and an APB read waits at most 16 cycles.
 
@@ -406,6 +421,31 @@ cycle the acknowledge falls. Such a valid may fall without a transfer.
    * - empty eye or dead lane
      - ``coc_eye``
      - good bits committed, failing bit keeps its code, restore and epilogue, job stopped, fenced
+
+The two state machines of a subchannel follow these rules, which the
+handshake model of the protocol models document checks.
+
+* The PHY-master request rises only when the PHY-update machine is idle, or
+  backing off with its response window over, and the update acknowledge is
+  low. A handoff can therefore take a response window on top of the
+  acknowledge latency.
+* The PHY-update request rises only when the PHY-master machine is idle with
+  its acknowledge low, the subchannel is not the scheduler's next candidate,
+  and its dirty record is clear.
+* An update acknowledge that falls while its request is high fences at once.
+  Moves that already transferred are in the PHY and the shadow together, so
+  nothing is dirty.
+* An update acknowledge that rises with no request and outside the response
+  window fences, and so does an acknowledge of either kind that rises while
+  the other handshake is open.
+* A protocol fault on either handshake while a PHY-master window holds fences
+  at once and counts as a lost window. Only an empty eye, a dead lane and a
+  data timeout finish the restore and epilogue first.
+* While fenced, both acknowledges are ignored except that either one high
+  restarts the low-time count of a recovery.
+* The update backoff must be at least the response window, so that a crossed
+  grant is always seen while backing off. The page clamps a smaller backoff
+  up to the response window.
 
 A fence drops the subchannel's requests, flushes its queues and reports the
 dropped jobs, stops its tracking and blocks its delay writes. Its status and

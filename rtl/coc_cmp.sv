@@ -151,11 +151,11 @@ module coc_cmp
   logic data_capture;
   logic timeout_hit;
 
-  assign count_burst = active_q && !start_i && owner_valid;
-  assign last_burst = count_burst && (remaining_q == BurstCountWidth'(1'b1));
-  assign mrr_capture = mrr_armed_q && !mrr_start_i && rd_valid_i[owner_q];
+  assign count_burst  = active_q && !start_i && owner_valid;
+  assign last_burst   = count_burst && (remaining_q == BurstCountWidth'(1'b1));
+  assign mrr_capture  = mrr_armed_q && !mrr_start_i && rd_valid_i[owner_q];
   assign data_capture = (count_burst && (source_q == CMP_SRC_READ)) || mrr_capture;
-  assign timeout_hit = active_q && !start_i && !owner_valid && (wait_q >= timeout_limit_q);
+  assign timeout_hit  = active_q && !start_i && !owner_valid && (wait_q >= timeout_limit_q);
 
   // Step control and data timeout
 
@@ -198,7 +198,7 @@ module coc_cmp
   prbs_burst_t read_prbs;
   logic [BeatsPerBurst-1:0] read_beats;
 
-  assign read_prbs = prbs_burst(read_prbs_q);
+  assign read_prbs  = prbs_burst(read_prbs_q);
   assign read_beats = (pattern_kind_q == PAT_PRBS) ? read_prbs.beats : pattern_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -222,12 +222,12 @@ module coc_cmp
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_valid_q <= 1'b0;
-      s1_last_q <= 1'b0;
-      s1_mrr_q <= 1'b0;
+      s1_last_q  <= 1'b0;
+      s1_mrr_q   <= 1'b0;
     end else begin
       s1_valid_q <= count_burst;
-      s1_last_q <= last_burst;
-      s1_mrr_q <= mrr_capture;
+      s1_last_q  <= last_burst;
+      s1_mrr_q   <= mrr_capture;
     end
   end
 
@@ -236,7 +236,7 @@ module coc_cmp
       s1_data_q <= rd_data_i[owner_q];
     end
     if (count_burst) begin
-      s1_beats_q <= read_beats;
+      s1_beats_q  <= read_beats;
       s1_sample_q <= owner_sample;
     end
   end
@@ -273,13 +273,13 @@ module coc_cmp
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s2_valid_q <= 1'b0;
-      s2_last_q <= 1'b0;
+      s2_last_q  <= 1'b0;
     end else if (start_i) begin
       s2_valid_q <= 1'b0;
-      s2_last_q <= 1'b0;
+      s2_last_q  <= 1'b0;
     end else begin
       s2_valid_q <= s1_valid_q;
-      s2_last_q <= s1_last_q;
+      s2_last_q  <= s1_last_q;
     end
   end
 
@@ -376,14 +376,14 @@ module coc_cmp
   end
 
   assign mrr_valid_o = mrr_valid_q;
-  assign mrr_data_o = mrr_data_q;
+  assign mrr_data_o  = mrr_data_q;
 
   // Write-burst generator, same seed and order as the read side
   logic [PrbsWidth-1:0] write_prbs_q;
   prbs_burst_t write_prbs;
   logic [BeatsPerBurst-1:0] write_beats;
 
-  assign write_prbs = prbs_burst(write_prbs_q);
+  assign write_prbs  = prbs_burst(write_prbs_q);
   assign write_beats = (pattern_kind_q == PAT_PRBS) ? write_prbs.beats : pattern_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -422,8 +422,8 @@ module coc_cmp
 
   `COC_ASSERT(start_subch_a, start_i |-> 32'(step_i.subch) < NumSubch)
   `COC_ASSERT(mrr_subch_a, mrr_start_i |-> 32'(step_i.subch) < NumSubch)
-  `COC_ASSERT(start_source_a, start_i |-> step_i.source inside {CMP_SRC_READ, CMP_SRC_WLFB,
-                                                                 CMP_SRC_GATE})
+  `COC_ASSERT(start_source_a,
+              start_i |-> step_i.source inside {CMP_SRC_READ, CMP_SRC_WLFB, CMP_SRC_GATE})
   `COC_ASSERT(start_known_a, start_i |-> !$isunknown(step_i))
   `COC_ASSERT(start_advance_a, !(start_i && wr_advance_i))
   `COC_ASSERT(mrr_owner_a, mrr_start_i && active_q |-> SubchSelWidth'(step_i.subch) == owner_q)

@@ -61,8 +61,8 @@ module coc_dfi
 
   output dfi_status_t [NumSubch-1:0] status_o
 );
-// verilator lint_on SYNCASYNCNET
-// verilator lint_on UNUSEDSIGNAL
+  // verilator lint_on SYNCASYNCNET
+  // verilator lint_on UNUSEDSIGNAL
 
   // Worst case from a missed acknowledge change to the fence, with every
   // timeout at its register limit
@@ -94,7 +94,7 @@ module coc_dfi
 
     // Update requests stay down for the next candidate until its PHY-master
     // request has risen and fallen
-    assign hold = next_candidate_i[s] || start || !mstr_idle;
+    assign hold  = next_candidate_i[s] || start || !mstr_idle;
 
     // One fence per event, the PHY-master cause first
     assign fence = !fenced_o[s] && (mstr_fault || upd_fault);
@@ -209,14 +209,17 @@ module coc_dfi
     `COC_ASSERT(windows_exclusive_a, !(mstr_win_o[s] && upd_win_o[s]))
     `COC_ASSERT(mstr_live_is_window_a, mstr_live_o[s] |-> mstr_win_o[s])
     `COC_ASSERT(upd_live_is_window_a, upd_live_o[s] |-> upd_win_o[s])
-    `COC_ASSERT(no_req_while_fenced_a, fenced_o[s] |-> !dfi_phymstr_req_o[s] && !dfi_phyupd_req_o[s])
+    `COC_ASSERT(no_req_while_fenced_a,
+                fenced_o[s] |-> !dfi_phymstr_req_o[s] && !dfi_phyupd_req_o[s])
     `COC_ASSERT(mstr_rise_unfenced_a, $rose(dfi_phymstr_req_o[s]) |-> !$past(fenced_o[s]))
     `COC_ASSERT(upd_rise_unfenced_a, $rose(dfi_phyupd_req_o[s]) |-> !$past(fenced_o[s]))
     `COC_ASSERT(mstr_rise_needs_update_idle_a, $rose(dfi_phymstr_req_o[s]) |-> upd_mstr_ok_q)
-    `COC_ASSERT(fence_within_bound_a,
-                timeouts_in_range |-> late_count_q < LateWidth'(FenceBound))
+    `COC_ASSERT(fence_within_bound_a, timeouts_in_range |-> late_count_q < LateWidth'(FenceBound))
     `COC_ASSERT(ownership_watchdog_a, mstr_req_count_q <= LateWidth'(SliceMaxCycles))
     `COC_ASSERT(fence_event_when_fenced_a, fence_event_q |-> fenced_o[s])
+    for (genvar c = 1; c < NumErrCauses; c++) begin : g_cause
+      `COC_COVER(fence_cause_c, fence && cause == err_cause_e'(c))
+    end
     `COC_COVER(crossed_grant_c, upd_refused && !dfi_phyupd_req_o[s] && dfi_phyupd_ack_i[s])
     `COC_COVER(recovered_c, recovered)
 `endif

@@ -54,8 +54,8 @@ module coc_dfi_mstr
   output logic live_o,
   output logic busy_o
 );
-// verilator lint_on SYNCASYNCNET
-// verilator lint_on UNUSEDSIGNAL
+  // verilator lint_on SYNCASYNCNET
+  // verilator lint_on UNUSEDSIGNAL
 
   localparam int unsigned CountWidth = SliceWidth;
   localparam int unsigned RecoverWidth = TimeoutWidth + 1;
@@ -89,12 +89,12 @@ module coc_dfi_mstr
   logic recover_done;
 
   // Timeouts of zero act as one cycle
-  assign count_next    = {1'b0, count_q} + 1'b1;
-  assign ack_timeout   = count_next >= (CountWidth + 1)'(page_cfg_i.mstr_ack_timeout);
+  assign count_next = {1'b0, count_q} + 1'b1;
+  assign ack_timeout = count_next >= (CountWidth + 1)'(page_cfg_i.mstr_ack_timeout);
   assign release_stuck = count_next >= (CountWidth + 1)'(page_cfg_i.release_timeout);
-  assign watchdog      = count_q >= WatchdogLast;
+  assign watchdog = count_q >= WatchdogLast;
 
-  assign acks_low     = !ack_i && !upd_ack_i;
+  assign acks_low = !ack_i && !upd_ack_i;
   assign recover_done = recover_armed_q && acks_low &&
                         ((low_count_q + 1'b1) >= RecoverWidth'(page_cfg_i.recover_time));
 
@@ -113,14 +113,9 @@ module coc_dfi_mstr
         end
       end
       M_REQ: begin
-        if (!ack_i && !release_i) begin
-          if (seq_fence_i) begin
-            fault_o       = 1'b1;
-            fault_cause_o = seq_cause_i;
-          end else if (ack_timeout) begin
-            fault_o       = 1'b1;
-            fault_cause_o = ERR_MSTR_ACK_TIMEOUT;
-          end
+        if (!ack_i && !release_i && ack_timeout) begin
+          fault_o       = 1'b1;
+          fault_cause_o = ERR_MSTR_ACK_TIMEOUT;
         end
       end
       M_WIN: begin
@@ -204,8 +199,8 @@ module coc_dfi_mstr
       default: state_d = M_FENCED;
     endcase
 
-    // A sequencer fence in a held window waits for the release to complete
-    if ((state_q == M_WIN || state_q == M_REL) && seq_fence_i) begin
+    // A sequencer fence waits for the release to complete
+    if ((state_q == M_REQ || state_q == M_WIN || state_q == M_REL) && seq_fence_i) begin
       seq_pending_d = 1'b1;
       seq_cause_d   = seq_cause_i;
     end
@@ -266,8 +261,8 @@ module coc_dfi_mstr
 
   // The live flag follows the acknowledge in the same cycle, so a command or
   // delay write never transfers in the cycle the acknowledge falls.
-  assign live_o = win_q && ack_i;
-  assign busy_o = req_q || ack_i;
+  assign live_o      = win_q && ack_i;
+  assign busy_o      = req_q || ack_i;
 
   `COC_ASSERT(mstr_req_matches_state_a, req_q == (state_q == M_REQ || state_q == M_WIN))
   `COC_ASSERT(mstr_win_matches_state_a, win_q == (state_q == M_WIN))

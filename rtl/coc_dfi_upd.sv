@@ -50,8 +50,8 @@ module coc_dfi_upd
   output logic live_o,
   output logic mstr_ok_o
 );
-// verilator lint_on SYNCASYNCNET
-// verilator lint_on UNUSEDSIGNAL
+  // verilator lint_on SYNCASYNCNET
+  // verilator lint_on UNUSEDSIGNAL
 
   localparam int unsigned CountWidth = TimeoutWidth + 1;
 
@@ -219,7 +219,7 @@ module coc_dfi_upd
 
   // The PHY-master request may rise once a late acknowledge of a withdrawn
   // update request can no longer arrive as a crossed grant.
-  assign mstr_ok_o = !ack_i && (state_q == U_IDLE || (state_q == U_BACKOFF && !in_response));
+  assign mstr_ok_o  = !ack_i && (state_q == U_IDLE || (state_q == U_BACKOFF && !in_response));
 
   `COC_ASSERT(upd_req_matches_state_a, req_q == (state_q == U_REQ || state_q == U_WIN))
   `COC_ASSERT(upd_win_matches_state_a, win_q == (state_q == U_WIN))

@@ -68,7 +68,8 @@ module coc_dly
   // Shadow RAM, one word per subchannel, rank and nibble
   localparam int unsigned Depth = NumSubch * NumRanks * NumNibbles;
   localparam int unsigned AddrWidth = $clog2(Depth);
-  localparam int unsigned NumSlots = 2 * BitsPerNibble + 5;
+  localparam int unsigned NibbleFields = 5;
+  localparam int unsigned NumSlots = 2 * BitsPerNibble + NibbleFields;
   localparam int unsigned SlotSel = $clog2(NumSlots);
   localparam int unsigned WordWidth = NumFields + NumSlots * CodeWidth;
   localparam int unsigned SubchSel = (NumSubch > 1) ? $clog2(NumSubch) : 1;
@@ -134,7 +135,7 @@ module coc_dly
   endfunction
 
   // Initialization sweep
-  logic init_done_q;
+  logic  init_done_q;
   addr_t init_addr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -199,10 +200,10 @@ module coc_dly
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mstr_live_q <= '0;
-      upd_live_q <= '0;
+      upd_live_q  <= '0;
     end else begin
       mstr_live_q <= mstr_live_i;
-      upd_live_q <= upd_live_i;
+      upd_live_q  <= upd_live_i;
     end
   end
 
@@ -310,8 +311,8 @@ module coc_dly
 
   always_ff @(posedge clk_i) begin
     if (accept) begin
-      b_src_q <= pick_trk ? SRC_TRK : SRC_SEQ;
-      b_req_q <= a_req;
+      b_src_q  <= pick_trk ? SRC_TRK : SRC_SEQ;
+      b_req_q  <= a_req;
       b_addr_q <= a_addr;
       b_hold_q <= c_data_q;
     end else if (b_valid_q && !c_free) begin
@@ -438,12 +439,14 @@ module coc_dly
   `COC_ASSERT(drop_dead_window_a, drop |-> !c_live && !c_live_prev)
 
   // Sources
-  `COC_ASSERT(no_accept_in_init_a, !init_done_q |-> !seq_ready_o && !trk_ready_o &&
-                                                  !seq_rd_gnt_o && !apb_rd_gnt_o)
-  `COC_ASSERT(accept_range_a,
-              accept |-> 32'(a_req.write.subch) < NumSubch && 32'(a_req.write.rank) < NumRanks &&
-                         32'(a_req.write.nibble) < NumNibbles &&
-                         32'(a_req.write.field) < NumFields)
+  logic a_in_range;
+
+  assign a_in_range = 32'(a_req.write.subch) < NumSubch && 32'(a_req.write.rank) < NumRanks &&
+                      32'(a_req.write.nibble) < NumNibbles && 32'(a_req.write.field) < NumFields;
+
+  `COC_ASSERT(no_accept_in_init_a, !init_done_q |-> !(seq_ready_o || trk_ready_o))
+  `COC_ASSERT(no_read_in_init_a, !init_done_q |-> !(seq_rd_gnt_o || apb_rd_gnt_o))
+  `COC_ASSERT(accept_range_a, accept |-> a_in_range)
   `COC_ASSERT(one_read_a, $onehot0({accept, seq_gnt, apb_gnt}))
 
   // Alternation: a source passed over once is served at the next accept
@@ -464,10 +467,9 @@ module coc_dly
   `COC_ASSERT(trk_alternation_a, trk_passed_q && trk_valid_i && can_accept |-> trk_ready_o)
 
   // APB reads wait at most ApbWaitMax cycles
-  `COC_ASSERT(apb_bound_a, apb_rd_req_i && apb_wait_q == ApbWaitWidth'(ApbWaitMax) |->
-                           apb_rd_gnt_o)
-  `COC_ASSERT(apb_hold_a, apb_rd_req_i && !apb_rd_gnt_o |=> apb_rd_req_i &&
-                                                        $stable(apb_rd_addr_i))
+  `COC_ASSERT(apb_bound_a, apb_rd_req_i && apb_reserve |-> apb_rd_gnt_o)
+  `COC_ASSERT(apb_hold_a, apb_rd_req_i && !apb_rd_gnt_o |=> apb_rd_req_i)
+  `COC_ASSERT(apb_addr_a, apb_rd_req_i && !apb_rd_gnt_o |=> $stable(apb_rd_addr_i))
 
   `COC_ASSERT_KNOWN(dly_valid_known_a, dly_valid_o)
   `COC_ASSERT_KNOWN(ready_known_a, {seq_ready_o, trk_ready_o})

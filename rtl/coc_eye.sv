@@ -139,7 +139,7 @@ module coc_eye
         addr_q <= addr_t'(32'(cmd_subch) * NumNibbles);
       end else if (read) begin
         nibble_q <= nibble_q + 1'b1;
-        addr_q <= addr_q + addr_t'(1'b1);
+        addr_q   <= addr_q + addr_t'(1'b1);
       end
     end
   end
@@ -205,19 +205,19 @@ module coc_eye
 
   for (genvar b = 0; b < BitsPerNibble; b++) begin : g_bit
     coc_eye_bit #(
-      .CodeWidth (CodeWidth),
-      .StateWidth(BitStateWidth)
+        .CodeWidth (CodeWidth),
+        .StateWidth(BitStateWidth)
     ) u_bit (
-      .state_i     (ram_rdata[b*BitStateWidth+:BitStateWidth]),
-      .clear_i     (update_clear_q),
-      .pass_i      (update_pass_q[b]),
-      .code_i      (update_code_q),
-      .hysteresis_i(update_hysteresis_q),
-      .transition_i(update_transition_q),
-      .state_o     (update_word[b*BitStateWidth+:BitStateWidth]),
-      .empty_o     (bit_empty[b]),
-      .center_o    (bit_center[b]),
-      .width_o     (bit_width[b])
+        .state_i     (ram_rdata[b*BitStateWidth+:BitStateWidth]),
+        .clear_i     (update_clear_q),
+        .pass_i      (update_pass_q[b]),
+        .code_i      (update_code_q),
+        .hysteresis_i(update_hysteresis_q),
+        .transition_i(update_transition_q),
+        .state_o     (update_word[b*BitStateWidth+:BitStateWidth]),
+        .empty_o     (bit_empty[b]),
+        .center_o    (bit_center[b]),
+        .width_o     (bit_width[b])
     );
   end
 
@@ -235,16 +235,16 @@ module coc_eye
   end
 
   coc_ram_1r1w #(
-    .Depth(Depth),
-    .Width(WordWidth)
+      .Depth(Depth),
+      .Width(WordWidth)
   ) u_ram (
-    .clk_i  (clk_i),
-    .re_i   (read),
-    .raddr_i(addr_q),
-    .rdata_o(ram_rdata),
-    .we_i   (ram_we),
-    .waddr_i(ram_waddr),
-    .wdata_i(ram_wdata)
+      .clk_i  (clk_i),
+      .re_i   (read),
+      .raddr_i(addr_q),
+      .rdata_o(ram_rdata),
+      .we_i   (ram_we),
+      .waddr_i(ram_waddr),
+      .wdata_i(ram_wdata)
   );
 
   // Results
@@ -275,7 +275,7 @@ module coc_eye
       result_q.best_row <= '0;
       for (int unsigned b = 0; b < BitsPerNibble; b++) begin
         result_q.center[b] <= code_t'(bit_center[b]);
-        result_q.width[b] <= code_t'(bit_width[b]);
+        result_q.width[b]  <= code_t'(bit_width[b]);
       end
     end
   end
@@ -290,26 +290,28 @@ module coc_eye
   `COC_ASSERT_INIT(subch_a, NumSubch >= 1 && NumSubch <= MaxSubch)
   `COC_ASSERT_INIT(code_width_a, CodeWidth >= 4 && CodeWidth <= MaxCodeWidth)
 
-  `COC_ASSERT(cmd_hold_a, cmd_valid_i && !cmd_ready_o |=> cmd_valid_i && $stable(cmd_i) &&
-                          $stable(pass_i))
+  `COC_ASSERT(cmd_hold_a, cmd_valid_i && !cmd_ready_o |=> cmd_valid_i && $stable(cmd_i))
+  `COC_ASSERT(pass_hold_a, cmd_valid_i && !cmd_ready_o |=> $stable(pass_i))
   `COC_ASSERT_KNOWN(cmd_valid_known_a, cmd_valid_i)
   `COC_ASSERT(cmd_known_a, cmd_valid_i |-> !$isunknown(cmd_i))
   `COC_ASSERT(pass_known_a, cmd_valid_i && cmd_i.op == EYE_OP_CODE |-> !$isunknown(pass_i))
   `COC_ASSERT(cmd_subch_a, cmd_valid_i |-> 32'(cmd_i.subch) < NumSubch)
   `COC_ASSERT(cmd_code_a, cmd_valid_i && cmd_i.op == EYE_OP_CODE |-> 32'(cmd_i.code) < NumCodes)
-  `COC_ASSERT(cmd_hysteresis_a, cmd_valid_i && cmd_i.op inside {EYE_OP_CODE, EYE_OP_FINISH} |->
-                                cmd_i.hysteresis != '0)
+  `COC_ASSERT(
+      cmd_hysteresis_a,
+      cmd_valid_i && cmd_i.op inside {EYE_OP_CODE, EYE_OP_FINISH} |-> cmd_i.hysteresis != '0)
   `COC_ASSERT(nibble_range_a, state_q == EYE_WALK |-> 32'(nibble_q) < NumNibbles)
-  `COC_ASSERT(read_range_a, read |-> 32'(addr_q) < Depth &&
-                            32'(addr_q) == 32'(subch_q) * NumNibbles + 32'(nibble_q))
+  `COC_ASSERT(
+      read_range_a,
+      read |-> 32'(addr_q) < Depth && 32'(addr_q) == 32'(subch_q) * NumNibbles + 32'(nibble_q))
   `COC_ASSERT(write_range_a, ram_we |-> 32'(ram_waddr) < Depth)
   `COC_ASSERT(init_range_a, state_q == EYE_INIT |-> 32'(init_addr_q) < Depth)
 
   // A word is written back in the cycle after its read, so the next read of
   // it needs another walk and no bypass. Two reads of one word in a row would
   // see the old data.
-  `COC_ASSERT(no_reread_a, read && update_valid_q && update_op_q != EYE_OP_ROW |->
-                           addr_q != update_addr_q)
+  `COC_ASSERT(no_reread_a,
+              read && update_valid_q && update_op_q != EYE_OP_ROW |-> addr_q != update_addr_q)
 
   `COC_ASSERT(width_range_a, result_valid_o |-> !$isunknown(result_o))
   `COC_ASSERT_KNOWN(ready_known_a, cmd_ready_o)
@@ -318,8 +320,8 @@ module coc_eye
 
   `COC_COVER(back_to_back_c, accept && walk_last)
   `COC_COVER(start_on_last_c, accept && walk_last && cmd_i.op == EYE_OP_START)
-  `COC_COVER(wrap_result_c, result_valid_o && !result_o.empty[0] &&
-                            result_o.center[0] < (result_o.width[0] >> 1))
+  `COC_COVER(wrap_result_c,
+             result_valid_o && !result_o.empty[0] && result_o.center[0] < (result_o.width[0] >> 1))
 
 `ifndef SYNTHESIS
   // Code order per subchannel: every code once, from zero up, after a start
@@ -335,10 +337,12 @@ module coc_eye
     end
   end
 
-  `COC_ASSERT(code_order_a, accept && cmd_i.op == EYE_OP_CODE |->
-                            LengthWidth'(cmd_i.code) == next_code_q[cmd_subch])
-  `COC_ASSERT(finish_full_a, accept && cmd_i.op == EYE_OP_FINISH |->
-                             next_code_q[cmd_subch] == LengthWidth'(NumCodes))
+  `COC_ASSERT(
+      code_order_a,
+      accept && cmd_i.op == EYE_OP_CODE |-> LengthWidth'(cmd_i.code) == next_code_q[cmd_subch])
+  `COC_ASSERT(
+      finish_full_a,
+      accept && cmd_i.op == EYE_OP_FINISH |-> next_code_q[cmd_subch] == LengthWidth'(NumCodes))
 `endif
 
 endmodule

@@ -74,7 +74,7 @@ module coc_eye_bit #(
 
     // Streak from code zero, kept up to the largest H
     if (code_i == '0) begin
-      next.lead_pass = pass_i;
+      next.lead_pass  = pass_i;
       next.lead_count = StreakWidth'(1'b1);
     end else if (CodeWidth'(state.lead_count) == code_i && state.lead_pass == pass_i &&
                  state.lead_count != StreakMax) begin
@@ -159,10 +159,10 @@ module coc_eye_bit #(
   end
 
   // The closed run started at a smaller code, so it keeps a tie
-  assign top_wins = top_valid && (top_len > LengthWidth'(state.best_len));
+  assign top_wins   = top_valid && (top_len > LengthWidth'(state.best_len));
   assign pick_start = top_wins ? top_start : state.best_start;
-  assign pick_len = top_wins ? top_len : LengthWidth'(state.best_len);
-  assign half_len = CodeWidth'((pick_len - LengthWidth'(1'b1)) >> 1);
+  assign pick_len   = top_wins ? top_len : LengthWidth'(state.best_len);
+  assign half_len   = CodeWidth'((pick_len - LengthWidth'(1'b1)) >> 1);
 
   always_comb begin
     if (whole) begin

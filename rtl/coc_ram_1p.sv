@@ -29,15 +29,28 @@ module coc_ram_1p #(
 
   // One-port macros of the platform
   localparam int unsigned NumMacros = 15;
-  localparam int unsigned MacroDepth[NumMacros] = '{
-    64, 64, 64, 64, 128, 256, 256, 256, 2048, 256, 256, 32, 512, 64, 64
-  };
-  localparam int unsigned MacroWidth[NumMacros] = '{
-    21, 25, 28, 256, 64, 32, 34, 256, 39, 64, 128, 46, 8, 20, 22
-  };
-  localparam longint unsigned MacroArea[NumMacros] = '{
-    5644, 6719, 7525, 151741, 34399, 34399, 36548, 275188, 335386, 68797, 137594, 6181, 17199,
-    5375, 5912
+  typedef struct packed {
+    int unsigned depth;
+    int unsigned width;
+    int unsigned area;
+  } macro_t;
+
+  localparam macro_t Macros[NumMacros] = '{
+      '{depth: 64, width: 21, area: 5644},  // fakeram7_64x21
+      '{depth: 64, width: 25, area: 6719},  // fakeram7_64x25
+      '{depth: 64, width: 28, area: 7525},  // fakeram7_64x28
+      '{depth: 64, width: 256, area: 151741},  // fakeram7_64x256
+      '{depth: 128, width: 64, area: 34399},  // fakeram7_128x64
+      '{depth: 256, width: 32, area: 34399},  // fakeram7_256x32
+      '{depth: 256, width: 34, area: 36548},  // fakeram7_256x34
+      '{depth: 256, width: 256, area: 275188},  // fakeram7_256x256
+      '{depth: 2048, width: 39, area: 335386},  // fakeram7_2048x39
+      '{depth: 256, width: 64, area: 68797},  // fakeram_256x64
+      '{depth: 256, width: 128, area: 137594},  // fakeram_256x128
+      '{depth: 32, width: 46, area: 6181},  // fakeram_32x46
+      '{depth: 512, width: 8, area: 17199},  // fakeram_512x8
+      '{depth: 64, width: 20, area: 5375},  // fakeram_64x20
+      '{depth: 64, width: 22, area: 5912}  // fakeram_64x22
   };
 
   function automatic int unsigned pick_macro();
@@ -47,9 +60,9 @@ module coc_ram_1p #(
     for (int unsigned m = 0; m < NumMacros; m++) begin
       int unsigned tiles;
       longint unsigned area;
-      tiles = ((Depth + MacroDepth[m] - 1) / MacroDepth[m]) *
-              ((Width + MacroWidth[m] - 1) / MacroWidth[m]);
-      area = tiles * MacroArea[m];
+      tiles = ((Depth + Macros[m].depth - 1) / Macros[m].depth) *
+              ((Width + Macros[m].width - 1) / Macros[m].width);
+      area = longint'(tiles) * Macros[m].area;
       if (area < best_area || (area == best_area && tiles < best_tiles)) begin
         best_area = area;
         best_tiles = tiles;
@@ -61,8 +74,8 @@ module coc_ram_1p #(
 
   if (UseMacro) begin : g_macro
     localparam int unsigned Macro = pick_macro();
-    localparam int unsigned TileDepth = MacroDepth[Macro];
-    localparam int unsigned TileWidth = MacroWidth[Macro];
+    localparam int unsigned TileDepth = Macros[Macro].depth;
+    localparam int unsigned TileWidth = Macros[Macro].width;
     localparam int unsigned TileAddrWidth = $clog2(TileDepth);
     localparam int unsigned Rows = (Depth + TileDepth - 1) / TileDepth;
     localparam int unsigned Cols = (Width + TileWidth - 1) / TileWidth;
@@ -244,7 +257,7 @@ module coc_ram_1p #(
               .rd_out (tile_rdata)
             );
           end
-          default: begin : g_m
+          14: begin : g_m
             fakeram_64x22 u_macro (
               .clk    (clk_i),
               .ce_in  (enable),

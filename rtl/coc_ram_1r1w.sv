@@ -31,9 +31,17 @@ module coc_ram_1r1w #(
 
   // Register-file macros of the platform
   localparam int unsigned NumMacros = 3;
-  localparam int unsigned MacroDepth[NumMacros] = '{32, 64, 128};
-  localparam int unsigned MacroWidth[NumMacros] = '{46, 64, 64};
-  localparam longint unsigned MacroArea[NumMacros] = '{8241, 22932, 27519};
+  typedef struct packed {
+    int unsigned depth;
+    int unsigned width;
+    int unsigned area;
+  } macro_t;
+
+  localparam macro_t Macros[NumMacros] = '{
+      '{depth: 32, width: 46, area: 8241},  // fakeregfile_32x46
+      '{depth: 64, width: 64, area: 22932},  // fakeregfile_64x64
+      '{depth: 128, width: 64, area: 27519}  // fakeregfile_128x64
+  };
 
   function automatic int unsigned pick_macro();
     longint unsigned best_area = '1;
@@ -42,9 +50,9 @@ module coc_ram_1r1w #(
     for (int unsigned m = 0; m < NumMacros; m++) begin
       int unsigned tiles;
       longint unsigned area;
-      tiles = ((Depth + MacroDepth[m] - 1) / MacroDepth[m]) *
-              ((Width + MacroWidth[m] - 1) / MacroWidth[m]);
-      area = tiles * MacroArea[m];
+      tiles = ((Depth + Macros[m].depth - 1) / Macros[m].depth) *
+              ((Width + Macros[m].width - 1) / Macros[m].width);
+      area = longint'(tiles) * Macros[m].area;
       if (area < best_area || (area == best_area && tiles < best_tiles)) begin
         best_area = area;
         best_tiles = tiles;
@@ -56,8 +64,8 @@ module coc_ram_1r1w #(
 
   if (UseMacro) begin : g_macro
     localparam int unsigned Macro = pick_macro();
-    localparam int unsigned TileDepth = MacroDepth[Macro];
-    localparam int unsigned TileWidth = MacroWidth[Macro];
+    localparam int unsigned TileDepth = Macros[Macro].depth;
+    localparam int unsigned TileWidth = Macros[Macro].width;
     localparam int unsigned TileAddrWidth = $clog2(TileDepth);
     localparam int unsigned Rows = (Depth + TileDepth - 1) / TileDepth;
     localparam int unsigned Cols = (Width + TileWidth - 1) / TileWidth;
@@ -133,7 +141,7 @@ module coc_ram_1r1w #(
               .wmask_in ('1)
             );
           end
-          default: begin : g_m
+          2: begin : g_m
             fakeregfile_128x64 u_macro (
               .rclk     (clk_i),
               .ren_in   (read_enable),

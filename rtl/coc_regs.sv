@@ -164,12 +164,47 @@ module coc_regs
     logic init_done;
   } glb_status_reg_t;
 
+  // Views of the word address [15:2]
+  typedef struct packed {
+    logic [3:0] map;
+    logic [3:0] zero;
+    logic [OffsetWidth-1:0] offset;
+  } glb_addr_t;
+
+  typedef struct packed {
+    logic [3:0] map;
+    logic zero;
+    subch_id_t subch;
+    logic [OffsetWidth-1:0] offset;
+  } page_addr_t;
+
+  typedef struct packed {
+    logic [3:0] map;
+    logic zero;
+    logic [StepAddrWidth-1:0] entry;
+    logic high_word;
+  } step_addr_t;
+
+  typedef struct packed {
+    logic [3:0] map;
+    logic [4:0] zero;
+    logic [MrIndexWidth-1:0] index;
+  } mr_addr_t;
+
+  // The map field is the subchannel plus MapShadowFirst
+  typedef struct packed {
+    logic [3:0] map;
+    rank_id_t rank;
+    nibble_id_t nibble;
+    logic [SlotWidth-1:0] slot;
+  } shadow_map_t;
+
   localparam glb_cfg_t GlbCfgReset = '{
-    engine_enable: 1'b0,
-    quantum_unit: 12'd256,
-    budget_window: BudgetWidth'(65536),
-    slice_min: 12'd256,
-    release_allowance: 10'd64
+      engine_enable: 1'b0,
+      quantum_unit: 12'd256,
+      budget_window: BudgetWidth'(65536),
+      slice_min: 12'd256,
+      release_allowance: 10'd64
   };
 
   // Setup phase
@@ -197,6 +232,7 @@ module coc_regs
   // Registers and tables
   glb_cfg_t glb_cfg_d, glb_cfg_q;
   mr_entry_t [MrTableDepth-1:0] mr_q;
+  logic [WordWidth-1:0] mr_word;
   logic [WordWidth-1:0] step_low_q;
   logic [NumSubch-1:0] page_write;
   logic [NumSubch-1:0] page_select;
@@ -234,18 +270,27 @@ module coc_regs
   logic [MapAddrWidth-1:2] setup_addr;
   logic upper_zero;
   logic [3:0] setup_map;
-  logic [2:0] setup_subch;
-  logic [RankIdWidth-1:0] setup_rank;
-  logic [NibbleIdWidth-1:0] setup_nibble;
-  logic [SlotWidth-1:0] setup_slot;
+  // Each view of the address reads only its own fields
+  // verilator lint_off UNUSEDSIGNAL
+  glb_addr_t setup_glb;
+  page_addr_t setup_page;
+  step_addr_t setup_step;
+  mr_addr_t setup_mr;
+  shadow_map_t setup_shadow;
+  // verilator lint_on UNUSEDSIGNAL
+  subch_id_t setup_shadow_subch;
 
-  assign setup = (state_q == APB_IDLE) && psel_i && !penable_i;
+  // A transfer whose setup phase fell inside our reset is picked up in its
+  // access phase, so that the requester is not left waiting for ever.
+  assign setup = (state_q == APB_IDLE) && psel_i;
   assign setup_addr = paddr_i[MapAddrWidth-1:2];
-  assign setup_map = setup_addr[15:12];
-  assign setup_subch = 3'(setup_map - MapShadowFirst);
-  assign setup_rank = setup_addr[11:10];
-  assign setup_nibble = setup_addr[9:6];
-  assign setup_slot = setup_addr[5:2];
+  assign setup_map = setup_addr[MapAddrWidth-1-:4];
+  assign setup_glb = glb_addr_t'(setup_addr);
+  assign setup_page = page_addr_t'(setup_addr);
+  assign setup_step = step_addr_t'(setup_addr);
+  assign setup_mr = mr_addr_t'(setup_addr);
+  assign setup_shadow = shadow_map_t'(setup_addr);
+  assign setup_shadow_subch = subch_id_t'(setup_map - MapShadowFirst);
 
   if (ApbAddrWidth > MapAddrWidth) begin : g_upper
     assign upper_zero = (paddr_i[ApbAddrWidth-1:MapAddrWidth] == '0);
@@ -257,24 +302,24 @@ module coc_regs
     region_d = REGION_NONE;
     if (upper_zero) begin
       if (setup_map == MapGlobal) begin
-        if (setup_addr[11:8] == '0 && setup_addr[7:2] <= GLB_IRQ_SUMMARY) begin
+        if (setup_glb.zero == '0 && setup_glb.offset <= GLB_IRQ_SUMMARY) begin
           region_d = REGION_GLOBAL;
         end
       end else if (setup_map == MapPage) begin
-        if (32'(setup_addr[11:8]) < NumSubch) begin
+        if (!setup_page.zero && 32'(setup_page.subch) < NumSubch) begin
           region_d = REGION_PAGE;
         end
       end else if (setup_map == MapStep) begin
-        if (!setup_addr[11]) begin
+        if (!setup_step.zero) begin
           region_d = REGION_STEP;
         end
       end else if (setup_map == MapMr) begin
-        if (setup_addr[11:7] == '0) begin
+        if (setup_mr.zero == '0) begin
           region_d = REGION_MR;
         end
       end else if (setup_map >= MapShadowFirst && setup_map <= MapShadowLast) begin
-        if (32'(setup_subch) < NumSubch && 32'(setup_rank) < NumRanks &&
-            32'(setup_nibble) < NumNibbles && setup_slot <= SLOT_HOST_VREF) begin
+        if (32'(setup_shadow_subch) < NumSubch && 32'(setup_shadow.rank) < NumRanks &&
+            32'(setup_shadow.nibble) < NumNibbles && setup_shadow.slot <= SLOT_HOST_VREF) begin
           region_d = REGION_SHADOW;
         end
       end
@@ -296,15 +341,29 @@ module coc_regs
   end
 
   // Access fields
-  assign offset = addr_q[7:2];
-  assign step_addr = addr_q[10:3];
-  assign step_high_word = addr_q[2];
-  assign mr_index = addr_q[6:2];
+  // verilator lint_off UNUSEDSIGNAL
+  glb_addr_t access_glb;
+  page_addr_t access_page;
+  step_addr_t access_step;
+  mr_addr_t access_mr;
+  shadow_map_t access_shadow;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign access_glb = glb_addr_t'(addr_q);
+  assign access_page = page_addr_t'(addr_q);
+  assign access_step = step_addr_t'(addr_q);
+  assign access_mr = mr_addr_t'(addr_q);
+  assign access_shadow = shadow_map_t'(addr_q);
+
+  assign offset = access_page.offset;
+  assign step_addr = access_step.entry;
+  assign step_high_word = access_step.high_word;
+  assign mr_index = access_mr.index;
 
   // Pages
   always_comb begin
     for (int s = 0; s < NumSubch; s++) begin
-      page_select[s] = (region_q == REGION_PAGE) && (addr_q[10:8] == 3'(s));
+      page_select[s] = (region_q == REGION_PAGE) && (access_page.subch == subch_id_t'(s));
     end
   end
 
@@ -366,7 +425,7 @@ module coc_regs
 
   always_comb begin
     glb_word = '0;
-    unique case (offset)
+    unique case (access_glb.offset)
       GLB_ID: glb_word = BlockId;
       GLB_PARAMS: glb_word = rd_params;
       GLB_CTRL: glb_word[0] = glb_cfg_q.engine_enable;
@@ -382,12 +441,12 @@ module coc_regs
 
   // Enabling the engine is refused while an enabled page has a quantum too
   // small to make progress
-  assign enable_refused = pwdata_i[0] && (quantum_short != '0);
+  assign enable_refused = (access_glb.offset == GLB_CTRL) && pwdata_i[0] && (quantum_short != '0);
 
   always_comb begin
     glb_cfg_d = glb_cfg_q;
     if (commit && write_q && region_q == REGION_GLOBAL) begin
-      unique case (offset)
+      unique case (access_glb.offset)
         GLB_CTRL: glb_cfg_d.engine_enable = pwdata_i[0];
         GLB_QUANTUM: glb_cfg_d.quantum_unit = pwdata_i[11:0];
         GLB_BUDGET_WINDOW: glb_cfg_d.budget_window = pwdata_i[BudgetWidth-1:0];
@@ -419,6 +478,7 @@ module coc_regs
   end
 
   assign mr_table_o = mr_q;
+  assign mr_word = {16'b0, mr_q[mr_index].mr_data, mr_q[mr_index].mr_addr};
 
   // Access phase. An access runs once the initialization is done. Register
   // and table-write decisions are taken in the first cycle that may commit,
@@ -448,7 +508,7 @@ module coc_regs
             REGION_GLOBAL: begin
               respond = 1'b1;
               respond_data = write_q ? '0 : glb_word;
-              respond_error = write_q && (strobe_error_q || (offset == GLB_CTRL && enable_refused));
+              respond_error = write_q && (strobe_error_q || enable_refused);
               commit = !respond_error;
             end
             REGION_PAGE: begin
@@ -459,7 +519,7 @@ module coc_regs
             end
             REGION_MR: begin
               respond = 1'b1;
-              respond_data = write_q ? '0 : {16'b0, mr_q[mr_index].mr_data, mr_q[mr_index].mr_addr};
+              respond_data = write_q ? '0 : mr_word;
               respond_error = write_q && (strobe_error_q || !engine_idle_i);
               commit = !respond_error;
             end
@@ -621,9 +681,9 @@ module coc_regs
       shadow_addr_q <= '0;
     end else if (access && region_q == REGION_SHADOW && !write_q) begin
       shadow_req_q <= 1'b1;
-      shadow_addr_q.subch <= subch_id_t'(addr_q[15:12] - MapShadowFirst);
-      shadow_addr_q.rank <= addr_q[11:10];
-      shadow_addr_q.nibble <= addr_q[9:6];
+      shadow_addr_q.subch <= subch_id_t'(access_shadow.map - MapShadowFirst);
+      shadow_addr_q.rank <= access_shadow.rank;
+      shadow_addr_q.nibble <= access_shadow.nibble;
     end else if (shadow_rd_gnt_i) begin
       shadow_req_q <= 1'b0;
     end
@@ -631,7 +691,7 @@ module coc_regs
 
   assign shadow_rd_req_o = shadow_req_q;
   assign shadow_rd_addr_o = shadow_addr_q;
-  assign slot = slot_e'(addr_q[5:2]);
+  assign slot = slot_e'(access_shadow.slot);
 
   always_comb begin
     shadow_code = '0;
@@ -681,25 +741,48 @@ module coc_regs
   `COC_ASSERT_INIT(table_depth_a, StepTableDepth == 2 ** StepAddrWidth)
 
   // APB4 requester rules: the transfer holds until pready
-  `COC_ASSERT(apb_hold_a,
-              state_q != APB_IDLE && !pready_o |=> psel_i && penable_i && $stable(paddr_i) &&
-              $stable(pwrite_i) && $stable(pwdata_i) && $stable(pstrb_i))
+  logic transfer_open;
+  assign transfer_open = (state_q != APB_IDLE) && !pready_o;
+
+  `COC_ASSERT(apb_hold_a, transfer_open |=> psel_i && penable_i)
+  `COC_ASSERT(apb_addr_stable_a, transfer_open |=> $stable(paddr_i) && $stable(pwrite_i))
+  `COC_ASSERT(apb_data_stable_a, transfer_open |=> $stable(pwdata_i) && $stable(pstrb_i))
   `COC_ASSERT(apb_ready_in_access_a, pready_o |-> psel_i && penable_i)
   `COC_ASSERT(apb_error_with_ready_a, pslverr_o |-> pready_o)
   `COC_ASSERT(apb_access_a, setup |=> psel_i && penable_i && $stable(paddr_i))
   `COC_ASSERT(apb_wait_state_a, setup |=> !pready_o)
   `COC_ASSERT(apb_init_stretch_a, pready_o |-> init_done_q)
+  `COC_ASSERT(apb_ready_pulse_a, pready_o |=> !pready_o)
+  `COC_ASSERT(refused_no_commit_a, respond && respond_error |-> !commit && !table_write)
 
   // The sequencer always gets the table RAM
   `COC_ASSERT(step_priority_a, step_rd_req_i |-> ram_req && !ram_we && ram_addr == step_rd_addr_i)
   `COC_ASSERT(table_write_idle_a, table_write |-> engine_idle_i)
 
   // Shadow read handshake with coc_dly
-  `COC_ASSERT(shadow_req_hold_a,
-              shadow_rd_req_o && !shadow_rd_gnt_i |=> shadow_rd_req_o && $stable(shadow_rd_addr_o))
+  `COC_ASSERT(shadow_req_hold_a, shadow_rd_req_o && !shadow_rd_gnt_i |=> shadow_rd_req_o)
+  `COC_ASSERT(shadow_addr_hold_a, shadow_rd_req_o && !shadow_rd_gnt_i |=> $stable(shadow_rd_addr_o))
   `COC_ASSERT(shadow_gnt_with_req_a, shadow_rd_gnt_i |-> shadow_rd_req_o)
   `COC_ASSERT(shadow_valid_after_gnt_a, shadow_rd_req_o && shadow_rd_gnt_i |=> shadow_rd_valid_i)
   `COC_ASSERT(shadow_valid_expected_a, shadow_rd_valid_i |-> state_q == APB_SHADOW_WAIT)
+
+`ifndef SYNTHESIS
+  // coc_dly grants a readback within the specification's bound
+  localparam int unsigned ShadowWaitLimit = 16;
+  int unsigned shadow_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_wait_q <= 0;
+    end else if (shadow_rd_req_o && !shadow_rd_gnt_i) begin
+      shadow_wait_q <= shadow_wait_q + 1;
+    end else begin
+      shadow_wait_q <= 0;
+    end
+  end
+
+  `COC_ASSERT(shadow_wait_bound_a, shadow_wait_q < ShadowWaitLimit)
+`endif
 
   // Engine enable only after initialization and with no page short of quantum
   `COC_ASSERT(init_done_stays_a, init_done_q |=> init_done_q)

@@ -199,28 +199,28 @@ module coc_regs_page
   localparam logic [NumErrCauses-1:0] CauseMask = ~NumErrCauses'(1);
 
   localparam page_cfg_t CfgReset = '{
-    enable: 1'b0,
-    track_enable: 1'b0,
-    weight: 8'd4,
-    budget: BudgetWidth'(65536),
-    slice_max: SliceWidth'(4096),
-    mstr_ack_timeout: TimeoutWidth'(200),
-    release_timeout: TimeoutWidth'(200),
-    upd_ack_timeout: TimeoutWidth'(200),
-    upd_backoff: 8'd32,
-    response_window: 8'd8,
-    recover_time: TimeoutWidth'(64),
-    data_timeout: CycleCountWidth'(256),
-    mstr_type: 2'd0,
-    upd_type: 2'd0,
-    periodic_interval: 24'd0,
-    periodic_job: '{job_class: JOB_PERIODIC, kinds: '0, ranks: '0},
-    track_kp: 8'd16,
-    track_ki: 8'd2,
-    track_dead_band: 4'd1,
-    track_step: 4'd1,
-    track_interval: 16'd4096,
-    wr_drift_gain: 16'd256
+      enable: 1'b0,
+      track_enable: 1'b0,
+      weight: 8'd4,
+      budget: BudgetWidth'(65536),
+      slice_max: SliceWidth'(4096),
+      mstr_ack_timeout: TimeoutWidth'(200),
+      release_timeout: TimeoutWidth'(200),
+      upd_ack_timeout: TimeoutWidth'(200),
+      upd_backoff: 8'd32,
+      response_window: 8'd8,
+      recover_time: TimeoutWidth'(64),
+      data_timeout: CycleCountWidth'(256),
+      mstr_type: 2'd0,
+      upd_type: 2'd0,
+      periodic_interval: 24'd0,
+      periodic_job: '{job_class: JOB_PERIODIC, kinds: '0, ranks: '0},
+      track_kp: 8'd16,
+      track_ki: 8'd2,
+      track_dead_band: 4'd1,
+      track_step: 4'd1,
+      track_interval: 16'd4096,
+      wr_drift_gain: 16'd256
   };
 
   page_cfg_t cfg_d, cfg_q;
@@ -389,8 +389,13 @@ module coc_regs_page
     if (seq_status_i.fail_event && seq_status_i.err.cause != ERR_NONE) begin
       error_info_d = seq_status_i.err;
     end else begin
-      error_info_d = '{cause: dfi_status_i.cause, kind: KIND_WR_LEVEL, rank: '0, nibble: '0,
-                       bit_sel: '0};
+      error_info_d = '{
+          cause: dfi_status_i.cause,
+          kind: KIND_WR_LEVEL,
+          rank: '0,
+          nibble: '0,
+          bit_sel: '0
+      };
     end
   end
 
@@ -581,8 +586,8 @@ module coc_regs_page
   `COC_ASSERT(submit_ranks_a, job_submit_q |-> (job_q.ranks & ~RankMask) == '0)
 
   // An event is never lost to a clear in the same cycle
-  `COC_ASSERT(error_set_wins_a, (error_set != '0) |=> (error_q & $past(error_set)) == $past(error_set))
-  `COC_ASSERT(irq_set_wins_a, (irq_set != '0) |=> (irq_status_q & $past(irq_set)) == $past(irq_set))
+  `COC_ASSERT(error_set_wins_a, (error_set != '0) |=> (~error_q & $past(error_set)) == '0)
+  `COC_ASSERT(irq_set_wins_a, (irq_set != '0) |=> (~irq_status_q & $past(irq_set)) == '0)
   `COC_ASSERT(no_cause_zero_a, !error_q.causes[ERR_NONE])
 
   `COC_ASSERT(irq_level_a, irq_q == |(irq_status_q & irq_enable_q))

@@ -52,8 +52,8 @@ module coc_sched
 
   output sched_status_t [NumSubch-1:0] status_o
 );
-// verilator lint_on SYNCASYNCNET
-// verilator lint_on UNUSEDSIGNAL
+  // verilator lint_on SYNCASYNCNET
+  // verilator lint_on UNUSEDSIGNAL
 
   // Cycles from the last charge to a settled candidate: one per register stage
   // of coc_sched_subch and one for the pick
@@ -101,6 +101,7 @@ module coc_sched
   logic [NumSubch-1:0] grant;
   logic [NumSubch-1:0] credit;
   logic engine_free;
+  logic handoff;
   logic start_q;
   slice_grant_t grant_q, grant_d;
   logic owner_valid_q, owner_valid_d;
@@ -177,7 +178,9 @@ module coc_sched
   // Engine handoff
   assign engine_free = (done_seen_q || slice_done_i) &&
                        (!mstr_busy_i[owner_q] || fenced_i[owner_q]);
-  assign grant_fire  = (state_q == ENG_IDLE) && candidate_valid_q && grantable[candidate_q];
+  assign handoff = (state_q == ENG_SLICE) && engine_free && (candidate_q != owner_q);
+  assign grant_fire = ((state_q == ENG_IDLE) || handoff) && candidate_valid_q &&
+                      grantable[candidate_q];
   assign credit_pass = (state_q == ENG_IDLE) && !candidate_valid_q && (short != '0);
 
   always_comb begin
@@ -202,18 +205,7 @@ module coc_sched
 
     unique case (state_q)
       ENG_IDLE: begin
-        if (grant_fire) begin
-          state_d         = ENG_SLICE;
-          done_seen_d     = 1'b0;
-          owner_valid_d   = 1'b1;
-          owner_d         = candidate_q;
-          pointer_d       = (candidate_q == index_t'(NumSubch - 1)) ? '0 : candidate_q + 1'b1;
-          grant_d.subch   = subch_id_t'(candidate_q);
-          grant_d.job     = active_job[candidate_q];
-          grant_d.new_job = new_job[candidate_q];
-          grant_d.cleanup = dirty_i[candidate_q];
-          grant_d.limit   = limit[candidate_q];
-        end else if (credit_pass) begin
+        if (credit_pass) begin
           state_d  = ENG_SETTLE;
           settle_d = '0;
         end
@@ -236,6 +228,21 @@ module coc_sched
       end
       default: state_d = ENG_IDLE;
     endcase
+
+    // A candidate other than the old owner has settled values already, so it
+    // is granted in the cycle the engine becomes free
+    if (grant_fire) begin
+      state_d         = ENG_SLICE;
+      done_seen_d     = 1'b0;
+      owner_valid_d   = 1'b1;
+      owner_d         = candidate_q;
+      pointer_d       = (candidate_q == index_t'(NumSubch - 1)) ? '0 : candidate_q + 1'b1;
+      grant_d.subch   = subch_id_t'(candidate_q);
+      grant_d.job     = active_job[candidate_q];
+      grant_d.new_job = new_job[candidate_q];
+      grant_d.cleanup = dirty_i[candidate_q];
+      grant_d.limit   = limit[candidate_q];
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -283,6 +290,11 @@ module coc_sched
   logic [NumSubch-1:0] owner_mask;
   logic [NumSubch-1:0] stray_busy_q;
   logic [NumSubch-1:0] stray_busy;
+  logic candidate_eligible;
+
+  assign candidate_eligible = glb_cfg_i.engine_enable && page_cfg_i[candidate_q].enable &&
+                              !fenced_i[candidate_q] && mstr_ready_i[candidate_q] &&
+                              (status_o[candidate_q].job_active || dirty_i[candidate_q]);
 
   always_comb begin
     owner_mask = '0;
@@ -305,10 +317,7 @@ module coc_sched
   `COC_ASSERT(one_owner_a, (stray_busy & stray_busy_q) == '0)
   `COC_ASSERT(owner_is_grant_a, owner_valid_q |-> owner_o == grant_q.subch)
   `COC_ASSERT(start_sets_owner_a, slice_start_o |-> owner_valid_o)
-  `COC_ASSERT(grant_eligible_a,
-              grant_fire |-> glb_cfg_i.engine_enable && page_cfg_i[candidate_q].enable &&
-                             !fenced_i[candidate_q] && mstr_ready_i[candidate_q] &&
-                             (status_o[candidate_q].job_active || dirty_i[candidate_q]))
+  `COC_ASSERT(grant_eligible_a, grant_fire |-> candidate_eligible)
   `COC_ASSERT(grant_limit_a, slice_start_o |-> slice_grant_o.limit <= SliceWidth'(SliceMaxCycles))
   `COC_ASSERT(grant_stable_a, owner_valid_q && !slice_start_o |-> $stable(grant_q))
   `COC_ASSERT(done_for_owner_a,
@@ -317,7 +326,7 @@ module coc_sched
     `COC_ASSERT(candidate_in_range_a, candidate_valid_q |-> candidate_q <= index_t'(NumSubch - 1))
   end
   `COC_COVER(credit_pass_c, credit_pass)
-  `COC_COVER(handoff_c, slice_start_o && $past(state_q == ENG_SETTLE, 2))
+  `COC_COVER(direct_handoff_c, handoff && grant_fire)
 `endif
 
 endmodule

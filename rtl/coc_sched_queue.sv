@@ -26,7 +26,7 @@ module coc_sched_queue
   output job_t head_o,
   output logic [LevelWidth-1:0] level_o
 );
-// verilator lint_on SYNCASYNCNET
+  // verilator lint_on SYNCASYNCNET
 
   job_t [Depth-1:0] entry_q, entry_d;
   logic [LevelWidth-1:0] level_q, level_d;

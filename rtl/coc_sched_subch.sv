@@ -49,7 +49,7 @@ module coc_sched_subch
   output logic short_o,
   output logic [SliceWidth-1:0] limit_o,
 
-  // Eligibility from the current state, checked at the grant
+  // Eligibility with the current PHY-master readiness, checked at the grant
   output logic grantable_o,
 
   // Grant contents
@@ -58,8 +58,8 @@ module coc_sched_subch
 
   output sched_status_t status_o
 );
-// verilator lint_on SYNCASYNCNET
-// verilator lint_on UNUSEDSIGNAL
+  // verilator lint_on SYNCASYNCNET
+  // verilator lint_on UNUSEDSIGNAL
 
   localparam int unsigned QueueDepth = 2;
   localparam int unsigned ProductWidth = 20;
@@ -138,8 +138,8 @@ module coc_sched_subch
   // Configuration stage
   assign slice_max_d = (page_cfg_i.slice_max > SliceWidth'(SliceMaxCycles)) ?
                        SliceWidth'(SliceMaxCycles) : page_cfg_i.slice_max;
-  assign clamped_d   = product_q > ProductWidth'(slice_max_q);
-  assign quantum_d   = clamped_d ? slice_max_q : product_q[SliceWidth-1:0];
+  assign clamped_d = product_q > ProductWidth'(slice_max_q);
+  assign quantum_d = clamped_d ? slice_max_q : product_q[SliceWidth-1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -151,10 +151,10 @@ module coc_sched_subch
       avail_base_q <= '0;
       threshold_q  <= '0;
     end else begin
-      product_q    <= page_cfg_i.weight * glb_cfg_i.quantum_unit;
-      slice_max_q  <= slice_max_d;
-      quantum_q    <= quantum_d;
-      clamped_q    <= clamped_d;
+      product_q <= page_cfg_i.weight * glb_cfg_i.quantum_unit;
+      slice_max_q <= slice_max_d;
+      quantum_q <= quantum_d;
+      clamped_q <= clamped_d;
       cap_q        <= deficit_t'(quantum_d) + deficit_t'(page_cfg_i.release_timeout) +
                       deficit_t'(OverrunMargin);
       avail_base_q <= calc_t'(page_cfg_i.budget) - calc_t'(glb_cfg_i.release_allowance);
@@ -164,9 +164,11 @@ module coc_sched_subch
   end
 
   // Queues in start order: initial, firmware, periodic
-  assign periodic_job = '{job_class: JOB_PERIODIC,
-                          kinds: page_cfg_i.periodic_job.kinds,
-                          ranks: page_cfg_i.periodic_job.ranks};
+  assign periodic_job = '{
+          job_class: JOB_PERIODIC,
+          kinds: page_cfg_i.periodic_job.kinds,
+          ranks: page_cfg_i.periodic_job.ranks
+      };
 
   always_comb begin
     for (int c = 0; c < NumClasses; c++) begin
@@ -224,7 +226,7 @@ module coc_sched_subch
 
   // Active job
   assign fence_rise = fenced_i && !fenced_q;
-  assign activate   = !active_q && !fenced_i && !queues_empty;
+  assign activate = !active_q && !fenced_i && !queues_empty;
   assign complete   = result_valid_i && slice_has_job_q && active_q &&
                       (result_done_i || result_failed_i);
 
@@ -278,15 +280,15 @@ module coc_sched_subch
   end
 
   // Periodic timer, stopped while the page is off or fenced
-  assign timer_run  = page_cfg_i.enable && !fenced_i && (page_cfg_i.periodic_interval != '0);
+  assign timer_run = page_cfg_i.enable && !fenced_i && (page_cfg_i.periodic_interval != '0);
   assign timer_fire = timer_run && ((timer_q + 1'b1) >= page_cfg_i.periodic_interval);
-  assign timer_d    = (timer_run && !timer_fire) ? timer_q + 1'b1 : '0;
+  assign timer_d = (timer_run && !timer_fire) ? timer_q + 1'b1 : '0;
 
   // Deficit, credited at each visit and charged every busy cycle
-  assign enabled       = glb_cfg_i.engine_enable && page_cfg_i.enable && !fenced_i;
-  assign work          = active_q || dirty_i;
+  assign enabled = glb_cfg_i.engine_enable && page_cfg_i.enable && !fenced_i;
+  assign work = active_q || dirty_i;
   assign deficit_clear = fenced_i || (!active_q && queues_empty && !dirty_i);
-  assign sum           = deficit_q + deficit_t'(quantum_q);
+  assign sum = deficit_q + deficit_t'(quantum_q);
   assign deficit_base  = (grant_i || credit_i) ? credited_q :
                          (deficit_q > cap_q) ? cap_q : deficit_q;
 
@@ -344,40 +346,39 @@ module coc_sched_subch
       jobs_flushed_q    <= '0;
       job_done_q        <= 1'b0;
     end else begin
-      fenced_q          <= fenced_i;
-      active_q          <= active_d;
-      job_q             <= job_d;
-      started_q         <= started_d;
-      slice_has_job_q   <= slice_has_job_d;
-      timer_q           <= timer_d;
-      deficit_q         <= deficit_d;
-      used_q            <= used_d;
+      fenced_q <= fenced_i;
+      active_q <= active_d;
+      job_q <= job_d;
+      started_q <= started_d;
+      slice_has_job_q <= slice_has_job_d;
+      timer_q <= timer_d;
+      deficit_q <= deficit_d;
+      used_q <= used_d;
 
       // First stage
-      credited_q        <= (sum > cap_q) ? cap_q : sum;
-      positive_q        <= sum > 0;
-      avail_q           <= avail_base_q - calc_t'(used_q);
-      budget_ok_q       <= calc_t'(used_q) <= threshold_q;
+      credited_q <= (sum > cap_q) ? cap_q : sum;
+      positive_q <= sum > 0;
+      avail_q <= avail_base_q - calc_t'(used_q);
+      budget_ok_q <= calc_t'(used_q) <= threshold_q;
 
       // Second stage
-      limit_q           <= limit_d;
-      eligible_q        <= enabled && work && positive_q && budget_ok_q;
-      short_q           <= enabled && work && !positive_q;
+      limit_q <= limit_d;
+      eligible_q <= enabled && work && positive_q && budget_ok_q;
+      short_q <= enabled && work && !positive_q;
 
-      submit_dropped_q  <= submit_i && !submit_accepted;
+      submit_dropped_q <= submit_i && !submit_accepted;
       periodic_missed_q <= timer_fire && !accept[JOB_PERIODIC][1];
       jobs_flushed_q    <= fence_rise ? FlushWidth'(level[JOB_INITIAL]) +
                            FlushWidth'(level[JOB_FIRMWARE]) + FlushWidth'(level[JOB_PERIODIC]) +
                            FlushWidth'(active_q) : '0;
-      job_done_q        <= complete && result_done_i && !fenced_i;
+      job_done_q <= complete && result_done_i && !fenced_i;
     end
   end
 
   assign eligible_o  = eligible_q;
   assign short_o     = short_q;
   assign limit_o     = limit_q;
-  assign grantable_o = enabled && work && ready_i && (sum > 0) &&
-                       (calc_t'(used_q) <= threshold_q);
+  assign grantable_o = enabled && work && ready_i && positive_q && budget_ok_q;
   assign job_o       = active_q ? job_q : '0;
   assign new_job_o   = active_q && !started_q;
 
@@ -449,6 +450,11 @@ module coc_sched_subch
   `COC_ASSERT(deficit_capped_a, $stable(cap_q) |-> deficit_q <= cap_q)
   `COC_ASSERT(limit_capped_a, limit_q <= SliceWidth'(SliceMaxCycles))
   `COC_ASSERT(grant_needs_work_a, grant_i |-> work)
+  `COC_ASSERT(grant_eligible_a, grant_i && $stable(quantum_q) && $stable(threshold_q)
+                                |-> enabled && ready_i && sum > 0 && calc_t'(used_q) <= threshold_q)
+  `COC_COVER(quantum_clamped_c, clamped_q && grant_i)
+  `COC_COVER(budget_window_in_slice_c, window_first_i && busy_i)
+  `COC_COVER(credit_without_grant_c, credit_i)
   `COC_ASSERT(grant_not_credit_a, !(grant_i && credit_i))
   `COC_ASSERT(fenced_holds_no_job_a, fenced_q |-> !active_q && queues_empty)
   `COC_ASSERT(one_pop_a, $onehot0(pop))

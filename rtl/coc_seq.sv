@@ -9,6 +9,12 @@
 
 `include "coc_assert.svh"
 
+// The assertion macros sample rst_ni in their disable condition, and the
+// linter takes that for a synchronous use of the asynchronous reset.
+// verilator lint_off SYNCASYNCNET
+// The engine enable is applied by the scheduler, so no global field is read
+// here and glb_cfg_i stays unused.
+// verilator lint_off UNUSEDSIGNAL
 module coc_seq
   import coc_pkg::*;
 #(
@@ -19,15 +25,9 @@ module coc_seq
   localparam int unsigned NumBits = BitsPerNibble * NumNibbles
 ) (
   input  logic clk_i,
-  // verilator lint_off SYNCASYNCNET
-  // The assertions' disable iff samples the asynchronous reset synchronously
   input  logic rst_ni,
-  // verilator lint_on SYNCASYNCNET
 
-  // verilator lint_off UNUSEDSIGNAL
-  // The engine enable is applied by the scheduler, no global field is used here
   input  glb_cfg_t glb_cfg_i,
-  // verilator lint_on UNUSEDSIGNAL
   input  page_cfg_t [NumSubch-1:0] page_cfg_i,
 
   // Slice grant and window state
@@ -94,6 +94,7 @@ module coc_seq
   output logic [NumSubch-1:0] dirty_o,
   output seq_status_t [NumSubch-1:0] status_o
 );
+  // verilator lint_on UNUSEDSIGNAL
 
   localparam int unsigned CostWidth = 22;
   localparam int unsigned IndexWidth = StepIndexWidth + 1;
@@ -101,6 +102,9 @@ module coc_seq
   // Cycles of a slice end beyond the costed writes and entries: table fetch
   // fill, delay-port completion latency and the release
   localparam int unsigned EndMargin = 16;
+  // A new kind or rank scans its table and reads the rank's shadow words
+  // before its prologue check, so it starts only with room for both
+  localparam int unsigned PassStartCost = StepsPerKind + 2 * NumNibbles + 8 + EndMargin;
   localparam int unsigned SubchIndexWidth = (NumSubch > 1) ? $clog2(NumSubch) : 1;
   localparam logic [IndexWidth-1:0] TableEnd = IndexWidth'(StepsPerKind);
   localparam logic [CostWidth-1:0] PerBitWrites = CostWidth'(NumBits);
@@ -132,15 +136,15 @@ module coc_seq
   // Per-kind behaviour of the shared sweep machinery
   typedef struct packed {
     cmp_src_e source;
-    logic transition;
+    logic transition_search;
     logic osc_baseline;
   } kind_info_t;
 
   function automatic kind_info_t kind_info(train_kind_e kind);
-    kind_info = '{source: CMP_SRC_READ, transition: 1'b0, osc_baseline: 1'b0};
+    kind_info = '{source: CMP_SRC_READ, transition_search: 1'b0, osc_baseline: 1'b0};
     unique case (kind)
-      KIND_WR_LEVEL: kind_info = '{source: CMP_SRC_WLFB, transition: 1'b1, osc_baseline: 1'b1};
-      KIND_RD_GATE: kind_info = '{source: CMP_SRC_GATE, transition: 1'b1, osc_baseline: 1'b0};
+      KIND_WR_LEVEL: kind_info = '{source: CMP_SRC_WLFB, transition_search: 1'b1, osc_baseline: 1'b1};
+      KIND_RD_GATE: kind_info = '{source: CMP_SRC_GATE, transition_search: 1'b1, osc_baseline: 1'b0};
       KIND_WR_CENTER, KIND_WR_VREF: kind_info.osc_baseline = 1'b1;
       default: ;
     endcase
@@ -297,6 +301,7 @@ module coc_seq
   logic exec_pop;
   logic exec_done;
   logic fit_ok;
+  logic start_fits;
   logic [NumRanks-1:0] rank_mask;
   logic first_found;
   train_kind_e first_kind;
@@ -330,6 +335,7 @@ module coc_seq
   assign exec_done = fetch_idle && cmd_idle;
 
   assign fit_ok = ((CostWidth + 1)'(used_q) + need_q) <= (CostWidth + 1)'(limit_q);
+  assign start_fits = (int'(used_q) + PassStartCost) <= int'(limit_q);
 
   assign entry_args = step_wait_t'(entry.args);
   assign entry_sweep = step_sweep_t'(entry.args);
@@ -441,7 +447,7 @@ module coc_seq
       end
       ST_CLEAN_RUN: begin
         if (exec_done && walk_idle) begin
-          state_d = (rec_all_q && !clean_last) ? ST_CLEAN_BEGIN : ST_DRAIN;
+          state_d = (rec_all_q && !clean_last && start_fits) ? ST_CLEAN_BEGIN : ST_DRAIN;
         end
       end
 
@@ -536,7 +542,7 @@ module coc_seq
         if (exec_done && walk_idle) begin
           if (end_fail_q) begin
             state_d = ST_DRAIN;
-          end else if (next_found) begin
+          end else if (next_found && start_fits) begin
             state_d = ST_PASS_BEGIN;
           end else begin
             state_d = ST_DRAIN;
@@ -1045,7 +1051,7 @@ module coc_seq
     .rst_ni          (rst_ni),
     .owner_i         (owner_q),
     .source_i        (cur_info.source),
-    .transition_i    (cur_info.transition),
+    .transition_i    (cur_info.transition_search),
     .data_timeout_i  (data_timeout_q),
     .start_i         (sweep_start),
     .entry_i         (entry),
@@ -1094,16 +1100,16 @@ module coc_seq
   `COC_ASSERT_INIT(subch_range_a, NumSubch >= 1 && NumSubch <= MaxSubch)
 
   // Commands only to the owner, only while it is live
-  `COC_ASSERT(cmd_owner_live_a, cmd_valid_o |-> slice_busy && mstr_live_i[owner_index] &&
-                                cmd_o.subch == owner_q)
+  `COC_ASSERT(cmd_owner_live_a,
+              cmd_valid_o |-> slice_busy && mstr_live_i[owner_index] && cmd_o.subch == owner_q)
 
   // Delay writes only inside a slice and only for the owner
   `COC_ASSERT(dly_in_slice_a, dly_valid_o |-> slice_busy && dly_req_o.write.subch == owner_q)
   `COC_ASSERT(shadow_in_slice_a, shadow_rd_req_o |-> state_q != ST_IDLE)
 
   // A started code step completes, fails on a data timeout, or is abandoned
-  `COC_ASSERT(step_completes_a, sweep_step_open && state_q == ST_SWEEP && state_d != ST_SWEEP
-                                |-> lost || sweep_fail)
+  `COC_ASSERT(step_completes_a,
+              sweep_step_open && state_q == ST_SWEEP && state_d != ST_SWEEP |-> lost || sweep_fail)
   `COC_ASSERT(step_only_in_sweep_a, sweep_step_open |-> state_q inside {ST_SWEEP, ST_ABANDON})
 
   // Command-port stalls are legal and unbounded, so the limit is a cover here:
@@ -1112,8 +1118,8 @@ module coc_seq
 
   `COC_ASSERT(start_when_idle_a, slice_start_i |-> state_q == ST_IDLE)
   `COC_ASSERT(release_owner_a, mstr_release_o != '0 |-> mstr_release_o == (NumSubch'(1) << owner_q))
-  `COC_ASSERT(done_with_release_a, slice_done_o && !slice_result_o.window_lost |->
-                                   mstr_release_o != '0)
+  `COC_ASSERT(done_with_release_a,
+              slice_done_o && !slice_result_o.window_lost |-> mstr_release_o != '0)
   `COC_ASSERT(fence_with_fail_a, fence_o != '0 |-> slice_done_o && slice_result_o.job_failed)
   `COC_ASSERT(cmp_in_slice_a, cmp_start_o |-> slice_busy || state_q == ST_ABANDON)
   `COC_ASSERT_KNOWN(slice_done_known_a, slice_done_o)

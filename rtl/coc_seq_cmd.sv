@@ -7,16 +7,16 @@
 
 `include "coc_assert.svh"
 
+// The assertion macros sample rst_ni in their disable condition, and the
+// linter takes that for a synchronous use of the asynchronous reset.
+// verilator lint_off SYNCASYNCNET
 module coc_seq_cmd
   import coc_pkg::*;
 #(
   parameter int unsigned NumNibbles = 10
 ) (
   input  logic clk_i,
-  // verilator lint_off SYNCASYNCNET
-  // The assertions' disable iff samples the asynchronous reset synchronously
   input  logic rst_ni,
-  // verilator lint_on SYNCASYNCNET
 
   input  subch_id_t owner_i,
   input  rank_id_t rank_i,
@@ -60,7 +60,6 @@ module coc_seq_cmd
   rank_id_t mrr_rank_q;
   logic mrr_baseline_q;
   logic [CycleCountWidth-1:0] mrr_timer_q;
-  logic mrr_start_q;
   logic mrr_timeout_q;
   logic [BankWidth-1:0] act_bank_q;
   logic [RowWidth-1:0] act_row_q;
@@ -182,12 +181,10 @@ module coc_seq_cmd
       mrr_rank_q <= '0;
       mrr_baseline_q <= 1'b0;
       mrr_timer_q <= '0;
-      mrr_start_q <= 1'b0;
       mrr_timeout_q <= 1'b0;
       osc_valid_q <= 1'b0;
       osc_tag_q <= '0;
     end else begin
-      mrr_start_q <= 1'b0;
       mrr_timeout_q <= 1'b0;
       osc_valid_q <= 1'b0;
       if (flush_i) begin
@@ -198,7 +195,6 @@ module coc_seq_cmd
         mrr_rank_q <= cmd_q.rank;
         mrr_baseline_q <= baseline_i;
         mrr_timer_q <= data_timeout_i;
-        mrr_start_q <= 1'b1;
       end else if (mrr_wait_q) begin
         if (mrr_valid_i) begin
           mrr_wait_q <= 1'b0;
@@ -224,7 +220,8 @@ module coc_seq_cmd
   end
 
   assign idle_o = !pend_q && (wait_q == '0) && !mrr_wait_q;
-  assign mrr_start_o = mrr_start_q;
+  // The compare unit takes the next read burst of the owner as the MRR data
+  assign mrr_start_o = xfer && is_mrr_q;
   assign mrr_timeout_o = mrr_timeout_q;
   assign osc_valid_o = osc_valid_q;
   assign osc_tag_o = osc_tag_q;

@@ -2,6 +2,9 @@
 
 `include "coc_assert.svh"
 
+// The assertion macros sample rst_ni in their disable condition, and the
+// linter takes that for a synchronous use of the asynchronous reset.
+// verilator lint_off SYNCASYNCNET
 module coc_seq_ctx
   import coc_pkg::*;
 #(
@@ -11,10 +14,7 @@ module coc_seq_ctx
   localparam int unsigned IndexWidth = StepIndexWidth + 1
 ) (
   input  logic clk_i,
-  // verilator lint_off SYNCASYNCNET
-  // The assertions' disable iff samples the asynchronous reset synchronously
   input  logic rst_ni,
-  // verilator lint_on SYNCASYNCNET
 
   input  subch_id_t owner_i,
 

@@ -8,6 +8,9 @@
 
 `include "coc_assert.svh"
 
+// The assertion macros sample rst_ni in their disable condition, and the
+// linter takes that for a synchronous use of the asynchronous reset.
+// verilator lint_off SYNCASYNCNET
 module coc_seq_dly
   import coc_pkg::*;
 #(
@@ -15,10 +18,7 @@ module coc_seq_dly
   parameter int unsigned CodeWidth = 7
 ) (
   input  logic clk_i,
-  // verilator lint_off SYNCASYNCNET
-  // The assertions' disable iff samples the asynchronous reset synchronously
   input  logic rst_ni,
-  // verilator lint_on SYNCASYNCNET
 
   input  subch_id_t owner_i,
   input  rank_id_t rank_i,
@@ -345,8 +345,9 @@ module coc_seq_dly
   `COC_ASSERT(outstanding_no_underflow_a,
               outstanding_q >= OutstandingWidth'(dly_done_i) + OutstandingWidth'(dly_drop_i))
   `COC_ASSERT(walk_start_idle_a, walk_start_i |-> !walk_active_q && !out_valid_q)
-  `COC_ASSERT(shadow_req_held_a, shadow_rd_req_o && !shadow_rd_gnt_i |=> shadow_rd_req_o &&
-                                 $stable(shadow_rd_addr_o))
+  `COC_ASSERT(shadow_req_held_a, shadow_rd_req_o && !shadow_rd_gnt_i |=> shadow_rd_req_o && $stable
+                                 (shadow_rd_addr_o))
+  `COC_ASSERT(result_once_a, result_valid_i |-> !got_q[result_nibble])
   `COC_ASSERT(result_in_range_a, result_valid_i |-> int'(result_i.nibble) < NumNibbles)
   `COC_ASSERT_KNOWN(dly_valid_known_a, dly_valid_o)
   `COC_ASSERT_KNOWN(dly_req_known_a, dly_valid_o ? dly_req_o : '0)

@@ -9,6 +9,9 @@
 
 `include "coc_assert.svh"
 
+// The assertion macros sample rst_ni in their disable condition, and the
+// linter takes that for a synchronous use of the asynchronous reset.
+// verilator lint_off SYNCASYNCNET
 module coc_seq_sweep
   import coc_pkg::*;
 #(
@@ -19,10 +22,7 @@ module coc_seq_sweep
   localparam int unsigned NumBits = BitsPerNibble * NumNibbles
 ) (
   input  logic clk_i,
-  // verilator lint_off SYNCASYNCNET
-  // The assertions' disable iff samples the asynchronous reset synchronously
   input  logic rst_ni,
-  // verilator lint_on SYNCASYNCNET
 
   input  subch_id_t owner_i,
   input  cmp_src_e source_i,
@@ -123,6 +123,7 @@ module coc_seq_sweep
   logic cmp_done_q;
   logic cmp_timeout_q;
   logic [NumBits-1:0] pass_q;
+  logic [NumBits-1:0] composite_pass;
   logic cmp_start_q;
   logic eye_valid_q;
   eye_cmd_t eye_cmd_q;
@@ -135,6 +136,7 @@ module coc_seq_sweep
   logic fit_step;
   logic fit_commit;
   logic eye_slot;
+  logic eye_load_start;
   logic eye_load_code;
   logic eye_load_finish;
   logic [CostWidth:0] used_wide;
@@ -186,6 +188,7 @@ module coc_seq_sweep
     walk_op_o = DLY_OP_SCRATCH;
     result_clear_o = 1'b0;
     burst_valid_o = 1'b0;
+    eye_load_start = 1'b0;
     eye_load_code = 1'b0;
     eye_load_finish = 1'b0;
     done_o = 1'b0;
@@ -204,13 +207,21 @@ module coc_seq_sweep
       SW_COST_STEP: state_d = SW_COST_NEED;
       SW_COST_NEED: state_d = SW_CHECK;
 
-      // Code step
+      // Code step, with a start marker to the eye ahead of code zero
       SW_CHECK: begin
         if (code_q == CodeSpan) begin
           state_d = SW_FINISH_CHECK;
         end else if (fit_step) begin
-          walk_start_o = 1'b1;
-          state_d = SW_WRITE;
+          if (code_q == '0) begin
+            if (eye_slot) begin
+              eye_load_start = 1'b1;
+              walk_start_o = 1'b1;
+              state_d = SW_WRITE;
+            end
+          end else begin
+            walk_start_o = 1'b1;
+            state_d = SW_WRITE;
+          end
         end else begin
           yield_o = 1'b1;
           state_d = SW_IDLE;
@@ -304,6 +315,7 @@ module coc_seq_sweep
       state_d = SW_IDLE;
       walk_start_o = 1'b0;
       burst_valid_o = 1'b0;
+      eye_load_start = 1'b0;
       eye_load_code = 1'b0;
       eye_load_finish = 1'b0;
       result_clear_o = 1'b0;
@@ -401,7 +413,7 @@ module coc_seq_sweep
         finish_open_q <= 1'b0;
         eye_done_q <= 1'b1;
       end
-      if (eye_load_code || eye_load_finish) begin
+      if (eye_load_start || eye_load_code || eye_load_finish) begin
         eye_valid_q <= 1'b1;
         eye_cmd_q <= '0;
         eye_cmd_q.subch <= owner_i;
@@ -411,17 +423,28 @@ module coc_seq_sweep
           eye_cmd_q.op <= EYE_OP_FINISH;
           finish_open_q <= 1'b1;
           eye_done_q <= 1'b0;
+        end else if (eye_load_start) begin
+          eye_cmd_q.op <= EYE_OP_START;
         end else begin
-          eye_cmd_q.op <= (code_q == '0) ? EYE_OP_START : EYE_OP_CODE;
+          eye_cmd_q.op <= EYE_OP_CODE;
           eye_cmd_q.code <= code_t'(code_q[CodeWidth-1:0]);
         end
       end
     end
   end
 
+  // A per-nibble field moves all four bits together, so each lane of a nibble
+  // gets the nibble's composite pass and every lane finds the nibble center
+  always_comb begin
+    for (int n = 0; n < NumNibbles; n++) begin
+      composite_pass[n*BitsPerNibble+:BitsPerNibble] =
+          {BitsPerNibble{&pass_q[n*BitsPerNibble+:BitsPerNibble]}};
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (eye_load_code) begin
-      eye_pass_q <= pass_q;
+      eye_pass_q <= per_bit ? pass_q : composite_pass;
     end
   end
 
@@ -440,11 +463,12 @@ module coc_seq_sweep
 
   // Assertions
   `COC_ASSERT(eye_stable_a, eye_valid_o && !eye_ready_i |=> eye_valid_o && $stable(eye_cmd_o))
-  `COC_ASSERT(eye_load_free_a, (eye_load_code || eye_load_finish) |-> eye_slot)
+  `COC_ASSERT(eye_load_free_a, (eye_load_start || eye_load_code || eye_load_finish) |-> eye_slot)
   `COC_ASSERT(start_when_idle_a, start_i |-> state_q == SW_IDLE)
   `COC_ASSERT(code_in_range_a, code_q <= CodeSpan)
-  `COC_ASSERT(burst_hold_a, burst_valid_o && !burst_ready_i && !abort_i |=>
-                            burst_valid_o || cmp_timeout_q || abort_i)
+  `COC_ASSERT(
+      burst_hold_a,
+      burst_valid_o && !burst_ready_i && !abort_i |=> burst_valid_o || cmp_timeout_q || abort_i)
   `COC_ASSERT_KNOWN(eye_valid_known_a, eye_valid_o)
   `COC_ASSERT_KNOWN(cmp_start_known_a, cmp_start_o)
 

@@ -7,6 +7,9 @@
 
 `include "coc_assert.svh"
 
+// The assertion macros sample rst_ni in their disable condition, and the
+// linter takes that for a synchronous use of the asynchronous reset.
+// verilator lint_off SYNCASYNCNET
 module coc_seq_table
   import coc_pkg::*;
 #(
@@ -14,10 +17,7 @@ module coc_seq_table
   localparam int unsigned IndexWidth = StepIndexWidth + 1
 ) (
   input  logic clk_i,
-  // verilator lint_off SYNCASYNCNET
-  // The assertions' disable iff samples the asynchronous reset synchronously
   input  logic rst_ni,
-  // verilator lint_on SYNCASYNCNET
 
   // Scan of one table
   input  logic scan_start_i,
@@ -260,7 +260,8 @@ module coc_seq_table
 
   // Assertions
   `COC_ASSERT(scan_fetch_exclusive_a, !(scan_issue && fetch_active_q))
-  `COC_ASSERT(fifo_no_overflow_a, !(fifo_push && !fifo_pop && fifo_count_q == FifoCountWidth'(FifoDepth)))
+  `COC_ASSERT(fifo_no_overflow_a,
+              !(fifo_push && !fifo_pop && fifo_count_q == FifoCountWidth'(FifoDepth)))
   `COC_ASSERT(fifo_no_underflow_a, entry_pop_i |-> entry_valid_o)
   `COC_ASSERT(start_exclusive_a, !(scan_start_i && fetch_start_i))
   `COC_ASSERT_KNOWN(step_rd_req_known_a, step_rd_req_o)

@@ -119,13 +119,15 @@ module coc_track
   // Interval timers
   logic [NumSubch-1:0][IntervalWidth-1:0] interval_q;
   logic [NumSubch-1:0] expired_q;
+  logic [NumSubch-1:0] busy_q;
 
   always_comb begin
     for (int unsigned s = 0; s < NumSubch; s++) begin
       logic [IntervalWidth-1:0] limit;
       limit = (page_cfg_i[s].track_interval < IntervalWidth'(IntervalMin)) ?
               IntervalWidth'(IntervalMin) : page_cfg_i[s].track_interval;
-      counting[s] = running[s] & ~mstr_busy_i[s] & ~expired_q[s];
+      // Counts are also ignored in the cycle after the acknowledge falls
+      counting[s] = running[s] & ~mstr_busy_i[s] & ~busy_q[s] & ~expired_q[s];
       expire[s] = counting[s] & ~restart[s] & (interval_q[s] >= limit - 1'b1);
     end
   end
@@ -133,12 +135,14 @@ module coc_track
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       interval_q <= '0;
-      expired_q <= '0;
+      expired_q  <= '0;
+      busy_q     <= '0;
     end else begin
+      busy_q <= mstr_busy_i;
       for (int unsigned s = 0; s < NumSubch; s++) begin
         if (restart[s] || stream_done[s]) begin
           interval_q[s] <= '0;
-          expired_q[s] <= 1'b0;
+          expired_q[s]  <= 1'b0;
         end else if (expire[s]) begin
           expired_q[s] <= 1'b1;
         end else if (counting[s]) begin
@@ -161,7 +165,7 @@ module coc_track
             acc_q[s][n] <= '0;
           end else if (counting[s] && pd_valid_i[s]) begin
             acc_q[s][n] <= acc_q[s][n] + diff_t'($signed({1'b0, pd_late_i[s][n]})) -
-                           diff_t'($signed({1'b0, pd_early_i[s][n]}));
+                diff_t'($signed({1'b0, pd_early_i[s][n]}));
           end
         end
       end
@@ -202,7 +206,7 @@ module coc_track
     end
   end
 
-  assign stream_last = stream_nibble_q == NibbleSel'(NumNibbles - 1);
+  assign stream_last  = stream_nibble_q == NibbleSel'(NumNibbles - 1);
   assign stream_abort = restart[stream_subch_q];
 
   always_comb begin
@@ -307,7 +311,9 @@ module coc_track
     for (int unsigned s = 0; s < NumSubch; s++) begin
       for (int unsigned n = 0; n < NumNibbles; n++) begin
         integ_we[s][n] = pi_out_valid & pi_out_subch == subch_id_t'(s) &
-                         pi_out_nibble == nibble_id_t'(n) & ~(|pend_rank_q[s][n]);
+                         pi_out_nibble == nibble_id_t'(n) & ~(|pend_rank_q[s][n]) &
+                         ~(event_commit_rd_dqs & dly_event_i.subch == subch_id_t'(s) &
+                           dly_event_i.nibble == nibble_id_t'(n));
       end
     end
   end
@@ -496,7 +502,7 @@ module coc_track
     found = 1'b0;
     for (int unsigned k = 0; k < SlotsPerRank; k++) begin
       if (remaining[k] && !found) begin
-        slot = SlotSel'(k);
+        slot  = SlotSel'(k);
         found = 1'b1;
       end
     end
@@ -601,8 +607,8 @@ module coc_track
   end
 
   assign dly_valid_o = req_valid_q & drain_win;
-  assign dly_req_o = req_q;
-  assign upd_done_o = done_q & upd_win_i;
+  assign dly_req_o   = req_q;
+  assign upd_done_o  = done_q & upd_win_i;
 
   // Status
   always_comb begin
@@ -613,29 +619,33 @@ module coc_track
   end
 
   // Assertions
+  logic outstanding_ok;
+  logic event_in_range;
+
+  assign outstanding_ok = outstanding_q < OutstandingWidth'(MaxOutstanding) &&
+                          !(outstanding_q == '0 && dly_done_i && !accepted);
+  assign event_in_range = 32'(dly_event_i.subch) < NumSubch && 32'(dly_event_i.rank) < NumRanks &&
+                          32'(dly_event_i.nibble) < NumNibbles;
+
   `COC_ASSERT_INIT(diff_width_a, DiffWidth >= IntervalWidth + PdCountWidth + 1)
 
   `COC_ASSERT(delta_in_window_a, dly_valid_o |-> upd_win_i[dly_req_o.write.subch[SubchSel-1:0]])
   `COC_ASSERT(delta_only_a, dly_valid_o |-> dly_req_o.op == DLY_OP_DELTA)
-  `COC_ASSERT(req_stable_a,
-              dly_valid_o && !dly_ready_i |=> !upd_win_i[drain_subch_q] ||
-                                              (dly_valid_o && $stable(dly_req_o)))
-  `COC_ASSERT(outstanding_range_a, outstanding_q < OutstandingWidth'(MaxOutstanding) &&
-                                   !(outstanding_q == '0 && dly_done_i && !accepted))
+  `COC_ASSERT(req_held_a, dly_valid_o && !dly_ready_i |=> req_valid_q)
+  `COC_ASSERT(req_stable_a, dly_valid_o && !dly_ready_i |=> $stable(dly_req_o))
+  `COC_ASSERT(outstanding_range_a, outstanding_ok)
   `COC_ASSERT(drop_with_done_a, dly_drop_i |-> dly_done_i)
-  `COC_ASSERT(done_in_window_a, |upd_done_o |-> (upd_done_o & upd_win_i) == upd_done_o)
+  `COC_ASSERT(done_after_batch_a, |upd_done_o |-> outstanding_q == '0 && !req_valid_q)
   `COC_ASSERT(one_done_a, $onehot0(upd_done_o))
   `COC_ASSERT(stream_range_a, stream_active_q |-> 32'(stream_subch_q) < NumSubch)
-  `COC_ASSERT(event_range_a, dly_event_valid_i |-> 32'(dly_event_i.subch) < NumSubch &&
-                                                   32'(dly_event_i.rank) < NumRanks &&
-                                                   32'(dly_event_i.nibble) < NumNibbles)
+  `COC_ASSERT(event_range_a, dly_event_valid_i |-> event_in_range)
   `COC_ASSERT_KNOWN(dly_valid_known_a, dly_valid_o)
   `COC_ASSERT_KNOWN(upd_want_known_a, upd_want_o)
   `COC_ASSERT_KNOWN(upd_done_known_a, upd_done_o)
 
   // An integrator never changes while a move of its nibble is pending
-  for (genvar s = 0; s < NumSubch; s++) begin : gen_integ_hold
-    for (genvar n = 0; n < NumNibbles; n++) begin : gen_nibble
+  for (genvar s = 0; s < NumSubch; s++) begin : g_integ_hold
+    for (genvar n = 0; n < NumNibbles; n++) begin : g_nibble
       `COC_ASSERT(integ_hold_a, (|pend_rank_q[s][n]) && enabled[s] |=> $stable(integ_q[s][n]))
     end
   end

@@ -2,8 +2,8 @@
 //
 // One nibble enters per cycle with its interval error and integrator. We
 // multiply in the first stage, update and clamp the integrator in the second,
-// and round the output to whole code steps, apply the dead band and the step
-// limit in the third. A kill removes in-flight results that a commit or a
+// add the output in the third, and in the fourth round it to whole code steps
+// and apply the dead band and the step limit. A kill removes in-flight results that a commit or a
 // fence has made stale.
 
 `include "coc_assert.svh"
@@ -135,8 +135,8 @@ module coc_track_pi
     if (!rst_ni) begin
       int_valid_q <= 1'b0;
     end else begin
-      int_valid_q <= mul_valid_q & ~killed(mul_subch_q, mul_nibble_q, kill_subch_i,
-                                           kill_valid_i, kill_subch_id_i, kill_nibble_i);
+      int_valid_q <= mul_valid_q & ~killed(mul_subch_q, mul_nibble_q, kill_subch_i, kill_valid_i,
+                                           kill_subch_id_i, kill_nibble_i);
     end
   end
 
@@ -151,55 +151,95 @@ module coc_track_pi
     end
   end
 
-  // Stage 3, round to steps, dead band and step limit
-  sum_t out_sum;
-  sum_t out_abs;
+  // Stage 3, output sum
+  logic sum_valid_q;
+  subch_id_t sum_subch_q;
+  nibble_id_t sum_nibble_q;
+  sum_t sum_q;
+  logic signed [IntegWidth-1:0] sum_integ_q;
+  logic [StepWidth-1:0] sum_dead_band_q;
+  logic [StepWidth-1:0] sum_step_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_valid_q <= 1'b0;
+    end else begin
+      sum_valid_q <= int_valid_q & ~killed(int_subch_q, int_nibble_q, kill_subch_i, kill_valid_i,
+                                           kill_subch_id_i, kill_nibble_i);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (int_valid_q) begin
+      sum_subch_q <= int_subch_q;
+      sum_nibble_q <= int_nibble_q;
+      sum_q <= sum_t'(int_prop_q) + sum_t'(int_integ_q);
+      sum_integ_q <= int_integ_q;
+      sum_dead_band_q <= int_dead_band_q;
+      sum_step_q <= int_step_q;
+    end
+  end
+
+  // Stage 4, round to steps, dead band and step limit
+  logic negative;
+  sum_t rounded;
   logic [MagWidth-1:0] out_mag;
   logic [StepWidth-1:0] step_limit;
   logic [StepWidth-1:0] move_mag;
   logic signed [MoveWidth-1:0] move;
 
   always_comb begin
-    out_sum = sum_t'(int_prop_q) + sum_t'(int_integ_q);
-    out_abs = out_sum[SumWidth-1] ? -out_sum : out_sum;
-    // Round half away from zero; the sum never reaches the negative limit
-    out_mag = MagWidth'($unsigned(out_abs + sum_t'(1 << (FracBits - 1))) >> FracBits);
+    // Half away from zero in one add: |u| + half is ~u + half + 1 for negative u
+    negative = sum_q < 0;
+    if (negative) begin
+      rounded = ~sum_q + sum_t'((1 << (FracBits - 1)) + 1);
+    end else begin
+      rounded = sum_q + sum_t'(1 << (FracBits - 1));
+    end
+    out_mag = MagWidth'($unsigned(rounded) >> FracBits);
 
-    step_limit = (32'(int_step_q) > MoveMax) ? StepWidth'(MoveMax) : int_step_q;
-    if (out_mag <= MagWidth'(int_dead_band_q)) begin
+    step_limit = (32'(sum_step_q) > MoveMax) ? StepWidth'(MoveMax) : sum_step_q;
+    if (out_mag <= MagWidth'(sum_dead_band_q)) begin
       move_mag = '0;
     end else if (out_mag > MagWidth'(step_limit)) begin
       move_mag = step_limit;
     end else begin
       move_mag = StepWidth'(out_mag);
     end
-    move = out_sum[SumWidth-1] ? -$signed(MoveWidth'(move_mag)) : $signed(MoveWidth'(move_mag));
+    move = negative ? -$signed(MoveWidth'(move_mag)) : $signed(MoveWidth'(move_mag));
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_o <= 1'b0;
     end else begin
-      out_valid_o <= int_valid_q & ~killed(int_subch_q, int_nibble_q, kill_subch_i,
-                                           kill_valid_i, kill_subch_id_i, kill_nibble_i);
+      out_valid_o <= sum_valid_q & ~killed(sum_subch_q, sum_nibble_q, kill_subch_i, kill_valid_i,
+                                           kill_subch_id_i, kill_nibble_i);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (int_valid_q) begin
-      out_subch_o <= int_subch_q;
-      out_nibble_o <= int_nibble_q;
-      out_integ_o <= int_integ_q;
-      out_move_o <= move;
+    if (sum_valid_q) begin
+      out_subch_o  <= sum_subch_q;
+      out_nibble_o <= sum_nibble_q;
+      out_integ_o  <= sum_integ_q;
+      out_move_o   <= move;
     end
   end
 
   `COC_ASSERT_INIT(move_width_a, MoveWidth >= StepWidth + 1)
   `COC_ASSERT_INIT(frac_bits_a, FracBits >= 1 && FracBits < SumWidth)
 
-  `COC_ASSERT(move_step_a, out_valid_o |-> (out_move_o <= $signed(MoveWidth'(MoveMax)) &&
-                                            out_move_o >= -$signed(MoveWidth'(MoveMax))))
-  `COC_ASSERT(move_limit_a, int_valid_q |-> move_mag <= int_step_q)
+  logic move_in_range;
+
+  assign move_in_range = out_move_o <= $signed(
+      MoveWidth'(MoveMax)
+  ) && out_move_o >= -$signed(
+      MoveWidth'(MoveMax)
+  );
+
+  `COC_ASSERT(move_step_a, out_valid_o |-> move_in_range)
+  `COC_ASSERT(move_limit_a, sum_valid_q |-> move_mag <= sum_step_q)
   `COC_ASSERT(integ_range_a, int_valid_q |-> int_integ_q >= IntegMin)
   `COC_ASSERT_KNOWN(out_valid_known_a, out_valid_o)
 

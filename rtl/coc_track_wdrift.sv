@@ -62,7 +62,7 @@ module coc_track_wdrift
 
   typedef struct packed {
     subch_id_t subch;
-    rank_id_t rank;
+    rank_id_t  rank;
   } rank_tag_t;
 
   function automatic logic same_rank(input rank_tag_t a, input rank_tag_t b);
@@ -81,14 +81,17 @@ module coc_track_wdrift
   logic land_valid;
   logic commit_wr_dqs;
   logic commit_write;
+  logic rank_change;
   rank_tag_t event_tag;
 
   assign event_tag = '{subch: event_i.subch, rank: event_i.rank};
   assign land_valid = event_valid_i & event_i.op == DLY_OP_DELTA & event_i.field == DLY_WR_DQS;
-  assign commit_wr_dqs = event_valid_i & event_i.op == DLY_OP_COMMIT &
-                         event_i.field == DLY_WR_DQS;
+  assign commit_wr_dqs = event_valid_i & event_i.op == DLY_OP_COMMIT & event_i.field == DLY_WR_DQS;
   assign commit_write = event_valid_i & event_i.op == DLY_OP_COMMIT &
                         (event_i.field == DLY_WR_DQS | event_i.field == DLY_WR_DQ);
+
+  // A count measured against an applied correction that has since changed is stale
+  assign rank_change = commit_write | land_valid;
 
   // Count assembly, low byte first
   logic low_valid_q;
@@ -132,14 +135,27 @@ module coc_track_wdrift
   logic [NibbleSel-1:0] stream_nibble_q;
   logic [NumNibbles-1:0][CountWidth-1:0] stream_count_q;
   logic stream_start;
+  logic stream_change;
   logic stream_kill;
   logic stream_last;
+
+  logic [SubchSel-1:0] stream_subch;
+  logic [RankSel-1:0] stream_rank;
+  logic [CountWidth-1:0] stream_count;
+  logic [CountWidth-1:0] stream_baseline;
+  applied_t stream_applied;
+
+  assign stream_subch = stream_tag_q.subch[SubchSel-1:0];
+  assign stream_rank = stream_tag_q.rank[RankSel-1:0];
+  assign stream_count = stream_count_q[stream_nibble_q];
+  assign stream_baseline = baseline_q[stream_subch][stream_rank][stream_nibble_q];
+  assign stream_applied = applied_q[stream_subch][stream_rank][stream_nibble_q];
 
   assign stream_start = count_valid & ~osc_tag_i.baseline &
                         base_valid_q[osc_tag_i.subch[SubchSel-1:0]][osc_tag_i.rank[RankSel-1:0]] &
                         enabled_i[osc_tag_i.subch[SubchSel-1:0]];
-  assign stream_kill = (commit_write & same_rank(event_tag, stream_tag_q)) |
-                       ~enabled_i[stream_tag_q.subch[SubchSel-1:0]];
+  assign stream_change = rank_change & same_rank(event_tag, stream_tag_q);
+  assign stream_kill = stream_change | ~enabled_i[stream_subch];
   assign stream_last = stream_nibble_q == NibbleSel'(NumNibbles - 1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -157,7 +173,7 @@ module coc_track_wdrift
 
   always_ff @(posedge clk_i) begin
     if (stream_start) begin
-      stream_tag_q <= '{subch: osc_tag_i.subch, rank: osc_tag_i.rank};
+      stream_tag_q   <= '{subch: osc_tag_i.subch, rank: osc_tag_i.rank};
       stream_count_q <= count;
     end
   end
@@ -168,6 +184,7 @@ module coc_track_wdrift
   logic [NibbleSel-1:0] sub_nibble_q;
   logic signed [DiffWidth-1:0] sub_diff_q;
   applied_t sub_applied_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sub_valid_q <= 1'b0;
@@ -180,11 +197,8 @@ module coc_track_wdrift
     if (stream_active_q) begin
       sub_tag_q <= stream_tag_q;
       sub_nibble_q <= stream_nibble_q;
-      sub_diff_q <= $signed({1'b0, stream_count_q[stream_nibble_q]}) -
-          $signed({1'b0, baseline_q[stream_tag_q.subch[SubchSel-1:0]]
-                                   [stream_tag_q.rank[RankSel-1:0]][stream_nibble_q]});
-      sub_applied_q <= applied_q[stream_tag_q.subch[SubchSel-1:0]]
-                                [stream_tag_q.rank[RankSel-1:0]][stream_nibble_q];
+      sub_diff_q <= $signed({1'b0, stream_count}) - $signed({1'b0, stream_baseline});
+      sub_applied_q <= stream_applied;
     end
   end
 
@@ -202,8 +216,8 @@ module coc_track_wdrift
     if (!rst_ni) begin
       mul_valid_q <= 1'b0;
     end else begin
-      mul_valid_q <= sub_valid_q & ~(commit_write & same_rank(event_tag, sub_tag_q)) &
-                     enabled_i[sub_tag_q.subch[SubchSel-1:0]];
+      mul_valid_q <= sub_valid_q & ~(rank_change & same_rank(event_tag, sub_tag_q)) &
+          enabled_i[sub_tag_q.subch[SubchSel-1:0]];
     end
   end
 
@@ -240,8 +254,8 @@ module coc_track_wdrift
     if (!rst_ni) begin
       want_valid_q <= 1'b0;
     end else begin
-      want_valid_q <= mul_valid_q & ~(commit_write & same_rank(event_tag, mul_tag_q)) &
-                      enabled_i[mul_tag_q.subch[SubchSel-1:0]];
+      want_valid_q <= mul_valid_q & ~(rank_change & same_rank(event_tag, mul_tag_q)) &
+          enabled_i[mul_tag_q.subch[SubchSel-1:0]];
     end
   end
 
@@ -281,22 +295,23 @@ module coc_track_wdrift
     move = delta[DeltaWidth-1] ? -$signed(MoveWidth'(move_mag)) : $signed(MoveWidth'(move_mag));
   end
 
-  assign result_valid = want_valid_q & ~(commit_write & same_rank(event_tag, want_tag_q)) &
-                        enabled_i[want_tag_q.subch[SubchSel-1:0]];
+  assign result_valid = want_valid_q & ~(rank_change & same_rank(
+      event_tag, want_tag_q
+  )) & enabled_i[want_tag_q.subch[SubchSel-1:0]];
 
   // Applied correction after the landing move
   logic signed [AppliedWidth:0] land_sum;
   applied_t land_applied;
 
   always_comb begin
-    logic [SubchSel-1:0] subch;
-    logic [RankSel-1:0] rank;
+    logic [ SubchSel-1:0] subch;
+    logic [  RankSel-1:0] rank;
     logic [NibbleSel-1:0] nibble;
     subch = event_i.subch[SubchSel-1:0];
     rank = event_i.rank[RankSel-1:0];
     nibble = event_i.nibble[NibbleSel-1:0];
     land_sum = (AppliedWidth + 1)'(applied_q[subch][rank][nibble]) +
-               (AppliedWidth + 1)'($signed(pend_move_q[subch][rank][nibble]));
+        (AppliedWidth + 1)'($signed(pend_move_q[subch][rank][nibble]));
     if (land_sum > (AppliedWidth + 1)'(AppliedMax)) begin
       land_applied = AppliedMax;
     end else if (land_sum < (AppliedWidth + 1)'(AppliedMin)) begin
@@ -322,7 +337,7 @@ module coc_track_wdrift
             if (result_valid && want_tag_q.subch == subch_id_t'(s) &&
                 want_tag_q.rank == rank_id_t'(r) && want_nibble_q == NibbleSel'(n)) begin
               pend_valid_q[s][r][n] <= committed_q[s][r][n] & (move_mag != '0);
-              pend_move_q[s][r][n] <= $unsigned(move);
+              pend_move_q[s][r][n]  <= $unsigned(move);
             end
 
             // Landed move joins the applied correction
@@ -377,12 +392,15 @@ module coc_track_wdrift
   end
 
   assign pend_valid_o = pend_valid_q;
-  assign pend_move_o = pend_move_q;
+  assign pend_move_o  = pend_move_q;
+
+  logic osc_in_range;
+
+  assign osc_in_range = 32'(osc_tag_i.subch) < NumSubch && 32'(osc_tag_i.rank) < NumRanks;
 
   // Oscillator bytes come from MRRs many cycles apart
   `COC_ASSERT(osc_spacing_a, stream_active_q |-> !(osc_valid_i && osc_tag_i.high_byte))
-  `COC_ASSERT(osc_tag_range_a, osc_valid_i |-> 32'(osc_tag_i.subch) < NumSubch &&
-                                                32'(osc_tag_i.rank) < NumRanks)
+  `COC_ASSERT(osc_tag_range_a, osc_valid_i |-> osc_in_range)
   `COC_ASSERT(move_limit_a, want_valid_q |-> move_mag <= step)
 
 endmodule

@@ -10,8 +10,8 @@ const
 
 type
   source_t: 0..1;   -- 0 sequencer, 1 tracking
-  word_t: 0..1;     -- one word per subchannel
-  field_t: 0..1;
+  word_t: scalarset(2);    -- one word per subchannel
+  field_t: scalarset(2);
   code_t: 0..3;
   count_t: 0..3;
 
@@ -43,6 +43,7 @@ var
   retired: array [source_t] of count_t;
   transferred: array [source_t] of 0..4;   -- issue number plus one of the last transfer
   wait_count: array [source_t] of count_t;
+  idle_cycles: count_t;
   last_grant: source_t;
   stage_b: stage_t;
   stage_c: stage_t;
@@ -125,14 +126,9 @@ end;
 
 -- one clock: C retires or holds, B merges into C, A issues the shadow read
 
-ruleset ready: boolean; next0: window_t; next1: window_t do
+ruleset ready: boolean do
   rule "cycle"
-    (window[0] = W_LIVE -> next0 != W_NONE)
-    & (window[0] = W_FALLING -> next0 = W_NONE)
-    & (window[0] = W_NONE -> next0 != W_FALLING)
-    & (window[1] = W_LIVE -> next1 != W_NONE)
-    & (window[1] = W_FALLING -> next1 = W_NONE)
-    & (window[1] = W_NONE -> next1 != W_FALLING)
+    true
   ==>
   var
     old_shadow: array [word_t] of shadow_word_t;
@@ -144,8 +140,9 @@ ruleset ready: boolean; next0: window_t; next1: window_t do
     b_free: boolean;
     base: shadow_word_t;
     pick: source_t;
-    choose: boolean;
+    old_retired: 0..8;
   begin
+    old_retired := retired[0] + retired[1];
     old_shadow := shadow;
     old_c := stage_c;
     next_c := stage_c;
@@ -242,8 +239,39 @@ ruleset ready: boolean; next0: window_t; next1: window_t do
 
     stage_b := next_b;
     stage_c := next_c;
-    window[0] := next0;
-    window[1] := next1;
+    -- progress with the port ready and every window live
+    if ready & (stage_b.valid | stage_c.valid | waiting[0].valid | waiting[1].valid)
+       & forall w: word_t do window[w] = W_LIVE end
+       & retired[0] + retired[1] = old_retired then
+      idle_cycles := idle_cycles + 1;
+      assert idle_cycles < 3 "pipeline makes no progress with the port ready";
+    else
+      idle_cycles := 0;
+    end;
+
+    for w: word_t do
+      if window[w] = W_FALLING then
+        window[w] := W_NONE;
+      end;
+    end;
+  end;
+end;
+
+-- the controller grants and drops windows between clock edges
+
+ruleset w: word_t do
+  rule "window granted"
+    window[w] = W_NONE
+  ==>
+  begin
+    window[w] := W_LIVE;
+  end;
+
+  rule "acknowledge falls"
+    window[w] = W_LIVE
+  ==>
+  begin
+    window[w] := W_FALLING;
   end;
 end;
 
@@ -314,6 +342,7 @@ begin
     transferred[s] := 0;
     wait_count[s] := 0;
   end;
+  idle_cycles := 0;
   last_grant := 1;
   ClearStage(stage_b);
   ClearStage(stage_c);
@@ -335,5 +364,3 @@ invariant "shadow holds the last commit or move that transferred"
     end
   end;
 
-liveness "every request retires"
-  retired[0] = SequencerRequests & retired[1] = TrackingRequests;

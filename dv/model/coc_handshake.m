@@ -506,9 +506,7 @@ invariant "no live window while dirty except the cleanup"
     & (sub[s].healthy & sub[s].dirty -> owner = s & sub[s].m = M_WIN)
   end;
 
-liveness "subchannel 1 always able to finish its work"
-  !sub[1].job & !sub[1].dirty & !sub[1].pending & sub[1].m = M_IDLE & sub[1].healthy;
-
-liveness "subchannel 0 able to recover unless its controller is broken"
-  controller0 != WORKING
-  | (!sub[0].dirty & sub[0].m = M_IDLE & sub[0].healthy);
+-- subchannel 1 must finish its work even with controller 0 broken for good
+liveness "both subchannels able to reach clean idle"
+  !sub[1].job & !sub[1].dirty & !sub[1].pending & sub[1].m = M_IDLE & sub[1].healthy
+  & (controller0 != WORKING | (!sub[0].dirty & sub[0].m = M_IDLE & sub[0].healthy));

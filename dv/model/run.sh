@@ -15,7 +15,11 @@ gcc -O2 -mcx16 -o "$build/$name" "$build/$name.c" -lpthread
 # turns a run past the limit into a failure as well.
 status=0
 timeout "$limit" "$build/$name" >"$build/$name.log" 2>&1 || status=$?
-tail -n 40 "$build/$name.log"
+if grep -q "error trace" "$build/$name.log"; then
+  sed -n '/error trace/,$p' "$build/$name.log"
+else
+  sed -n '/^Status:/,$p' "$build/$name.log"
+fi
 
 if [ "$status" -eq 124 ]; then
   echo "$name: FAIL, no result within $limit s" >&2

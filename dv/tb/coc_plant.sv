@@ -1,13 +1,242 @@
-// DRAM and PHY analog side of one subchannel
+// DRAM and PHY analog side of each subchannel
+
+package coc_plant_pkg;
+  import coc_pkg::*;
+  import coc_tb_pkg::*;
+
+  class plant_model;
+    int unsigned subch;
+    int unsigned num_ranks;
+    int unsigned num_nibbles;
+    int unsigned num_bits;
+    int unsigned num_codes;
+    longint unsigned cycle;
+
+    // read eye per rank and DQ, pass region is center +- half on the circle
+    int eye_center[MaxRanks][MaxBits];
+    int eye_half[MaxRanks][MaxBits];
+    bit eye_jitter[MaxRanks][MaxBits];
+
+    // read training mode, entered while (mr[rtm_addr] & rtm_mask) != 0
+    byte unsigned rtm_addr = 8'd25;
+    byte unsigned rtm_mask = 8'h01;
+    byte unsigned pattern_low_addr = 8'd26;
+    byte unsigned pattern_high_addr = 8'd27;
+
+    int unsigned read_latency = 24;
+    int unsigned settle_cycles = 0;
+    int unsigned trcd_cycles = 0;
+
+    // PHY delay codes as written through the port, per-nibble fields in bit 0
+    logic [7:0] code[MaxRanks][MaxNibbles][BitsPerNibble][NumFields];
+    bit code_written[MaxRanks][MaxNibbles][BitsPerNibble][NumFields];
+
+    // DRAM state
+    logic [7:0] mr[MaxRanks][256];
+    bit bank_open[MaxRanks][32];
+    longint unsigned act_cycle[MaxRanks][32];
+    longint unsigned rd_dq_write_cycle[MaxRanks];
+    burst_t memory[int];
+
+    // reads in flight
+    longint unsigned due_queue[$];
+    burst_t data_queue[$];
+
+    // event counts
+    int unsigned commands[8];
+    int unsigned delay_writes;
+    int unsigned reads_in_training;
+    int unsigned errors;
+    string first_error = "";
+
+    function new(int unsigned subch_index, int unsigned ranks, int unsigned nibbles,
+                 int unsigned codes);
+      subch = subch_index;
+      num_ranks = ranks;
+      num_nibbles = nibbles;
+      num_bits = nibbles * BitsPerNibble;
+      num_codes = codes;
+      cycle = 0;
+      foreach (mr[r, a]) mr[r][a] = 8'h00;
+      foreach (bank_open[r, b]) begin
+        bank_open[r][b] = 1'b0;
+        act_cycle[r][b] = 0;
+      end
+      foreach (code_written[r, n, b, f]) begin
+        code[r][n][b][f] = 8'h00;
+        code_written[r][n][b][f] = 1'b0;
+      end
+      foreach (rd_dq_write_cycle[r]) rd_dq_write_cycle[r] = 0;
+      foreach (eye_center[r, d]) begin
+        eye_center[r][d] = 0;
+        eye_half[r][d] = 0;
+        eye_jitter[r][d] = 1'b1;
+      end
+      foreach (commands[k]) commands[k] = 0;
+      delay_writes = 0;
+      reads_in_training = 0;
+      errors = 0;
+    endfunction
+
+    function void protocol_error(string what);
+      errors++;
+      if (first_error == "") first_error = $sformatf("cycle %0d: %s", cycle, what);
+    endfunction
+
+    function bit in_training(int unsigned rank);
+      return (mr[rank][rtm_addr] & rtm_mask) != 8'h00;
+    endfunction
+
+    function logic [15:0] training_pattern(int unsigned rank);
+      return {mr[rank][pattern_high_addr], mr[rank][pattern_low_addr]};
+    endfunction
+
+    // One read of one DQ: does it return good data at its current code
+    function bit read_passes(int unsigned rank, int unsigned dq);
+      int nibble;
+      int bit_index;
+      int delta;
+      int left;
+      int right;
+      nibble = dq / BitsPerNibble;
+      bit_index = dq % BitsPerNibble;
+      if (!code_written[rank][nibble][bit_index][DLY_RD_DQ]) return 1'b0;
+      delta = circ_diff(int'(code[rank][nibble][bit_index][DLY_RD_DQ]), eye_center[rank][dq],
+                        num_codes);
+      left = eye_half[rank][dq];
+      right = eye_half[rank][dq];
+      if (eye_jitter[rank][dq]) begin
+        left += int'($urandom % 3) - 1;
+        right += int'($urandom % 3) - 1;
+      end
+      return (delta >= -left) && (delta <= right);
+    endfunction
+
+    function int memory_key(cmd_t cmd);
+      return (int'(cmd.rank) << 16) | (int'(cmd.bank) << 11) | int'(cmd.column);
+    endfunction
+
+    // Training pattern inside the eye, stored or random data elsewhere
+    function burst_t read_burst(cmd_t cmd);
+      burst_t data;
+      logic [15:0] pattern;
+      bit training;
+      training = in_training(cmd.rank);
+      pattern = training_pattern(cmd.rank);
+      data = '0;
+      if (!training) begin
+        if (memory.exists(memory_key(cmd))) data = memory[memory_key(cmd)];
+        else for (int i = 0; i < num_bits * BeatsPerBurst; i++) data[i] = 1'($urandom);
+      end
+      for (int d = 0; d < num_bits; d++) begin
+        bit good;
+        good = read_passes(cmd.rank, d);
+        for (int b = 0; b < BeatsPerBurst; b++) begin
+          if (!good) data[b * num_bits + d] = 1'($urandom);
+          else if (training) data[b * num_bits + d] = pattern[b] ^ 1'(d % 2);
+        end
+      end
+      if (training) reads_in_training++;
+      return data;
+    endfunction
+
+    // MRR value of every device on DQ 4n, bit i on beat i
+    function burst_t mrr_burst(cmd_t cmd);
+      burst_t data;
+      logic [7:0] value;
+      data = '0;
+      value = mr[cmd.rank][cmd.mr_addr];
+      for (int n = 0; n < num_nibbles; n++) begin
+        for (int i = 0; i < 8; i++) data[i * num_bits + n * BitsPerNibble] = value[i];
+      end
+      return data;
+    endfunction
+
+    function void take_command(cmd_t cmd, burst_t wdata);
+      commands[cmd.kind]++;
+      if (cmd.rank >= num_ranks) begin
+        protocol_error($sformatf("%s to rank %0d", cmd.kind.name(), cmd.rank));
+        return;
+      end
+      case (cmd.kind)
+        CMD_ACT: begin
+          if (bank_open[cmd.rank][cmd.bank])
+            protocol_error($sformatf("ACT to open bank %0d rank %0d", cmd.bank, cmd.rank));
+          bank_open[cmd.rank][cmd.bank] = 1'b1;
+          act_cycle[cmd.rank][cmd.bank] = cycle;
+        end
+        CMD_PRE: begin
+          if (cmd.all_banks) begin
+            for (int b = 0; b < 32; b++) bank_open[cmd.rank][b] = 1'b0;
+          end else begin
+            bank_open[cmd.rank][cmd.bank] = 1'b0;
+          end
+        end
+        CMD_RD, CMD_WR: begin
+          if (!bank_open[cmd.rank][cmd.bank]) begin
+            protocol_error($sformatf("%s to closed bank %0d rank %0d", cmd.kind.name(),
+                                     cmd.bank, cmd.rank));
+          end else if (cycle - act_cycle[cmd.rank][cmd.bank] < trcd_cycles) begin
+            protocol_error($sformatf("%s %0d cycles after ACT, tRCD is %0d", cmd.kind.name(),
+                                     cycle - act_cycle[cmd.rank][cmd.bank], trcd_cycles));
+          end
+          if (cmd.kind == CMD_WR) begin
+            memory[memory_key(cmd)] = wdata;
+          end else begin
+            if (cycle - rd_dq_write_cycle[cmd.rank] < settle_cycles)
+              protocol_error($sformatf("RD %0d cycles after a read DQ write, settle is %0d",
+                                       cycle - rd_dq_write_cycle[cmd.rank], settle_cycles));
+            due_queue.push_back(cycle + read_latency);
+            data_queue.push_back(read_burst(cmd));
+          end
+        end
+        CMD_MRW: mr[cmd.rank][cmd.mr_addr] = cmd.mr_data;
+        CMD_MRR: begin
+          due_queue.push_back(cycle + read_latency);
+          data_queue.push_back(mrr_burst(cmd));
+        end
+        default: ;
+      endcase
+    endfunction
+
+    function void take_write(dly_write_t write);
+      int unsigned bit_index;
+      delay_writes++;
+      if (write.rank >= num_ranks || write.nibble >= num_nibbles ||
+          write.field > DLY_HOST_VREF) begin
+        protocol_error($sformatf("delay write out of range: rank %0d nibble %0d field %0d",
+                                 write.rank, write.nibble, write.field));
+        return;
+      end
+      bit_index = (write.field == DLY_RD_DQ || write.field == DLY_WR_DQ) ? write.bit_sel : 0;
+      code[write.rank][write.nibble][bit_index][write.field] = write.code;
+      code_written[write.rank][write.nibble][bit_index][write.field] = 1'b1;
+      if (write.field == DLY_RD_DQ) rd_dq_write_cycle[write.rank] = cycle;
+    endfunction
+
+    // Burst due in this cycle, if any
+    function bit pop_read(output burst_t data);
+      data = '0;
+      if (due_queue.size() != 0 && due_queue[0] <= cycle) begin
+        void'(due_queue.pop_front());
+        data = data_queue.pop_front();
+        return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+  endclass
+
+  plant_model plants[MaxSubch];
+
+endpackage
 
 module coc_plant
   import coc_pkg::*;
   import coc_tb_pkg::*;
+  import coc_plant_pkg::*;
 #(
   parameter int unsigned SubchIndex = 0,
   parameter int unsigned NumNibbles = 10,
-  parameter int unsigned NumRanks = 2,
-  parameter int unsigned CodeWidth = 7,
   localparam int unsigned NumBits = BitsPerNibble * NumNibbles,
   localparam int unsigned DataWidth = BeatsPerBurst * NumBits
 ) (
@@ -33,154 +262,27 @@ module coc_plant
   output logic [NumNibbles-1:0][PdCountWidth-1:0] pd_late_o
 );
 
-  longint unsigned cycle;
-  longint unsigned due_queue[$];
-  logic [DataWidth-1:0] data_queue[$];
-
-  // Written bursts, keyed by rank, bank and column
-  logic [DataWidth-1:0] memory[int];
-
-  function automatic int memory_key(cmd_t cmd);
-    return (int'(cmd.rank) << 16) | (int'(cmd.bank) << 11) | int'(cmd.column);
-  endfunction
-
-  function automatic logic [DataWidth-1:0] read_burst(plant_cfg cfg, cmd_t cmd);
-    logic [DataWidth-1:0] data;
-    logic [15:0] pattern;
-    bit training;
-    training = cfg.in_training(cmd.rank);
-    pattern = cfg.training_pattern(cmd.rank);
-    if (!training) begin
-      if (memory.exists(memory_key(cmd))) data = memory[memory_key(cmd)];
-      else for (int i = 0; i < DataWidth; i++) data[i] = 1'($urandom);
-    end
-    for (int d = 0; d < NumBits; d++) begin
-      bit good;
-      good = cfg.read_passes(cmd.rank, d);
-      for (int b = 0; b < BeatsPerBurst; b++) begin
-        if (!good) data[b * NumBits + d] = 1'($urandom);
-        else if (training) data[b * NumBits + d] = pattern[b] ^ 1'(d % 2);
-      end
-    end
-    if (training) cfg.reads_in_training++;
-    return data;
-  endfunction
-
-  // MRR value of every device on DQ 4n, bit i on beat i
-  function automatic logic [DataWidth-1:0] mrr_burst(plant_cfg cfg, cmd_t cmd);
-    logic [DataWidth-1:0] data;
-    logic [7:0] value;
-    data = '0;
-    value = cfg.mr[cmd.rank][cmd.mr_addr];
-    for (int n = 0; n < NumNibbles; n++) begin
-      for (int i = 0; i < 8; i++) data[i * NumBits + n * BitsPerNibble] = value[i];
-    end
-    return data;
-  endfunction
-
-  // Commands
-  task automatic take_command(plant_cfg cfg, cmd_t cmd, logic [DataWidth-1:0] wdata);
-    cfg.commands[cmd.kind]++;
-    if (cmd.rank >= NumRanks) begin
-      cfg.protocol_error($sformatf("%s to rank %0d", cmd.kind.name(), cmd.rank));
-      return;
-    end
-    case (cmd.kind)
-      CMD_ACT: begin
-        if (cfg.bank_open[cmd.rank][cmd.bank])
-          cfg.protocol_error($sformatf("ACT to open bank %0d rank %0d", cmd.bank, cmd.rank));
-        cfg.bank_open[cmd.rank][cmd.bank] = 1'b1;
-        cfg.act_cycle[cmd.rank][cmd.bank] = cycle;
-      end
-      CMD_PRE: begin
-        if (cmd.all_banks) begin
-          for (int b = 0; b < 32; b++) cfg.bank_open[cmd.rank][b] = 1'b0;
-        end else begin
-          cfg.bank_open[cmd.rank][cmd.bank] = 1'b0;
-        end
-      end
-      CMD_RD, CMD_WR: begin
-        if (!cfg.bank_open[cmd.rank][cmd.bank]) begin
-          cfg.protocol_error($sformatf("%s to closed bank %0d rank %0d at cycle %0d",
-                                       cmd.kind.name(), cmd.bank, cmd.rank, cycle));
-        end else if (cycle - cfg.act_cycle[cmd.rank][cmd.bank] < cfg.trcd_cycles) begin
-          cfg.protocol_error($sformatf("%s %0d cycles after ACT, tRCD is %0d",
-                                       cmd.kind.name(),
-                                       cycle - cfg.act_cycle[cmd.rank][cmd.bank],
-                                       cfg.trcd_cycles));
-        end
-        if (cmd.kind == CMD_WR) begin
-          memory[memory_key(cmd)] = wdata;
-        end else begin
-          if (cycle - cfg.rd_dq_write_cycle[cmd.rank] < cfg.settle_cycles)
-            cfg.protocol_error($sformatf("RD %0d cycles after a read DQ write, settle is %0d",
-                                         cycle - cfg.rd_dq_write_cycle[cmd.rank],
-                                         cfg.settle_cycles));
-          due_queue.push_back(cycle + cfg.read_latency);
-          data_queue.push_back(read_burst(cfg, cmd));
-        end
-      end
-      CMD_MRW: cfg.mr[cmd.rank][cmd.mr_addr] = cmd.mr_data;
-      CMD_MRR: begin
-        due_queue.push_back(cycle + cfg.read_latency);
-        data_queue.push_back(mrr_burst(cfg, cmd));
-      end
-      default: ;
-    endcase
-  endtask
-
-  // Delay writes
-  task automatic take_write(plant_cfg cfg, dly_write_t write);
-    int unsigned bit_index;
-    cfg.delay_writes++;
-    if (write.rank >= NumRanks || write.nibble >= NumNibbles || write.field > DLY_HOST_VREF) begin
-      cfg.protocol_error($sformatf("delay write out of range: rank %0d nibble %0d field %0d",
-                                   write.rank, write.nibble, write.field));
-      return;
-    end
-    bit_index = (write.field == DLY_RD_DQ || write.field == DLY_WR_DQ) ? write.bit_sel : 0;
-    cfg.code[write.rank][write.nibble][bit_index][write.field] = write.code;
-    cfg.code_written[write.rank][write.nibble][bit_index][write.field] = 1'b1;
-    if (write.field == DLY_RD_DQ) cfg.rd_dq_write_cycle[write.rank] = cycle;
-  endtask
-
   always @(posedge clk_i) begin
-    plant_cfg cfg;
-    cfg = plants[SubchIndex];
-    cycle++;
-
-    if (cfg != null) begin
+    plant_model model;
+    burst_t data;
+    model = plants[SubchIndex];
+    rd_valid_o <= 1'b0;
+    if (model != null) begin
+      model.cycle++;
       if (cmd_valid_i && cmd_ready_i && cmd_i.subch == SubchIndex)
-        take_command(cfg, cmd_i, cmd_wdata_i);
+        model.take_command(cmd_i, burst_t'(cmd_wdata_i));
       if (dly_valid_i && dly_ready_i && dly_write_i.subch == SubchIndex)
-        take_write(cfg, dly_write_i);
-    end
-
-    // read return after the latency
-    if (due_queue.size() != 0 && due_queue[0] <= cycle) begin
-      void'(due_queue.pop_front());
-      rd_valid_o <= 1'b1;
-      rd_data_o <= data_queue.pop_front();
-    end else begin
-      rd_valid_o <= 1'b0;
-      rd_data_o <= '0;
+        model.take_write(dly_write_i);
+      if (model.pop_read(data)) begin
+        rd_valid_o <= 1'b1;
+        rd_data_o <= data[DataWidth-1:0];
+      end
     end
 
     // balanced phase-detector noise from live reads
     pd_valid_o <= 1'($urandom);
-    for (int n = 0; n < NumNibbles; n++) begin
-      pd_early_o[n] <= PdCountWidth'($urandom % 4);
-      pd_late_o[n] <= PdCountWidth'($urandom % 4);
-    end
-  end
-
-  initial begin
-    cycle = 0;
-    rd_valid_o = 1'b0;
-    rd_data_o = '0;
-    pd_valid_o = 1'b0;
-    pd_early_o = '0;
-    pd_late_o = '0;
+    pd_early_o <= (NumNibbles * PdCountWidth)'({$urandom, $urandom}) & {NumNibbles{4'h3}};
+    pd_late_o <= (NumNibbles * PdCountWidth)'({$urandom, $urandom}) & {NumNibbles{4'h3}};
   end
 
   // Not modelled yet

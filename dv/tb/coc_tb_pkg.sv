@@ -8,20 +8,34 @@ package coc_tb_pkg;
   int unsigned test_seed = 0;
   bit verdict_given = 1'b0;
 
+  // Kept in a class so that Verilator calls it rather than inlining it at every site
+  class verdict;
+    static function void pass();
+      if (!verdict_given) begin
+        verdict_given = 1'b1;
+        $display("TEST PASSED: %s seed=%0d", test_name, test_seed);
+      end
+    endfunction
+
+    static function void fail(string reason);
+      if (!verdict_given) begin
+        verdict_given = 1'b1;
+        $display("TEST FAILED: %s seed=%0d: %s", test_name, test_seed, reason);
+      end
+      $fatal(1, "test stopped");
+    endfunction
+  endclass
+
   function automatic void tb_pass();
-    if (!verdict_given) begin
-      verdict_given = 1'b1;
-      $display("TEST PASSED: %s seed=%0d", test_name, test_seed);
-    end
+    verdict::pass();
   endfunction
 
   function automatic void tb_fail(string reason);
-    if (!verdict_given) begin
-      verdict_given = 1'b1;
-      $display("TEST FAILED: %s seed=%0d: %s", test_name, test_seed, reason);
-    end
-    $fatal(1, "test stopped");
+    verdict::fail(reason);
   endfunction
+
+  localparam int unsigned MaxDataWidth = BeatsPerBurst * MaxBits;
+  typedef logic [MaxDataWidth-1:0] burst_t;
 
   function automatic int unsigned urange(int unsigned lo, int unsigned hi);
     return (hi <= lo) ? lo : lo + ($urandom % (hi - lo + 1));
@@ -40,94 +54,6 @@ package coc_tb_pkg;
     d = circ_diff(a, b, n);
     return (d < 0) ? -d : d;
   endfunction
-
-  // Plant of one subchannel (DRAM and PHY analog side)
-  class plant_cfg;
-    int unsigned num_ranks;
-    int unsigned num_nibbles;
-    int unsigned num_codes;
-
-    // read eye per rank and DQ, pass region is center +- half on the circle
-    int eye_center[MaxRanks][MaxBits];
-    int eye_half[MaxRanks][MaxBits];
-    bit eye_jitter[MaxRanks][MaxBits];
-
-    // read training mode, entered while (mr[rtm_addr] & rtm_mask) != 0
-    byte unsigned rtm_addr = 8'd25;
-    byte unsigned rtm_mask = 8'h01;
-    byte unsigned pattern_low_addr = 8'd26;
-    byte unsigned pattern_high_addr = 8'd27;
-
-    int unsigned read_latency = 24;
-    int unsigned settle_cycles = 0;
-    int unsigned trcd_cycles = 0;
-
-    // PHY delay codes as written through the port, per-nibble fields in bit 0
-    logic [7:0] code[MaxRanks][MaxNibbles][BitsPerNibble][NumFields];
-    bit code_written[MaxRanks][MaxNibbles][BitsPerNibble][NumFields];
-
-    // DRAM state
-    logic [7:0] mr[MaxRanks][256];
-    bit bank_open[MaxRanks][32];
-    longint unsigned act_cycle[MaxRanks][32];
-    longint unsigned rd_dq_write_cycle[MaxRanks];
-
-    // event counts
-    int unsigned commands[8];
-    int unsigned delay_writes;
-    int unsigned reads_in_training;
-    int unsigned errors;
-    string first_error = "";
-
-    function new(int unsigned ranks, int unsigned nibbles, int unsigned codes);
-      num_ranks = ranks;
-      num_nibbles = nibbles;
-      num_codes = codes;
-      foreach (mr[r, a]) mr[r][a] = 8'h00;
-      foreach (bank_open[r, b]) bank_open[r][b] = 1'b0;
-      foreach (code_written[r, n, b, f]) code_written[r][n][b][f] = 1'b0;
-      foreach (rd_dq_write_cycle[r]) rd_dq_write_cycle[r] = 0;
-      foreach (eye_center[r, d]) begin
-        eye_center[r][d] = 0;
-        eye_half[r][d] = 0;
-        eye_jitter[r][d] = 1'b1;
-      end
-    endfunction
-
-    function void protocol_error(string what);
-      errors++;
-      if (first_error == "") first_error = what;
-    endfunction
-
-    function bit in_training(int unsigned rank);
-      return (mr[rank][rtm_addr] & rtm_mask) != 8'h00;
-    endfunction
-
-    function logic [15:0] training_pattern(int unsigned rank);
-      return {mr[rank][pattern_high_addr], mr[rank][pattern_low_addr]};
-    endfunction
-
-    // One read of one DQ: does it return good data at its current code
-    function bit read_passes(int unsigned rank, int unsigned dq);
-      int nibble;
-      int bit_index;
-      int delta;
-      int left;
-      int right;
-      nibble = dq / BitsPerNibble;
-      bit_index = dq % BitsPerNibble;
-      if (!code_written[rank][nibble][bit_index][DLY_RD_DQ]) return 1'b0;
-      delta = circ_diff(int'(code[rank][nibble][bit_index][DLY_RD_DQ]),
-                        eye_center[rank][dq], num_codes);
-      left = eye_half[rank][dq];
-      right = eye_half[rank][dq];
-      if (eye_jitter[rank][dq]) begin
-        left += int'($urandom % 3) - 1;
-        right += int'($urandom % 3) - 1;
-      end
-      return (delta >= -left) && (delta <= right);
-    endfunction
-  endclass
 
   // Memory-controller side of one DFI handshake
   typedef enum int {
@@ -152,7 +78,6 @@ package coc_tb_pkg;
     int unsigned withdrawn;
   endclass
 
-  plant_cfg plants[MaxSubch];
   mc_cfg mstr_mc[MaxSubch];
   mc_cfg upd_mc[MaxSubch];
 

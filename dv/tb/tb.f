@@ -1,7 +1,9 @@
 +incdir+${COC_ROOT}/dv/tb
 ${COC_ROOT}/dv/tb/coc_tb_pkg.sv
+${COC_ROOT}/dv/tb/coc_apb_driver.sv
 ${COC_ROOT}/dv/tb/coc_plant.sv
 ${COC_ROOT}/dv/tb/coc_mc_model.sv
 ${COC_ROOT}/dv/tb/coc_tlm.sv
+${COC_ROOT}/dv/tb/coc_tb_env.sv
 ${COC_ROOT}/dv/tb/coc_top_sva.sv
 ${COC_ROOT}/dv/tb/coc_tb_top.sv

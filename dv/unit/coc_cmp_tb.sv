@@ -37,7 +37,7 @@ module coc_cmp_tb;
   // Clock, reset and DUT
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   always #5 clk = ~clk;
 
   page_cfg_t [NumSubch-1:0] page_cfg;
@@ -82,6 +82,12 @@ module coc_cmp_tb;
     .mrr_valid_o(mrr_valid),
     .mrr_data_o(mrr_data)
   );
+
+  // Loop bounds kept in variables so that Verilator does not unroll the bit loops
+  int unsigned num_bits = NumBits;
+  int unsigned num_beats = BeatsPerBurst;
+  int unsigned num_nibbles = NumNibbles;
+  int unsigned num_mr_bits = MrDataWidth;
 
   // Test state
 
@@ -155,19 +161,6 @@ module coc_cmp_tb;
     end
   end
 
-  // Random helpers
-
-  function automatic int unsigned pick(int unsigned low, int unsigned high);
-    if (high <= low) return low;
-    return low + ($urandom % (high - low + 1));
-  endfunction
-
-  function automatic burst_t random_burst();
-    logic [DataWords*32-1:0] value;
-    for (int i = 0; i < DataWords; i++) value[i*32+:32] = $urandom;
-    return value[DataWidth-1:0];
-  endfunction
-
   // Pattern model
   //
   // PRBS-15, x^15 + x^14 + 1: n = s[14] ^ s[13], output n, s = {s[13:0], n}.
@@ -187,7 +180,7 @@ module coc_cmp_tb;
     function logic [BeatsPerBurst-1:0] next_beats();
       logic [BeatsPerBurst-1:0] beats;
       if (kind == PAT_FIXED) return pattern;
-      for (int b = 0; b < BeatsPerBurst; b++) begin
+      for (int b = 0; b < num_beats; b++) begin
         logic n = state[14] ^ state[13];
         beats[b] = n;
         state = {state[13:0], n};
@@ -195,93 +188,6 @@ module coc_cmp_tb;
       return beats;
     endfunction
   endclass
-
-  // Beat b of DQ d sits at bit b*NumBits + d and carries p[b] ^ d[0]
-  function automatic burst_t expand(logic [BeatsPerBurst-1:0] beats);
-    burst_t data;
-    for (int b = 0; b < BeatsPerBurst; b++)
-      for (int d = 0; d < NumBits; d++) data[b*NumBits+d] = beats[b] ^ d[0];
-    return data;
-  endfunction
-
-  // Error count of one burst against its expected data, accumulated with saturation
-  function automatic void accumulate(ref int unsigned errors[NumBits], burst_t seen, burst_t expected);
-    burst_t diff = seen ^ expected;
-    for (int d = 0; d < NumBits; d++) begin
-      int unsigned count = 0;
-      for (int b = 0; b < BeatsPerBurst; b++) count += diff[b*NumBits+d];
-      errors[d] = (errors[d] + count > ErrorLimit) ? ErrorLimit : errors[d] + count;
-    end
-  endfunction
-
-  function automatic logic [NumNibbles-1:0][MrDataWidth-1:0] mrr_model(burst_t data);
-    logic [NumNibbles-1:0][MrDataWidth-1:0] value;
-    for (int n = 0; n < NumNibbles; n++)
-      for (int i = 0; i < MrDataWidth; i++) value[n][i] = data[i*NumBits+n*BitsPerNibble];
-    return value;
-  endfunction
-
-  // Cycle driver
-  //
-  // Inputs are driven after the falling edge and sampled by the DUT at the
-  // next rising edge, whose cycle number is the current value of cycle.
-
-  int unsigned owner = 0;
-  logic owner_valid_next = 1'b0;
-  burst_t owner_data_next;
-  logic check_wdata_next = 1'b0;
-  burst_t wdata_expected_next;
-  burst_t wdata_seen;
-
-  task automatic clock_cycle();
-    for (int s = 0; s < NumSubch; s++) begin
-      if (s == int'(owner)) begin
-        rd_valid[s] = owner_valid_next;
-        rd_data[s] = owner_valid_next ? owner_data_next : ~rd_data[s];
-      end else begin
-        rd_valid[s] = $urandom % 2;
-        if (rd_valid[s]) rd_data[s] = random_burst();
-      end
-      wl_valid[s] = $urandom % 2;
-      wl_fb[s] = NumNibbles'($urandom);
-      gate_valid[s] = $urandom % 2;
-      gate_dqs[s] = NumNibbles'($urandom);
-    end
-    @(posedge clk);
-    wdata_seen = wdata;
-    if (check_wdata_next) begin
-      writes_checked++;
-      if (wdata !== wdata_expected_next)
-        fail($sformatf("wdata_o wrong at a write advance, %0d of %0d bits differ",
-                       $countones(wdata ^ wdata_expected_next), DataWidth));
-    end
-    @(negedge clk);
-    start = 1'b0;
-    mrr_start = 1'b0;
-    wr_advance = 1'b0;
-    check_wdata_next = 1'b0;
-    owner_valid_next = 1'b0;
-  endtask
-
-  task automatic idle(int unsigned cycles, logic owner_noise);
-    repeat (cycles) begin
-      if (owner_noise && ($urandom % 3) == 0) begin
-        owner_valid_next = 1'b1;
-        owner_data_next = random_burst();
-      end
-      clock_cycle();
-    end
-  endtask
-
-  // Events between steps are unexpected
-  task automatic expect_no_events(string where);
-    while (events.size() > 0) begin
-      event_t item = events.pop_front();
-      fail($sformatf("unexpected %s at cycle %0d %s", item.kind.name(), item.cycle, where));
-    end
-  endtask
-
-  // One code step
 
   typedef struct {
     int unsigned subch;
@@ -296,344 +202,452 @@ module coc_cmp_tb;
     logic use_exact_gap;
   } step_plan_t;
 
-  // Error mode per bit: none, exactly the threshold, one over, random rate
-  task automatic run_step(step_plan_t plan, string label);
-    pattern_gen read_gen = new(plan.kind, plan.pattern);
-    pattern_gen write_gen = new(plan.kind, plan.pattern);
-    int unsigned errors[NumBits];
-    int unsigned slots_left[NumBits];
-    int unsigned errors_left[NumBits];
-    int unsigned rate[NumBits];
-    burst_t written[$];
-    bits_t pass_expected;
-    longint unsigned start_cycle;
-    longint unsigned restart_cycle;
-    longint unsigned window_end;
-    int unsigned data_timeout = page_cfg[plan.subch].data_timeout;
-    int unsigned sent = 0;
-    logic expect_timeout = (plan.stop_after >= 0);
+  // Driven inputs of the coming cycle
+  int unsigned owner = 0;
+  logic owner_valid_next = 1'b0;
+  burst_t owner_data_next;
+  logic check_wdata_next = 1'b0;
+  burst_t wdata_expected_next;
+  burst_t wdata_seen;
 
-    // The data timeout runs from the start, so the write phase is kept inside it
-    if (plan.write_first && plan.bursts + 6 > data_timeout) plan.bursts = data_timeout - 6;
+  class cmp_bench;
 
-    expect_no_events($sformatf("before %s", label));
-    for (int d = 0; d < NumBits; d++) begin
-      errors[d] = 0;
-      slots_left[d] = plan.bursts * BeatsPerBurst;
-      rate[d] = 0;
-      case ($urandom % 5)
-        0: errors_left[d] = 0;
-        1: errors_left[d] = plan.threshold;
-        2: errors_left[d] = plan.threshold + 1;
-        3: errors_left[d] = pick(0, 2 * plan.threshold + 2);
-        default: begin
-          errors_left[d] = 0;
-          rate[d] = pick(0, 6);
-        end
-      endcase
-      if (errors_left[d] > slots_left[d]) errors_left[d] = slots_left[d];
-    end
+    // Random helpers
 
-    // Start, with no owner burst in the start cycle
-    owner = plan.subch;
-    start = 1'b1;
-    step.subch = subch_id_t'(plan.subch);
-    step.source = CMP_SRC_READ;
-    step.pattern_kind = plan.kind;
-    step.pattern = plan.pattern;
-    step.bursts = 8'(plan.bursts);
-    step.threshold = 8'(plan.threshold);
-    start_cycle = cycle;
-    restart_cycle = cycle;
-    clock_cycle();
+    function int unsigned pick(int unsigned low, int unsigned high);
+      if (high <= low) return low;
+      return low + ($urandom % (high - low + 1));
+    endfunction
 
-    // Write bursts
-    if (plan.write_first) begin
-      idle(WriteLeadCycles - 1, 1'b0);
-      for (int k = 0; k < int'(plan.bursts); k++) begin
-        wr_advance = 1'b1;
-        check_wdata_next = 1'b1;
-        wdata_expected_next = expand(write_gen.next_beats());
-        clock_cycle();
-        written.push_back(wdata_seen);
-        if (3 * plan.bursts + 8 < data_timeout) idle($urandom % 3, 1'b0);
+    function burst_t random_burst();
+      logic [DataWords*32-1:0] value;
+      for (int i = 0; i < DataWords; i++) value[i*32+:32] = $urandom;
+      return value[DataWidth-1:0];
+    endfunction
+
+    // Beat b of DQ d sits at bit b*NumBits + d and carries p[b] ^ d[0]
+    function burst_t expand(logic [BeatsPerBurst-1:0] beats);
+      burst_t data;
+      for (int b = 0; b < num_beats; b++)
+        for (int d = 0; d < num_bits; d++) data[b*NumBits+d] = beats[b] ^ d[0];
+      return data;
+    endfunction
+
+    // Error count of one burst against its expected data, accumulated with saturation
+    function void accumulate(ref int unsigned errors[NumBits], burst_t seen, burst_t expected);
+      burst_t diff = seen ^ expected;
+      for (int d = 0; d < num_bits; d++) begin
+        int unsigned count = 0;
+        for (int b = 0; b < num_beats; b++) count += diff[b*NumBits+d];
+        errors[d] = (errors[d] + count > ErrorLimit) ? ErrorLimit : errors[d] + count;
       end
-    end
+    endfunction
 
-    // Read bursts with random gaps and errors
-    for (int k = 0; k < int'(plan.bursts); k++) begin
-      burst_t expected = expand(read_gen.next_beats());
-      burst_t data = plan.write_first ? written[k] : expected;
-      int unsigned gap;
-      if (expect_timeout && k == plan.stop_after) break;
-      gap = plan.use_exact_gap ? plan.exact_gap : pick(1, plan.max_gap);
-      if (k == 0 && plan.write_first && !plan.use_exact_gap) gap = pick(1, 4);
-      while (cycle < restart_cycle + gap) idle(1, 1'b0);
-      for (int d = 0; d < NumBits; d++) begin
-        for (int b = 0; b < BeatsPerBurst; b++) begin
-          logic flip;
-          if (rate[d] != 0) flip = ($urandom % 64) < rate[d];
-          else flip = ($urandom % slots_left[d]) < errors_left[d];
-          if (flip) begin
-            data[b*NumBits+d] = ~data[b*NumBits+d];
-            if (errors_left[d] > 0) errors_left[d]--;
-          end
-          slots_left[d]--;
+    function logic [NumNibbles-1:0][MrDataWidth-1:0] mrr_model(burst_t data);
+      logic [NumNibbles-1:0][MrDataWidth-1:0] value;
+      for (int n = 0; n < num_nibbles; n++)
+        for (int i = 0; i < num_mr_bits; i++) value[n][i] = data[i*NumBits+n*BitsPerNibble];
+      return value;
+    endfunction
+
+    // Cycle driver. Inputs are driven after the falling edge and sampled by
+    // the DUT at the next rising edge, whose cycle number is the current
+    // value of cycle.
+    task clock_cycle();
+      for (int s = 0; s < NumSubch; s++) begin
+        if (s == int'(owner)) begin
+          rd_valid[s] = owner_valid_next;
+          rd_data[s] = owner_valid_next ? owner_data_next : ~rd_data[s];
+        end else begin
+          rd_valid[s] = $urandom % 2;
+          if (rd_valid[s]) rd_data[s] = random_burst();
         end
+        wl_valid[s] = $urandom % 2;
+        wl_fb[s] = NumNibbles'($urandom);
+        gate_valid[s] = $urandom % 2;
+        gate_dqs[s] = NumNibbles'($urandom);
       end
-      accumulate(errors, data, expected);
-      owner_valid_next = 1'b1;
-      owner_data_next = data;
-      restart_cycle = cycle;
-      sent++;
-      clock_cycle();
-    end
+      @(posedge clk);
+      wdata_seen = wdata;
+      if (check_wdata_next) begin
+        writes_checked++;
+        if (wdata !== wdata_expected_next)
+          fail($sformatf("wdata_o wrong at a write advance, %0d of %0d bits differ",
+                         $countones(wdata ^ wdata_expected_next), DataWidth));
+      end
+      @(negedge clk);
+      start = 1'b0;
+      mrr_start = 1'b0;
+      wr_advance = 1'b0;
+      check_wdata_next = 1'b0;
+      owner_valid_next = 1'b0;
+    endtask
 
-    for (int d = 0; d < NumBits; d++) pass_expected[d] = errors[d] <= plan.threshold;
-
-    // Extra owner bursts after the counted ones must be ignored
-    if (expect_timeout) begin
-      window_end = restart_cycle + data_timeout + TimeoutLatencyMax;
-      while (cycle <= window_end) idle(1, 1'b0);
-    end else begin
-      window_end = restart_cycle + DoneLatencyMax;
-      while (cycle <= window_end) begin
-        if (($urandom % 2) == 0) begin
+    task idle(int unsigned cycles, logic owner_noise);
+      repeat (cycles) begin
+        if (owner_noise && ($urandom % 3) == 0) begin
           owner_valid_next = 1'b1;
-          owner_data_next = ~expand(read_gen.next_beats());
+          owner_data_next = random_burst();
         end
         clock_cycle();
       end
-    end
-    idle(1, 1'b0);
+    endtask
 
-    check_step(plan, label, pass_expected, start_cycle, restart_cycle, data_timeout, sent, expect_timeout);
-  endtask
+    // Events between steps are unexpected
+    task expect_no_events(string where);
+      while (events.size() > 0) begin
+        event_t item = events.pop_front();
+        fail($sformatf("unexpected %s at cycle %0d %s", item.kind.name(), item.cycle, where));
+      end
+    endtask
 
-  task automatic check_step(step_plan_t plan, string label, bits_t pass_expected,
-                            longint unsigned start_cycle, longint unsigned restart_cycle,
-                            int unsigned data_timeout, int unsigned sent, logic expect_timeout);
-    int unsigned done_events = 0;
-    int unsigned timeout_events = 0;
-    longint unsigned timeout_cycle = 0;
-    string where = $sformatf("%s subch %0d %s pattern %h bursts %0d threshold %0d timeout %0d start %0d",
-                             label, plan.subch, plan.kind.name(), plan.pattern, plan.bursts,
-                             plan.threshold, data_timeout, start_cycle);
+    // One code step
 
-    foreach (events[i]) if (events[i].kind == EV_TIMEOUT) begin
-      timeout_events++;
-      timeout_cycle = events[i].cycle;
-    end
+    // Error mode per bit: none, exactly the threshold, one over, random rate
+    task run_step(step_plan_t plan, string label);
+      pattern_gen read_gen = new(plan.kind, plan.pattern);
+      pattern_gen write_gen = new(plan.kind, plan.pattern);
+      int unsigned errors[NumBits];
+      int unsigned slots_left[NumBits];
+      int unsigned errors_left[NumBits];
+      int unsigned rate[NumBits];
+      burst_t written[$];
+      bits_t pass_expected;
+      longint unsigned start_cycle;
+      longint unsigned restart_cycle;
+      longint unsigned window_end;
+      int unsigned data_timeout = page_cfg[plan.subch].data_timeout;
+      int unsigned sent = 0;
+      logic expect_timeout = (plan.stop_after >= 0);
 
-    while (events.size() > 0) begin
-      event_t item = events.pop_front();
-      case (item.kind)
-        EV_DONE: begin
-          done_events++;
-          if (expect_timeout) begin
-            if (timeout_events == 0 || item.cycle != timeout_cycle)
-              fail($sformatf("done_o at cycle %0d in a step that should time out: %s", item.cycle, where));
-          end else if (item.cycle < restart_cycle || item.cycle > restart_cycle + DoneLatencyMax) begin
-            fail($sformatf("done_o at cycle %0d, last counted burst at %0d: %s", item.cycle,
-                           restart_cycle, where));
-          end else begin
-            if (item.cycle - restart_cycle > worst_done_latency)
-              worst_done_latency = item.cycle - restart_cycle;
-            if (item.pass !== pass_expected) begin
-              fail($sformatf("pass_o %h, expected %h: %s", item.pass, pass_expected, where));
+      // The data timeout runs from the start, so the write phase is kept inside it
+      if (plan.write_first && plan.bursts + 6 > data_timeout) plan.bursts = data_timeout - 6;
+      if (plan.stop_after >= int'(plan.bursts)) plan.stop_after = plan.bursts - 1;
+
+      expect_no_events($sformatf("before %s", label));
+      for (int d = 0; d < num_bits; d++) begin
+        errors[d] = 0;
+        slots_left[d] = plan.bursts * BeatsPerBurst;
+        rate[d] = 0;
+        case ($urandom % 5)
+          0: errors_left[d] = 0;
+          1: errors_left[d] = plan.threshold;
+          2: errors_left[d] = plan.threshold + 1;
+          3: errors_left[d] = pick(0, 2 * plan.threshold + 2);
+          default: begin
+            errors_left[d] = 0;
+            rate[d] = pick(0, 6);
+          end
+        endcase
+        if (errors_left[d] > slots_left[d]) errors_left[d] = slots_left[d];
+      end
+
+      // Start, with no owner burst in the start cycle
+      owner = plan.subch;
+      start = 1'b1;
+      step.subch = subch_id_t'(plan.subch);
+      step.source = CMP_SRC_READ;
+      step.pattern_kind = plan.kind;
+      step.pattern = plan.pattern;
+      step.bursts = 8'(plan.bursts);
+      step.threshold = 8'(plan.threshold);
+      start_cycle = cycle;
+      restart_cycle = cycle;
+      clock_cycle();
+
+      // Write bursts
+      if (plan.write_first) begin
+        idle(WriteLeadCycles - 1, 1'b0);
+        for (int k = 0; k < int'(plan.bursts); k++) begin
+          wr_advance = 1'b1;
+          check_wdata_next = 1'b1;
+          wdata_expected_next = expand(write_gen.next_beats());
+          clock_cycle();
+          written.push_back(wdata_seen);
+          if (3 * plan.bursts + 8 < data_timeout) idle($urandom % 3, 1'b0);
+        end
+      end
+
+      // Read bursts with random gaps and errors
+      for (int k = 0; k < int'(plan.bursts); k++) begin
+        burst_t expected = expand(read_gen.next_beats());
+        burst_t data = plan.write_first ? written[k] : expected;
+        int unsigned gap;
+        if (expect_timeout && k == plan.stop_after) break;
+        gap = plan.use_exact_gap ? plan.exact_gap : pick(1, plan.max_gap);
+        if (k == 0 && plan.write_first && !plan.use_exact_gap) gap = pick(1, 4);
+        while (cycle < restart_cycle + gap) idle(1, 1'b0);
+        for (int d = 0; d < num_bits; d++) begin
+          for (int b = 0; b < num_beats; b++) begin
+            logic flip;
+            if (rate[d] != 0) flip = ($urandom % 64) < rate[d];
+            else flip = ($urandom % slots_left[d]) < errors_left[d];
+            if (flip) begin
+              data[b*NumBits+d] = ~data[b*NumBits+d];
+              if (errors_left[d] > 0) errors_left[d]--;
+            end
+            slots_left[d]--;
+          end
+        end
+        accumulate(errors, data, expected);
+        owner_valid_next = 1'b1;
+        owner_data_next = data;
+        restart_cycle = cycle;
+        sent++;
+        clock_cycle();
+      end
+
+      for (int d = 0; d < num_bits; d++) pass_expected[d] = errors[d] <= plan.threshold;
+
+      // Extra owner bursts after the counted ones must be ignored
+      if (expect_timeout) begin
+        window_end = restart_cycle + data_timeout + TimeoutLatencyMax;
+        while (cycle <= window_end) idle(1, 1'b0);
+      end else begin
+        window_end = restart_cycle + DoneLatencyMax;
+        while (cycle <= window_end) begin
+          if (($urandom % 2) == 0) begin
+            owner_valid_next = 1'b1;
+            owner_data_next = ~expand(read_gen.next_beats());
+          end
+          clock_cycle();
+        end
+      end
+      idle(1, 1'b0);
+
+      check_step(plan, label, pass_expected, start_cycle, restart_cycle, data_timeout, sent, expect_timeout);
+    endtask
+
+    task check_step(step_plan_t plan, string label, bits_t pass_expected,
+                              longint unsigned start_cycle, longint unsigned restart_cycle,
+                              int unsigned data_timeout, int unsigned sent, logic expect_timeout);
+      int unsigned done_events = 0;
+      int unsigned timeout_events = 0;
+      longint unsigned timeout_cycle = 0;
+      string where = $sformatf("%s subch %0d %s pattern %h bursts %0d threshold %0d timeout %0d start %0d",
+                               label, plan.subch, plan.kind.name(), plan.pattern, plan.bursts,
+                               plan.threshold, data_timeout, start_cycle);
+
+      foreach (events[i]) if (events[i].kind == EV_TIMEOUT) begin
+        timeout_events++;
+        timeout_cycle = events[i].cycle;
+      end
+
+      while (events.size() > 0) begin
+        event_t item = events.pop_front();
+        case (item.kind)
+          EV_DONE: begin
+            done_events++;
+            if (expect_timeout) begin
+              if (timeout_events == 0 || item.cycle != timeout_cycle)
+                fail($sformatf("done_o at cycle %0d in a step that should time out: %s", item.cycle, where));
+            end else if (item.cycle < restart_cycle || item.cycle > restart_cycle + DoneLatencyMax) begin
+              fail($sformatf("done_o at cycle %0d, last counted burst at %0d: %s", item.cycle,
+                             restart_cycle, where));
+            end else begin
+              if (item.cycle - restart_cycle > worst_done_latency)
+                worst_done_latency = item.cycle - restart_cycle;
+              if (item.pass !== pass_expected) begin
+                fail($sformatf("pass_o %h, expected %h: %s", item.pass, pass_expected, where));
+              end
             end
           end
-        end
-        EV_TIMEOUT: begin
-          if (!expect_timeout) begin
-            fail($sformatf("timeout_o at cycle %0d: %s", item.cycle, where));
-          end else if (item.cycle < restart_cycle + data_timeout ||
-                       item.cycle > restart_cycle + data_timeout + TimeoutLatencyMax) begin
-            fail($sformatf("timeout_o at cycle %0d, last restart at %0d: %s", item.cycle,
-                           restart_cycle, where));
+          EV_TIMEOUT: begin
+            if (!expect_timeout) begin
+              fail($sformatf("timeout_o at cycle %0d: %s", item.cycle, where));
+            end else if (item.cycle < restart_cycle + data_timeout ||
+                         item.cycle > restart_cycle + data_timeout + TimeoutLatencyMax) begin
+              fail($sformatf("timeout_o at cycle %0d, last restart at %0d: %s", item.cycle,
+                             restart_cycle, where));
+            end
           end
-        end
-        default: fail($sformatf("%s at cycle %0d during a compare step: %s", item.kind.name(),
-                                item.cycle, where));
-      endcase
-    end
-
-    if (expect_timeout) begin
-      if (timeout_events != 1) fail($sformatf("%0d timeout_o pulses after %0d of %0d bursts: %s",
-                                              timeout_events, sent, plan.bursts, where));
-      timeouts_checked++;
-    end else begin
-      if (done_events != 1) fail($sformatf("%0d done_o pulses: %s", done_events, where));
-      steps_checked++;
-    end
-  endtask
-
-  // MRR capture
-
-  task automatic run_mrr(int unsigned subch, int unsigned gap);
-    burst_t data = random_burst();
-    longint unsigned burst_cycle;
-    int unsigned seen = 0;
-
-    expect_no_events("before MRR");
-    owner = subch;
-    step.subch = subch_id_t'(subch);
-    mrr_start = 1'b1;
-    clock_cycle();
-    idle(gap, 1'b0);
-    owner_valid_next = 1'b1;
-    owner_data_next = data;
-    burst_cycle = cycle;
-    clock_cycle();
-    while (cycle <= burst_cycle + MrrLatencyMax) idle(1, 1'b1);
-    idle(1, 1'b0);
-
-    while (events.size() > 0) begin
-      event_t item = events.pop_front();
-      if (item.kind != EV_MRR) begin
-        fail($sformatf("%s at cycle %0d during an MRR", item.kind.name(), item.cycle));
-      end else begin
-        seen++;
-        if (item.cycle < burst_cycle || item.cycle > burst_cycle + MrrLatencyMax)
-          fail($sformatf("mrr_valid_o at cycle %0d, burst at %0d", item.cycle, burst_cycle));
-        else if (item.mrr !== mrr_model(data))
-          fail($sformatf("MRR subch %0d: mrr_data_o %h, expected %h", subch, item.mrr, mrr_model(data)));
+          default: fail($sformatf("%s at cycle %0d during a compare step: %s", item.kind.name(),
+                                  item.cycle, where));
+        endcase
       end
-    end
-    if (seen != 1) fail($sformatf("%0d mrr_valid_o pulses for one MRR on subch %0d", seen, subch));
-    mrrs_checked++;
-  endtask
 
-  // Step plans
+      if (expect_timeout) begin
+        if (timeout_events != 1) fail($sformatf("%0d timeout_o pulses after %0d of %0d bursts: %s",
+                                                timeout_events, sent, plan.bursts, where));
+        timeouts_checked++;
+      end else begin
+        if (done_events != 1) fail($sformatf("%0d done_o pulses: %s", done_events, where));
+        steps_checked++;
+      end
+    endtask
 
-  function automatic step_plan_t random_plan();
-    step_plan_t plan;
-    plan.subch = $urandom % NumSubch;
-    plan.kind = pattern_e'($urandom % 2);
-    plan.pattern = PatternWidth'($urandom);
-    if (($urandom % 16) == 0) plan.pattern[14:0] = '0;
-    case ($urandom % 8)
-      0: plan.bursts = 1;
-      1: plan.bursts = pick(64, 255);
-      default: plan.bursts = pick(1, 24);
-    endcase
-    case ($urandom % 4)
-      0: plan.threshold = 0;
-      1: plan.threshold = pick(0, 255);
-      default: plan.threshold = pick(0, plan.bursts * BeatsPerBurst < 255 ? plan.bursts * BeatsPerBurst : 255);
-    endcase
-    plan.write_first = ($urandom % 4) == 0;
-    plan.max_gap = (($urandom % 4) == 0) ? page_cfg[plan.subch].data_timeout : pick(1, 6);
-    plan.stop_after = -1;
-    plan.exact_gap = 0;
-    plan.use_exact_gap = 1'b0;
-    return plan;
-  endfunction
+    // MRR capture
 
-  task automatic randomize_pages();
-    for (int s = 0; s < NumSubch; s++) begin
-      page_cfg[s] = page_cfg_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
-                                 $urandom, $urandom, $urandom});
-      page_cfg[s].data_timeout = CycleCountWidth'(pick(8, 64));
-    end
-  endtask
+    task run_mrr(int unsigned subch, int unsigned gap);
+      burst_t data = random_burst();
+      longint unsigned burst_cycle;
+      int unsigned seen = 0;
 
-  // Tests
-
-  task automatic reset_dut(int unsigned cycles);
-    rst_n = 1'b0;
-    repeat (cycles) clock_cycle();
-    rst_n = 1'b1;
-  endtask
-
-  task automatic run_random(int unsigned count);
-    for (int i = 0; i < int'(count); i++) begin
-      step_plan_t plan = random_plan();
-      if (($urandom % 10) == 0) plan.stop_after = pick(0, plan.bursts - 1);
-      run_step(plan, $sformatf("step %0d", i));
-      if (($urandom % 6) == 0) run_mrr($urandom % NumSubch, pick(0, 20));
-      idle(($urandom % 8 == 0) ? pick(60, 80) : pick(0, 6), 1'b1);
-    end
-  endtask
-
-  task automatic run_timeout();
-    for (int i = 0; i < 16; i++) begin
-      step_plan_t plan = random_plan();
-      int unsigned limit = page_cfg[plan.subch].data_timeout;
-      plan.bursts = pick(1, 6);
-
-      // Gap of exactly the data timeout still counts
-      plan.use_exact_gap = 1'b1;
-      plan.exact_gap = limit;
-      run_step(plan, $sformatf("gap of exactly the timeout %0d", i));
-      idle(pick(0, 4), 1'b1);
-
-      // No burst at all, and a stop after some bursts
-      plan.use_exact_gap = 1'b0;
-      plan.max_gap = limit;
-      plan.stop_after = 0;
-      run_step(plan, $sformatf("no burst %0d", i));
-      idle(pick(0, 4), 1'b1);
-      plan.stop_after = pick(1, plan.bursts - 1);
-      if (plan.bursts > 1) run_step(plan, $sformatf("stop after %0d bursts %0d", plan.stop_after, i));
-      idle(pick(0, 4), 1'b1);
-    end
-  endtask
-
-  task automatic run_mrr_test();
-    for (int i = 0; i < 40; i++) begin
-      run_mrr($urandom % NumSubch, pick(0, 30));
-      idle(pick(0, 5), 1'b1);
-      if (($urandom % 4) == 0) run_step(random_plan(), $sformatf("step between MRRs %0d", i));
-    end
-  endtask
-
-  // Reset in the middle of a step, then a start in the first cycle after it
-  task automatic run_reset();
-    step_plan_t plan = random_plan();
-    plan.bursts = 20;
-    owner = plan.subch;
-    step.subch = subch_id_t'(plan.subch);
-    step.bursts = 8'(plan.bursts);
-    start = 1'b1;
-    clock_cycle();
-    for (int k = 0; k < 5; k++) begin
-      owner_valid_next = 1'b1;
-      owner_data_next = random_burst();
+      expect_no_events("before MRR");
+      owner = subch;
+      step.subch = subch_id_t'(subch);
+      mrr_start = 1'b1;
       clock_cycle();
-    end
-    reset_dut(pick(1, 6));
-    events.delete();
-    plan.max_gap = 3;
-    run_step(plan, "first step after reset");
-    run_random(20);
-  endtask
+      idle(gap, 1'b0);
+      owner_valid_next = 1'b1;
+      owner_data_next = data;
+      burst_cycle = cycle;
+      clock_cycle();
+      while (cycle <= burst_cycle + MrrLatencyMax) idle(1, 1'b1);
+      idle(1, 1'b0);
+
+      while (events.size() > 0) begin
+        event_t item = events.pop_front();
+        if (item.kind != EV_MRR) begin
+          fail($sformatf("%s at cycle %0d during an MRR", item.kind.name(), item.cycle));
+        end else begin
+          seen++;
+          if (item.cycle < burst_cycle || item.cycle > burst_cycle + MrrLatencyMax)
+            fail($sformatf("mrr_valid_o at cycle %0d, burst at %0d", item.cycle, burst_cycle));
+          else if (item.mrr !== mrr_model(data))
+            fail($sformatf("MRR subch %0d: mrr_data_o %h, expected %h", subch, item.mrr, mrr_model(data)));
+        end
+      end
+      if (seen != 1) fail($sformatf("%0d mrr_valid_o pulses for one MRR on subch %0d", seen, subch));
+      mrrs_checked++;
+    endtask
+
+    // Step plans
+
+    function step_plan_t random_plan();
+      step_plan_t plan;
+      plan.subch = $urandom % NumSubch;
+      plan.kind = pattern_e'($urandom % 2);
+      plan.pattern = PatternWidth'($urandom);
+      if (($urandom % 16) == 0) plan.pattern[14:0] = '0;
+      case ($urandom % 8)
+        0: plan.bursts = 1;
+        1: plan.bursts = pick(64, 255);
+        default: plan.bursts = pick(1, 24);
+      endcase
+      case ($urandom % 4)
+        0: plan.threshold = 0;
+        1: plan.threshold = pick(0, 255);
+        default: plan.threshold = pick(0, plan.bursts * BeatsPerBurst < 255 ? plan.bursts * BeatsPerBurst : 255);
+      endcase
+      plan.write_first = ($urandom % 4) == 0;
+      plan.max_gap = (($urandom % 4) == 0) ? page_cfg[plan.subch].data_timeout : pick(1, 6);
+      plan.stop_after = -1;
+      plan.exact_gap = 0;
+      plan.use_exact_gap = 1'b0;
+      return plan;
+    endfunction
+
+    task randomize_pages();
+      for (int s = 0; s < NumSubch; s++) begin
+        page_cfg[s] = page_cfg_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
+                                   $urandom, $urandom, $urandom});
+        page_cfg[s].data_timeout = CycleCountWidth'(pick(8, 64));
+      end
+    endtask
+
+    // Tests
+
+    task reset_dut(int unsigned cycles);
+      rst_n = 1'b0;
+      repeat (cycles) clock_cycle();
+      rst_n = 1'b1;
+    endtask
+
+    task run_random(int unsigned count);
+      for (int i = 0; i < int'(count); i++) begin
+        step_plan_t plan = random_plan();
+        if (($urandom % 10) == 0) plan.stop_after = pick(0, plan.bursts - 1);
+        run_step(plan, $sformatf("step %0d", i));
+        if (($urandom % 6) == 0) run_mrr($urandom % NumSubch, pick(0, 20));
+        idle(($urandom % 8 == 0) ? pick(60, 80) : pick(0, 6), 1'b1);
+      end
+    endtask
+
+    task run_timeout();
+      for (int i = 0; i < 16; i++) begin
+        step_plan_t plan = random_plan();
+        int unsigned limit = page_cfg[plan.subch].data_timeout;
+        plan.bursts = pick(1, 6);
+
+        // Gap of exactly the data timeout still counts
+        plan.use_exact_gap = 1'b1;
+        plan.exact_gap = limit;
+        run_step(plan, $sformatf("gap of exactly the timeout %0d", i));
+        idle(pick(0, 4), 1'b1);
+
+        // No burst at all, and a stop after some bursts
+        plan.use_exact_gap = 1'b0;
+        plan.max_gap = limit;
+        plan.stop_after = 0;
+        run_step(plan, $sformatf("no burst %0d", i));
+        idle(pick(0, 4), 1'b1);
+        plan.stop_after = pick(1, plan.bursts - 1);
+        if (plan.bursts > 1) run_step(plan, $sformatf("stop after %0d bursts %0d", plan.stop_after, i));
+        idle(pick(0, 4), 1'b1);
+      end
+    endtask
+
+    task run_mrr_test();
+      for (int i = 0; i < 40; i++) begin
+        run_mrr($urandom % NumSubch, pick(0, 30));
+        idle(pick(0, 5), 1'b1);
+        if (($urandom % 4) == 0) run_step(random_plan(), $sformatf("step between MRRs %0d", i));
+      end
+    endtask
+
+    // Reset in the middle of a step, then a start in the first cycle after it
+    task run_reset();
+      step_plan_t plan = random_plan();
+      plan.bursts = 20;
+      owner = plan.subch;
+      step.subch = subch_id_t'(plan.subch);
+      step.bursts = 8'(plan.bursts);
+      start = 1'b1;
+      clock_cycle();
+      for (int k = 0; k < 5; k++) begin
+        owner_valid_next = 1'b1;
+        owner_data_next = random_burst();
+        clock_cycle();
+      end
+      reset_dut(pick(1, 6));
+      events.delete();
+      plan.max_gap = 3;
+      run_step(plan, "first step after reset");
+      run_random(20);
+    endtask
+
+  endclass
 
   initial begin
+    cmp_bench bench = new;
     void'($value$plusargs("test=%s", test_name));
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
+
+    // Assert reset with an edge, so that asynchronous resets act before the first clock
+    #1 rst_n = 1'b0;
     start = 1'b0;
     wr_advance = 1'b0;
     mrr_start = 1'b0;
     step = cmp_step_t'({$urandom, $urandom});
     rd_valid = '0;
-    for (int s = 0; s < NumSubch; s++) rd_data[s] = random_burst();
-    randomize_pages();
+    for (int s = 0; s < NumSubch; s++) rd_data[s] = bench.random_burst();
+    bench.randomize_pages();
     @(negedge clk);
-    reset_dut(5);
-    idle(4, 1'b1);
+    bench.reset_dut(5);
+    bench.idle(4, 1'b1);
 
     case (test_name)
-      "random": run_random(300);
-      "timeout": run_timeout();
-      "mrr": run_mrr_test();
-      "reset": run_reset();
+      "random": bench.run_random(300);
+      "timeout": bench.run_timeout();
+      "mrr": bench.run_mrr_test();
+      "reset": bench.run_reset();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
-    idle(20, 1'b1);
-    expect_no_events("at the end");
+    bench.idle(20, 1'b1);
+    bench.expect_no_events("at the end");
     finish_test();
   end
 

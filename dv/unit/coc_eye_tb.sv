@@ -30,7 +30,7 @@ module coc_eye_tb;
   // Clock, reset and DUT
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   always #5 clk = ~clk;
 
   logic cmd_valid;
@@ -58,6 +58,11 @@ module coc_eye_tb;
     .done_o(done),
     .init_done_o(init_done)
   );
+
+  // Loop bounds kept in variables so that Verilator does not unroll the code loops
+  int unsigned num_codes = NumCodes;
+  int unsigned num_bits = NumBits;
+  int unsigned max_bits = MaxBits;
 
   // Test state
 
@@ -94,180 +99,6 @@ module coc_eye_tb;
     end
   endtask
 
-  // Random helpers
-
-  function automatic int unsigned pick(int unsigned low, int unsigned high);
-    if (high <= low) return low;
-    return low + ($urandom % (high - low + 1));
-  endfunction
-
-  function automatic pattern_t random_word();
-    pattern_t value;
-    for (int i = 0; i < MaxCodes / 32; i++) value[i*32+:32] = $urandom;
-    return value;
-  endfunction
-
-  // Eye rule
-  //
-  // Written from the rotation definition: rotate after the last failing run
-  // of at least H codes, scan once with hysteresis, keep the longest run with
-  // ties to the smallest first code, center at start + (len - 1) / 2.
-
-  function automatic logic code_pass(pattern_t pattern, int code);
-    return pattern[((code % NumCodes) + NumCodes) % NumCodes];
-  endfunction
-
-  function automatic eye_expect_t eye_rule(pattern_t pattern, int unsigned hysteresis);
-    eye_expect_t expect_value;
-    int rotation = -1;
-    int longest_pass = 0;
-    int pass_count = 0;
-    int fail_count = 0;
-    int first = 0;
-    int last = 0;
-    int best_len = 0;
-    int best_start = 0;
-    logic open = 1'b0;
-    logic any_pass = 1'b0;
-    logic any_fail = 1'b0;
-
-    expect_value.empty = 1'b1;
-    expect_value.center = 0;
-    expect_value.width = 0;
-    expect_value.start = 0;
-
-    for (int code = 0; code < NumCodes; code++) begin
-      if (pattern[code]) any_pass = 1'b1;
-      else any_fail = 1'b1;
-    end
-    if (!any_pass) return expect_value;
-
-    // Last failing run of at least H codes, ending right before a pass
-    if (any_fail) begin
-      for (int code = 0; code < NumCodes; code++) begin
-        if (!code_pass(pattern, code) && code_pass(pattern, code + 1)) begin
-          int run_len = 0;
-          while (run_len < NumCodes && !code_pass(pattern, code - run_len)) run_len++;
-          if (run_len >= int'(hysteresis)) rotation = (code + 1) % NumCodes;
-        end
-      end
-    end
-
-    // No such run: the whole circle or nothing
-    if (rotation < 0) begin
-      if (!any_fail) begin
-        longest_pass = NumCodes;
-      end else begin
-        for (int code = 0; code < NumCodes; code++) begin
-          int run_len = 0;
-          if (code_pass(pattern, code) && !code_pass(pattern, code - 1)) begin
-            while (code_pass(pattern, code + run_len)) run_len++;
-            if (run_len > longest_pass) longest_pass = run_len;
-          end
-        end
-      end
-      if (longest_pass >= int'(hysteresis)) begin
-        expect_value.empty = 1'b0;
-        expect_value.center = 0;
-        expect_value.width = NumCodes;
-        expect_value.start = 0;
-      end
-      return expect_value;
-    end
-
-    // Scan of the rotated sweep
-    for (int index = 0; index <= NumCodes; index++) begin
-      logic close_now = 1'b0;
-      if (index < NumCodes) begin
-        if (code_pass(pattern, rotation + index)) begin
-          pass_count++;
-          fail_count = 0;
-          if (open) begin
-            last = index;
-          end else if (pass_count >= int'(hysteresis)) begin
-            open = 1'b1;
-            first = index - int'(hysteresis) + 1;
-            last = index;
-          end
-        end else begin
-          fail_count++;
-          pass_count = 0;
-          if (open && fail_count >= int'(hysteresis)) close_now = 1'b1;
-        end
-      end else begin
-        close_now = open;
-      end
-      if (close_now) begin
-        int run_len = last - first + 1;
-        int run_start = (rotation + first) % NumCodes;
-        open = 1'b0;
-        if (run_len > best_len || (run_len == best_len && run_start < best_start)) begin
-          best_len = run_len;
-          best_start = run_start;
-        end
-      end
-    end
-
-    if (best_len > 0) begin
-      expect_value.empty = 1'b0;
-      expect_value.width = best_len;
-      expect_value.start = best_start;
-      expect_value.center = (best_start + (best_len - 1) / 2) % NumCodes;
-    end
-    return expect_value;
-  endfunction
-
-  // Assumptions where the specification is open
-  //
-  // The width field is eight bits wide, so a whole-circle width of 256 at
-  // CodeWidth 8 cannot be shown. We expect it modulo 256.
-  function automatic int unsigned width_field(int unsigned width);
-    return width % 256;
-  endfunction
-
-  // A transition search reports the 0-to-1 edge, the first code of the run
-  // the eye rule picks, in the center field. The width is not checked.
-  localparam logic CheckTransitionWidth = 1'b0;
-  function automatic eye_expect_t transition_rule(pattern_t pattern, int unsigned hysteresis);
-    eye_expect_t expect_value = eye_rule(pattern, hysteresis);
-    expect_value.center = expect_value.start;
-    return expect_value;
-  endfunction
-
-  function automatic string pattern_text(pattern_t pattern);
-    string text = "";
-    for (int code = 0; code < NumCodes; code++) text = {text, pattern[code] ? "1" : "0"};
-    return text;
-  endfunction
-
-  // Sweeps
-
-  class eye_sweep;
-    int unsigned subch;
-    int unsigned hysteresis;
-    logic transition;
-    pattern_t pattern[MaxBits];
-    int unsigned next_code;
-    logic started;
-    string label;
-    string bit_label[MaxBits];
-
-    function new(int unsigned subch, int unsigned hysteresis, logic transition, string label);
-      this.subch = subch;
-      this.hysteresis = hysteresis;
-      this.transition = transition;
-      this.next_code = 0;
-      this.started = 1'b0;
-      this.label = label;
-      for (int b = 0; b < MaxBits; b++) begin
-        this.pattern[b] = '0;
-        this.bit_label[b] = "";
-      end
-    endfunction
-  endclass
-
-  // Command driver
-
   always @(posedge clk) cycle <= cycle + 1;
 
   always @(posedge clk) begin
@@ -276,58 +107,6 @@ module coc_eye_tb;
       $fatal(1);
     end
   end
-
-  task automatic idle_inputs();
-    cmd_valid = 1'b0;
-    cmd = eye_cmd_t'({$urandom, $urandom});
-    pass = NumBits'({$urandom, $urandom});
-  endtask
-
-  task automatic send(eye_op_e op, eye_sweep sweep, int unsigned code, logic [NumBits-1:0] pass_bits);
-    int unsigned waited = 0;
-    eye_cmd_t value;
-    value = eye_cmd_t'({$urandom, $urandom});
-    value.op = op;
-    value.subch = subch_id_t'(sweep.subch);
-    value.code = code_t'(code);
-    value.hysteresis = 3'(sweep.hysteresis);
-    value.transition = sweep.transition;
-    value.row = '0;
-    value.codes_per_row = '0;
-    cmd_valid = 1'b1;
-    cmd = value;
-    pass = pass_bits;
-    forever begin
-      @(posedge clk);
-      if (cmd_ready) break;
-      waited++;
-      if (waited > ReadyCycleLimit + InitCycleLimit) begin
-        fail($sformatf("cmd_ready_o low for %0d cycles on op %s subch %0d code %0d",
-                       waited, op.name(), sweep.subch, code));
-        finish_test();
-      end
-    end
-    @(negedge clk);
-    idle_inputs();
-    repeat ($urandom % 3) @(negedge clk);
-  endtask
-
-  function automatic logic [NumBits-1:0] pass_vector(eye_sweep sweep, int unsigned code);
-    logic [NumBits-1:0] bits;
-    for (int b = 0; b < NumBits; b++) bits[b] = sweep.pattern[b][code];
-    return bits;
-  endfunction
-
-  task automatic send_codes(eye_sweep sweep, int unsigned count);
-    if (!sweep.started) begin
-      send(EYE_OP_START, sweep, 0, pass_vector(sweep, 0) ^ NumBits'($urandom));
-      sweep.started = 1'b1;
-    end
-    for (int i = 0; i < int'(count) && sweep.next_code < NumCodes; i++) begin
-      send(EYE_OP_CODE, sweep, sweep.next_code, pass_vector(sweep, sweep.next_code));
-      sweep.next_code++;
-    end
-  endtask
 
   // Result monitor
 
@@ -348,344 +127,602 @@ module coc_eye_tb;
     end
   end
 
-  // Finish a sweep and check every bit of every nibble
+  // Sweeps
 
-  task automatic finish_sweep(eye_sweep sweep);
-    int unsigned done_before;
-    int unsigned waited = 0;
-    logic [MaxNibbles-1:0] seen = '0;
+  class eye_sweep;
+    int unsigned subch;
+    int unsigned hysteresis;
+    logic transition;
+    pattern_t pattern[MaxBits];
+    int unsigned next_code;
+    logic started;
+    string label;
+    string bit_label[MaxBits];
 
-    send_codes(sweep, NumCodes);
-    results.delete();
-    done_before = done_count;
-    expect_results = 1'b1;
-    send(EYE_OP_FINISH, sweep, 0, NumBits'($urandom));
-    while (done_count == done_before) begin
-      @(posedge clk);
-      waited++;
-      if (waited > ResultCycleLimit) begin
-        fail($sformatf("no done_o within %0d cycles of finish, subch %0d", ResultCycleLimit, sweep.subch));
-        finish_test();
+    function new(int unsigned subch, int unsigned hysteresis, logic transition, string label);
+      this.subch = subch;
+      this.hysteresis = hysteresis;
+      this.transition = transition;
+      this.next_code = 0;
+      this.started = 1'b0;
+      this.label = label;
+      for (int b = 0; b < max_bits; b++) begin
+        this.pattern[b] = '0;
+        this.bit_label[b] = "";
       end
-    end
-    @(negedge clk);
-    expect_results = 1'b0;
+    endfunction
+  endclass
 
-    if (done_count != done_before + 1) fail("more than one done_o for one finish");
-    if (results.size() != NumNibbles)
-      fail($sformatf("subch %0d: %0d results before done_o, expected %0d",
-                     sweep.subch, results.size(), NumNibbles));
+  class eye_bench;
 
-    foreach (results[i]) begin
-      int unsigned nibble = results[i].nibble;
-      if (nibble >= NumNibbles) begin
-        fail($sformatf("result for nibble %0d out of range", nibble));
-        continue;
+    // Random helpers
+
+    function int unsigned pick(int unsigned low, int unsigned high);
+      if (high <= low) return low;
+      return low + ($urandom % (high - low + 1));
+    endfunction
+
+    function pattern_t random_word();
+      pattern_t value;
+      for (int i = 0; i < MaxCodes / 32; i++) value[i*32+:32] = $urandom;
+      return value;
+    endfunction
+
+    // Eye rule
+    //
+    // Written from the rotation definition: rotate after the last failing run
+    // of at least H codes, scan once with hysteresis, keep the longest run with
+    // ties to the smallest first code, center at start + (len - 1) / 2.
+
+    function logic code_pass(pattern_t pattern, int code);
+      return pattern[((code % NumCodes) + NumCodes) % NumCodes];
+    endfunction
+
+    function eye_expect_t eye_rule(pattern_t pattern, int unsigned hysteresis);
+      eye_expect_t expect_value;
+      int rotation = -1;
+      int longest_pass = 0;
+      int pass_count = 0;
+      int fail_count = 0;
+      int first = 0;
+      int last = 0;
+      int best_len = 0;
+      int best_start = 0;
+      logic open = 1'b0;
+      logic any_pass = 1'b0;
+      logic any_fail = 1'b0;
+
+      expect_value.empty = 1'b1;
+      expect_value.center = 0;
+      expect_value.width = 0;
+      expect_value.start = 0;
+
+      for (int code = 0; code < num_codes; code++) begin
+        if (pattern[code]) any_pass = 1'b1;
+        else any_fail = 1'b1;
       end
-      if (seen[nibble]) fail($sformatf("nibble %0d reported twice", nibble));
-      seen[nibble] = 1'b1;
-      for (int b = 0; b < BitsPerNibble; b++) check_bit(sweep, nibble, b, results[i]);
-    end
-    sweeps_checked++;
-  endtask
+      if (!any_pass) return expect_value;
 
-  task automatic check_bit(eye_sweep sweep, int unsigned nibble, int unsigned b, eye_result_t seen);
-    int unsigned dq = nibble * BitsPerNibble + b;
-    eye_expect_t expect_value;
-    logic bad = 1'b0;
-    string what;
-
-    expect_value = sweep.transition ? transition_rule(sweep.pattern[dq], sweep.hysteresis)
-                                    : eye_rule(sweep.pattern[dq], sweep.hysteresis);
-    bits_checked++;
-
-    if (seen.empty[b] !== expect_value.empty) bad = 1'b1;
-    if (!expect_value.empty) begin
-      if (seen.center[b] !== code_t'(expect_value.center)) bad = 1'b1;
-      if ((!sweep.transition || CheckTransitionWidth) &&
-          seen.width[b] !== code_t'(width_field(expect_value.width))) bad = 1'b1;
-    end
-    if (!$isunknown(seen.center[b]) && (seen.center[b] >> CodeWidth) != 0) bad = 1'b1;
-
-    if (bad) begin
-      what = $sformatf("%s%s subch %0d nibble %0d bit %0d H=%0d%s: expected %s center %0d width %0d, seen empty %0b center %0d width %0d",
-                       sweep.label, sweep.bit_label[dq], sweep.subch, nibble, b, sweep.hysteresis,
-                       sweep.transition ? " transition" : "",
-                       expect_value.empty ? "empty" : "eye", expect_value.center,
-                       width_field(expect_value.width), seen.empty[b], seen.center[b], seen.width[b]);
-      if (mismatches < MaxMismatchPrints) begin
-        $display("MISMATCH cycle %0d: %s", cycle, what);
-        $display("  pattern %s", pattern_text(sweep.pattern[dq]));
-      end
-      fail(what);
-    end
-  endtask
-
-  // Pattern generators
-
-  function automatic pattern_t put_run(pattern_t pattern, int start, int len, logic value);
-    for (int i = 0; i < len; i++) pattern[((start + i) % NumCodes + NumCodes) % NumCodes] = value;
-    return pattern;
-  endfunction
-
-  function automatic pattern_t eye_pattern(int start, int len);
-    return put_run('0, start, len, 1'b1);
-  endfunction
-
-  // Short glitches inside and outside an eye
-  function automatic pattern_t add_glitches(pattern_t pattern, int unsigned hysteresis, int unsigned count);
-    for (int i = 0; i < int'(count); i++) begin
-      int start = $urandom % NumCodes;
-      int len = (hysteresis > 1) ? pick(1, hysteresis - 1) : 1;
-      pattern = put_run(pattern, start, len, ~pattern[start]);
-    end
-    return pattern;
-  endfunction
-
-  function automatic pattern_t random_pattern(int unsigned hysteresis);
-    pattern_t pattern;
-    case ($urandom % 8)
-      0, 1, 2: begin
-        pattern = eye_pattern($urandom % NumCodes, pick(1, NumCodes));
-      end
-      3, 4: begin
-        pattern = eye_pattern($urandom % NumCodes, pick(hysteresis, NumCodes / 2));
-        pattern = add_glitches(pattern, hysteresis, pick(1, 6));
-      end
-      5: begin
-        int len = pick(1, NumCodes / 4);
-        int first = $urandom % NumCodes;
-        pattern = eye_pattern(first, len);
-        pattern = put_run(pattern, first + len + pick(1, NumCodes / 4), len, 1'b1);
-      end
-      6: begin
-        int unsigned density = pick(1, 15);
-        pattern = '0;
-        for (int code = 0; code < NumCodes; code++) pattern[code] = ($urandom % 16) < density;
-      end
-      default: begin
-        pattern = random_word();
-      end
-    endcase
-    return pattern;
-  endfunction
-
-  // Directed cases for one hysteresis value
-  function automatic void directed_cases(int unsigned hysteresis, ref pattern_t cases[$], ref string names[$]);
-    int unsigned h = hysteresis;
-    int unsigned quarter = NumCodes / 4;
-
-    // Eye wrapping past zero by 1 to H-1 codes, and the reverse
-    for (int tail = 1; tail < int'(h); tail++) begin
-      int body = pick(h + 1, quarter);
-      cases.push_back(eye_pattern(NumCodes - body, body + tail));
-      names.push_back($sformatf("wrap, %0d codes past zero", tail));
-      cases.push_back(eye_pattern(NumCodes - tail, body + tail));
-      names.push_back($sformatf("wrap, %0d codes below the top", tail));
-      cases.push_back(add_glitches(eye_pattern(NumCodes - body, body + tail), h, 1));
-      names.push_back($sformatf("wrap, %0d codes past zero, glitch", tail));
-    end
-    cases.push_back(eye_pattern(NumCodes - 18, 21));
-    names.push_back("wrap, top 18 and 3 past zero");
-    cases.push_back(eye_pattern(NumCodes - pick(h, quarter), quarter));
-    names.push_back("wrap, long both sides");
-    cases.push_back(eye_pattern(0, pick(h, quarter)));
-    names.push_back("eye from code zero");
-    cases.push_back(eye_pattern(NumCodes - quarter, quarter));
-    names.push_back("eye ending at the top code");
-
-    // Glitches shorter than H inside and outside an eye
-    if (h > 1) begin
-      for (int len = 1; len < int'(h); len++) begin
-        int start = pick(0, NumCodes - 1);
-        int width = pick(2 * h + len + 2, NumCodes / 2);
-        pattern_t pattern = eye_pattern(start, width);
-        cases.push_back(put_run(pattern, start + pick(1, width - len - 1), len, 1'b0));
-        names.push_back($sformatf("fail glitch of %0d inside", len));
-        cases.push_back(put_run(pattern, start + h, len, 1'b0));
-        names.push_back($sformatf("fail glitch of %0d right after opening", len));
-        cases.push_back(put_run(pattern, start + width - len - 1, len, 1'b0));
-        names.push_back($sformatf("fail glitch of %0d before the end", len));
-        cases.push_back(put_run(pattern, start + width + pick(h, NumCodes / 4), len, 1'b1));
-        names.push_back($sformatf("pass glitch of %0d outside", len));
-        cases.push_back(put_run(pattern, start + width + len, len, 1'b1));
-        names.push_back($sformatf("pass glitch of %0d close after the eye", len));
-        cases.push_back(put_run(pattern, start - 2 * len, len, 1'b1));
-        names.push_back($sformatf("pass glitch of %0d close before the eye", len));
-        cases.push_back(put_run('0, pick(0, NumCodes - 1), len, 1'b1));
-        names.push_back($sformatf("lone pass glitch of %0d", len));
-      end
-    end
-    begin
-      int start = pick(0, NumCodes - 1);
-      pattern_t pattern = eye_pattern(start, 3 * h + 6);
-      cases.push_back(put_run(pattern, start + h + 2, h, 1'b0));
-      names.push_back("fail gap of exactly H splits the eye");
-      cases.push_back(eye_pattern(pick(0, NumCodes - 1), h));
-      names.push_back("eye of exactly H");
-      if (h > 1) begin
-        cases.push_back(eye_pattern(pick(0, NumCodes - 1), h - 1));
-        names.push_back("eye of H-1, empty");
-      end
-    end
-
-    // Empty, whole circle and ties
-    cases.push_back('0);
-    names.push_back("all fail");
-    cases.push_back('1);
-    names.push_back("all pass");
-    if (h > 1) begin
-      cases.push_back(put_run('1, pick(0, NumCodes - 1), h - 1, 1'b0));
-      names.push_back("whole circle with one short fail");
-      cases.push_back(put_run(put_run('1, 5, h - 1, 1'b0), NumCodes / 2, h - 1, 1'b0));
-      names.push_back("whole circle with two short fails");
-    end
-    cases.push_back(put_run('1, pick(0, NumCodes - 1), h, 1'b0));
-    names.push_back("circle with one fail run of H");
-    begin
-      int len = pick(h, NumCodes / 4 - h);
-      int first = pick(0, NumCodes / 4);
-      int second = first + len + pick(h, NumCodes / 4);
-      cases.push_back(put_run(eye_pattern(first, len), second, len, 1'b1));
-      names.push_back("two equal eyes");
-      cases.push_back(put_run(eye_pattern(NumCodes - 3, len), NumCodes / 2, len, 1'b1));
-      names.push_back("equal eyes, one wrapping");
-      cases.push_back(put_run(eye_pattern(NumCodes - len + 1, len), 10, len, 1'b1));
-      names.push_back("equal eyes, one wrapping by one code");
-      cases.push_back(put_run(put_run(eye_pattern(3, len), 3 + len + h, len, 1'b1),
-                              NumCodes - len - h, len, 1'b1));
-      names.push_back("three equal eyes");
-    end
-  endfunction
-
-  // Tests
-
-  task automatic reset_dut(int unsigned cycles, logic hold_valid);
-    @(negedge clk);
-    rst_n = 1'b0;
-    idle_inputs();
-    cmd_valid = hold_valid;
-    repeat (cycles) @(negedge clk);
-    rst_n = 1'b1;
-    idle_inputs();
-  endtask
-
-  task automatic wait_init();
-    int unsigned waited = 0;
-    while (!init_done) begin
-      @(negedge clk);
-      waited++;
-      if (waited > InitCycleLimit) begin
-        fail($sformatf("init_done_o not high within %0d cycles", InitCycleLimit));
-        finish_test();
-      end
-    end
-  endtask
-
-  // Interleaved random sweeps on several subchannels
-  task automatic run_random(int unsigned total, int unsigned parallel, logic transition);
-    eye_sweep active[$];
-    int unsigned spawned = 0;
-    logic [MaxSubch-1:0] busy = '0;
-
-    while (spawned < total || active.size() > 0) begin
-      while (spawned < total && active.size() < int'(parallel) && busy[NumSubch-1:0] != '1) begin
-        int unsigned subch;
-        eye_sweep sweep;
-        do subch = $urandom % NumSubch; while (busy[subch]);
-        sweep = new(subch, pick(1, MaxHysteresis), transition, $sformatf("sweep %0d", spawned));
-        for (int b = 0; b < NumBits; b++) begin
-          if (transition) sweep.pattern[b] = step_pattern(sweep.hysteresis);
-          else sweep.pattern[b] = random_pattern(sweep.hysteresis);
+      // Last failing run of at least H codes, ending right before a pass
+      if (any_fail) begin
+        for (int code = 0; code < num_codes; code++) begin
+          if (!code_pass(pattern, code) && code_pass(pattern, code + 1)) begin
+            int run_len = 0;
+            while (run_len < NumCodes && !code_pass(pattern, code - run_len)) run_len++;
+            if (run_len >= int'(hysteresis)) rotation = (code + 1) % NumCodes;
+          end
         end
-        busy[subch] = 1'b1;
-        active.push_back(sweep);
-        spawned++;
+      end
+
+      // No such run: the whole circle or nothing
+      if (rotation < 0) begin
+        if (!any_fail) begin
+          longest_pass = NumCodes;
+        end else begin
+          for (int code = 0; code < num_codes; code++) begin
+            int run_len = 0;
+            if (code_pass(pattern, code) && !code_pass(pattern, code - 1)) begin
+              while (code_pass(pattern, code + run_len)) run_len++;
+              if (run_len > longest_pass) longest_pass = run_len;
+            end
+          end
+        end
+        if (longest_pass >= int'(hysteresis)) begin
+          expect_value.empty = 1'b0;
+          expect_value.center = 0;
+          expect_value.width = NumCodes;
+          expect_value.start = 0;
+        end
+        return expect_value;
+      end
+
+      // Scan of the rotated sweep
+      for (int index = 0; index <= num_codes; index++) begin
+        logic close_now = 1'b0;
+        if (index < NumCodes) begin
+          if (code_pass(pattern, rotation + index)) begin
+            pass_count++;
+            fail_count = 0;
+            if (open) begin
+              last = index;
+            end else if (pass_count >= int'(hysteresis)) begin
+              open = 1'b1;
+              first = index - int'(hysteresis) + 1;
+              last = index;
+            end
+          end else begin
+            fail_count++;
+            pass_count = 0;
+            if (open && fail_count >= int'(hysteresis)) close_now = 1'b1;
+          end
+        end else begin
+          close_now = open;
+        end
+        if (close_now) begin
+          int run_len = last - first + 1;
+          int run_start = (rotation + first) % NumCodes;
+          open = 1'b0;
+          if (run_len > best_len || (run_len == best_len && run_start < best_start)) begin
+            best_len = run_len;
+            best_start = run_start;
+          end
+        end
+      end
+
+      if (best_len > 0) begin
+        expect_value.empty = 1'b0;
+        expect_value.width = best_len;
+        expect_value.start = best_start;
+        expect_value.center = (best_start + (best_len - 1) / 2) % NumCodes;
+      end
+      return expect_value;
+    endfunction
+
+    // Assumptions where the specification is open
+    //
+    // The width field is eight bits wide, so a whole-circle width of 256 at
+    // CodeWidth 8 cannot be shown. We expect it modulo 256.
+    function int unsigned width_field(int unsigned width);
+      return width % 256;
+    endfunction
+
+    // A transition search reports the 0-to-1 edge, the first code of the run
+    // the eye rule picks, in the center field. The width is not checked.
+    localparam logic CheckTransitionWidth = 1'b0;
+    function eye_expect_t transition_rule(pattern_t pattern, int unsigned hysteresis);
+      eye_expect_t expect_value = eye_rule(pattern, hysteresis);
+      expect_value.center = expect_value.start;
+      return expect_value;
+    endfunction
+
+    function string pattern_text(pattern_t pattern);
+      string text = "";
+      for (int code = 0; code < num_codes; code++) text = {text, pattern[code] ? "1" : "0"};
+      return text;
+    endfunction
+
+    // Command driver
+
+    task idle_inputs();
+      cmd_valid = 1'b0;
+      cmd = eye_cmd_t'({$urandom, $urandom});
+      pass = NumBits'({$urandom, $urandom});
+    endtask
+
+    task send(eye_op_e op, eye_sweep sweep, int unsigned code, logic [NumBits-1:0] pass_bits);
+      int unsigned waited = 0;
+      eye_cmd_t value;
+      value = eye_cmd_t'({$urandom, $urandom});
+      value.op = op;
+      value.subch = subch_id_t'(sweep.subch);
+      value.code = code_t'(code);
+      value.hysteresis = 3'(sweep.hysteresis);
+      value.transition = sweep.transition;
+      value.row = '0;
+      value.codes_per_row = '0;
+      cmd_valid = 1'b1;
+      cmd = value;
+      pass = pass_bits;
+      forever begin
+        @(posedge clk);
+        if (cmd_ready) break;
+        waited++;
+        if (waited > ReadyCycleLimit + InitCycleLimit) begin
+          fail($sformatf("cmd_ready_o low for %0d cycles on op %s subch %0d code %0d",
+                         waited, op.name(), sweep.subch, code));
+          finish_test();
+        end
+      end
+      @(negedge clk);
+      idle_inputs();
+      repeat ($urandom % 3) @(negedge clk);
+    endtask
+
+    function logic [NumBits-1:0] pass_vector(eye_sweep sweep, int unsigned code);
+      logic [NumBits-1:0] bits;
+      for (int b = 0; b < num_bits; b++) bits[b] = sweep.pattern[b][code];
+      return bits;
+    endfunction
+
+    task send_codes(eye_sweep sweep, int unsigned count);
+      if (!sweep.started) begin
+        send(EYE_OP_START, sweep, 0, pass_vector(sweep, 0) ^ NumBits'($urandom));
+        sweep.started = 1'b1;
+      end
+      for (int i = 0; i < int'(count) && sweep.next_code < num_codes; i++) begin
+        send(EYE_OP_CODE, sweep, sweep.next_code, pass_vector(sweep, sweep.next_code));
+        sweep.next_code++;
+      end
+    endtask
+
+    // Finish a sweep and check every bit of every nibble
+
+    task finish_sweep(eye_sweep sweep);
+      int unsigned done_before;
+      int unsigned waited = 0;
+      logic [MaxNibbles-1:0] seen = '0;
+
+      send_codes(sweep, NumCodes);
+      results.delete();
+      done_before = done_count;
+      expect_results = 1'b1;
+      send(EYE_OP_FINISH, sweep, 0, NumBits'($urandom));
+      while (done_count == done_before) begin
+        @(posedge clk);
+        waited++;
+        if (waited > ResultCycleLimit) begin
+          fail($sformatf("no done_o within %0d cycles of finish, subch %0d", ResultCycleLimit, sweep.subch));
+          finish_test();
+        end
+      end
+      @(negedge clk);
+      expect_results = 1'b0;
+
+      if (done_count != done_before + 1) fail("more than one done_o for one finish");
+      if (results.size() != NumNibbles)
+        fail($sformatf("subch %0d: %0d results before done_o, expected %0d",
+                       sweep.subch, results.size(), NumNibbles));
+
+      foreach (results[i]) begin
+        int unsigned nibble = results[i].nibble;
+        if (nibble >= NumNibbles) begin
+          fail($sformatf("result for nibble %0d out of range", nibble));
+          continue;
+        end
+        if (seen[nibble]) fail($sformatf("nibble %0d reported twice", nibble));
+        seen[nibble] = 1'b1;
+        for (int b = 0; b < BitsPerNibble; b++) check_bit(sweep, nibble, b, results[i]);
+      end
+      sweeps_checked++;
+    endtask
+
+    task check_bit(eye_sweep sweep, int unsigned nibble, int unsigned b, eye_result_t seen);
+      int unsigned dq = nibble * BitsPerNibble + b;
+      eye_expect_t expect_value;
+      logic bad = 1'b0;
+      string what;
+
+      expect_value = sweep.transition ? transition_rule(sweep.pattern[dq], sweep.hysteresis)
+                                      : eye_rule(sweep.pattern[dq], sweep.hysteresis);
+      bits_checked++;
+
+      if (seen.empty[b] !== expect_value.empty) bad = 1'b1;
+      if (!expect_value.empty) begin
+        if (seen.center[b] !== code_t'(expect_value.center)) bad = 1'b1;
+        if ((!sweep.transition || CheckTransitionWidth) &&
+            seen.width[b] !== code_t'(width_field(expect_value.width))) bad = 1'b1;
+      end
+      if (!$isunknown(seen.center[b]) && (seen.center[b] >> CodeWidth) != 0) bad = 1'b1;
+
+      if (bad) begin
+        what = $sformatf("%s%s subch %0d nibble %0d bit %0d H=%0d%s: expected %s center %0d width %0d, seen empty %0b center %0d width %0d",
+                         sweep.label, sweep.bit_label[dq], sweep.subch, nibble, b, sweep.hysteresis,
+                         sweep.transition ? " transition" : "",
+                         expect_value.empty ? "empty" : "eye", expect_value.center,
+                         width_field(expect_value.width), seen.empty[b], seen.center[b], seen.width[b]);
+        if (mismatches < MaxMismatchPrints) begin
+          $display("MISMATCH cycle %0d: %s", cycle, what);
+          $display("  pattern %s", pattern_text(sweep.pattern[dq]));
+        end
+        fail(what);
+      end
+    endtask
+
+    // Pattern generators
+
+    function pattern_t put_run(pattern_t pattern, int start, int len, logic value);
+      for (int i = 0; i < len; i++) pattern[((start + i) % NumCodes + NumCodes) % NumCodes] = value;
+      return pattern;
+    endfunction
+
+    function pattern_t eye_pattern(int start, int len);
+      return put_run('0, start, len, 1'b1);
+    endfunction
+
+    // Short glitches inside and outside an eye
+    function pattern_t add_glitches(pattern_t pattern, int unsigned hysteresis, int unsigned count);
+      for (int i = 0; i < int'(count); i++) begin
+        int start = $urandom % NumCodes;
+        int len = (hysteresis > 1) ? pick(1, hysteresis - 1) : 1;
+        pattern = put_run(pattern, start, len, ~pattern[start]);
+      end
+      return pattern;
+    endfunction
+
+    function pattern_t random_pattern(int unsigned hysteresis);
+      pattern_t pattern;
+      case ($urandom % 8)
+        0, 1, 2: begin
+          pattern = eye_pattern($urandom % NumCodes, pick(1, NumCodes));
+        end
+        3, 4: begin
+          pattern = eye_pattern($urandom % NumCodes, pick(hysteresis, NumCodes / 2));
+          pattern = add_glitches(pattern, hysteresis, pick(1, 6));
+        end
+        5: begin
+          int len = pick(1, NumCodes / 4);
+          int first = $urandom % NumCodes;
+          pattern = eye_pattern(first, len);
+          pattern = put_run(pattern, first + len + pick(1, NumCodes / 4), len, 1'b1);
+        end
+        6: begin
+          int unsigned density = pick(1, 15);
+          pattern = '0;
+          for (int code = 0; code < num_codes; code++) pattern[code] = ($urandom % 16) < density;
+        end
+        default: begin
+          pattern = random_word();
+        end
+      endcase
+      return pattern;
+    endfunction
+
+    // Single failing codes at most H-1 apart, and a passing stretch of across
+    // codes that wraps past zero
+    function pattern_t across_zero_only(int unsigned hysteresis, int unsigned across);
+      pattern_t pattern = '1;
+      int past = pick(1, across - 1);
+      int last_fail = NumCodes - 1 - (across - past);
+      for (int code = past; code < last_fail; code += hysteresis) pattern[code] = 1'b0;
+      pattern[last_fail] = 1'b0;
+      return pattern;
+    endfunction
+
+    // Directed cases for one hysteresis value
+    function void directed_cases(int unsigned hysteresis, ref pattern_t cases[$], ref string names[$]);
+      int unsigned h = hysteresis;
+      int unsigned quarter = NumCodes / 4;
+
+      // Eye wrapping past zero by 1 to H-1 codes, and the reverse
+      for (int tail = 1; tail < int'(h); tail++) begin
+        int body = pick(h + 1, quarter);
+        cases.push_back(eye_pattern(NumCodes - body, body + tail));
+        names.push_back($sformatf("wrap, %0d codes past zero", tail));
+        cases.push_back(eye_pattern(NumCodes - tail, body + tail));
+        names.push_back($sformatf("wrap, %0d codes below the top", tail));
+        cases.push_back(add_glitches(eye_pattern(NumCodes - body, body + tail), h, 1));
+        names.push_back($sformatf("wrap, %0d codes past zero, glitch", tail));
+      end
+      // Split across zero with both parts shorter than H, so no part opens a run alone
+      for (int below = 1; below < int'(h); below++) begin
+        for (int past = 1; past < int'(h); past++) begin
+          cases.push_back(eye_pattern(NumCodes - below, below + past));
+          names.push_back($sformatf("split, %0d below the top and %0d past zero", below, past));
+        end
+      end
+      if (h > 1) begin
+        cases.push_back(across_zero_only(h, h));
+        names.push_back("whole circle, H in a row only across zero");
+        cases.push_back(across_zero_only(h, h - 1));
+        names.push_back("short fails only, H-1 in a row across zero");
+      end
+      cases.push_back(eye_pattern(NumCodes - 18, 21));
+      names.push_back("wrap, top 18 and 3 past zero");
+      cases.push_back(eye_pattern(NumCodes - pick(h, quarter), quarter));
+      names.push_back("wrap, long both sides");
+      cases.push_back(eye_pattern(0, pick(h, quarter)));
+      names.push_back("eye from code zero");
+      cases.push_back(eye_pattern(NumCodes - quarter, quarter));
+      names.push_back("eye ending at the top code");
+
+      // Glitches shorter than H inside and outside an eye
+      if (h > 1) begin
+        for (int len = 1; len < int'(h); len++) begin
+          int start = pick(0, NumCodes - 1);
+          int width = pick(2 * h + len + 2, NumCodes / 2);
+          pattern_t pattern = eye_pattern(start, width);
+          cases.push_back(put_run(pattern, start + pick(1, width - len - 1), len, 1'b0));
+          names.push_back($sformatf("fail glitch of %0d inside", len));
+          cases.push_back(put_run(pattern, start + h, len, 1'b0));
+          names.push_back($sformatf("fail glitch of %0d right after opening", len));
+          cases.push_back(put_run(pattern, start + width - len - 1, len, 1'b0));
+          names.push_back($sformatf("fail glitch of %0d before the end", len));
+          cases.push_back(put_run(pattern, start + width + pick(h, NumCodes / 4), len, 1'b1));
+          names.push_back($sformatf("pass glitch of %0d outside", len));
+          cases.push_back(put_run(pattern, start + width + len, len, 1'b1));
+          names.push_back($sformatf("pass glitch of %0d close after the eye", len));
+          cases.push_back(put_run(pattern, start - 2 * len, len, 1'b1));
+          names.push_back($sformatf("pass glitch of %0d close before the eye", len));
+          cases.push_back(put_run('0, pick(0, NumCodes - 1), len, 1'b1));
+          names.push_back($sformatf("lone pass glitch of %0d", len));
+        end
       end
       begin
-        int index = $urandom % active.size();
-        eye_sweep sweep = active[index];
-        send_codes(sweep, pick(1, NumCodes / 3));
-        if (sweep.next_code == NumCodes && ($urandom % 2) == 0) begin
-          finish_sweep(sweep);
-          busy[sweep.subch] = 1'b0;
-          active.delete(index);
+        int start = pick(0, NumCodes - 1);
+        pattern_t pattern = eye_pattern(start, 3 * h + 6);
+        cases.push_back(put_run(pattern, start + h + 2, h, 1'b0));
+        names.push_back("fail gap of exactly H splits the eye");
+        cases.push_back(eye_pattern(pick(0, NumCodes - 1), h));
+        names.push_back("eye of exactly H");
+        if (h > 1) begin
+          cases.push_back(eye_pattern(pick(0, NumCodes - 1), h - 1));
+          names.push_back("eye of H-1, empty");
         end
       end
-    end
-  endtask
 
-  task automatic run_directed();
-    for (int unsigned h = 1; h <= MaxHysteresis; h++) begin
-      pattern_t cases[$];
-      string names[$];
-      directed_cases(h, cases, names);
-      for (int j = 0; j < cases.size(); j++) begin
-        eye_sweep sweep = new($urandom % NumSubch, h, 1'b0, "directed");
-        eye_sweep other;
-        for (int b = 0; b < NumBits; b++) begin
-          int index = (j + b) % cases.size();
-          sweep.pattern[b] = cases[index];
-          sweep.bit_label[b] = $sformatf(" '%s'", names[index]);
+      // Empty, whole circle and ties
+      cases.push_back('0);
+      names.push_back("all fail");
+      cases.push_back('1);
+      names.push_back("all pass");
+      if (h > 1) begin
+        cases.push_back(put_run('1, pick(0, NumCodes - 1), h - 1, 1'b0));
+        names.push_back("whole circle with one short fail");
+        cases.push_back(put_run(put_run('1, 5, h - 1, 1'b0), NumCodes / 2, h - 1, 1'b0));
+        names.push_back("whole circle with two short fails");
+      end
+      cases.push_back(put_run('1, pick(0, NumCodes - 1), h, 1'b0));
+      names.push_back("circle with one fail run of H");
+      begin
+        int len = pick(h, NumCodes / 4 - h);
+        int first = pick(0, NumCodes / 4);
+        int second = first + len + pick(h, NumCodes / 4);
+        cases.push_back(put_run(eye_pattern(first, len), second, len, 1'b1));
+        names.push_back("two equal eyes");
+        cases.push_back(put_run(eye_pattern(NumCodes - 3, len), NumCodes / 2, len, 1'b1));
+        names.push_back("equal eyes, one wrapping");
+        cases.push_back(put_run(eye_pattern(NumCodes - len + 1, len), 10, len, 1'b1));
+        names.push_back("equal eyes, one wrapping by one code");
+        cases.push_back(put_run(put_run(eye_pattern(3, len), 3 + len + h, len, 1'b1),
+                                NumCodes - len - h, len, 1'b1));
+        names.push_back("three equal eyes");
+      end
+    endfunction
+
+    // Tests
+
+    task reset_dut(int unsigned cycles, logic hold_valid);
+      @(negedge clk);
+      rst_n = 1'b0;
+      idle_inputs();
+      cmd_valid = hold_valid;
+      repeat (cycles) @(negedge clk);
+      rst_n = 1'b1;
+      idle_inputs();
+    endtask
+
+    task wait_init();
+      int unsigned waited = 0;
+      while (!init_done) begin
+        @(negedge clk);
+        waited++;
+        if (waited > InitCycleLimit) begin
+          fail($sformatf("init_done_o not high within %0d cycles", InitCycleLimit));
+          finish_test();
         end
-        if (NumSubch > 1) begin
-          other = new((sweep.subch + 1 + $urandom % (NumSubch - 1)) % NumSubch, pick(1, MaxHysteresis),
-                      1'b0, "neighbour");
-          for (int b = 0; b < NumBits; b++) other.pattern[b] = random_pattern(other.hysteresis);
-          while (sweep.next_code < NumCodes) begin
-            send_codes(sweep, pick(1, NumCodes / 2));
-            send_codes(other, pick(1, NumCodes / 2));
+      end
+    endtask
+
+    // Interleaved random sweeps on several subchannels
+    task run_random(int unsigned total, int unsigned parallel, logic transition);
+      eye_sweep active[$];
+      int unsigned spawned = 0;
+      logic [MaxSubch-1:0] busy = '0;
+
+      while (spawned < total || active.size() > 0) begin
+        while (spawned < total && active.size() < int'(parallel) && busy[NumSubch-1:0] != '1) begin
+          int unsigned subch;
+          eye_sweep sweep;
+          do subch = $urandom % NumSubch; while (busy[subch]);
+          sweep = new(subch, pick(1, MaxHysteresis), transition, $sformatf("sweep %0d", spawned));
+          for (int b = 0; b < num_bits; b++) begin
+            if (transition) sweep.pattern[b] = step_pattern(sweep.hysteresis);
+            else sweep.pattern[b] = random_pattern(sweep.hysteresis);
           end
-          finish_sweep(sweep);
-          finish_sweep(other);
-        end else begin
-          finish_sweep(sweep);
+          busy[subch] = 1'b1;
+          active.push_back(sweep);
+          spawned++;
+        end
+        begin
+          int index = $urandom % active.size();
+          eye_sweep sweep = active[index];
+          send_codes(sweep, pick(1, NumCodes / 3));
+          if (sweep.next_code == NumCodes && ($urandom % 2) == 0) begin
+            finish_sweep(sweep);
+            busy[sweep.subch] = 1'b0;
+            active.delete(index);
+          end
         end
       end
-    end
-  endtask
+    endtask
 
-  // A clean 0-to-1 step: one failing and one passing run, each at least H long
-  function automatic pattern_t step_pattern(int unsigned hysteresis);
-    int len = pick(hysteresis, NumCodes - hysteresis);
-    return eye_pattern($urandom % NumCodes, len);
-  endfunction
+    task run_directed();
+      for (int unsigned h = 1; h <= MaxHysteresis; h++) begin
+        pattern_t cases[$];
+        string names[$];
+        directed_cases(h, cases, names);
+        for (int j = 0; j < cases.size(); j++) begin
+          eye_sweep sweep = new($urandom % NumSubch, h, 1'b0, "directed");
+          eye_sweep other;
+          for (int b = 0; b < num_bits; b++) begin
+            int index = (j + b) % cases.size();
+            sweep.pattern[b] = cases[index];
+            sweep.bit_label[b] = $sformatf(" '%s'", names[index]);
+          end
+          if (NumSubch > 1) begin
+            other = new((sweep.subch + 1 + $urandom % (NumSubch - 1)) % NumSubch, pick(1, MaxHysteresis),
+                        1'b0, "neighbour");
+            for (int b = 0; b < num_bits; b++) other.pattern[b] = random_pattern(other.hysteresis);
+            while (sweep.next_code < NumCodes) begin
+              send_codes(sweep, pick(1, NumCodes / 2));
+              send_codes(other, pick(1, NumCodes / 2));
+            end
+            finish_sweep(sweep);
+            finish_sweep(other);
+          end else begin
+            finish_sweep(sweep);
+          end
+        end
+      end
+    endtask
 
-  task automatic run_transition();
-    eye_sweep sweep;
-    run_random(40, 3, 1'b1);
-    sweep = new(0, 1, 1'b1, "transition, all fail");
-    finish_sweep(sweep);
-  endtask
+    // A clean 0-to-1 step: one failing and one passing run, each at least H long
+    function pattern_t step_pattern(int unsigned hysteresis);
+      int len = pick(hysteresis, NumCodes - hysteresis);
+      return eye_pattern($urandom % NumCodes, len);
+    endfunction
 
-  // Reset in the middle of sweeps, then a command in the first cycle after it
-  task automatic run_reset();
-    eye_sweep first = new(0, 3, 1'b0, "before reset");
-    eye_sweep after;
-    for (int b = 0; b < NumBits; b++) first.pattern[b] = random_pattern(3);
-    send_codes(first, NumCodes / 2);
-    reset_dut(pick(1, 8), 1'b1);
-    after = new(0, pick(1, 7), 1'b0, "first sweep after reset");
-    for (int b = 0; b < NumBits; b++) after.pattern[b] = random_pattern(after.hysteresis);
-    send_codes(after, NumCodes);
-    if (!init_done) fail("init_done_o low after the first command was accepted");
-    finish_sweep(after);
-    run_random(12, 4, 1'b0);
-  endtask
+    task run_transition();
+      eye_sweep sweep;
+      run_random(40, 3, 1'b1);
+      sweep = new(0, 1, 1'b1, "transition, all fail");
+      finish_sweep(sweep);
+    endtask
+
+    // Reset in the middle of sweeps, then a command in the first cycle after it
+    task run_reset();
+      eye_sweep first = new(0, 3, 1'b0, "before reset");
+      eye_sweep after;
+      for (int b = 0; b < num_bits; b++) first.pattern[b] = random_pattern(3);
+      send_codes(first, NumCodes / 2);
+      reset_dut(pick(1, 8), 1'b1);
+      after = new(0, pick(1, 7), 1'b0, "first sweep after reset");
+      for (int b = 0; b < num_bits; b++) after.pattern[b] = random_pattern(after.hysteresis);
+      send_codes(after, NumCodes);
+      if (!init_done) fail("init_done_o low after the first command was accepted");
+      finish_sweep(after);
+      run_random(12, 4, 1'b0);
+    endtask
+
+  endclass
 
   initial begin
+    eye_bench bench = new;
     void'($value$plusargs("test=%s", test_name));
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
-    idle_inputs();
-    reset_dut(5, 1'b0);
-    wait_init();
+
+    // Assert reset with an edge, so that asynchronous resets act before the first clock
+    #1 rst_n = 1'b0;
+    bench.idle_inputs();
+    bench.reset_dut(5, 1'b0);
+    bench.wait_init();
 
     case (test_name)
-      "random": run_random(NumSubch * 24, 4, 1'b0);
-      "directed": run_directed();
-      "transition": run_transition();
-      "reset": run_reset();
+      "random": bench.run_random(NumSubch * 24, 4, 1'b0);
+      "directed": bench.run_directed();
+      "transition": bench.run_transition();
+      "reset": bench.run_reset();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
