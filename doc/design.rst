@@ -349,9 +349,58 @@ partial counts in the commit cycle, and also drops a PI result for that field
 still in the datapath. Without this a move computed from counts taken before
 the commit can land after it.
 
+The loop works in exact integer arithmetic. Each nibble sums ``D``, the late
+count less the early count of every valid phase-detector cycle, in a 21-bit
+signed accumulator. A late sample means read DQS sampled early, so a positive
+``D`` and a positive move add read DQS delay. The interval counts only
+accumulating cycles and is ``track_interval`` or 256 cycles, whichever is
+larger.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Format
+   * - proportional and integral gains (``TRACK_GAIN``)
+     - unsigned Q4.4, 16 is 1.0
+   * - integrator ``I``
+     - ``I = clamp(I + ki*D)`` in 24 signed bits
+   * - output ``u``
+     - ``kp*D + I`` in units of 2^-18 step, so at a gain of 1.0 one step takes 16,384 net late counts
+   * - move
+     - ``|u| / 2^18`` rounded half away from zero, no move at or below the dead band, limited to the step limit and to ``2^(CodeWidth-1) - 1``
+   * - write-drift gain (``WR_DRIFT_GAIN``)
+     - signed Q8.8
+   * - write-drift state per rank and nibble
+     - 16-bit baseline count, 10-bit signed applied correction
+
+No intermediate value reaches 2^31, so the loop matches a double-precision
+model with the same clamp and rounding exactly. Against an unclamped
+real-valued loop the differences are the integrator clamp at 32 steps and
+the rounding of ``u`` to whole steps (at most half a step). While a move of a
+nibble is pending, its PI update is skipped, so neither the integrator nor
+the move changes. Disabling tracking or a fence clears the integrators and
+pending moves. A dirty record only holds them.
+
+Write drift keeps, per rank and nibble, a baseline count and the correction
+already applied. A baseline count (read in a write kind's epilogue) stores
+the baseline and zeroes the rank's applied corrections and pending moves. A
+measured count gives ``wanted = round(gain * (count - baseline) / 256)``,
+clamped to 511, and the move is ``wanted - applied`` through the same dead
+band and step limit. It is added to the applied correction when it lands.
+Counts read before the rank's first baseline are ignored.
+
 A subchannel with pending moves raises its own PHY-update request. Requests of
 different subchannels are independent. A batch is at most
-``2*NumNibbles*NumRanks`` writes.
+``2*NumNibbles*NumRanks`` writes. Windows drain in grant order, the lower
+subchannel first on a tie. A batch goes rank by rank in ascending order, read
+DQS moves by nibble and then write DQS moves. With the port always ready and
+tracking served every other cycle, a batch of ``W`` writes ends within
+``2*W + NumRanks + 5`` cycles of its start, and with every window granted in
+one cycle the last batch ends within
+``NumSubch*(4*NumNibbles*NumRanks + NumRanks + 5) + 1`` cycles (697 at the
+default build, 1,353 at the maximum). Each cycle in which the PHY holds
+``dly_ready_i`` low adds one. The PHY-update type must cover this bound.
 
 Delay port and shadow
 ---------------------
@@ -362,8 +411,10 @@ write kinds are scratch (code to the PHY only), commit (code to the PHY and the
 shadow), delta (shadow value plus a signed move, to the PHY and the shadow) and
 restore (shadow value to the PHY). A sequencer write may transfer only while
 its subchannel's PHY-master window is live, and a tracking write only while
-its PHY-update window is live. A write whose window is gone while it waits is
-dropped, and its source is told.
+its PHY-update window is live. A write waiting at the port is dropped, and
+its source told, when its live flag has been low for two cycles in a row.
+The first low cycle is not enough, because ``coc_dfi`` clears a window flag
+one cycle after the acknowledge falls.
 
 The shadow is a 1R1W RAM with one word per subchannel, rank and nibble. A
 commit or delta is a pipelined read-merge-write at one write a cycle, with a
@@ -372,9 +423,9 @@ the write transfers at the port, so a dropped write leaves it unchanged.
 Because the RAM returns old data when one word is read and written in the
 same cycle, a write that lands in the read cycle is forwarded into the read
 data, and the stage holding the next write to the port is a bypass source at
-merge time. The window check runs on the merge stage as well as the port
-stage, so two writes of a subchannel whose window is gone are dropped in the
-same cycle, and a dropped write is never a bypass source. The
+merge time. Only a write that transfers is a bypass source, so a dropped
+write never leaks into the next merge, and drops happen at the port stage
+only, one at a time and in issue order per source. The
 read port serves the pipeline first, then sequencer reads, then APB readback,
 and an APB read waits at most 16 cycles.
 

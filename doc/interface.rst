@@ -207,7 +207,10 @@ that step. Captures of other subchannels, and of the owner outside a step, are
 ignored by the engine. An MRR returns the value of the device of nibble ``n``
 on DQ ``4n``, bit ``i`` on beat ``i``. Phase-detector counts of a subchannel
 are ignored from the cycle its PHY-master request rises to the cycle after its
-acknowledge falls.
+acknowledge falls. ``pd_late_i`` counts the samples of a cycle in which the data
+was late against read DQS (DQS sampled early), which ask for more read DQS
+delay, and ``pd_early_i`` the samples in which the data was early, which ask
+for less.
 
 APB
 ---
@@ -384,7 +387,7 @@ Subchannel page
      - ``WR_DRIFT_GAIN``
      - RW
      - 256
-     - [15:0] write-drift gain
+     - [15:0] write-drift gain, signed Q8.8
    * - ``0x40``
      - ``STATUS``
      - RO

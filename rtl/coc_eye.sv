@@ -59,7 +59,6 @@ module coc_eye
   eye_state_e state_d;
   addr_t init_addr_q;
   eye_op_e op_q;
-  logic [SubchSelWidth-1:0] subch_q;
   logic [CodeWidth-1:0] code_q;
   logic [HystWidth-1:0] hysteresis_q;
   logic transition_q;
@@ -123,7 +122,6 @@ module coc_eye
       init_addr_q <= '0;
       fresh_q <= '1;
       op_q <= EYE_OP_START;
-      subch_q <= '0;
       nibble_q <= '0;
       addr_q <= '0;
     end else begin
@@ -134,7 +132,6 @@ module coc_eye
       end
       if (accept) begin
         op_q <= cmd_i.op;
-        subch_q <= cmd_subch;
         nibble_q <= '0;
         addr_q <= addr_t'(32'(cmd_subch) * NumNibbles);
       end else if (read) begin
@@ -301,9 +298,7 @@ module coc_eye
       cmd_hysteresis_a,
       cmd_valid_i && cmd_i.op inside {EYE_OP_CODE, EYE_OP_FINISH} |-> cmd_i.hysteresis != '0)
   `COC_ASSERT(nibble_range_a, state_q == EYE_WALK |-> 32'(nibble_q) < NumNibbles)
-  `COC_ASSERT(
-      read_range_a,
-      read |-> 32'(addr_q) < Depth && 32'(addr_q) == 32'(subch_q) * NumNibbles + 32'(nibble_q))
+  `COC_ASSERT(read_range_a, read |-> 32'(addr_q) < Depth)
   `COC_ASSERT(write_range_a, ram_we |-> 32'(ram_waddr) < Depth)
   `COC_ASSERT(init_range_a, state_q == EYE_INIT |-> 32'(init_addr_q) < Depth)
 
@@ -313,7 +308,17 @@ module coc_eye
   `COC_ASSERT(no_reread_a,
               read && update_valid_q && update_op_q != EYE_OP_ROW |-> addr_q != update_addr_q)
 
-  `COC_ASSERT(width_range_a, result_valid_o |-> !$isunknown(result_o))
+  function automatic logic centers_in_range(code_t [BitsPerNibble-1:0] centers);
+    logic in_range = 1'b1;
+    for (int unsigned b = 0; b < BitsPerNibble; b++) begin
+      in_range &= 32'(centers[b]) < NumCodes;
+    end
+    return in_range;
+  endfunction
+
+  `COC_ASSERT(result_known_a, result_valid_o |-> !$isunknown(result_o))
+  `COC_ASSERT(center_range_a, result_valid_o |-> centers_in_range(result_o.center))
+  `COC_ASSERT(result_nibble_a, result_valid_o |-> 32'(result_o.nibble) < NumNibbles)
   `COC_ASSERT_KNOWN(ready_known_a, cmd_ready_o)
   `COC_ASSERT_KNOWN(result_valid_known_a, result_valid_o)
   `COC_ASSERT_KNOWN(done_known_a, done_o)

@@ -87,8 +87,12 @@ module coc_regs
   localparam logic [3:0] MapPage = 4'h1;
   localparam logic [3:0] MapStep = 4'h2;
   localparam logic [3:0] MapMr = 4'h3;
-  localparam logic [3:0] MapShadowFirst = 4'h4;
-  localparam logic [3:0] MapShadowLast = MapShadowFirst + 4'(MaxSubch - 1);
+
+  // Shadow readback, by address bits [15:14]: slots 0 to 7 in the lower half,
+  // slots 8 to 12 in the upper half
+  localparam logic [1:0] ShadowBitSlots = 2'b01;
+  localparam logic [1:0] ShadowNibbleSlots = 2'b10;
+  localparam int unsigned SlotLowWidth = 3;
 
   typedef enum logic [2:0] {
     REGION_NONE   = 3'd0,
@@ -191,12 +195,12 @@ module coc_regs
     logic [MrIndexWidth-1:0] index;
   } mr_addr_t;
 
-  // The map field is the subchannel plus MapShadowFirst
   typedef struct packed {
-    logic [3:0] map;
+    logic [1:0] half;
+    subch_id_t subch;
     rank_id_t rank;
     nibble_id_t nibble;
-    logic [SlotWidth-1:0] slot;
+    logic [SlotLowWidth-1:0] slot_low;
   } shadow_map_t;
 
   localparam glb_cfg_t GlbCfgReset = '{
@@ -278,7 +282,8 @@ module coc_regs
   mr_addr_t setup_mr;
   shadow_map_t setup_shadow;
   // verilator lint_on UNUSEDSIGNAL
-  subch_id_t setup_shadow_subch;
+  logic setup_shadow_half;
+  logic [SlotWidth-1:0] setup_slot;
 
   // A transfer whose setup phase fell inside our reset is picked up in its
   // access phase, so that the requester is not left waiting for ever.
@@ -290,7 +295,9 @@ module coc_regs
   assign setup_step = step_addr_t'(setup_addr);
   assign setup_mr = mr_addr_t'(setup_addr);
   assign setup_shadow = shadow_map_t'(setup_addr);
-  assign setup_shadow_subch = subch_id_t'(setup_map - MapShadowFirst);
+  assign setup_shadow_half = (setup_shadow.half == ShadowBitSlots) ||
+                             (setup_shadow.half == ShadowNibbleSlots);
+  assign setup_slot = {setup_shadow.half == ShadowNibbleSlots, setup_shadow.slot_low};
 
   if (ApbAddrWidth > MapAddrWidth) begin : g_upper
     assign upper_zero = (paddr_i[ApbAddrWidth-1:MapAddrWidth] == '0);
@@ -317,9 +324,9 @@ module coc_regs
         if (setup_mr.zero == '0) begin
           region_d = REGION_MR;
         end
-      end else if (setup_map >= MapShadowFirst && setup_map <= MapShadowLast) begin
-        if (32'(setup_shadow_subch) < NumSubch && 32'(setup_shadow.rank) < NumRanks &&
-            32'(setup_shadow.nibble) < NumNibbles && setup_shadow.slot <= SLOT_HOST_VREF) begin
+      end else if (setup_shadow_half) begin
+        if (32'(setup_shadow.subch) < NumSubch && 32'(setup_shadow.rank) < NumRanks &&
+            32'(setup_shadow.nibble) < NumNibbles && setup_slot <= SLOT_HOST_VREF) begin
           region_d = REGION_SHADOW;
         end
       end
@@ -681,7 +688,7 @@ module coc_regs
       shadow_addr_q <= '0;
     end else if (access && region_q == REGION_SHADOW && !write_q) begin
       shadow_req_q <= 1'b1;
-      shadow_addr_q.subch <= subch_id_t'(access_shadow.map - MapShadowFirst);
+      shadow_addr_q.subch <= access_shadow.subch;
       shadow_addr_q.rank <= access_shadow.rank;
       shadow_addr_q.nibble <= access_shadow.nibble;
     end else if (shadow_rd_gnt_i) begin
@@ -691,7 +698,7 @@ module coc_regs
 
   assign shadow_rd_req_o = shadow_req_q;
   assign shadow_rd_addr_o = shadow_addr_q;
-  assign slot = slot_e'(access_shadow.slot);
+  assign slot = slot_e'({access_shadow.half == ShadowNibbleSlots, access_shadow.slot_low});
 
   always_comb begin
     shadow_code = '0;

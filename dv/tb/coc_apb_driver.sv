@@ -93,9 +93,10 @@ package coc_apb_pkg;
                       input logic [3:0] strb);
       logic [31:0] unused;
       bit error;
+      string kind;
+      kind = write ? "write" : "read";
       access(write, addr, data, strb, unused, error);
-      if (!error)
-        complain($sformatf("no pslverr on %s of 0x%04h", write ? "write" : "read", addr));
+      if (!error) complain($sformatf("no pslverr on %s of 0x%04h", kind, addr));
     endtask
 
     task check(input logic [15:0] addr, input logic [31:0] mask, input logic [31:0] expected,

@@ -303,6 +303,17 @@ module coc_cmp_tb;
 
     // One code step
 
+    function cmp_step_t step_of(step_plan_t plan);
+      cmp_step_t value;
+      value.subch = subch_id_t'(plan.subch);
+      value.source = CMP_SRC_READ;
+      value.pattern_kind = plan.kind;
+      value.pattern = plan.pattern;
+      value.bursts = 8'(plan.bursts);
+      value.threshold = 8'(plan.threshold);
+      return value;
+    endfunction
+
     // Error mode per bit: none, exactly the threshold, one over, random rate
     task run_step(step_plan_t plan, string label);
       pattern_gen read_gen = new(plan.kind, plan.pattern);
@@ -345,12 +356,7 @@ module coc_cmp_tb;
       // Start, with no owner burst in the start cycle
       owner = plan.subch;
       start = 1'b1;
-      step.subch = subch_id_t'(plan.subch);
-      step.source = CMP_SRC_READ;
-      step.pattern_kind = plan.kind;
-      step.pattern = plan.pattern;
-      step.bursts = 8'(plan.bursts);
-      step.threshold = 8'(plan.threshold);
+      step = step_of(plan);
       start_cycle = cycle;
       restart_cycle = cycle;
       clock_cycle();
@@ -486,6 +492,7 @@ module coc_cmp_tb;
       expect_no_events("before MRR");
       owner = subch;
       step.subch = subch_id_t'(subch);
+      step.source = CMP_SRC_READ;
       mrr_start = 1'b1;
       clock_cycle();
       idle(gap, 1'b0);
@@ -565,10 +572,19 @@ module coc_cmp_tb;
     endtask
 
     task run_timeout();
-      for (int i = 0; i < 16; i++) begin
+      for (int i = 0; i < 20; i++) begin
         step_plan_t plan = random_plan();
-        int unsigned limit = page_cfg[plan.subch].data_timeout;
-        plan.bursts = pick(1, 6);
+        int unsigned limit;
+
+        // Last rounds use timeouts past 8 and 12 bits and the 16-bit limit
+        case (i)
+          16: page_cfg[plan.subch].data_timeout = CycleCountWidth'(pick(250, 300));
+          17: page_cfg[plan.subch].data_timeout = CycleCountWidth'(pick(4090, 4200));
+          18, 19: page_cfg[plan.subch].data_timeout = CycleCountWidth'(pick(65500, 65535));
+          default: ;
+        endcase
+        limit = page_cfg[plan.subch].data_timeout;
+        plan.bursts = (i >= 16) ? pick(1, 2) : pick(1, 6);
 
         // Gap of exactly the data timeout still counts
         plan.use_exact_gap = 1'b1;
@@ -586,6 +602,7 @@ module coc_cmp_tb;
         if (plan.bursts > 1) run_step(plan, $sformatf("stop after %0d bursts %0d", plan.stop_after, i));
         idle(pick(0, 4), 1'b1);
       end
+      randomize_pages();
     endtask
 
     task run_mrr_test();
@@ -601,8 +618,7 @@ module coc_cmp_tb;
       step_plan_t plan = random_plan();
       plan.bursts = 20;
       owner = plan.subch;
-      step.subch = subch_id_t'(plan.subch);
-      step.bursts = 8'(plan.bursts);
+      step = step_of(plan);
       start = 1'b1;
       clock_cycle();
       for (int k = 0; k < 5; k++) begin
@@ -631,6 +647,7 @@ module coc_cmp_tb;
     wr_advance = 1'b0;
     mrr_start = 1'b0;
     step = cmp_step_t'({$urandom, $urandom});
+    step.source = CMP_SRC_READ;
     rd_valid = '0;
     for (int s = 0; s < NumSubch; s++) rd_data[s] = bench.random_burst();
     bench.randomize_pages();

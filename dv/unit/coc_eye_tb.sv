@@ -415,11 +415,14 @@ module coc_eye_tb;
       if (!$isunknown(seen.center[b]) && (seen.center[b] >> CodeWidth) != 0) bad = 1'b1;
 
       if (bad) begin
-        what = $sformatf("%s%s subch %0d nibble %0d bit %0d H=%0d%s: expected %s center %0d width %0d, seen empty %0b center %0d width %0d",
-                         sweep.label, sweep.bit_label[dq], sweep.subch, nibble, b, sweep.hysteresis,
-                         sweep.transition ? " transition" : "",
-                         expect_value.empty ? "empty" : "eye", expect_value.center,
-                         width_field(expect_value.width), seen.empty[b], seen.center[b], seen.width[b]);
+        string search = "eye search";
+        string expected = "empty";
+        if (sweep.transition) search = "transition search";
+        if (!expect_value.empty)
+          expected = $sformatf("center %0d width %0d", expect_value.center, width_field(expect_value.width));
+        what = $sformatf("%s%s, %s, subch %0d nibble %0d bit %0d H=%0d: expected %s, seen empty %0b center %0d width %0d",
+                         sweep.label, sweep.bit_label[dq], search, sweep.subch, nibble, b, sweep.hysteresis,
+                         expected, seen.empty[b], seen.center[b], seen.width[b]);
         if (mismatches < MaxMismatchPrints) begin
           $display("MISMATCH cycle %0d: %s", cycle, what);
           $display("  pattern %s", pattern_text(sweep.pattern[dq]));
