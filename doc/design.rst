@@ -203,14 +203,55 @@ A slice runs as follows.
    writes), restores Vref, runs the epilogue and releases the request.
 
 Costs are counted at the sequencer's guaranteed share of the delay port, one
-write every two cycles. A code step of a sweep costs
-``2*W + settle + bursts*burst_gap + data_timeout + NumNibbles + 8`` cycles,
-where ``W`` is the number of writes per code (``4*NumNibbles`` for a per-bit
-field, ``NumNibbles`` for a per-nibble field). The write-back costs ``2*W``
-cycles. An epilogue costs the sum of ``1 + wait_cycles`` over its entries. The
-costs assume the command port accepts a command every cycle. A PHY that stalls
-the command port longer can push a slice up to the ownership watchdog, which
-fences the subchannel.
+write every two cycles. ``W`` is the number of writes per code
+(``4*NumNibbles`` for a per-bit field, ``NumNibbles`` for a per-nibble field)
+and ``g = max(burst_gap, 1)``. Each fit check needs the cost of the next piece
+of work, plus the write-back of the swept field, plus the epilogue, plus 16
+cycles, to be at most the limit less the cycles used.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Work
+     - Cost in cycles
+   * - code step
+     - ``2*W + settle + bursts*g + data_timeout + NumNibbles + 8``, with ``bursts*g`` doubled for a write-first sweep
+   * - commit group (all centers of a sweep)
+     - ``2*W + NumNibbles + 8``
+   * - write-back of the swept field
+     - ``2*W``
+   * - prologue, epilogue or another table entry
+     - the sum of ``1 + wait_cycles`` over its entries
+   * - a new kind or rank inside the slice
+     - starts only if ``32 + 2*NumNibbles + 24`` cycles remain, for the table walk and shadow reads
+
+The costs assume the command port accepts a command every cycle. A PHY that
+stalls the command port longer can push a slice up to the ownership
+watchdog, which fences the subchannel.
+
+A code step runs in this order. At code 0 the eye is told that a new sweep
+starts. Scratch writes of the code go to every bit (or nibble) of the swept
+field in nibble order. The step waits until every write is done, then
+``settle`` cycles, then starts the compare and issues ``bursts`` WR (write
+first only) and ``bursts`` RD, at least ``g`` cycles apart. When the compare
+result is in, the code and pass vector go to the eye, and the next code step
+starts while the eye works. For a per-nibble field a nibble passes when all
+four of its bits pass, and bit 0's center is committed.
+
+After the last code, the sequencer waits for the eye, checks that the commit
+group fits, and asks the eye to finish. Centers are committed in nibble order
+as they stream out. An empty bit is skipped and the first one recorded. When
+every bit of a nibble is empty the fault is a dead lane, otherwise an empty
+eye. A sweep whose window is lost during its commits restarts at code 0 in
+the next slice.
+
+At the slice end the restore writes of the swept field and the epilogue run
+side by side. The sequencer then waits for the last entry's wait, any MRR
+data, every delay write and the eye, and pulses the release, the slice
+result, a fence (on failure) and the job end together. An MRR holds the next
+entry until its data returns, and missing data after ``data_timeout`` fails
+the job with a data timeout after the epilogue. A job with no kind or no rank
+of the build completes in its first window.
 
 Sweep codes are scratch writes, which change the PHY and leave the shadow
 alone. Final centers are commit writes, which update the PHY and the shadow
@@ -232,8 +273,9 @@ Training in the tracked frame
 Tracking keeps running through a job, between its slices. At each slice start
 the sequencer reads the tracked DQS codes (read DQS, write DQS) of the swept
 rank from the shadow. When the swept field is itself a tracked DQS field, every
-sweep code is offset by the tracking change since the job began, and a commit
-writes the measured center plus that change. Read DQ and write DQ sweeps are
+sweep code is offset by the tracking change since the kind began on that rank
+(the base is captured in the kind's first slice), and a commit writes the
+measured center plus that change. Read DQ and write DQ sweeps are
 measured relative to DQS, which tracking already keeps in place, so they are
 swept and committed without an offset. Offsetting them as well would correct
 the drift twice.
@@ -253,8 +295,9 @@ epilogue before releasing. When the window is already lost, the record stays
 dirty. A dirty record makes an enabled, unfenced subchannel eligible without a
 job, and its first window runs the cleanup before any job or tracking move.
 Recovery is reported complete when the fence clears on a clean record, and
-otherwise at the end of the cleanup. When a job is waiting, the cleanup
-window goes on into the job's slice. After reset every
+otherwise at the end of the cleanup. A slice that begins dirty runs only the
+cleanup, and the job starts or continues at the subchannel's next grant. After
+reset every
 record is dirty, so the first window of each subchannel runs the exit entries
 of every kind, and tracking moves no field until it has been committed since
 reset.

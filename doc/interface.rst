@@ -234,8 +234,8 @@ return zero.
      - step tables, kind ``k`` entry ``e`` at ``0x2000 + k*0x100 + e*8`` (low word) and ``+4`` (high word)
    * - ``0x3000`` to ``0x307F``
      - mode-register table, entry ``i`` at ``0x3000 + i*4``
-   * - ``0x4000`` to ``0x7FFF``
-     - shadow readback, subchannel ``s``, rank ``r``, nibble ``n``, slot ``f`` at ``0x4000 + s*0x800 + r*0x200 + n*0x20 + f*4``
+   * - ``0x8000`` to ``0xFFFF``
+     - shadow readback, subchannel ``s``, rank ``r``, nibble ``n``, slot ``f`` at ``0x8000 + s*0x1000 + r*0x400 + n*0x40 + f*4``
 
 A step-table or mode-register-table write while the engine is not idle
 returns ``pslverr`` and changes nothing. Table reads are always allowed.

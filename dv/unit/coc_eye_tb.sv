@@ -73,6 +73,7 @@ module coc_eye_tb;
   int unsigned mismatches = 0;
   int unsigned bits_checked = 0;
   int unsigned sweeps_checked = 0;
+  int unsigned sweeps_abandoned = 0;
   string first_failure = "";
 
   eye_result_t results[$];
@@ -89,8 +90,8 @@ module coc_eye_tb;
       first_failure = "no result was checked";
     if (first_failure == "") begin
       $display("TEST PASSED: %s seed=%0d", test_name, seed);
-      $display("checked %0d sweeps, %0d bit results, %0d cycles",
-               sweeps_checked, bits_checked, cycle);
+      $display("checked %0d sweeps, %0d bit results, %0d sweeps abandoned, %0d cycles",
+               sweeps_checked, bits_checked, sweeps_abandoned, cycle);
       $finish;
     end else begin
       $display("TEST FAILED: %s seed=%0d: %s (%0d mismatches)", test_name, seed,
@@ -617,7 +618,7 @@ module coc_eye_tb;
     endtask
 
     // Interleaved random sweeps on several subchannels
-    task run_random(int unsigned total, int unsigned parallel, logic transition);
+    task run_random(int unsigned total, int unsigned parallel, logic transition, logic abandon);
       eye_sweep active[$];
       int unsigned spawned = 0;
       logic [MaxSubch-1:0] busy = '0;
@@ -639,6 +640,17 @@ module coc_eye_tb;
         begin
           int index = $urandom % active.size();
           eye_sweep sweep = active[index];
+
+          // An abandoned sweep is dropped and its subchannel starts afresh
+          if (abandon && sweep.started && sweep.next_code < NumCodes && ($urandom % 6) == 0) begin
+            eye_sweep fresh = new(sweep.subch, pick(1, MaxHysteresis), transition,
+                                  $sformatf("restart after code %0d, %s", sweep.next_code, sweep.label));
+            for (int b = 0; b < num_bits; b++) fresh.pattern[b] = random_pattern(fresh.hysteresis);
+            active[index] = fresh;
+            sweep = fresh;
+            sweeps_abandoned++;
+          end
+
           send_codes(sweep, pick(1, NumCodes / 3));
           if (sweep.next_code == NumCodes && ($urandom % 2) == 0) begin
             finish_sweep(sweep);
@@ -687,7 +699,7 @@ module coc_eye_tb;
 
     task run_transition();
       eye_sweep sweep;
-      run_random(40, 3, 1'b1);
+      run_random(40, 3, 1'b1, 1'b0);
       sweep = new(0, 1, 1'b1, "transition, all fail");
       finish_sweep(sweep);
     endtask
@@ -704,7 +716,7 @@ module coc_eye_tb;
       send_codes(after, NumCodes);
       if (!init_done) fail("init_done_o low after the first command was accepted");
       finish_sweep(after);
-      run_random(12, 4, 1'b0);
+      run_random(12, 4, 1'b0, 1'b0);
     endtask
 
   endclass
@@ -722,7 +734,11 @@ module coc_eye_tb;
     bench.wait_init();
 
     case (test_name)
-      "random": bench.run_random(NumSubch * 24, 4, 1'b0);
+      "random": bench.run_random(NumSubch * 24, 4, 1'b0, 1'b0);
+      "restart": begin
+        bench.run_random(NumSubch * 24, 4, 1'b0, 1'b1);
+        if (sweeps_abandoned == 0) fail("no sweep was abandoned");
+      end
       "directed": bench.run_directed();
       "transition": bench.run_transition();
       "reset": bench.run_reset();
