@@ -149,7 +149,14 @@ falls. Budget windows are a free-running count of ``budget_window`` cycles,
 common to all subchannels.
 
 The next candidate is chosen while the current slice runs, so a handoff costs
-only the DFI handshake. ``coc_dfi`` withdraws an unacknowledged PHY-update
+only the DFI handshake. The engine is free once the owner's slice has ended
+and its busy flag has fallen, or once the owner is fenced, because a stuck
+acknowledge must not block the others. A different candidate's request rises
+two cycles after the old acknowledge falls. The deficit is credited at each
+grant, and a subchannel passed over only for lack of deficit is credited once
+per pass. Weight 0 is never granted. A fenced subchannel takes no submits, and
+each one sets submit-dropped. The periodic timer runs only while the page is
+enabled and unfenced. ``coc_dfi`` withdraws an unacknowledged PHY-update
 request of the next candidate and holds off new ones until its PHY-master
 request has risen, so a refused update request never delays a slice.
 
@@ -538,8 +545,22 @@ handshake model of the protocol models document checks.
 * While fenced, both acknowledges are ignored except that either one high
   restarts the low-time count of a recovery.
 * The update backoff must be at least the response window, so that a crossed
-  grant is always seen while backing off. The page clamps a smaller backoff
-  up to the response window.
+  grant is always seen while backing off. The backoff always lasts at least the
+  response window.
+
+Timeouts count exactly. A PHY-master request without an acknowledge stays
+high for ``mstr_ack_timeout`` cycles and the fence is raised in the cycle it
+falls. An acknowledge still high ``release_timeout`` cycles after its request
+fell fences in that cycle. A timeout register of 0 acts as 1. The sequencer
+must release by the cycle ``rise + limit - 1``, and a release in the cycle the
+watchdog expires counts as a release. A sequencer fence (empty eye, dead lane,
+data timeout) takes effect in the cycle after the acknowledge falls. An update
+acknowledge first seen within ``response_window`` cycles after a withdrawal is
+a crossed grant, and the backoff lasts at least the response window whatever
+``upd_backoff`` says. A withdrawn request counts at most one refusal. When both
+handshakes of a subchannel fault in the same cycle, the PHY-master cause is
+reported. Type and rank fields are latched at the request rise and are zero
+while the request is low.
 
 A fence drops the subchannel's requests, flushes its queues and reports the
 dropped jobs, stops its tracking and blocks its delay writes. Its status and

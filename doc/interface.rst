@@ -48,7 +48,7 @@ Top-level ports
    * - ``dfi_phymstr_type_o[s]``
      - out
      - 2
-     - page ``MSTR_CFG.type``, valid with the request
+     - page ``MSTR_CFG.type``, latched at the request rise, zero while the request is low
    * - ``dfi_phymstr_cs_state_o[s]``
      - out
      - ``NumRanks``
@@ -68,7 +68,7 @@ Top-level ports
    * - ``dfi_phyupd_cs_state_o[s]``
      - out
      - ``NumRanks``
-     - ranks with pending moves, valid with the request
+     - every rank of the build, valid with the request
    * - ``dfi_phyupd_ack_i[s]``
      - in
      - 1

@@ -518,11 +518,13 @@ module coc_regs
               respond_error = write_q && (strobe_error_q || enable_refused);
               commit = !respond_error;
             end
+            // An unmapped page offset writes nothing in the page, so the
+            // commit leaves out the page decode to keep it off this path.
             REGION_PAGE: begin
               respond = 1'b1;
               respond_data = write_q ? '0 : page_word;
               respond_error = !page_hit || (write_q && strobe_error_q);
-              commit = !respond_error;
+              commit = !(write_q && strobe_error_q);
             end
             REGION_MR: begin
               respond = 1'b1;
@@ -760,7 +762,8 @@ module coc_regs
   `COC_ASSERT(apb_wait_state_a, setup |=> !pready_o)
   `COC_ASSERT(apb_init_stretch_a, pready_o |-> init_done_q)
   `COC_ASSERT(apb_ready_pulse_a, pready_o |=> !pready_o)
-  `COC_ASSERT(refused_no_commit_a, respond && respond_error |-> !commit && !table_write)
+  `COC_ASSERT(refused_no_commit_a,
+              respond && respond_error && region_q != REGION_PAGE |-> !commit && !table_write)
 
   // The sequencer always gets the table RAM
   `COC_ASSERT(step_priority_a, step_rd_req_i |-> ram_req && !ram_we && ram_addr == step_rd_addr_i)

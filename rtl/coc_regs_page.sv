@@ -592,5 +592,12 @@ module coc_regs_page
 
   `COC_ASSERT(irq_level_a, irq_q == |(irq_status_q & irq_enable_q))
 
+  // A write to an unmapped offset changes nothing
+  `COC_ASSERT(unmapped_write_inert_a, write_i && !mapped_o |=> cfg_q == $past(cfg_q)
+                                      && irq_enable_q == $past(irq_enable_q))
+  `COC_ASSERT(unmapped_write_no_pulse_a, write_i && !mapped_o |=> !job_submit_q && !recover_q)
+  `COC_ASSERT(unmapped_write_no_clear_a,
+              write_i && !mapped_o |-> error_clear == '0 && irq_clear == '0)
+
 endmodule
 // verilator lint_on SYNCASYNCNET

@@ -6,7 +6,7 @@ const
 
   -- rule switches, all true in the decided pipeline
   ForwardLandingToRead: true;
-  DropInStageB: true;
+  BypassLandingOnly: true;
 
 type
   source_t: 0..1;   -- 0 sequencer, 1 tracking
@@ -16,7 +16,7 @@ type
   count_t: 0..3;
 
   kind_t: enum { SCRATCH, COMMIT, DELTA, RESTORE };
-  window_t: enum { W_NONE, W_LIVE, W_FALLING };
+  live_t: enum { L_NONE, L_MASTER, L_UPDATE };
 
   shadow_word_t: array [field_t] of code_t;
 
@@ -49,7 +49,8 @@ var
   stage_c: stage_t;
   shadow: array [word_t] of shadow_word_t;
   expected: array [word_t] of shadow_word_t;
-  window: array [word_t] of window_t;
+  live: array [word_t] of live_t;
+  live_before: array [word_t] of live_t;   -- live flags of the previous cycle
 
 function Limit(s: source_t): count_t;
 begin
@@ -57,6 +58,16 @@ begin
     return SequencerRequests;
   else
     return TrackingRequests;
+  end;
+end;
+
+-- sequencer writes need a PHY-master window, tracking writes a PHY-update one
+function WindowOf(s: source_t): live_t;
+begin
+  if s = 0 then
+    return L_MASTER;
+  else
+    return L_UPDATE;
   end;
 end;
 
@@ -89,13 +100,20 @@ begin
   retired[s] := retired[s] + 1;
 end;
 
+-- the notice is an untagged pulse, so it must name the oldest open write
+procedure Drop(x: stage_t);
+begin
+  assert x.request.number = retired[x.source] "drop notice out of issue order for its source";
+  Retire(x.source);
+end;
+
 -- port transfer, checked against the reference shadow
 procedure Transfer(x: stage_t);
 var
   want: code_t;
 begin
   alias r: x.request do
-    assert window[r.word] = W_LIVE "delay write outside the live window of its subchannel";
+    assert live[r.word] = WindowOf(x.source) "delay write outside its source's live window";
 
     switch r.kind
     case SCRATCH, COMMIT:
@@ -136,6 +154,7 @@ ruleset ready: boolean do
     next_c: stage_t;
     next_b: stage_t;
     landing: boolean;
+    bypass: boolean;
     c_free: boolean;
     b_free: boolean;
     base: shadow_word_t;
@@ -154,17 +173,23 @@ ruleset ready: boolean do
     c_free := true;
     if stage_c.valid then
       alias r: stage_c.request do
-        if window[r.word] = W_NONE then
-          Retire(stage_c.source);
-        elsif window[r.word] = W_LIVE & ready then
-          Transfer(stage_c);
-          if WritesShadow(r.kind) then
-            shadow[r.word] := stage_c.data;
-            landing := true;
+        if live[r.word] = WindowOf(stage_c.source) then
+          if ready then
+            Transfer(stage_c);
+            if WritesShadow(r.kind) then
+              shadow[r.word] := stage_c.data;
+              landing := true;
+            end;
+          else
+            next_c := stage_c;
+            c_free := false;
           end;
-        else
+        elsif live_before[r.word] = WindowOf(stage_c.source) then
+          -- first low cycle, valid gated
           next_c := stage_c;
           c_free := false;
+        else
+          Drop(stage_c);
         end;
       end;
     end;
@@ -173,10 +198,13 @@ ruleset ready: boolean do
     b_free := true;
     if stage_b.valid then
       alias r: stage_b.request do
-        if DropInStageB & window[r.word] = W_NONE then
-          Retire(stage_b.source);
-        elsif c_free then
-          if old_c.valid & old_c.request.word = r.word then
+        if c_free then
+          if BypassLandingOnly then
+            bypass := landing & old_c.request.word = r.word;
+          else
+            bypass := old_c.valid & old_c.request.word = r.word;
+          end;
+          if bypass then
             base := old_c.data;
           else
             base := stage_b.data;
@@ -241,7 +269,7 @@ ruleset ready: boolean do
     stage_c := next_c;
     -- progress with the port ready and every window live
     if ready & (stage_b.valid | stage_c.valid | waiting[0].valid | waiting[1].valid)
-       & forall w: word_t do window[w] = W_LIVE end
+       & forall w: word_t do live[w] != L_NONE end
        & retired[0] + retired[1] = old_retired then
       idle_cycles := idle_cycles + 1;
       assert idle_cycles < 3 "pipeline makes no progress with the port ready";
@@ -249,29 +277,28 @@ ruleset ready: boolean do
       idle_cycles := 0;
     end;
 
-    for w: word_t do
-      if window[w] = W_FALLING then
-        window[w] := W_NONE;
-      end;
-    end;
+    live_before := live;
   end;
 end;
 
--- the controller grants and drops windows between clock edges
+-- live flags change between clock edges, with at least one low cycle between
+-- two windows of a subchannel
+
+ruleset w: word_t; s: source_t do
+  rule "window live"
+    live[w] = L_NONE & live_before[w] = L_NONE
+  ==>
+  begin
+    live[w] := WindowOf(s);
+  end;
+end;
 
 ruleset w: word_t do
-  rule "window granted"
-    window[w] = W_NONE
-  ==>
-  begin
-    window[w] := W_LIVE;
-  end;
-
   rule "acknowledge falls"
-    window[w] = W_LIVE
+    live[w] != L_NONE
   ==>
   begin
-    window[w] := W_FALLING;
+    live[w] := L_NONE;
   end;
 end;
 
@@ -351,7 +378,8 @@ begin
       shadow[w][f] := 0;
       expected[w][f] := 0;
     end;
-    window[w] := W_NONE;
+    live[w] := L_NONE;
+    live_before[w] := L_NONE;
   end;
 end;
 

@@ -230,6 +230,8 @@ package coc_tb_env_pkg;
 
     rd_setup_t setup;
     string misses[$];
+    int unsigned wrapped_eyes;
+    int unsigned short_wrapped_eyes;
 
     function new(virtual coc_tb_if bus, apb_driver driver, rd_center_model model,
                  int unsigned subchs, int unsigned nibbles, int unsigned ranks,
@@ -563,6 +565,12 @@ package coc_tb_env_pkg;
                 misses.push_back($sformatf("rank %0d dq %0d: PHY holds %0d, model %0d", r, d,
                                            plants[subch].code[r][nibble][bit_index][DLY_RD_DQ],
                                            eye.center));
+              if (eye.start + eye.width > num_codes) begin
+                int unsigned above;
+                above = num_codes - eye.start;
+                wrapped_eyes++;
+                if (above < setup.hyst || eye.width - above < setup.hyst) short_wrapped_eyes++;
+              end
               if (circ_dist(eye.center, truth, num_codes) > 1) begin
                 truth_misses++;
                 misses.push_back($sformatf("rank %0d dq %0d: center %0d, true center %0d", r, d,
@@ -572,8 +580,8 @@ package coc_tb_env_pkg;
           end
         end
       end
-      $display("checked %0d centers, %0d off the true center by more than one step", checked,
-               truth_misses);
+      $display("checked %0d centers, %0d off the true center by more than one step, %0d eyes wrapped so far, %0d of them by fewer than H codes on one side",
+               checked, truth_misses, wrapped_eyes, short_wrapped_eyes);
     endtask
 
     task test_rd_center(bit wrapped);
@@ -582,8 +590,12 @@ package coc_tb_env_pkg;
       masks[0] = 1;
       masks[1] = MaxRanks'((1 << num_ranks) - 1);
       misses.delete();
+      wrapped_eyes = 0;
+      short_wrapped_eyes = 0;
       rd_bring_up(wrapped);
       foreach (masks[i]) run_rd_job(0, masks[i]);
+      if (wrapped && short_wrapped_eyes == 0)
+        misses.push_back("no measured eye wrapped by fewer than H codes on one side");
       report_misses("read centering");
     endtask
 
@@ -665,7 +677,7 @@ package coc_tb_env_pkg;
       apb.check(mr_addr(5), 32'h0000_FFFF, 32'h0000_3C19, "MR table entry");
 
       // unmapped addresses, read and write
-      unmapped = '{16'h0100, 16'h0800, 16'h3080, 16'h8000, 16'hF000, shadow_addr(0, 0, 0, 13)};
+      unmapped = '{16'h0100, 16'h0800, 16'h3080, 16'h8000, 16'hF000, shadow_addr(0, 0, 15, 0)};
       if (num_subch < MaxSubch) unmapped.push_back(page_addr(num_subch, PageCtrl));
       if (num_ranks < MaxRanks) unmapped.push_back(shadow_addr(0, num_ranks, 0, 0));
       foreach (unmapped[i]) begin

@@ -12,7 +12,16 @@ module coc_cmp_tb;
   localparam int unsigned ErrorLimit = 4095;
   localparam int unsigned MaxMismatchPrints = 20;
 
-  // Latency allowances where the specification gives none
+  // Assumptions where the specification is open
+  //
+  // The unit answers within these latencies, counted from the last counted
+  // burst (done_o), from the end of the data timeout (timeout_o) and from the
+  // captured burst (mrr_valid_o). The first WR of a step may transfer two
+  // cycles after start_i. We drive no owner burst in the start cycle, keep
+  // step_i stable until the next start, name the MRR owner in step_i.subch and
+  // keep write phases inside the data timeout, because it counts from start_i.
+  // A step that times out may raise done_o only together with timeout_o, and
+  // its pass_o is not checked.
   localparam int unsigned DoneLatencyMax = 16;
   localparam int unsigned TimeoutLatencyMax = 8;
   localparam int unsigned MrrLatencyMax = 16;
@@ -59,28 +68,28 @@ module coc_cmp_tb;
   logic [NumNibbles-1:0][MrDataWidth-1:0] mrr_data;
 
   coc_cmp #(
-    .NumSubch(NumSubch),
-    .NumNibbles(NumNibbles)
+      .NumSubch  (NumSubch),
+      .NumNibbles(NumNibbles)
   ) dut (
-    .clk_i(clk),
-    .rst_ni(rst_n),
-    .page_cfg_i(page_cfg),
-    .rd_valid_i(rd_valid),
-    .rd_data_i(rd_data),
-    .wl_valid_i(wl_valid),
-    .wl_fb_i(wl_fb),
-    .gate_valid_i(gate_valid),
-    .gate_dqs_i(gate_dqs),
-    .start_i(start),
-    .step_i(step),
-    .done_o(done),
-    .pass_o(pass),
-    .timeout_o(timeout),
-    .wr_advance_i(wr_advance),
-    .wdata_o(wdata),
-    .mrr_start_i(mrr_start),
-    .mrr_valid_o(mrr_valid),
-    .mrr_data_o(mrr_data)
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .page_cfg_i(page_cfg),
+      .rd_valid_i(rd_valid),
+      .rd_data_i(rd_data),
+      .wl_valid_i(wl_valid),
+      .wl_fb_i(wl_fb),
+      .gate_valid_i(gate_valid),
+      .gate_dqs_i(gate_dqs),
+      .start_i(start),
+      .step_i(step),
+      .done_o(done),
+      .pass_o(pass),
+      .timeout_o(timeout),
+      .wr_advance_i(wr_advance),
+      .wdata_o(wdata),
+      .mrr_start_i(mrr_start),
+      .mrr_valid_o(mrr_valid),
+      .mrr_data_o(mrr_data)
   );
 
   // Loop bounds kept in variables so that Verilator does not unroll the bit loops
@@ -113,10 +122,11 @@ module coc_cmp_tb;
   task automatic finish_test();
     if (first_failure == "" && steps_checked + timeouts_checked + mrrs_checked == 0)
       first_failure = "nothing was checked";
+    $display(
+        "checked %0d steps, %0d timeouts, %0d MRRs, %0d write bursts, done latency up to %0d, %0d cycles",
+        steps_checked, timeouts_checked, mrrs_checked, writes_checked, worst_done_latency, cycle);
     if (first_failure == "") begin
       $display("TEST PASSED: %s seed=%0d", test_name, seed);
-      $display("checked %0d steps, %0d timeouts, %0d MRRs, %0d write bursts, done latency up to %0d, %0d cycles",
-               steps_checked, timeouts_checked, mrrs_checked, writes_checked, worst_done_latency, cycle);
       $finish;
     end else begin
       $display("TEST FAILED: %s seed=%0d: %s (%0d mismatches)", test_name, seed, first_failure,
@@ -141,8 +151,8 @@ module coc_cmp_tb;
       if (done || timeout || mrr_valid) begin
         event_t item;
         item.cycle = cycle;
-        item.pass = pass;
-        item.mrr = mrr_data;
+        item.pass  = pass;
+        item.mrr   = mrr_data;
         if (done) begin
           item.kind = EV_DONE;
           events.push_back(item);
@@ -229,7 +239,7 @@ module coc_cmp_tb;
     function burst_t expand(logic [BeatsPerBurst-1:0] beats);
       burst_t data;
       for (int b = 0; b < num_beats; b++)
-        for (int d = 0; d < num_bits; d++) data[b*NumBits+d] = beats[b] ^ d[0];
+      for (int d = 0; d < num_bits; d++) data[b*NumBits+d] = beats[b] ^ d[0];
       return data;
     endfunction
 
@@ -246,7 +256,7 @@ module coc_cmp_tb;
     function logic [NumNibbles-1:0][MrDataWidth-1:0] mrr_model(burst_t data);
       logic [NumNibbles-1:0][MrDataWidth-1:0] value;
       for (int n = 0; n < num_nibbles; n++)
-        for (int i = 0; i < num_mr_bits; i++) value[n][i] = data[i*NumBits+n*BitsPerNibble];
+      for (int i = 0; i < num_mr_bits; i++) value[n][i] = data[i*NumBits+n*BitsPerNibble];
       return value;
     endfunction
 
@@ -257,7 +267,7 @@ module coc_cmp_tb;
       for (int s = 0; s < NumSubch; s++) begin
         if (s == int'(owner)) begin
           rd_valid[s] = owner_valid_next;
-          rd_data[s] = owner_valid_next ? owner_data_next : ~rd_data[s];
+          rd_data[s]  = owner_valid_next ? owner_data_next : ~rd_data[s];
         end else begin
           rd_valid[s] = $urandom % 2;
           if (rd_valid[s]) rd_data[s] = random_burst();
@@ -272,8 +282,13 @@ module coc_cmp_tb;
       if (check_wdata_next) begin
         writes_checked++;
         if (wdata !== wdata_expected_next)
-          fail($sformatf("wdata_o wrong at a write advance, %0d of %0d bits differ",
-                         $countones(wdata ^ wdata_expected_next), DataWidth));
+          fail($sformatf(
+               "wdata_o wrong at a write advance, %0d of %0d bits differ",
+               $countones(
+                   wdata ^ wdata_expected_next
+               ),
+               DataWidth
+               ));
       end
       @(negedge clk);
       start = 1'b0;
@@ -287,7 +302,7 @@ module coc_cmp_tb;
       repeat (cycles) begin
         if (owner_noise && ($urandom % 3) == 0) begin
           owner_valid_next = 1'b1;
-          owner_data_next = random_burst();
+          owner_data_next  = random_burst();
         end
         clock_cycle();
       end
@@ -414,30 +429,40 @@ module coc_cmp_tb;
         while (cycle <= window_end) begin
           if (($urandom % 2) == 0) begin
             owner_valid_next = 1'b1;
-            owner_data_next = ~expand(read_gen.next_beats());
+            owner_data_next  = ~expand(read_gen.next_beats());
           end
           clock_cycle();
         end
       end
       idle(1, 1'b0);
 
-      check_step(plan, label, pass_expected, start_cycle, restart_cycle, data_timeout, sent, expect_timeout);
+      check_step(plan, label, pass_expected, start_cycle, restart_cycle, data_timeout, sent,
+                 expect_timeout);
     endtask
 
     task check_step(step_plan_t plan, string label, bits_t pass_expected,
-                              longint unsigned start_cycle, longint unsigned restart_cycle,
-                              int unsigned data_timeout, int unsigned sent, logic expect_timeout);
+                    longint unsigned start_cycle, longint unsigned restart_cycle,
+                    int unsigned data_timeout, int unsigned sent, logic expect_timeout);
       int unsigned done_events = 0;
       int unsigned timeout_events = 0;
       longint unsigned timeout_cycle = 0;
-      string where = $sformatf("%s subch %0d %s pattern %h bursts %0d threshold %0d timeout %0d start %0d",
-                               label, plan.subch, plan.kind.name(), plan.pattern, plan.bursts,
-                               plan.threshold, data_timeout, start_cycle);
+      string where = $sformatf(
+          "%s subch %0d %s pattern %h bursts %0d threshold %0d timeout %0d start %0d",
+          label,
+          plan.subch,
+          plan.kind.name(),
+          plan.pattern,
+          plan.bursts,
+          plan.threshold,
+          data_timeout,
+          start_cycle
+      );
 
-      foreach (events[i]) if (events[i].kind == EV_TIMEOUT) begin
-        timeout_events++;
-        timeout_cycle = events[i].cycle;
-      end
+      foreach (events[i])
+        if (events[i].kind == EV_TIMEOUT) begin
+          timeout_events++;
+          timeout_cycle = events[i].cycle;
+        end
 
       while (events.size() > 0) begin
         event_t item = events.pop_front();
@@ -446,10 +471,15 @@ module coc_cmp_tb;
             done_events++;
             if (expect_timeout) begin
               if (timeout_events == 0 || item.cycle != timeout_cycle)
-                fail($sformatf("done_o at cycle %0d in a step that should time out: %s", item.cycle, where));
+                fail($sformatf(
+                     "done_o at cycle %0d in a step that should time out: %s", item.cycle, where));
             end else if (item.cycle < restart_cycle || item.cycle > restart_cycle + DoneLatencyMax) begin
-              fail($sformatf("done_o at cycle %0d, last counted burst at %0d: %s", item.cycle,
-                             restart_cycle, where));
+              fail($sformatf(
+                   "done_o at cycle %0d, last counted burst at %0d: %s",
+                   item.cycle,
+                   restart_cycle,
+                   where
+                   ));
             end else begin
               if (item.cycle - restart_cycle > worst_done_latency)
                 worst_done_latency = item.cycle - restart_cycle;
@@ -463,18 +493,29 @@ module coc_cmp_tb;
               fail($sformatf("timeout_o at cycle %0d: %s", item.cycle, where));
             end else if (item.cycle < restart_cycle + data_timeout ||
                          item.cycle > restart_cycle + data_timeout + TimeoutLatencyMax) begin
-              fail($sformatf("timeout_o at cycle %0d, last restart at %0d: %s", item.cycle,
-                             restart_cycle, where));
+              fail($sformatf(
+                   "timeout_o at cycle %0d, last restart at %0d: %s",
+                   item.cycle,
+                   restart_cycle,
+                   where
+                   ));
             end
           end
-          default: fail($sformatf("%s at cycle %0d during a compare step: %s", item.kind.name(),
-                                  item.cycle, where));
+          default:
+          fail($sformatf(
+               "%s at cycle %0d during a compare step: %s", item.kind.name(), item.cycle, where));
         endcase
       end
 
       if (expect_timeout) begin
-        if (timeout_events != 1) fail($sformatf("%0d timeout_o pulses after %0d of %0d bursts: %s",
-                                                timeout_events, sent, plan.bursts, where));
+        if (timeout_events != 1)
+          fail($sformatf(
+               "%0d timeout_o pulses after %0d of %0d bursts: %s",
+               timeout_events,
+               sent,
+               plan.bursts,
+               where
+               ));
         timeouts_checked++;
       end else begin
         if (done_events != 1) fail($sformatf("%0d done_o pulses: %s", done_events, where));
@@ -512,10 +553,12 @@ module coc_cmp_tb;
           if (item.cycle < burst_cycle || item.cycle > burst_cycle + MrrLatencyMax)
             fail($sformatf("mrr_valid_o at cycle %0d, burst at %0d", item.cycle, burst_cycle));
           else if (item.mrr !== mrr_model(data))
-            fail($sformatf("MRR subch %0d: mrr_data_o %h, expected %h", subch, item.mrr, mrr_model(data)));
+            fail($sformatf(
+                 "MRR subch %0d: mrr_data_o %h, expected %h", subch, item.mrr, mrr_model(data)));
         end
       end
-      if (seen != 1) fail($sformatf("%0d mrr_valid_o pulses for one MRR on subch %0d", seen, subch));
+      if (seen != 1)
+        fail($sformatf("%0d mrr_valid_o pulses for one MRR on subch %0d", seen, subch));
       mrrs_checked++;
     endtask
 
@@ -535,7 +578,9 @@ module coc_cmp_tb;
       case ($urandom % 4)
         0: plan.threshold = 0;
         1: plan.threshold = pick(0, 255);
-        default: plan.threshold = pick(0, plan.bursts * BeatsPerBurst < 255 ? plan.bursts * BeatsPerBurst : 255);
+        default:
+        plan.threshold =
+            pick(0, plan.bursts * BeatsPerBurst < 255 ? plan.bursts * BeatsPerBurst : 255);
       endcase
       plan.write_first = ($urandom % 4) == 0;
       plan.max_gap = (($urandom % 4) == 0) ? page_cfg[plan.subch].data_timeout : pick(1, 6);
@@ -547,8 +592,9 @@ module coc_cmp_tb;
 
     task randomize_pages();
       for (int s = 0; s < NumSubch; s++) begin
-        page_cfg[s] = page_cfg_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
-                                   $urandom, $urandom, $urandom});
+        page_cfg[s] = page_cfg_t'({
+          $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+        });
         page_cfg[s].data_timeout = CycleCountWidth'(pick(8, 64));
       end
     endtask
@@ -573,7 +619,7 @@ module coc_cmp_tb;
 
     task run_timeout();
       for (int i = 0; i < 20; i++) begin
-        step_plan_t plan = random_plan();
+        step_plan_t  plan = random_plan();
         int unsigned limit;
 
         // Last rounds use timeouts past 8 and 12 bits and the 16-bit limit
@@ -599,7 +645,8 @@ module coc_cmp_tb;
         run_step(plan, $sformatf("no burst %0d", i));
         idle(pick(0, 4), 1'b1);
         plan.stop_after = pick(1, plan.bursts - 1);
-        if (plan.bursts > 1) run_step(plan, $sformatf("stop after %0d bursts %0d", plan.stop_after, i));
+        if (plan.bursts > 1)
+          run_step(plan, $sformatf("stop after %0d bursts %0d", plan.stop_after, i));
         idle(pick(0, 4), 1'b1);
       end
       randomize_pages();
@@ -623,7 +670,7 @@ module coc_cmp_tb;
       clock_cycle();
       for (int k = 0; k < 5; k++) begin
         owner_valid_next = 1'b1;
-        owner_data_next = random_burst();
+        owner_data_next  = random_burst();
         clock_cycle();
       end
       reset_dut(pick(1, 6));
@@ -636,7 +683,8 @@ module coc_cmp_tb;
   endclass
 
   initial begin
-    cmp_bench bench = new;
+    cmp_bench bench;
+    bench = new;
     void'($value$plusargs("test=%s", test_name));
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));

@@ -43,20 +43,20 @@ module coc_eye_tb;
   logic init_done;
 
   coc_eye #(
-    .NumSubch(NumSubch),
-    .NumNibbles(NumNibbles),
-    .CodeWidth(CodeWidth)
+      .NumSubch  (NumSubch),
+      .NumNibbles(NumNibbles),
+      .CodeWidth (CodeWidth)
   ) dut (
-    .clk_i(clk),
-    .rst_ni(rst_n),
-    .cmd_valid_i(cmd_valid),
-    .cmd_i(cmd),
-    .pass_i(pass),
-    .cmd_ready_o(cmd_ready),
-    .result_valid_o(result_valid),
-    .result_o(result),
-    .done_o(done),
-    .init_done_o(init_done)
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .cmd_valid_i(cmd_valid),
+      .cmd_i(cmd),
+      .pass_i(pass),
+      .cmd_ready_o(cmd_ready),
+      .result_valid_o(result_valid),
+      .result_o(result),
+      .done_o(done),
+      .init_done_o(init_done)
   );
 
   // Loop bounds kept in variables so that Verilator does not unroll the code loops
@@ -78,24 +78,25 @@ module coc_eye_tb;
 
   eye_result_t results[$];
   int unsigned done_count = 0;
+  longint unsigned done_cycle = 0;
   logic expect_results = 1'b0;
 
   function automatic void fail(string reason);
     if (first_failure == "") first_failure = reason;
+    if (mismatches < MaxMismatchPrints) $display("MISMATCH cycle %0d: %s", cycle, reason);
     mismatches++;
   endfunction
 
   task automatic finish_test();
-    if (first_failure == "" && bits_checked == 0)
-      first_failure = "no result was checked";
+    if (first_failure == "" && bits_checked == 0) first_failure = "no result was checked";
+    $display("checked %0d sweeps, %0d bit results, %0d sweeps abandoned, %0d cycles",
+             sweeps_checked, bits_checked, sweeps_abandoned, cycle);
     if (first_failure == "") begin
       $display("TEST PASSED: %s seed=%0d", test_name, seed);
-      $display("checked %0d sweeps, %0d bit results, %0d sweeps abandoned, %0d cycles",
-               sweeps_checked, bits_checked, sweeps_abandoned, cycle);
       $finish;
     end else begin
-      $display("TEST FAILED: %s seed=%0d: %s (%0d mismatches)", test_name, seed,
-               first_failure, mismatches);
+      $display("TEST FAILED: %s seed=%0d: %s (%0d mismatches)", test_name, seed, first_failure,
+               mismatches);
       $fatal(1);
     end
   endtask
@@ -114,14 +115,18 @@ module coc_eye_tb;
   always @(posedge clk) begin
     if (rst_n) begin
       if (result_valid) begin
-        if (!expect_results) fail($sformatf("result_valid_o with no finish pending, cycle %0d", cycle));
+        if (!expect_results)
+          fail($sformatf("result_valid_o with no finish pending, cycle %0d", cycle));
         results.push_back(result);
       end
       if (done) begin
         if (!expect_results) fail($sformatf("done_o with no finish pending, cycle %0d", cycle));
         done_count <= done_count + 1;
+        done_cycle <= cycle;
+        expect_results = 1'b0;
       end
-      if (cmd_ready && !init_done) fail($sformatf("cmd_ready_o before init_done_o, cycle %0d", cycle));
+      if (cmd_ready && !init_done)
+        fail($sformatf("cmd_ready_o before init_done_o, cycle %0d", cycle));
     end else begin
       if (result_valid || done || cmd_ready)
         fail($sformatf("output high in reset, cycle %0d", cycle));
@@ -133,28 +138,32 @@ module coc_eye_tb;
   class eye_sweep;
     int unsigned subch;
     int unsigned hysteresis;
-    logic transition;
+    logic edge_search;
     pattern_t pattern[MaxBits];
     int unsigned next_code;
     logic started;
     string label;
     string bit_label[MaxBits];
 
-    function new(int unsigned subch, int unsigned hysteresis, logic transition, string label);
+    function new(int unsigned subch, int unsigned hysteresis, logic edge_search, string label);
       this.subch = subch;
       this.hysteresis = hysteresis;
-      this.transition = transition;
+      this.edge_search = edge_search;
       this.next_code = 0;
       this.started = 1'b0;
       this.label = label;
       for (int b = 0; b < max_bits; b++) begin
-        this.pattern[b] = '0;
+        this.pattern[b]   = '0;
         this.bit_label[b] = "";
       end
     endfunction
   endclass
 
   class eye_bench;
+    eye_sweep pending;
+    longint unsigned pending_cycle;
+    int unsigned pending_done_count;
+    logic [MaxSubch-1:0] busy = '0;
 
     // Random helpers
 
@@ -176,7 +185,7 @@ module coc_eye_tb;
     // ties to the smallest first code, center at start + (len - 1) / 2.
 
     function logic code_pass(pattern_t pattern, int code);
-      return pattern[((code % NumCodes) + NumCodes) % NumCodes];
+      return pattern[((code%NumCodes)+NumCodes)%NumCodes];
     endfunction
 
     function eye_expect_t eye_rule(pattern_t pattern, int unsigned hysteresis);
@@ -193,10 +202,10 @@ module coc_eye_tb;
       logic any_pass = 1'b0;
       logic any_fail = 1'b0;
 
-      expect_value.empty = 1'b1;
+      expect_value.empty  = 1'b1;
       expect_value.center = 0;
-      expect_value.width = 0;
-      expect_value.start = 0;
+      expect_value.width  = 0;
+      expect_value.start  = 0;
 
       for (int code = 0; code < num_codes; code++) begin
         if (pattern[code]) any_pass = 1'b1;
@@ -229,10 +238,10 @@ module coc_eye_tb;
           end
         end
         if (longest_pass >= int'(hysteresis)) begin
-          expect_value.empty = 1'b0;
+          expect_value.empty  = 1'b0;
           expect_value.center = 0;
-          expect_value.width = NumCodes;
-          expect_value.start = 0;
+          expect_value.width  = NumCodes;
+          expect_value.start  = 0;
         end
         return expect_value;
       end
@@ -247,9 +256,9 @@ module coc_eye_tb;
             if (open) begin
               last = index;
             end else if (pass_count >= int'(hysteresis)) begin
-              open = 1'b1;
+              open  = 1'b1;
               first = index - int'(hysteresis) + 1;
-              last = index;
+              last  = index;
             end
           end else begin
             fail_count++;
@@ -264,16 +273,16 @@ module coc_eye_tb;
           int run_start = (rotation + first) % NumCodes;
           open = 1'b0;
           if (run_len > best_len || (run_len == best_len && run_start < best_start)) begin
-            best_len = run_len;
+            best_len   = run_len;
             best_start = run_start;
           end
         end
       end
 
       if (best_len > 0) begin
-        expect_value.empty = 1'b0;
-        expect_value.width = best_len;
-        expect_value.start = best_start;
+        expect_value.empty  = 1'b0;
+        expect_value.width  = best_len;
+        expect_value.start  = best_start;
         expect_value.center = (best_start + (best_len - 1) / 2) % NumCodes;
       end
       return expect_value;
@@ -318,7 +327,7 @@ module coc_eye_tb;
       value.subch = subch_id_t'(sweep.subch);
       value.code = code_t'(code);
       value.hysteresis = 3'(sweep.hysteresis);
-      value.transition = sweep.transition;
+      value.transition = sweep.edge_search;
       value.row = '0;
       value.codes_per_row = '0;
       cmd_valid = 1'b1;
@@ -329,8 +338,13 @@ module coc_eye_tb;
         if (cmd_ready) break;
         waited++;
         if (waited > ReadyCycleLimit + InitCycleLimit) begin
-          fail($sformatf("cmd_ready_o low for %0d cycles on op %s subch %0d code %0d",
-                         waited, op.name(), sweep.subch, code));
+          fail($sformatf(
+               "cmd_ready_o low for %0d cycles on op %s subch %0d code %0d",
+               waited,
+               op.name(),
+               sweep.subch,
+               code
+               ));
           finish_test();
         end
       end
@@ -358,31 +372,42 @@ module coc_eye_tb;
 
     // Finish a sweep and check every bit of every nibble
 
-    task finish_sweep(eye_sweep sweep);
-      int unsigned done_before;
-      int unsigned waited = 0;
-      logic [MaxNibbles-1:0] seen = '0;
-
+    task finish_sweep(eye_sweep sweep, logic overlap);
+      complete_finish();
       send_codes(sweep, NumCodes);
       results.delete();
-      done_before = done_count;
+      pending_done_count = done_count;
       expect_results = 1'b1;
       send(EYE_OP_FINISH, sweep, 0, NumBits'($urandom));
-      while (done_count == done_before) begin
-        @(posedge clk);
-        waited++;
-        if (waited > ResultCycleLimit) begin
-          fail($sformatf("no done_o within %0d cycles of finish, subch %0d", ResultCycleLimit, sweep.subch));
+      pending = sweep;
+      pending_cycle = cycle;
+      if (!overlap) complete_finish();
+    endtask
+
+    // Results of the pending finish, checked once its done_o has been seen
+    task complete_finish();
+      logic [MaxNibbles-1:0] seen = '0;
+      if (pending == null) return;
+      while (done_count == pending_done_count) begin
+        if (cycle > pending_cycle + ResultCycleLimit) begin
+          fail($sformatf(
+               "no done_o within %0d cycles of finish, subch %0d", ResultCycleLimit, pending.subch
+               ));
           finish_test();
         end
+        @(negedge clk);
       end
-      @(negedge clk);
-      expect_results = 1'b0;
-
-      if (done_count != done_before + 1) fail("more than one done_o for one finish");
+      if (done_cycle > pending_cycle + ResultCycleLimit)
+        fail($sformatf(
+             "done_o %0d cycles after finish, subch %0d", done_cycle - pending_cycle, pending.subch
+             ));
       if (results.size() != NumNibbles)
-        fail($sformatf("subch %0d: %0d results before done_o, expected %0d",
-                       sweep.subch, results.size(), NumNibbles));
+        fail($sformatf(
+             "subch %0d: %0d results before done_o, expected %0d",
+             pending.subch,
+             results.size(),
+             NumNibbles
+             ));
 
       foreach (results[i]) begin
         int unsigned nibble = results[i].nibble;
@@ -392,8 +417,10 @@ module coc_eye_tb;
         end
         if (seen[nibble]) fail($sformatf("nibble %0d reported twice", nibble));
         seen[nibble] = 1'b1;
-        for (int b = 0; b < BitsPerNibble; b++) check_bit(sweep, nibble, b, results[i]);
+        for (int b = 0; b < BitsPerNibble; b++) check_bit(pending, nibble, b, results[i]);
       end
+      busy[pending.subch] = 1'b0;
+      pending = null;
       sweeps_checked++;
     endtask
 
@@ -403,39 +430,50 @@ module coc_eye_tb;
       logic bad = 1'b0;
       string what;
 
-      expect_value = sweep.transition ? transition_rule(sweep.pattern[dq], sweep.hysteresis)
-                                      : eye_rule(sweep.pattern[dq], sweep.hysteresis);
+      expect_value = sweep.edge_search ? transition_rule(sweep.pattern[dq], sweep.hysteresis) :
+          eye_rule(sweep.pattern[dq], sweep.hysteresis);
       bits_checked++;
 
       if (seen.empty[b] !== expect_value.empty) bad = 1'b1;
       if (!expect_value.empty) begin
         if (seen.center[b] !== code_t'(expect_value.center)) bad = 1'b1;
-        if ((!sweep.transition || CheckTransitionWidth) &&
-            seen.width[b] !== code_t'(width_field(expect_value.width))) bad = 1'b1;
+        if ((!sweep.edge_search || CheckTransitionWidth) && seen.width[b] !== code_t'(width_field(
+                expect_value.width
+            )))
+          bad = 1'b1;
       end
       if (!$isunknown(seen.center[b]) && (seen.center[b] >> CodeWidth) != 0) bad = 1'b1;
 
       if (bad) begin
         string search = "eye search";
         string expected = "empty";
-        if (sweep.transition) search = "transition search";
+        if (sweep.edge_search) search = "transition search";
         if (!expect_value.empty)
-          expected = $sformatf("center %0d width %0d", expect_value.center, width_field(expect_value.width));
-        what = $sformatf("%s%s, %s, subch %0d nibble %0d bit %0d H=%0d: expected %s, seen empty %0b center %0d width %0d",
-                         sweep.label, sweep.bit_label[dq], search, sweep.subch, nibble, b, sweep.hysteresis,
-                         expected, seen.empty[b], seen.center[b], seen.width[b]);
-        if (mismatches < MaxMismatchPrints) begin
-          $display("MISMATCH cycle %0d: %s", cycle, what);
-          $display("  pattern %s", pattern_text(sweep.pattern[dq]));
-        end
-        fail(what);
+          expected = $sformatf(
+              "center %0d width %0d", expect_value.center, width_field(expect_value.width)
+          );
+        what = $sformatf(
+            "%s%s, %s, subch %0d nibble %0d bit %0d H=%0d: expected %s, seen empty %0b center %0d width %0d",
+            sweep.label,
+            sweep.bit_label[dq],
+            search,
+            sweep.subch,
+            nibble,
+            b,
+            sweep.hysteresis,
+            expected,
+            seen.empty[b],
+            seen.center[b],
+            seen.width[b]
+        );
+        fail($sformatf("%s, pattern from code 0: %s", what, pattern_text(sweep.pattern[dq])));
       end
     endtask
 
     // Pattern generators
 
     function pattern_t put_run(pattern_t pattern, int start, int len, logic value);
-      for (int i = 0; i < len; i++) pattern[((start + i) % NumCodes + NumCodes) % NumCodes] = value;
+      for (int i = 0; i < len; i++) pattern[((start+i)%NumCodes+NumCodes)%NumCodes] = value;
       return pattern;
     endfunction
 
@@ -493,7 +531,8 @@ module coc_eye_tb;
     endfunction
 
     // Directed cases for one hysteresis value
-    function void directed_cases(int unsigned hysteresis, ref pattern_t cases[$], ref string names[$]);
+    function void directed_cases(int unsigned hysteresis, ref pattern_t cases[$],
+                                 ref string names[$]);
       int unsigned h = hysteresis;
       int unsigned quarter = NumCodes / 4;
 
@@ -587,8 +626,9 @@ module coc_eye_tb;
         names.push_back("equal eyes, one wrapping");
         cases.push_back(put_run(eye_pattern(NumCodes - len + 1, len), 10, len, 1'b1));
         names.push_back("equal eyes, one wrapping by one code");
-        cases.push_back(put_run(put_run(eye_pattern(3, len), 3 + len + h, len, 1'b1),
-                                NumCodes - len - h, len, 1'b1));
+        cases.push_back(
+            put_run(
+            put_run(eye_pattern(3, len), 3 + len + h, len, 1'b1), NumCodes - len - h, len, 1'b1));
         names.push_back("three equal eyes");
       end
     endfunction
@@ -618,33 +658,35 @@ module coc_eye_tb;
     endtask
 
     // Interleaved random sweeps on several subchannels
-    task run_random(int unsigned total, int unsigned parallel, logic transition, logic abandon);
+    task run_random(int unsigned total, int unsigned parallel, logic edge_search, logic abandon,
+                    logic overlap);
       eye_sweep active[$];
       int unsigned spawned = 0;
-      logic [MaxSubch-1:0] busy = '0;
 
       while (spawned < total || active.size() > 0) begin
         while (spawned < total && active.size() < int'(parallel) && busy[NumSubch-1:0] != '1) begin
           int unsigned subch;
           eye_sweep sweep;
           do subch = $urandom % NumSubch; while (busy[subch]);
-          sweep = new(subch, pick(1, MaxHysteresis), transition, $sformatf("sweep %0d", spawned));
+          sweep = new(subch, pick(1, MaxHysteresis), edge_search, $sformatf("sweep %0d", spawned));
           for (int b = 0; b < num_bits; b++) begin
-            if (transition) sweep.pattern[b] = step_pattern(sweep.hysteresis);
+            if (edge_search) sweep.pattern[b] = step_pattern(sweep.hysteresis);
             else sweep.pattern[b] = random_pattern(sweep.hysteresis);
           end
           busy[subch] = 1'b1;
           active.push_back(sweep);
           spawned++;
         end
-        begin
+        if (active.size() == 0) begin
+          complete_finish();
+        end else begin
           int index = $urandom % active.size();
           eye_sweep sweep = active[index];
 
           // An abandoned sweep is dropped and its subchannel starts afresh
           if (abandon && sweep.started && sweep.next_code < NumCodes && ($urandom % 6) == 0) begin
-            eye_sweep fresh = new(sweep.subch, pick(1, MaxHysteresis), transition,
-                                  $sformatf("restart after code %0d, %s", sweep.next_code, sweep.label));
+            string label = $sformatf("restart after code %0d, %s", sweep.next_code, sweep.label);
+            eye_sweep fresh = new(sweep.subch, pick(1, MaxHysteresis), edge_search, label);
             for (int b = 0; b < num_bits; b++) fresh.pattern[b] = random_pattern(fresh.hysteresis);
             active[index] = fresh;
             sweep = fresh;
@@ -653,12 +695,12 @@ module coc_eye_tb;
 
           send_codes(sweep, pick(1, NumCodes / 3));
           if (sweep.next_code == NumCodes && ($urandom % 2) == 0) begin
-            finish_sweep(sweep);
-            busy[sweep.subch] = 1'b0;
+            finish_sweep(sweep, overlap);
             active.delete(index);
           end
         end
       end
+      complete_finish();
     endtask
 
     task run_directed();
@@ -671,21 +713,27 @@ module coc_eye_tb;
           eye_sweep other;
           for (int b = 0; b < num_bits; b++) begin
             int index = (j + b) % cases.size();
-            sweep.pattern[b] = cases[index];
+            sweep.pattern[b]   = cases[index];
             sweep.bit_label[b] = $sformatf(" '%s'", names[index]);
           end
           if (NumSubch > 1) begin
-            other = new((sweep.subch + 1 + $urandom % (NumSubch - 1)) % NumSubch, pick(1, MaxHysteresis),
-                        1'b0, "neighbour");
+            other = new(
+                (sweep.subch + 1 + $urandom % (NumSubch - 1)) % NumSubch,
+                pick(
+                    1, MaxHysteresis
+                ),
+                1'b0,
+                "neighbour"
+            );
             for (int b = 0; b < num_bits; b++) other.pattern[b] = random_pattern(other.hysteresis);
             while (sweep.next_code < NumCodes) begin
               send_codes(sweep, pick(1, NumCodes / 2));
               send_codes(other, pick(1, NumCodes / 2));
             end
-            finish_sweep(sweep);
-            finish_sweep(other);
+            finish_sweep(sweep, 1'b0);
+            finish_sweep(other, 1'b0);
           end else begin
-            finish_sweep(sweep);
+            finish_sweep(sweep, 1'b0);
           end
         end
       end
@@ -699,9 +747,9 @@ module coc_eye_tb;
 
     task run_transition();
       eye_sweep sweep;
-      run_random(40, 3, 1'b1, 1'b0);
+      run_random(40, 3, 1'b1, 1'b0, 1'b0);
       sweep = new(0, 1, 1'b1, "transition, all fail");
-      finish_sweep(sweep);
+      finish_sweep(sweep, 1'b0);
     endtask
 
     // Reset in the middle of sweeps, then a command in the first cycle after it
@@ -715,14 +763,15 @@ module coc_eye_tb;
       for (int b = 0; b < num_bits; b++) after.pattern[b] = random_pattern(after.hysteresis);
       send_codes(after, NumCodes);
       if (!init_done) fail("init_done_o low after the first command was accepted");
-      finish_sweep(after);
-      run_random(12, 4, 1'b0, 1'b0);
+      finish_sweep(after, 1'b0);
+      run_random(12, 4, 1'b0, 1'b0, 1'b0);
     endtask
 
   endclass
 
   initial begin
-    eye_bench bench = new;
+    eye_bench bench;
+    bench = new;
     void'($value$plusargs("test=%s", test_name));
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
@@ -734,9 +783,10 @@ module coc_eye_tb;
     bench.wait_init();
 
     case (test_name)
-      "random": bench.run_random(NumSubch * 24, 4, 1'b0, 1'b0);
+      "random": bench.run_random(NumSubch * 24, 4, 1'b0, 1'b0, 1'b0);
+      "overlap": bench.run_random(NumSubch * 24, 4, 1'b0, 1'b0, 1'b1);
       "restart": begin
-        bench.run_random(NumSubch * 24, 4, 1'b0, 1'b1);
+        bench.run_random(NumSubch * 24, 4, 1'b0, 1'b1, 1'b0);
         if (sweeps_abandoned == 0) fail("no sweep was abandoned");
       end
       "directed": bench.run_directed();
