@@ -71,9 +71,21 @@ The read data is in stage B one cycle later, where the field is merged into
 the word. Stage C drives the port, writes the shadow on transfer (COMMIT,
 DELTA) and holds while ready is low. The shadow RAM returns old data when a
 word is read and written in the same cycle. Each subchannel has one word of
-two 2-bit fields, and its window is live, falling (acknowledge low, valid
-gated, nothing dropped) or not granted (writes dropped). The controller can
-grant and drop windows between any two clock edges.
+two 2-bit fields.
+
+Each subchannel has a PHY-master and a PHY-update live flag (window granted
+and acknowledge high), and at most one of them is high. A sequencer write can
+transfer only while the PHY-master flag of its subchannel is high, and a
+tracking write only while the PHY-update flag is high. Between any two clock
+edges the controller can drop a high flag or raise one after a low cycle. The
+sources issue regardless of the windows, so a write can also meet the other
+kind of window or none at all.
+
+Writes are dropped only in stage C. A write there is dropped when its own
+live flag has been low in this cycle and in the previous one. In the first
+low cycle the valid is gated and the write holds, because the acknowledge may
+just have fallen while the window flag is still up. A drop sends a one-bit
+notice to the write's source and leaves the shadow alone.
 
 The sequencer issues two requests (SCRATCH, COMMIT or RESTORE, to any word
 and field, codes 1 or 2) and tracking issues two DELTA requests of plus or
@@ -90,11 +102,14 @@ port code                                SCRATCH and COMMIT send their code, DEL
 order                                    per source, transfers happen in issue order
 read after write                         a RESTORE or DELTA after a write of the same word sees it,
                                          through the port-code check
-window                                   no transfer unless the subchannel's window is live
+window                                   no transfer unless its source's live flag for its
+                                         subchannel is high
+drop order                               every drop notice is for the oldest write of its source
+                                         that has neither transferred nor been dropped
 service                                  a waiting source is passed over in at most one cycle in
                                          which stage A was free
-progress                                 with the port ready and every window live, some request
-                                         retires within three cycles
+progress                                 with the port ready and a live window on every subchannel,
+                                         some request retires or is dropped within three cycles
 =======================================  ===========================================================
 
 Results
@@ -106,8 +121,8 @@ the times are only a guide.
 ================  ===========  ===========  ========  ===========
 model             states       rules fired  seconds   result
 ================  ===========  ===========  ========  ===========
-coc_handshake     1,944,576    19,731,456   181       no error
-coc_dlypipe       2,716,323    11,414,844   64        no error
+coc_handshake     1,944,576    19,731,456   141       no error
+coc_dlypipe       12,804,260   57,406,910   99        no error
 ================  ===========  ===========  ========  ===========
 
 The handshake model took 81 s to 220 s over three runs, most of it in the
@@ -147,12 +162,13 @@ D1    A tracking DELTA to word 1 lands in cycle t. In the same     A write that 
       old data, while stage C refills with a RESTORE of word 0.    stage C bypass at merge time stays.
       At merge the word in C differs, so the second DELTA adds
       its move to the stale code and the first move is lost.
-D2    A DELTA to field A of word 0 sits in C and the next DELTA    A write in stage B whose window is not granted is dropped
-      (field B, word 0) waits in B, with subchannel 0's window     in the same cycle as the one in C, and the source is told.
-      not granted. C is dropped and in the same cycle B moves      A dropped stage C is never a bypass source.
-      into C, merged with the dropped word, so it carries field
-      A's new value. When a window is granted the write lands
-      and the shadow holds a move the PHY never got.
+D2    A DELTA to field B of word 1 sits in C while subchannel 1    Only a write that lands is a bypass source for stage B.
+      has a PHY-master window, and a COMMIT to field A of word 1   Writes are dropped only in stage C, when the live flag of
+      waits in B. Tracking's live flag has been low for two        the write's source has been low in this cycle and the
+      cycles, so the DELTA is dropped, and in the same cycle the   previous one.
+      COMMIT merges with the word in C as its base. It carries
+      the dropped move in field B, lands, and the shadow holds a
+      move the PHY never got.
 ====  ===========================================================  ============================================================
 
 Decided rules
@@ -208,14 +224,18 @@ are enforced by the models as written, not found by them.
 * The data stage B holds must equal the shadow after every write that landed
   up to and including its read cycle (D1). One way is a register of the word
   written in the previous cycle, applied when the read data arrives.
-* The window check runs in stages B and C. Writes in either stage whose window
-  is not granted are dropped in the same cycle (D2). With a live window and an
-  acknowledge that has just fallen, the valid is gated and nothing is
-  dropped.
-* Drop notices can come out of issue order across subchannels (a younger
-  write in B for one subchannel is dropped while an older write for another
-  waits in C). Transfers keep issue order per source. Each notice carries the
-  write's tag, and the sources must accept them in any order.
+* The window check runs in stage C only. A sequencer write checks the
+  PHY-master live flag of its subchannel and a tracking write the PHY-update
+  flag. The write is dropped when that flag has been low in this cycle and in
+  the previous one (D2). In the first low cycle the acknowledge may just have
+  fallen while ``coc_dfi`` still holds the window flag, so the valid is gated,
+  nothing transfers and the write waits.
+* Only a write that transfers and writes the shadow is a bypass source for
+  the merge in stage B. A dropped write never is (D2).
+* Drop notices are one-bit pulses without a tag. At most one write is dropped
+  per cycle, and writes leave stage C in issue order, so each notice belongs
+  to the oldest write of its source that has neither transferred nor been
+  dropped. The sources count notices in that order.
 
 What the models leave out
 -------------------------
@@ -231,13 +251,12 @@ property, not by comparing whole runs with and without a fault.
 
 The pipeline model has one word per subchannel (one rank, one nibble), two
 fields, two requests per source and codes of 1 or 2 for SCRATCH and COMMIT.
-It has no APB readback on the read port, no rank ordering and no window
-kinds. Windows can be granted again in the cycle after they drop, which is
-faster than any real handshake, so the model is stricter than the hardware
-there. Its first form, with three sequencer requests, all four code values
-and a "can always retire" liveness property, ran past five minutes and was
-cut down to the sizes above. The bounded progress check replaces the
-liveness property.
+It has no APB readback on the read port and no rank ordering. A live flag
+can rise again after a single low cycle, which is faster than any real
+handshake, so the model is stricter than the hardware there. Its first form,
+with three sequencer requests, all four code values and a "can always
+retire" liveness property, ran past five minutes and was cut down to the
+sizes above. The bounded progress check replaces the liveness property.
 
 Neither model checks timing beyond the small counters, fairness, or the
 40,000-cycle and 2,048-cycle bounds, which are left to simulation and

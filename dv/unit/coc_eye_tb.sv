@@ -74,6 +74,7 @@ module coc_eye_tb;
   int unsigned bits_checked = 0;
   int unsigned sweeps_checked = 0;
   int unsigned sweeps_abandoned = 0;
+  int unsigned overlapped_commands = 0;
   string first_failure = "";
 
   eye_result_t results[$];
@@ -89,8 +90,9 @@ module coc_eye_tb;
 
   task automatic finish_test();
     if (first_failure == "" && bits_checked == 0) first_failure = "no result was checked";
-    $display("checked %0d sweeps, %0d bit results, %0d sweeps abandoned, %0d cycles",
-             sweeps_checked, bits_checked, sweeps_abandoned, cycle);
+    $display(
+        "checked %0d sweeps, %0d bit results, %0d sweeps abandoned, %0d commands during results, %0d cycles",
+        sweeps_checked, bits_checked, sweeps_abandoned, overlapped_commands, cycle);
     if (first_failure == "") begin
       $display("TEST PASSED: %s seed=%0d", test_name, seed);
       $finish;
@@ -335,7 +337,10 @@ module coc_eye_tb;
       pass = pass_bits;
       forever begin
         @(posedge clk);
-        if (cmd_ready) break;
+        if (cmd_ready) begin
+          if (expect_results && op != EYE_OP_FINISH) overlapped_commands++;
+          break;
+        end
         waited++;
         if (waited > ReadyCycleLimit + InitCycleLimit) begin
           fail($sformatf(
@@ -784,7 +789,10 @@ module coc_eye_tb;
 
     case (test_name)
       "random": bench.run_random(NumSubch * 24, 4, 1'b0, 1'b0, 1'b0);
-      "overlap": bench.run_random(NumSubch * 24, 4, 1'b0, 1'b0, 1'b1);
+      "overlap": begin
+        bench.run_random(NumSubch * 24, 4, 1'b0, 1'b0, 1'b1);
+        if (overlapped_commands == 0) fail("no command was accepted while results streamed");
+      end
       "restart": begin
         bench.run_random(NumSubch * 24, 4, 1'b0, 1'b1, 1'b0);
         if (sweeps_abandoned == 0) fail("no sweep was abandoned");
