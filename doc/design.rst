@@ -336,7 +336,9 @@ the same seed, in the same order, so the data read back should equal the data
 written.
 
 A data timeout is raised when ``data_timeout`` cycles pass with no burst while
-bursts of the step are still missing. The counter restarts at the step start
+bursts of the step are still missing. The count starts with the compare,
+before the WR commands of a write-first step, so ``data_timeout`` must cover
+the write phase plus the read latency. The counter restarts at the step start
 and at every counted burst. A data timeout restores the codes and runs the
 epilogue while the window holds, then fences.
 
@@ -364,13 +366,20 @@ splitting or creating an eye. The result is defined on the circle of codes:
 4. The center is ``(start + (len - 1) / 2) mod N`` with integer division, and
    the width is ``len``. A bit with no run has an empty eye.
 
+The width is reported in an 8-bit field, so a whole-circle eye at
+``CodeWidth`` 8 reads as width 0.
+
 The RTL does not rotate. It scans from code zero and, at the end of the sweep,
 merges the first and last runs when the circular gap between them is shorter
 than ``H``, extends a run open at the top code by the raw passes counted from
-code zero, and extends a first run starting at code zero downwards by the raw
-passes ending at the top code. Both give the same result for every pass
-pattern, which the eye unit testbench checks against an independent
-implementation of the rotation above.
+code zero, extends a first run starting at code zero downwards by the raw
+passes ending at the top code, and forms a run from the raw passes at both
+ends when neither end opened one but together they reach ``H``. This gives
+the same result as the rotation for every pass pattern, which the eye unit
+testbench checks against an independent implementation of the rotation.
+
+A sweep is a START, then one CODE for every code from 0 upward, then a FINISH.
+Results stream one per nibble, followed by a done pulse.
 
 Write leveling and read gate use the same machinery as 0-to-1 transition
 searches.

@@ -169,7 +169,7 @@ module coc_eye_tb;
 
     // Random helpers
 
-    function int unsigned pick(int unsigned low, int unsigned high);
+    function int pick(int low, int high);
       if (high <= low) return low;
       return low + ($urandom % (high - low + 1));
     endfunction
@@ -538,8 +538,8 @@ module coc_eye_tb;
     // Directed cases for one hysteresis value
     function void directed_cases(int unsigned hysteresis, ref pattern_t cases[$],
                                  ref string names[$]);
-      int unsigned h = hysteresis;
-      int unsigned quarter = NumCodes / 4;
+      int h = hysteresis;
+      int quarter = NumCodes / 4;
 
       // Eye wrapping past zero by 1 to H-1 codes, and the reverse
       for (int tail = 1; tail < int'(h); tail++) begin
@@ -790,6 +790,7 @@ module coc_eye_tb;
     case (test_name)
       "random": bench.run_random(NumSubch * 24, 4, 1'b0, 1'b0, 1'b0);
       "overlap": begin
+        if (NumSubch < 2) fail("the overlap test needs at least two subchannels");
         bench.run_random(NumSubch * 24, 4, 1'b0, 1'b0, 1'b1);
         if (overlapped_commands == 0) fail("no command was accepted while results streamed");
       end
