@@ -369,14 +369,25 @@ splitting or creating an eye. The result is defined on the circle of codes:
 The width is reported in an 8-bit field, so a whole-circle eye at
 ``CodeWidth`` 8 reads as width 0.
 
-The RTL does not rotate. It scans from code zero and, at the end of the sweep,
-merges the first and last runs when the circular gap between them is shorter
-than ``H``, extends a run open at the top code by the raw passes counted from
-code zero, extends a first run starting at code zero downwards by the raw
-passes ending at the top code, and forms a run from the raw passes at both
-ends when neither end opened one but together they reach ``H``. This gives
-the same result as the rotation for every pass pattern, which the eye unit
-testbench checks against an independent implementation of the rotation.
+The RTL does not rotate. It scans from code zero, keeping per bit the open
+run, the current streak, the longest closed run, the streak from code zero and
+``E``, the last passing code before the first ``H`` consecutive failures. At
+the end of the sweep, with ``Tp`` and ``Tf`` the passes and fails ending at
+the top code and ``Lf`` the fails starting at code zero:
+
+1. With no ``H`` failures in a row anywhere on the circle, the eye is the
+   whole circle if ``H`` passes occur in a row anywhere, and empty otherwise.
+2. If ``Tf + Lf >= H``, the scan result stands, and a run open at the top
+   ends at its last passing code.
+3. Otherwise a run open at the top continues across code zero to ``E``. With
+   no run open at the top, ``Tp > 0`` and ``Tp`` plus the passes from code
+   zero reaching ``H``, a run opens at ``N - Tp`` and ends at ``E``. The wrap
+   run absorbs any scanned run that started before the first ``H`` failures.
+4. The wrap run beats the longest closed run only if it is strictly longer.
+
+This gives the same result as the rotation for every pass pattern, which the
+eye unit testbench checks against an independent implementation of the
+rotation on random and directed patterns.
 
 A sweep is a START, then one CODE for every code from 0 upward, then a FINISH.
 Results stream one per nibble, followed by a done pulse.

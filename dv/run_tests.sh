@@ -38,7 +38,7 @@ export -f run_one
 
 results="$logs/results.txt"
 grep -v -E '^\s*(#|$)' "$list" |
-  xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1" "$@"' "$build" "$logs" > "$results"
+  xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$@"' "$build" "$logs" > "$results"
 sort -o "$results" "$results"
 cat "$results"
 

@@ -82,17 +82,12 @@ module coc_regs
   localparam logic [31:0] BlockId = 32'h434F_4331;
   localparam logic [MaxCodeWidth-1:0] CodeMask = MaxCodeWidth'((1 << CodeWidth) - 1);
 
-  // Address map, by address bits [15:12]
+  // Address map, by address bits [15:12]. Every address with bit 15 set
+  // belongs to the shadow readback window.
   localparam logic [3:0] MapGlobal = 4'h0;
   localparam logic [3:0] MapPage = 4'h1;
   localparam logic [3:0] MapStep = 4'h2;
   localparam logic [3:0] MapMr = 4'h3;
-
-  // Shadow readback, by address bits [15:14]: slots 0 to 7 in the lower half,
-  // slots 8 to 12 in the upper half
-  localparam logic [1:0] ShadowBitSlots = 2'b01;
-  localparam logic [1:0] ShadowNibbleSlots = 2'b10;
-  localparam int unsigned SlotLowWidth = 3;
 
   typedef enum logic [2:0] {
     REGION_NONE   = 3'd0,
@@ -196,11 +191,11 @@ module coc_regs
   } mr_addr_t;
 
   typedef struct packed {
-    logic [1:0] half;
+    logic shadow;
     subch_id_t subch;
     rank_id_t rank;
     nibble_id_t nibble;
-    logic [SlotLowWidth-1:0] slot_low;
+    logic [SlotWidth-1:0] slot;
   } shadow_map_t;
 
   localparam glb_cfg_t GlbCfgReset = '{
@@ -282,8 +277,6 @@ module coc_regs
   mr_addr_t setup_mr;
   shadow_map_t setup_shadow;
   // verilator lint_on UNUSEDSIGNAL
-  logic setup_shadow_half;
-  logic [SlotWidth-1:0] setup_slot;
 
   // A transfer whose setup phase fell inside our reset is picked up in its
   // access phase, so that the requester is not left waiting for ever.
@@ -295,9 +288,6 @@ module coc_regs
   assign setup_step = step_addr_t'(setup_addr);
   assign setup_mr = mr_addr_t'(setup_addr);
   assign setup_shadow = shadow_map_t'(setup_addr);
-  assign setup_shadow_half = (setup_shadow.half == ShadowBitSlots) ||
-                             (setup_shadow.half == ShadowNibbleSlots);
-  assign setup_slot = {setup_shadow.half == ShadowNibbleSlots, setup_shadow.slot_low};
 
   if (ApbAddrWidth > MapAddrWidth) begin : g_upper
     assign upper_zero = (paddr_i[ApbAddrWidth-1:MapAddrWidth] == '0);
@@ -324,9 +314,9 @@ module coc_regs
         if (setup_mr.zero == '0) begin
           region_d = REGION_MR;
         end
-      end else if (setup_shadow_half) begin
+      end else if (setup_shadow.shadow) begin
         if (32'(setup_shadow.subch) < NumSubch && 32'(setup_shadow.rank) < NumRanks &&
-            32'(setup_shadow.nibble) < NumNibbles && setup_slot <= SLOT_HOST_VREF) begin
+            32'(setup_shadow.nibble) < NumNibbles && setup_shadow.slot <= SLOT_HOST_VREF) begin
           region_d = REGION_SHADOW;
         end
       end
@@ -700,7 +690,7 @@ module coc_regs
 
   assign shadow_rd_req_o = shadow_req_q;
   assign shadow_rd_addr_o = shadow_addr_q;
-  assign slot = slot_e'({access_shadow.half == ShadowNibbleSlots, access_shadow.slot_low});
+  assign slot = slot_e'(access_shadow.slot);
 
   always_comb begin
     shadow_code = '0;

@@ -16,11 +16,10 @@
 #define COC_MR_BASE               0x3000u
 #define COC_MR_ENTRY(i)           (COC_MR_BASE + (unsigned)(i) * 0x4u)
 #define COC_MR_ENTRIES            32u
-#define COC_SHADOW_BASE           0x4000u
-#define COC_SHADOW_NIBBLE_SLOTS   0x4000u
-#define COC_SHADOW_ADDR(s, r, n, f) (COC_SHADOW_BASE + ((unsigned)(f) >> 3) * COC_SHADOW_NIBBLE_SLOTS + \
-                                     (unsigned)(s) * 0x800u + (unsigned)(r) * 0x200u + \
-                                     (unsigned)(n) * 0x20u + ((unsigned)(f) & 0x7u) * 0x4u)
+#define COC_SHADOW_BASE           0x8000u
+#define COC_SHADOW_ADDR(s, r, n, f) (COC_SHADOW_BASE + (unsigned)(s) * 0x1000u + \
+                                     (unsigned)(r) * 0x400u + (unsigned)(n) * 0x40u + \
+                                     (unsigned)(f) * 0x4u)
 
 /* Global page */
 #define COC_GLB_ID                0x00u
