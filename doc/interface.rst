@@ -460,9 +460,11 @@ Shadow readback
 A read returns [7:0] the code and [8] the committed flag of one slot of one
 shadow word. Slots 0 to 3 are read DQ of bits 0 to 3, slots 4 to 7 write DQ of
 bits 0 to 3, and slots 8 to 12 are read DQS, gate coarse, gate fine, write DQS
-and host Vref. Other slots are unmapped. A readback waits behind the delay
-pipeline and sequencer reads for at most 16 cycles. It sees every write that
-transferred before the read was granted.
+and host Vref. Other slots, and subchannels, ranks and nibbles beyond the
+build, are unmapped. The window is read-only, so a write to it returns
+``pslverr``. A readback waits behind the delay pipeline and sequencer reads
+for at most 16 cycles. It sees every write that transferred before the read
+was granted.
 
 Step table entries
 ------------------

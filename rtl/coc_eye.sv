@@ -146,7 +146,7 @@ module coc_eye
     if (accept) begin
       code_q <= cmd_i.code[CodeWidth-1:0];
       hysteresis_q <= cmd_i.hysteresis;
-      transition_q <= cmd_i.transition;
+      transition_q <= cmd_i.edge_search;
       clear_q <= fresh_q[cmd_subch];
       pass_q <= pass_i;
     end else if (read) begin

@@ -324,7 +324,7 @@ package coc_pkg;
     subch_id_t subch;
     code_t code;
     logic [2:0] hysteresis;
-    logic transition;
+    logic edge_search;
     logic [7:0] row;
     logic [7:0] codes_per_row;
   } eye_cmd_t;

@@ -418,7 +418,7 @@ module coc_seq_sweep
         eye_cmd_q <= '0;
         eye_cmd_q.subch <= owner_i;
         eye_cmd_q.hysteresis <= sweep_q.hysteresis;
-        eye_cmd_q.transition <= transition_i;
+        eye_cmd_q.edge_search <= transition_i;
         if (eye_load_finish) begin
           eye_cmd_q.op <= EYE_OP_FINISH;
           finish_open_q <= 1'b1;

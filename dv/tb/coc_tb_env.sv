@@ -92,7 +92,7 @@ package coc_tb_env_pkg;
 
   function automatic logic [15:0] shadow_addr(int unsigned subch, int unsigned rank,
                                               int unsigned nibble, int unsigned slot);
-    return 16'h4000 + 16'(subch) * 16'h0800 + 16'(rank) * 16'h0200 + 16'(nibble) * 16'h0020 +
+    return 16'h8000 + 16'(subch) * 16'h1000 + 16'(rank) * 16'h0400 + 16'(nibble) * 16'h0040 +
            16'(slot) * 16'd4;
   endfunction
 
@@ -677,7 +677,8 @@ package coc_tb_env_pkg;
       apb.check(mr_addr(5), 32'h0000_FFFF, 32'h0000_3C19, "MR table entry");
 
       // unmapped addresses, read and write
-      unmapped = '{16'h0100, 16'h0800, 16'h3080, 16'h8000, 16'hF000, shadow_addr(0, 0, 15, 0)};
+      unmapped = '{16'h0100, 16'h0800, 16'h3080, 16'h4000, 16'h7FFC, shadow_addr(0, 0, 15, 0),
+                  shadow_addr(0, 0, 0, 13)};
       if (num_subch < MaxSubch) unmapped.push_back(page_addr(num_subch, PageCtrl));
       if (num_ranks < MaxRanks) unmapped.push_back(shadow_addr(0, num_ranks, 0, 0));
       foreach (unmapped[i]) begin

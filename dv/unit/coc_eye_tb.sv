@@ -329,7 +329,7 @@ module coc_eye_tb;
       value.subch = subch_id_t'(sweep.subch);
       value.code = code_t'(code);
       value.hysteresis = 3'(sweep.hysteresis);
-      value.transition = sweep.edge_search;
+      value.edge_search = sweep.edge_search;
       value.row = '0;
       value.codes_per_row = '0;
       cmd_valid = 1'b1;
