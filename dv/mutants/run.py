@@ -26,7 +26,7 @@ def read_table(path):
         if not line.strip() or line.startswith("#"):
             continue
         fields = line.split("\t")
-        rows.append(dict(zip(["id", "file", "line", "kind", "old", "new", "test"], fields)))
+        rows.append(dict(zip(["id", "file", "line", "kind", "old", "new", "test", "ci"], fields)))
     return rows
 
 
@@ -80,12 +80,15 @@ def main():
     parser.add_argument("--build", default=str(ROOT / "build/mutants"))
     parser.add_argument("--units", default="", help="comma-separated file prefixes to run")
     parser.add_argument("--parallel", type=int, default=4)
+    parser.add_argument("--ci", action="store_true", help="only the rows marked for CI")
     options = parser.parse_args()
 
     rows = read_table(Path(options.table))
     if options.units:
         prefixes = tuple(options.units.split(","))
         rows = [row for row in rows if row["file"].startswith(prefixes)]
+    if options.ci:
+        rows = [row for row in rows if row.get("ci", "").startswith("yes")]
     if not rows:
         print("no mutant selected")
         return 1
