@@ -347,6 +347,7 @@ module coc_dly
     .Width(WordWidth)
   ) u_shadow (
     .clk_i  (clk_i),
+    .rst_ni (rst_ni),
     .re_i   (ram_re),
     .raddr_i(ram_raddr),
     .rdata_o(ram_rdata),

@@ -236,6 +236,7 @@ module coc_eye
       .Width(WordWidth)
   ) u_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .re_i   (read),
       .raddr_i(addr_q),
       .rdata_o(ram_rdata),

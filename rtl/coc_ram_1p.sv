@@ -13,6 +13,8 @@ module coc_ram_1p #(
   localparam int unsigned AddrWidth = $clog2(Depth)
 ) (
   input  logic clk_i,
+  // Only the assertions use the reset; the array has none
+  input  logic rst_ni,
   input  logic req_i,
   input  logic we_i,
   input  logic [AddrWidth-1:0] addr_i,
@@ -291,6 +293,6 @@ module coc_ram_1p #(
   `COC_ASSERT_INIT(depth_a, Depth >= 2)
   `COC_ASSERT_INIT(width_a, Width >= 1)
 
-  `COC_ASSERT(addr_range_a, req_i |-> int'(addr_i) < Depth, clk_i, 1'b1)
+  `COC_ASSERT(addr_range_a, req_i |-> int'(addr_i) < Depth)
 
 endmodule

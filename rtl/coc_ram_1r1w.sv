@@ -14,6 +14,8 @@ module coc_ram_1r1w #(
   localparam int unsigned AddrWidth = $clog2(Depth)
 ) (
   input  logic clk_i,
+  // Only the assertions use the reset; the array has none
+  input  logic rst_ni,
   input  logic re_i,
   input  logic [AddrWidth-1:0] raddr_i,
   output logic [Width-1:0] rdata_o,
@@ -180,7 +182,7 @@ module coc_ram_1r1w #(
   `COC_ASSERT_INIT(depth_a, Depth >= 2)
   `COC_ASSERT_INIT(width_a, Width >= 1)
 
-  `COC_ASSERT(raddr_range_a, re_i |-> int'(raddr_i) < Depth, clk_i, 1'b1)
-  `COC_ASSERT(waddr_range_a, we_i |-> int'(waddr_i) < Depth, clk_i, 1'b1)
+  `COC_ASSERT(raddr_range_a, re_i |-> int'(raddr_i) < Depth)
+  `COC_ASSERT(waddr_range_a, we_i |-> int'(waddr_i) < Depth)
 
 endmodule

@@ -664,6 +664,7 @@ module coc_regs
     .Width(StepEntryWidth)
   ) u_step_ram (
     .clk_i  (clk_i),
+    .rst_ni (rst_ni),
     .req_i  (ram_req),
     .we_i   (ram_we),
     .addr_i (ram_addr),
