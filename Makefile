@@ -23,7 +23,7 @@ sl_params = $(foreach p,$(join NumSubch= NumNibbles= NumRanks= CodeWidth=,$(PARA
 VL_SIM_FLAGS := --binary --timing --assert -O2 -Wno-fatal --x-assign unique --x-initial unique \
   --build-jobs $(JOBS) -CFLAGS -O1
 
-.PHONY: all lint lint-verilator lint-slang test benches elab model mutants clean
+.PHONY: all lint lint-verilator lint-slang test benches elab model mutants mutants-ci format clean
 .PHONY: lint-verilator-% lint-slang-% elab-%
 
 all: lint test elab
@@ -94,6 +94,19 @@ elab: $(addprefix elab-,$(SHIPPED) proof)
 elab-%: | $(BUILD)
 	@echo "yosys elaboration: $* build"
 	BUILD_PARAMS="$(call sl_params,$*)" $(YOSYS) -q -l $(BUILD)/elab_$*.log -c syn/elab.tcl
+
+# Mutants: every row of the table, or only those marked for CI
+
+mutants: | $(BUILD)
+	python3 dv/mutants/run.py --build $(BUILD)/mutants --parallel 4
+
+mutants-ci: | $(BUILD)
+	python3 dv/mutants/run.py --ci --build $(BUILD)/mutants --parallel 4
+
+# Verible formatting of the RTL, in place
+
+format:
+	verible-verilog-format --flagfile syn/verible.flags --inplace rtl/*.sv
 
 # Murphi models, run outside CI
 

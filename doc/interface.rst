@@ -240,6 +240,29 @@ return zero.
 A step-table or mode-register-table write while the engine is not idle
 returns ``pslverr`` and changes nothing. Table reads are always allowed.
 
+A register access completes with exactly one wait state. A step-table access
+takes at least two, and waits through every cycle in which the sequencer
+reads the table. A shadow readback takes at least three plus the grant delay
+of the delay unit. Writes to read-only registers are ignored without error.
+Writes to unmapped offsets of a page return ``pslverr``. Rank bits at or
+above ``NumRanks`` in a job write are dropped. A write of one to ``CTRL`` bit
+8 also writes bits 0 and 1, so firmware keeps them as they are when it
+recovers a subchannel. A transfer whose setup phase fell inside a reset is
+served once the reset and the initialization sweep have ended.
+
+A step entry is written low word first. The low word waits in a holding
+register, and the write of the high word stores the whole entry at the high
+word's entry address, so firmware writes the low word of an entry just before
+its high word. Reading either word returns the RAM contents. Both words are
+refused while the engine is busy, and a refused write leaves the holding
+register unchanged. Kind 7 entries are stored but never run.
+
+``ERROR_INFO`` records the first cause error (bits 1 to 10) that arrives while
+no cause bit stays set. When the sequencer and the handshake unit report in
+the same cycle, the sequencer's record wins, and a handshake record has kind,
+rank, nibble and bit zero. ``IRQ_STATUS.error`` is set by any event that sets
+an ``ERROR`` bit, and ``irq_o`` changes in the same cycle as ``IRQ_STATUS``.
+
 Global page
 ~~~~~~~~~~~
 

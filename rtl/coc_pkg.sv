@@ -131,8 +131,8 @@ package coc_pkg;
   } shadow_word_t;
 
   typedef struct packed {
-    subch_id_t subch;
-    rank_id_t rank;
+    subch_id_t  subch;
+    rank_id_t   rank;
     nibble_id_t nibble;
   } shadow_addr_t;
 
