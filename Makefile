@@ -51,7 +51,7 @@ lint-slang-%:
 # Simulation benches, one binary per bench and build
 
 TOP_BENCHES := top_default top_min top_max
-UNIT_BENCHES := eye_default eye_cw6 eye_cw8 cmp_default cmp_min
+UNIT_BENCHES := eye_default eye_cw6 eye_cw8 cmp_default cmp_min sched_default sched_n2 sched_n1
 
 $(BUILD)/top_%/Vcoc_tb_top: $(wildcard rtl/*.sv rtl/*.svh dv/tb/*.sv dv/tb/*.svh)
 	$(VERILATOR) $(VL_SIM_FLAGS) -f rtl/coc.f -f dv/tb/tb.f --top-module coc_tb_top \
@@ -68,15 +68,24 @@ $(BUILD)/cmp_%/Vcoc_cmp_tb: $(wildcard rtl/*.sv rtl/*.svh dv/unit/*.sv)
 	  $(CMP_PARAMS_$*) -Mdir $(BUILD)/cmp_$* -o Vcoc_cmp_tb > $(BUILD)/cmp_$*.build.log 2>&1 \
 	  || { tail -40 $(BUILD)/cmp_$*.build.log; exit 1; }
 
+$(BUILD)/sched_%/Vcoc_sched_tb: $(wildcard rtl/*.sv rtl/*.svh dv/unit/*.sv)
+	$(VERILATOR) $(VL_SIM_FLAGS) -f dv/unit/sched_tb.f --top-module coc_sched_tb \
+	  $(SCHED_PARAMS_$*) -Mdir $(BUILD)/sched_$* -o Vcoc_sched_tb > $(BUILD)/sched_$*.build.log 2>&1 \
+	  || { tail -40 $(BUILD)/sched_$*.build.log; exit 1; }
+
 EYE_PARAMS_default :=
 EYE_PARAMS_cw6 := -GCodeWidth=6 -GNumNibbles=5
 EYE_PARAMS_cw8 := -GCodeWidth=8
 CMP_PARAMS_default :=
 CMP_PARAMS_min := -GNumSubch=1 -GNumNibbles=5
+SCHED_PARAMS_default :=
+SCHED_PARAMS_n2 := -GNumSubch=2
+SCHED_PARAMS_n1 := -GNumSubch=1
 
 BENCH_BINS := $(foreach b,$(TOP_BENCHES),$(BUILD)/$(b)/Vcoc_tb_top) \
   $(foreach b,$(filter eye_%,$(UNIT_BENCHES)),$(BUILD)/$(b)/Vcoc_eye_tb) \
-  $(foreach b,$(filter cmp_%,$(UNIT_BENCHES)),$(BUILD)/$(b)/Vcoc_cmp_tb)
+  $(foreach b,$(filter cmp_%,$(UNIT_BENCHES)),$(BUILD)/$(b)/Vcoc_cmp_tb) \
+  $(foreach b,$(filter sched_%,$(UNIT_BENCHES)),$(BUILD)/$(b)/Vcoc_sched_tb)
 
 $(BUILD):
 	mkdir -p $(BUILD)

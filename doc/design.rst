@@ -303,7 +303,11 @@ dirty. A dirty record makes an enabled, unfenced subchannel eligible without a
 job, and its first window runs the cleanup before any job or tracking move.
 Recovery is reported complete when the fence clears on a clean record, and
 otherwise at the end of the cleanup. A slice that begins dirty runs only the
-cleanup, and the job starts or continues at the subchannel's next grant. After
+cleanup, and the job starts or continues at the subchannel's next grant. The
+grant's ``new_job`` flag marks the first grant that carries the job, which
+can be a cleanup grant. The sequencer then sets up the job's
+context and runs only the cleanup, and the job's first sweep comes with its
+next grant. After
 reset every
 record is dirty, so the first window of each subchannel runs the exit entries
 of every kind, and tracking moves no field until it has been committed since

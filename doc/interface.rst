@@ -414,7 +414,7 @@ Subchannel page
    * - ``0x40``
      - ``STATUS``
      - RO
-     - 0
+     - ``0x10``
      - [0] fenced, [1] busy, [2] trained, [3] tracking, [4] dirty, [5] quantum clamped, [9:8] initial queue level, [11:10] firmware queue level, [13:12] periodic queue level
    * - ``0x44``
      - ``ERROR``

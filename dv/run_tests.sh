@@ -16,6 +16,7 @@ run_one() {
     top_*) bin="$build/$bench/Vcoc_tb_top" ;;
     eye_*) bin="$build/$bench/Vcoc_eye_tb" ;;
     cmp_*) bin="$build/$bench/Vcoc_cmp_tb" ;;
+    sched_*) bin="$build/$bench/Vcoc_sched_tb" ;;
     *) echo "FAIL $name: unknown bench $bench"; return ;;
   esac
   local log="$logs/$name.log"
