@@ -397,7 +397,32 @@ A sweep is a START, then one CODE for every code from 0 upward, then a FINISH.
 Results stream one per nibble, followed by a done pulse.
 
 Write leveling and read gate use the same machinery as 0-to-1 transition
-searches.
+searches. Their result is the first code of the longest passing run, found
+with the same hysteresis and wrap rules, and ``width`` is that run's length.
+A nibble with no run has no edge and is a dead lane.
+
+Write leveling issues its ``bursts`` samples as WR commands with no RD,
+whatever ``write_first`` says, and each WR returns one per-nibble sample on
+``wl_fb_i``. A nibble passes a code when a strict majority of its samples are
+one. The committed write DQS is the edge plus the tracking change. When a
+nibble's write DQS and write DQ were both committed before, each write DQ code
+of the nibble is then committed as its shadow code plus the write DQS move,
+in the same window, after the DQS commits.
+
+A read-gate table holds two ``OP_SWEEP`` entries, ``DLY_GATE_COARSE`` first
+and then ``DLY_GATE_FINE``. Each step of either stage writes both gate fields
+of every nibble, and a write-back or cleanup of a gate field restores both.
+``gate_dqs_i[n]`` is one when the gate opens at or after the first rising DQS
+edge of the burst and zero in the preamble. The coarse stage sweeps every
+coarse code with the fine code held at ``N/2`` and commits ``c1``, the first
+code of the longest run of ones. The fine stage writes fine code ``f`` with
+coarse ``c1`` when ``f < N/2`` and ``c1 - 1`` otherwise, so its window spans
+half a cycle on each side of ``c1*N + N/2``. The fine edge ``e`` is committed
+with coarse ``c1`` when ``e < N/2`` (the edge lies past the fine wrap, a
+carry) and with ``c1 - 1`` otherwise (a borrow). The DQS edge must lie at
+least half a cycle past coarse 0. A gate step has ``W = 2*NumNibbles``.
+A write-leveling step counts ``bursts*g`` once, and its commit group costs
+``11*NumNibbles + 8`` cycles.
 
 For the 2D kinds, each Vref row's composite per-nibble interval goes into a row
 history and is folded as the row completes. The trained point is the center of

@@ -143,8 +143,10 @@ module coc_seq
   function automatic kind_info_t kind_info(train_kind_e kind);
     kind_info = '{source: CMP_SRC_READ, transition_search: 1'b0, osc_baseline: 1'b0};
     unique case (kind)
-      KIND_WR_LEVEL: kind_info = '{source: CMP_SRC_WLFB, transition_search: 1'b1, osc_baseline: 1'b1};
-      KIND_RD_GATE: kind_info = '{source: CMP_SRC_GATE, transition_search: 1'b1, osc_baseline: 1'b0};
+      KIND_WR_LEVEL:
+      kind_info = '{source: CMP_SRC_WLFB, transition_search: 1'b1, osc_baseline: 1'b1};
+      KIND_RD_GATE:
+      kind_info = '{source: CMP_SRC_GATE, transition_search: 1'b1, osc_baseline: 1'b0};
       KIND_WR_CENTER, KIND_WR_VREF: kind_info.osc_baseline = 1'b1;
       default: ;
     endcase
@@ -155,6 +157,8 @@ module coc_seq
       writeback_cost = '0;
     end else if (field == DLY_RD_DQ || field == DLY_WR_DQ) begin
       writeback_cost = PerBitWrites << 1;
+    end else if (field == DLY_GATE_COARSE || field == DLY_GATE_FINE) begin
+      writeback_cost = PerNibbleWrites << 2;
     end else begin
       writeback_cost = PerNibbleWrites << 1;
     end
@@ -265,6 +269,7 @@ module coc_seq
   logic walk_start;
   dly_op_e walk_op;
   dly_field_e walk_field;
+  logic walk_follow;
   logic walk_idle;
   logic walk_flush;
   logic empty_found;
@@ -285,6 +290,7 @@ module coc_seq
   logic [CodeWidth:0] sweep_code;
   logic sweep_walk_start;
   dly_op_e sweep_walk_op;
+  logic sweep_walk_follow;
   logic [CodeWidth-1:0] sweep_walk_code;
   logic burst_valid;
   step_entry_t burst_entry;
@@ -347,8 +353,8 @@ module coc_seq
 
   always_comb begin
     first_found = 1'b0;
-    first_kind = KIND_WR_LEVEL;
-    first_rank = '0;
+    first_kind  = KIND_WR_LEVEL;
+    first_rank  = '0;
     for (int r = NumRanks - 1; r >= 0; r--) begin
       if (rank_mask[r]) begin
         first_rank = rank_id_t'(r);
@@ -357,24 +363,24 @@ module coc_seq
     for (int k = NumKinds - 1; k >= 0; k--) begin
       if (job_q.kinds[k]) begin
         first_found = (rank_mask != '0);
-        first_kind = train_kind_e'(k);
+        first_kind  = train_kind_e'(k);
       end
     end
 
     next_found = 1'b0;
-    next_kind = kind_q;
-    next_rank = first_rank;
+    next_kind  = kind_q;
+    next_rank  = first_rank;
     for (int k = NumKinds - 1; k >= 0; k--) begin
       if (job_q.kinds[k] && k > int'(kind_q)) begin
         next_found = 1'b1;
-        next_kind = train_kind_e'(k);
+        next_kind  = train_kind_e'(k);
       end
     end
     for (int r = NumRanks - 1; r >= 0; r--) begin
       if (rank_mask[r] && r > int'(rank_q)) begin
         next_found = 1'b1;
-        next_kind = kind_q;
-        next_rank = rank_id_t'(r);
+        next_kind  = kind_q;
+        next_rank  = rank_id_t'(r);
       end
     end
   end
@@ -402,6 +408,7 @@ module coc_seq
     walk_start = 1'b0;
     walk_op = DLY_OP_RESTORE;
     walk_field = rec_field_q;
+    walk_follow = 1'b0;
     entry_pop = exec_pop;
     ctx_save = 1'b0;
 
@@ -510,7 +517,7 @@ module coc_seq
             // Vref rows come with the 2D kinds, the entry is passed over here
             OP_VREF: begin
               entry_pop = 1'b1;
-              state_d = ST_BODY_FETCH;
+              state_d   = ST_BODY_FETCH;
             end
             default: state_d = ST_BODY_CHECK;
           endcase
@@ -529,6 +536,7 @@ module coc_seq
       ST_SWEEP: begin
         walk_start = sweep_walk_start;
         walk_op = sweep_walk_op;
+        walk_follow = sweep_walk_follow;
         walk_field = sweep_field;
         if (sweep_done) begin
           state_d = ST_BODY_FETCH;
@@ -566,13 +574,13 @@ module coc_seq
       ST_DRAIN: begin
         if (exec_done && walk_idle && sweep_eye_idle && !sweep_busy && win_seen_q) begin
           ctx_save = 1'b1;
-          state_d = ST_IDLE;
+          state_d  = ST_IDLE;
         end
       end
       ST_ABANDON: begin
         if (walk_idle && sweep_eye_idle) begin
           ctx_save = 1'b1;
-          state_d = ST_IDLE;
+          state_d  = ST_IDLE;
         end
       end
       default: state_d = ST_IDLE;
@@ -589,7 +597,7 @@ module coc_seq
     end
   end
 
-  assign cmd_flush = lost || (state_q == ST_IDLE);
+  assign cmd_flush  = lost || (state_q == ST_IDLE);
   assign walk_flush = lost;
 
   // Slice registers
@@ -774,7 +782,7 @@ module coc_seq
         end
         ST_PASS_EPI: begin
           if (exec_done && walk_idle) begin
-            rec_mode_q <= 1'b0;
+            rec_mode_q  <= 1'b0;
             rec_swept_q <= 1'b0;
             if (!end_fail_q) begin
               if (next_found) begin
@@ -793,7 +801,7 @@ module coc_seq
         end
         ST_END_RUN: begin
           if (exec_done && walk_idle) begin
-            rec_mode_q <= 1'b0;
+            rec_mode_q  <= 1'b0;
             rec_swept_q <= 1'b0;
           end
         end
@@ -956,14 +964,14 @@ module coc_seq
   // Sweep bursts and table entries share the command issue
   always_comb begin
     if (state_q == ST_SWEEP) begin
-      cmd_req_valid = burst_valid;
-      cmd_req_entry = burst_entry;
-      cmd_req_burst = 1'b1;
+      cmd_req_valid  = burst_valid;
+      cmd_req_entry  = burst_entry;
+      cmd_req_burst  = 1'b1;
       cmd_req_column = burst_column;
     end else begin
-      cmd_req_valid = exec_en && entry_valid;
-      cmd_req_entry = entry;
-      cmd_req_burst = 1'b0;
+      cmd_req_valid  = exec_en && entry_valid;
+      cmd_req_entry  = entry;
+      cmd_req_burst  = 1'b0;
       cmd_req_column = '0;
     end
   end
@@ -1029,6 +1037,7 @@ module coc_seq
     .walk_op_i        (walk_op),
     .walk_field_i     (walk_field),
     .walk_code_i      (sweep_walk_code),
+    .walk_follow_i    (walk_follow),
     .walk_idle_o      (walk_idle),
     .empty_found_o    (empty_found),
     .empty_dead_o     (empty_dead),
@@ -1071,6 +1080,7 @@ module coc_seq
     .code_o          (sweep_code),
     .walk_start_o    (sweep_walk_start),
     .walk_op_o       (sweep_walk_op),
+    .walk_follow_o   (sweep_walk_follow),
     .walk_code_o     (sweep_walk_code),
     .walk_idle_i     (walk_idle),
     .empty_found_i   (empty_found),

@@ -3,8 +3,9 @@
 // A walk issues one write for every bit or nibble of one field and rank:
 // scratch codes of a sweep, commits of the eye centers as they stream in, or
 // restores from the shadow. Shadow reads at a pass start give the committed
-// flags for restores and the tracking change of the DQS codes since the pass
-// began, which offsets sweeps and commits of a DQS field.
+// flags for restores, the tracking change of the DQS codes since the pass
+// began, which offsets sweeps and commits of a DQS field, and the codes that
+// the gate pair and the write DQ follow-up are computed from.
 
 `include "coc_assert.svh"
 
@@ -40,7 +41,7 @@ module coc_seq_dly
   input  logic shadow_rd_gnt_i,
   input  logic shadow_rd_valid_i,
   // verilator lint_off UNUSEDSIGNAL
-  // Only the committed flags and the tracked DQS codes are read here
+  // Read codes, host Vref and the upper code bits are not needed here
   input  shadow_word_t shadow_rd_data_i,
   // verilator lint_on UNUSEDSIGNAL
 
@@ -57,6 +58,7 @@ module coc_seq_dly
   input  dly_op_e walk_op_i,
   input  dly_field_e walk_field_i,
   input  logic [CodeWidth-1:0] walk_code_i,
+  input  logic walk_follow_i,
   output logic walk_idle_o,
   output logic empty_found_o,
   output logic empty_dead_o,
@@ -86,6 +88,10 @@ module coc_seq_dly
     field_per_bit = (field == DLY_RD_DQ) || (field == DLY_WR_DQ);
   endfunction
 
+  function automatic logic field_gate(dly_field_e field);
+    field_gate = (field == DLY_GATE_COARSE) || (field == DLY_GATE_FINE);
+  endfunction
+
   // Shadow read state
   logic shadow_req_q;
   logic shadow_busy_q;
@@ -99,6 +105,10 @@ module coc_seq_dly
   nibble_index_t base_nibble_q;
   code_short_t base_rd_dqs_q;
   code_short_t base_wr_dqs_q;
+  code_short_t [NumNibbles-1:0] coarse_q;
+  code_short_t [NumNibbles-1:0] wr_dqs_q;
+  code_short_t [NumNibbles-1:0][BitsPerNibble-1:0] wr_dq_q;
+  logic [NumNibbles-1:0] follow_ok_q;
 
   // Eye results
   logic [NumNibbles-1:0] got_q;
@@ -110,6 +120,8 @@ module coc_seq_dly
   dly_op_e walk_op_q;
   dly_field_e walk_field_q;
   logic walk_per_bit_q;
+  logic walk_pair_q;
+  logic walk_follow_q;
   code_short_t walk_code_q;
   nibble_index_t walk_nibble_q;
   bit_id_t walk_bit_q;
@@ -129,9 +141,17 @@ module coc_seq_dly
   logic walk_skip;
   logic walk_issue;
   logic walk_last;
+  logic walk_multi;
+  logic pair_lane;
   bit_id_t lane;
+  bit_id_t last_lane;
+  dly_field_e lane_field;
+  dly_op_e lane_op;
   code_short_t offset;
   code_short_t walk_code;
+  code_short_t pair_code;
+  code_short_t follow_code;
+  code_short_t nibble_center;
 
   assign result_nibble = nibble_index_t'(result_i.nibble);
   assign commit_nibble = nibble_index_t'(out_req_q.write.nibble);
@@ -145,9 +165,9 @@ module coc_seq_dly
       shadow_granted_q <= '0;
       shadow_count_q <= '0;
     end else if (shadow_start_i) begin
-      shadow_req_q <= 1'b1;
-      shadow_busy_q <= 1'b1;
-      shadow_next_q <= '0;
+      shadow_req_q   <= 1'b1;
+      shadow_busy_q  <= 1'b1;
+      shadow_next_q  <= '0;
       shadow_count_q <= '0;
     end else begin
       if (shadow_req_q && shadow_rd_gnt_i) begin
@@ -174,6 +194,10 @@ module coc_seq_dly
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       committed_q <= '0;
+      follow_ok_q <= '0;
+      coarse_q <= '0;
+      wr_dqs_q <= '0;
+      wr_dq_q <= '0;
       offset_rd_q <= '0;
       offset_wr_q <= '0;
       base_write_q <= 1'b0;
@@ -184,6 +208,13 @@ module coc_seq_dly
       base_write_q <= 1'b0;
       if (shadow_rd_valid_i && shadow_busy_q) begin
         committed_q[shadow_granted_q] <= shadow_rd_data_i.committed;
+        follow_ok_q[shadow_granted_q] <= shadow_rd_data_i.committed[DLY_WR_DQS] &&
+                                         shadow_rd_data_i.committed[DLY_WR_DQ];
+        coarse_q[shadow_granted_q] <= code_short_t'(shadow_rd_data_i.gate_coarse);
+        wr_dqs_q[shadow_granted_q] <= code_short_t'(shadow_rd_data_i.wr_dqs);
+        for (int b = 0; b < BitsPerNibble; b++) begin
+          wr_dq_q[shadow_granted_q][b] <= code_short_t'(shadow_rd_data_i.wr_dq[b]);
+        end
         if (base_valid_i) begin
           offset_rd_q[shadow_granted_q] <= code_short_t'(shadow_rd_data_i.rd_dqs) -
                                            base_rd_dqs_i[shadow_granted_q];
@@ -200,11 +231,15 @@ module coc_seq_dly
       end
       if (out_valid_q && xfer && out_req_q.op == DLY_OP_COMMIT) begin
         committed_q[commit_nibble][out_req_q.write.field] <= 1'b1;
+        // The fine gate stage works from the coarse code committed just before
+        if (out_req_q.write.field == DLY_GATE_COARSE) begin
+          coarse_q[commit_nibble] <= code_short_t'(out_req_q.write.code);
+        end
       end
     end
   end
 
-  assign base_write_o = base_write_q;
+  assign base_write_o  = base_write_q;
   assign base_nibble_o = nibble_id_t'(base_nibble_q);
   assign base_rd_dqs_o = base_rd_dqs_q;
   assign base_wr_dqs_o = base_wr_dqs_q;
@@ -212,12 +247,12 @@ module coc_seq_dly
   // Eye results, one nibble a beat
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      got_q <= '0;
+      got_q   <= '0;
       empty_q <= '0;
     end else if (result_clear_i) begin
       got_q <= '0;
     end else if (result_valid_i) begin
-      got_q[result_nibble] <= 1'b1;
+      got_q[result_nibble]   <= 1'b1;
       empty_q[result_nibble] <= result_i.empty;
     end
   end
@@ -230,22 +265,69 @@ module coc_seq_dly
     end
   end
 
-  // Walk step
+  // Walk step. A nibble takes four writes for a per-bit field, two for a gate
+  // field (the swept one, then its partner) and one otherwise.
   assign xfer = dly_valid_o && dly_ready_i;
   assign slot_free = !out_valid_q || xfer;
   assign lane = walk_per_bit_q ? walk_bit_q : '0;
+  assign walk_multi = walk_per_bit_q || walk_pair_q;
+  assign last_lane = walk_per_bit_q ? LastBit : bit_id_t'(walk_pair_q);
+  assign pair_lane = walk_pair_q && (walk_bit_q != '0);
   assign walk_stall = (walk_op_q == DLY_OP_COMMIT) && !got_q[walk_nibble_q];
+  assign nibble_center = center_q[walk_nibble_q][0];
+
+  // The partner of a coarse sweep is put back, so that the fine code never
+  // stays a scratch code behind a committed coarse code
+  always_comb begin
+    lane_field = walk_field_q;
+    lane_op = walk_op_q;
+    if (pair_lane) begin
+      lane_field = (walk_field_q == DLY_GATE_COARSE) ? DLY_GATE_FINE : DLY_GATE_COARSE;
+      if (walk_op_q == DLY_OP_COMMIT && walk_field_q == DLY_GATE_COARSE) begin
+        lane_op = DLY_OP_RESTORE;
+      end
+    end
+  end
 
   always_comb begin
-    unique case (walk_op_q)
-      DLY_OP_COMMIT: walk_skip = empty_q[walk_nibble_q][lane];
-      DLY_OP_RESTORE: walk_skip = !committed_q[walk_nibble_q][walk_field_q];
+    unique case (lane_op)
+      DLY_OP_COMMIT: begin
+        if (walk_follow_q) begin
+          walk_skip = empty_q[walk_nibble_q][0] || !follow_ok_q[walk_nibble_q];
+        end else begin
+          walk_skip = empty_q[walk_nibble_q][lane];
+        end
+      end
+      DLY_OP_RESTORE: walk_skip = !committed_q[walk_nibble_q][lane_field];
       default: walk_skip = 1'b0;
     endcase
   end
 
   assign walk_issue = walk_active_q && slot_free && !walk_stall;
-  assign walk_last = (int'(walk_nibble_q) == LastNibbleValue) && (!walk_per_bit_q || walk_bit_q == LastBit);
+  assign walk_last  = (int'(walk_nibble_q) == LastNibbleValue) && (walk_bit_q == last_lane);
+
+  // The coarse search samples at fine code N/2. Fine codes in the upper half
+  // of the circle then sample one coarse cycle earlier, so the fine window
+  // runs from half a cycle before the coarse result to half a cycle after it.
+  always_comb begin
+    unique case (walk_op_q)
+      DLY_OP_SCRATCH: begin
+        if (walk_field_q == DLY_GATE_FINE) begin
+          pair_code = coarse_q[walk_nibble_q] - code_short_t'(walk_code_q[CodeWidth-1]);
+        end else begin
+          pair_code = code_short_t'(1) << (CodeWidth - 1);
+        end
+      end
+      DLY_OP_COMMIT: begin
+        pair_code = coarse_q[walk_nibble_q] - code_short_t'(nibble_center[CodeWidth-1]);
+      end
+      default: pair_code = '0;
+    endcase
+  end
+
+  // Write DQ follows write DQS by the same move
+  assign follow_code = wr_dq_q[walk_nibble_q][walk_bit_q] + nibble_center +
+                       offset_wr_q[walk_nibble_q] - wr_dqs_q[walk_nibble_q];
 
   always_comb begin
     unique case (walk_field_q)
@@ -253,11 +335,17 @@ module coc_seq_dly
       DLY_WR_DQS: offset = offset_wr_q[walk_nibble_q];
       default: offset = '0;
     endcase
-    unique case (walk_op_q)
-      DLY_OP_SCRATCH: walk_code = walk_code_q + offset;
-      DLY_OP_COMMIT: walk_code = center_q[walk_nibble_q][lane] + offset;
-      default: walk_code = '0;
-    endcase
+    if (walk_follow_q) begin
+      walk_code = follow_code;
+    end else if (pair_lane) begin
+      walk_code = pair_code;
+    end else begin
+      unique case (walk_op_q)
+        DLY_OP_SCRATCH: walk_code = walk_code_q + offset;
+        DLY_OP_COMMIT: walk_code = center_q[walk_nibble_q][lane] + offset;
+        default: walk_code = '0;
+      endcase
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -266,6 +354,8 @@ module coc_seq_dly
       walk_op_q <= DLY_OP_SCRATCH;
       walk_field_q <= DLY_RD_DQ;
       walk_per_bit_q <= 1'b0;
+      walk_pair_q <= 1'b0;
+      walk_follow_q <= 1'b0;
       walk_code_q <= '0;
       walk_nibble_q <= '0;
       walk_bit_q <= '0;
@@ -277,16 +367,18 @@ module coc_seq_dly
       empty_bit_q <= '0;
     end else if (flush_i) begin
       walk_active_q <= 1'b0;
-      out_valid_q <= 1'b0;
+      out_valid_q   <= 1'b0;
     end else if (walk_start_i) begin
       walk_active_q <= 1'b1;
       walk_op_q <= walk_op_i;
-      walk_field_q <= walk_field_i;
-      walk_per_bit_q <= field_per_bit(walk_field_i);
+      walk_field_q <= walk_follow_i ? DLY_WR_DQ : walk_field_i;
+      walk_per_bit_q <= walk_follow_i || field_per_bit(walk_field_i);
+      walk_pair_q <= !walk_follow_i && field_gate(walk_field_i);
+      walk_follow_q <= walk_follow_i;
       walk_code_q <= walk_code_i;
       walk_nibble_q <= '0;
       walk_bit_q <= '0;
-      if (walk_op_i == DLY_OP_COMMIT) begin
+      if (walk_op_i == DLY_OP_COMMIT && !walk_follow_i) begin
         empty_found_q <= 1'b0;
       end
     end else begin
@@ -296,14 +388,15 @@ module coc_seq_dly
       if (walk_issue) begin
         if (!walk_skip) begin
           out_valid_q <= 1'b1;
-          out_req_q.op <= walk_op_q;
+          out_req_q.op <= lane_op;
           out_req_q.write.subch <= owner_i;
           out_req_q.write.rank <= rank_i;
           out_req_q.write.nibble <= nibble_id_t'(walk_nibble_q);
           out_req_q.write.bit_sel <= lane;
-          out_req_q.write.field <= walk_field_q;
+          out_req_q.write.field <= lane_field;
           out_req_q.write.code <= code_t'(walk_code);
-        end else if (walk_op_q == DLY_OP_COMMIT && !empty_found_q) begin
+        end else if (lane_op == DLY_OP_COMMIT && !walk_follow_q && !pair_lane &&
+                     !empty_found_q) begin
           empty_found_q <= 1'b1;
           empty_dead_q <= !walk_per_bit_q || (&empty_q[walk_nibble_q]);
           empty_nibble_q <= walk_nibble_q;
@@ -311,7 +404,7 @@ module coc_seq_dly
         end
         if (walk_last) begin
           walk_active_q <= 1'b0;
-        end else if (walk_per_bit_q && walk_bit_q != LastBit) begin
+        end else if (walk_multi && walk_bit_q != last_lane) begin
           walk_bit_q <= walk_bit_q + 1'b1;
         end else begin
           walk_bit_q <= '0;
@@ -326,8 +419,7 @@ module coc_seq_dly
     if (!rst_ni) begin
       outstanding_q <= '0;
     end else begin
-      outstanding_q <= outstanding_q + OutstandingWidth'(xfer) - OutstandingWidth'(dly_done_i) -
-                       OutstandingWidth'(dly_drop_i);
+      outstanding_q <= outstanding_q + OutstandingWidth'(xfer) - OutstandingWidth'(dly_done_i);
     end
   end
 
@@ -342,13 +434,17 @@ module coc_seq_dly
   // Assertions
   `COC_ASSERT(dly_stable_a, out_valid_q && !xfer && !flush_i |=> out_valid_q && $stable(out_req_q))
   `COC_ASSERT(dly_live_a, dly_valid_o |-> live_i)
+  // A drop comes with its done, so only done retires a write
+  `COC_ASSERT(drop_with_done_a, dly_drop_i |-> dly_done_i)
   `COC_ASSERT(outstanding_no_underflow_a,
-              outstanding_q >= OutstandingWidth'(dly_done_i) + OutstandingWidth'(dly_drop_i))
+              outstanding_q >= OutstandingWidth'(dly_done_i))
   `COC_ASSERT(walk_start_idle_a, walk_start_i |-> !walk_active_q && !out_valid_q)
   `COC_ASSERT(shadow_req_held_a, shadow_rd_req_o && !shadow_rd_gnt_i |=> shadow_rd_req_o && $stable
                                  (shadow_rd_addr_o))
   `COC_ASSERT(result_once_a, result_valid_i |-> !got_q[result_nibble])
   `COC_ASSERT(result_in_range_a, result_valid_i |-> int'(result_i.nibble) < NumNibbles)
+  `COC_ASSERT(follow_commit_a, walk_start_i && walk_follow_i |-> walk_op_i == DLY_OP_COMMIT)
+  `COC_ASSERT(lane_range_a, walk_active_q |-> walk_bit_q <= last_lane)
   `COC_ASSERT_KNOWN(dly_valid_known_a, dly_valid_o)
   `COC_ASSERT_KNOWN(dly_req_known_a, dly_valid_o ? dly_req_o : '0)
   `COC_ASSERT_KNOWN(shadow_req_known_a, shadow_rd_req_o)

@@ -5,7 +5,8 @@
 // centers. Before each step and before the commit group it checks that the
 // work, the slice-end write-back and the epilogue still fit in the slice, and
 // yields otherwise. The eye command of a step is handed over while the next
-// step's scratch writes already run.
+// step's scratch writes already run. Write leveling samples on WR commands
+// only, and its write DQS commits are followed by the nibble's write DQ.
 
 `include "coc_assert.svh"
 
@@ -53,6 +54,7 @@ module coc_seq_sweep
   // Walks
   output logic walk_start_o,
   output dly_op_e walk_op_o,
+  output logic walk_follow_o,
   output logic [CodeWidth-1:0] walk_code_o,
   input  logic walk_idle_i,
   input  logic empty_found_i,
@@ -101,7 +103,8 @@ module coc_seq_sweep
     SW_BURST,
     SW_RESULT,
     SW_FINISH_CHECK,
-    SW_COMMIT
+    SW_COMMIT,
+    SW_FOLLOW
   } sweep_state_e;
 
   sweep_state_e state_q, state_d;
@@ -132,6 +135,9 @@ module coc_seq_sweep
   logic eye_done_q;
 
   logic per_bit;
+  logic gate_pair;
+  logic write_only;
+  logic follow;
   logic [7:0] burst_gap;
   logic fit_step;
   logic fit_commit;
@@ -143,6 +149,12 @@ module coc_seq_sweep
   logic [CostWidth:0] limit_wide;
 
   assign per_bit = (sweep_q.field == DLY_RD_DQ) || (sweep_q.field == DLY_WR_DQ);
+  assign gate_pair = (sweep_q.field == DLY_GATE_COARSE) || (sweep_q.field == DLY_GATE_FINE);
+
+  // Leveling feedback comes from the DQS pulses of WR commands, so its bursts
+  // are WR only, and a write DQS commit moves the nibble's write DQ with it
+  assign write_only = (source_i == CMP_SRC_WLFB);
+  assign follow = write_only && (sweep_q.field == DLY_WR_DQS);
   assign burst_gap = (sweep_q.burst_gap == '0) ? 8'd1 : sweep_q.burst_gap;
 
   // Fit checks from registered needs
@@ -156,13 +168,13 @@ module coc_seq_sweep
     unique case (state_q)
       SW_COST_BURSTS: begin
         burst_cycles_q <= (BurstCyclesWidth'(sweep_q.bursts) * BurstCyclesWidth'(burst_gap)) <<
-                          sweep_q.write_first;
-        writes_q <= per_bit ? PerBitWrites : PerNibbleWrites;
+                          (sweep_q.write_first && !write_only);
+        writes_q <= per_bit ? PerBitWrites : (gate_pair ? PerNibbleWrites << 1 : PerNibbleWrites);
       end
       SW_COST_STEP: begin
         step_cost_q <= (writes_q << 1) + CostWidth'(sweep_q.settle) + CostWidth'(burst_cycles_q) +
                        CostWidth'(data_timeout_i) + StepFixed;
-        commit_cost_q <= (writes_q << 1) + StepFixed;
+        commit_cost_q <= (writes_q << 1) + (follow ? PerBitWrites << 1 : '0) + StepFixed;
       end
       SW_COST_NEED: begin
         step_need_q <= (CostWidth + 1)'(step_cost_q) + (CostWidth + 1)'(writes_q << 1) +
@@ -186,6 +198,7 @@ module coc_seq_sweep
     column_d = column_q;
     walk_start_o = 1'b0;
     walk_op_o = DLY_OP_SCRATCH;
+    walk_follow_o = 1'b0;
     result_clear_o = 1'b0;
     burst_valid_o = 1'b0;
     eye_load_start = 1'b0;
@@ -199,13 +212,13 @@ module coc_seq_sweep
     unique case (state_q)
       SW_IDLE: begin
         if (start_i) begin
-          code_d = start_code_i;
+          code_d  = start_code_i;
           state_d = SW_COST_BURSTS;
         end
       end
       SW_COST_BURSTS: state_d = SW_COST_STEP;
-      SW_COST_STEP: state_d = SW_COST_NEED;
-      SW_COST_NEED: state_d = SW_CHECK;
+      SW_COST_STEP:   state_d = SW_COST_NEED;
+      SW_COST_NEED:   state_d = SW_CHECK;
 
       // Code step, with a start marker to the eye ahead of code zero
       SW_CHECK: begin
@@ -230,13 +243,13 @@ module coc_seq_sweep
       SW_WRITE: begin
         if (walk_idle_i) begin
           settle_d = sweep_q.settle;
-          state_d = SW_SETTLE;
+          state_d  = SW_SETTLE;
         end
       end
       SW_SETTLE: begin
         if (settle_q == '0) begin
           burst_count_d = '0;
-          write_phase_d = sweep_q.write_first;
+          write_phase_d = sweep_q.write_first || write_only;
           column_d = '0;
           state_d = SW_BURST;
         end else begin
@@ -259,7 +272,7 @@ module coc_seq_sweep
               burst_count_d = '0;
               column_d = '0;
               write_phase_d = 1'b0;
-              if (!write_phase_q) begin
+              if (!write_phase_q || write_only) begin
                 state_d = SW_RESULT;
               end
             end
@@ -296,7 +309,26 @@ module coc_seq_sweep
       SW_COMMIT: begin
         walk_op_o = DLY_OP_COMMIT;
         if (eye_done_q && !eye_valid_q && walk_idle_i) begin
-          code_d = '0;
+          if (follow) begin
+            walk_start_o = 1'b1;
+            walk_follow_o = 1'b1;
+            state_d = SW_FOLLOW;
+          end else begin
+            code_d  = '0;
+            state_d = SW_IDLE;
+            if (empty_found_i) begin
+              fail_o = 1'b1;
+              fail_cause_o = empty_dead_i ? ERR_DEAD_LANE : ERR_EMPTY_EYE;
+            end else begin
+              done_o = 1'b1;
+            end
+          end
+        end
+      end
+      SW_FOLLOW: begin
+        walk_op_o = DLY_OP_COMMIT;
+        if (walk_idle_i) begin
+          code_d  = '0;
           state_d = SW_IDLE;
           if (empty_found_i) begin
             fail_o = 1'b1;
@@ -314,6 +346,7 @@ module coc_seq_sweep
     if (abort_i) begin
       state_d = SW_IDLE;
       walk_start_o = 1'b0;
+      walk_follow_o = 1'b0;
       burst_valid_o = 1'b0;
       eye_load_start = 1'b0;
       eye_load_code = 1'b0;
@@ -322,7 +355,7 @@ module coc_seq_sweep
       done_o = 1'b0;
       yield_o = 1'b0;
       fail_o = 1'b0;
-      code_d = (state_q == SW_COMMIT) ? '0 : code_q;
+      code_d = (state_q inside {SW_COMMIT, SW_FOLLOW}) ? '0 : code_q;
     end
   end
 
@@ -426,7 +459,7 @@ module coc_seq_sweep
         end else if (eye_load_start) begin
           eye_cmd_q.op <= EYE_OP_START;
         end else begin
-          eye_cmd_q.op <= EYE_OP_CODE;
+          eye_cmd_q.op   <= EYE_OP_CODE;
           eye_cmd_q.code <= code_t'(code_q[CodeWidth-1:0]);
         end
       end
@@ -459,7 +492,7 @@ module coc_seq_sweep
   assign field_o = sweep_q.field;
   assign code_o = code_q;
   assign walk_code_o = code_q[CodeWidth-1:0];
-  assign result_capture_o = (state_q == SW_COMMIT) || finish_open_q;
+  assign result_capture_o = (state_q inside {SW_COMMIT, SW_FOLLOW}) || finish_open_q;
 
   // Assertions
   `COC_ASSERT(eye_stable_a, eye_valid_o && !eye_ready_i |=> eye_valid_o && $stable(eye_cmd_o))

@@ -23,6 +23,22 @@ package coc_plant_pkg;
     byte unsigned pattern_low_addr = 8'd26;
     byte unsigned pattern_high_addr = 8'd27;
 
+    // read DQS drift per nibble: the eye and the phase-detector target move by
+    // drift_sign steps every drift_period cycles, shifted by drift_offset cycles
+    int unsigned drift_period = 0;
+    int drift_sign[MaxNibbles];
+    int unsigned drift_offset[MaxNibbles];
+    longint unsigned drift_origin = 0;
+
+    // phase detector, read DQS target per nibble before drift
+    bit pd_model = 1'b0;
+    int pd_target[MaxNibbles];
+    int unsigned pd_live_pct = 100;
+    int unsigned pd_late_min = 12;
+    int unsigned pd_late_max = 15;
+
+    rng_stream rng;
+
     int unsigned read_latency = 24;
     int unsigned settle_cycles = 0;
     int unsigned trcd_cycles = 0;
@@ -73,6 +89,12 @@ package coc_plant_pkg;
         eye_jitter[r][d] = 1'b1;
       end
       foreach (commands[k]) commands[k] = 0;
+      foreach (drift_sign[n]) begin
+        drift_sign[n] = 1;
+        drift_offset[n] = 0;
+        pd_target[n] = 0;
+      end
+      rng = new(subch_index + 1);
       delay_writes = 0;
       reads_in_training = 0;
       errors = 0;
@@ -91,7 +113,22 @@ package coc_plant_pkg;
       return {mr[rank][pattern_high_addr], mr[rank][pattern_low_addr]};
     endfunction
 
-    // One read of one DQ: does it return good data at its current code
+    // Steps the eye and the DQS target of one nibble have drifted by
+    function int drift(int unsigned nibble);
+      longint unsigned age;
+      if (drift_period == 0 || cycle < drift_origin) return 0;
+      age = cycle - drift_origin + drift_offset[nibble];
+      return drift_sign[nibble] * int'(age / drift_period);
+    endfunction
+
+    // Code at the PHY, zero until first written
+    function int phy_code(int unsigned rank, int unsigned nibble, int unsigned bit_index,
+                          dly_field_e field);
+      return code_written[rank][nibble][bit_index][field] ?
+             int'(code[rank][nibble][bit_index][field]) : 0;
+    endfunction
+
+    // One read of one DQ: does it sample good data at its DQ plus DQS phase
     function bit read_passes(int unsigned rank, int unsigned dq);
       int nibble;
       int bit_index;
@@ -100,16 +137,44 @@ package coc_plant_pkg;
       int right;
       nibble = dq / BitsPerNibble;
       bit_index = dq % BitsPerNibble;
-      if (!code_written[rank][nibble][bit_index][DLY_RD_DQ]) return 1'b0;
-      delta = circ_diff(int'(code[rank][nibble][bit_index][DLY_RD_DQ]), eye_center[rank][dq],
-                        num_codes);
+      delta = circ_diff(phy_code(rank, nibble, bit_index, DLY_RD_DQ) +
+                        phy_code(rank, nibble, 0, DLY_RD_DQS),
+                        eye_center[rank][dq] + drift(nibble), num_codes);
       left = eye_half[rank][dq];
       right = eye_half[rank][dq];
       if (eye_jitter[rank][dq]) begin
-        left += int'($urandom % 3) - 1;
-        right += int'($urandom % 3) - 1;
+        left += int'(rng.next() % 3) - 1;
+        right += int'(rng.next() % 3) - 1;
       end
       return (delta >= -left) && (delta <= right);
+    endfunction
+
+    // Read DQS error of a nibble in steps, positive when DQS needs more delay
+    function int dqs_error(int unsigned nibble);
+      return circ_diff(pd_target[nibble] + drift(nibble),
+                       phy_code(0, nibble, 0, DLY_RD_DQS), num_codes);
+    endfunction
+
+    // Early and late counts of one cycle of live reads on rank 0
+    function void pd_sample(output bit valid, output logic [MaxNibbles-1:0][3:0] early,
+                            output logic [MaxNibbles-1:0][3:0] late);
+      valid = rng.percent(pd_live_pct);
+      early = '0;
+      late = '0;
+      for (int n = 0; n < num_nibbles; n++) begin
+        int error;
+        error = pd_model ? dqs_error(n) : 0;
+        if (error > 0) begin
+          late[n] = 4'(rng.range(pd_late_min, pd_late_max));
+          early[n] = 4'(rng.range(0, 1));
+        end else if (error < 0) begin
+          early[n] = 4'(rng.range(pd_late_min, pd_late_max));
+          late[n] = 4'(rng.range(0, 1));
+        end else begin
+          early[n] = 4'(rng.range(0, 7));
+          late[n] = 4'(rng.range(0, 7));
+        end
+      end
     endfunction
 
     function int memory_key(cmd_t cmd);
@@ -126,13 +191,13 @@ package coc_plant_pkg;
       data = '0;
       if (!training) begin
         if (memory.exists(memory_key(cmd))) data = memory[memory_key(cmd)];
-        else for (int i = 0; i < num_bits * BeatsPerBurst; i++) data[i] = 1'($urandom);
+        else for (int i = 0; i < num_bits * BeatsPerBurst; i++) data[i] = 1'(rng.next());
       end
       for (int d = 0; d < num_bits; d++) begin
         bit good;
         good = read_passes(cmd.rank, d);
         for (int b = 0; b < BeatsPerBurst; b++) begin
-          if (!good) data[b * num_bits + d] = 1'($urandom);
+          if (!good) data[b * num_bits + d] = 1'(rng.next());
           else if (training) data[b * num_bits + d] = pattern[b] ^ 1'(d % 2);
         end
       end
@@ -251,6 +316,9 @@ module coc_plant
   input  logic dly_ready_i,
   input  dly_write_t dly_write_i,
 
+  input  logic mstr_req_i,
+  input  logic mstr_ack_i,
+
   output logic rd_valid_o,
   output logic [DataWidth-1:0] rd_data_o,
   output logic wl_valid_o,
@@ -279,10 +347,22 @@ module coc_plant
       end
     end
 
-    // balanced phase-detector noise from live reads
-    pd_valid_o <= 1'($urandom);
-    pd_early_o <= (NumNibbles * PdCountWidth)'({$urandom, $urandom}) & {NumNibbles{4'h3}};
-    pd_late_o <= (NumNibbles * PdCountWidth)'({$urandom, $urandom}) & {NumNibbles{4'h3}};
+    // live reads only outside the PHY-master window
+    if (model != null && !mstr_req_i && !mstr_ack_i) begin
+      bit valid;
+      logic [MaxNibbles-1:0][3:0] early;
+      logic [MaxNibbles-1:0][3:0] late;
+      model.pd_sample(valid, early, late);
+      pd_valid_o <= valid;
+      for (int n = 0; n < NumNibbles; n++) begin
+        pd_early_o[n] <= early[n];
+        pd_late_o[n] <= late[n];
+      end
+    end else begin
+      pd_valid_o <= 1'b0;
+      pd_early_o <= '0;
+      pd_late_o <= '0;
+    end
   end
 
   // Not modelled yet

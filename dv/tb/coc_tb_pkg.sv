@@ -55,13 +55,47 @@ package coc_tb_pkg;
     return (d < 0) ? -d : d;
   endfunction
 
+  // Random stream of its own, so that one subchannel's draws never shift another's
+  class rng_stream;
+    int unsigned state;
+
+    function new(int unsigned seed = 1);
+      reseed(seed);
+    endfunction
+
+    function void reseed(int unsigned seed);
+      state = seed * 32'h9E37_79B9 + 32'h7F4A_7C15;
+      if (state == 0) state = 32'h1234_5678;
+      void'(next());
+      void'(next());
+    endfunction
+
+    // xorshift32
+    function int unsigned next();
+      state ^= state << 13;
+      state ^= state >> 17;
+      state ^= state << 5;
+      return state;
+    endfunction
+
+    function int unsigned range(int unsigned lo, int unsigned hi);
+      return (hi <= lo) ? lo : lo + (next() % (hi - lo + 1));
+    endfunction
+
+    function bit percent(int unsigned pct);
+      return (next() % 100) < pct;
+    endfunction
+  endclass
+
   // Memory-controller side of one DFI handshake
   typedef enum int {
     MC_GOOD,
     MC_DELAY,
-    MC_REFUSE,
+    MC_STICK_LOW,
     MC_DROP_EARLY,
-    MC_STICK
+    MC_STICK_HIGH,
+    MC_LATE,
+    MC_CHAOS
   } mc_mode_e;
 
   class mc_cfg;
@@ -73,9 +107,37 @@ package coc_tb_pkg;
     int unsigned delay_cycles = 1000;
     int unsigned drop_after = 100;
 
+    // late acknowledge after a withdrawal, in cycles after the first low request cycle
+    int unsigned late_delay = 1;
+    int unsigned late_hold = 4;
+
+    // percent of cycles with the acknowledge high in the chaos mode
+    int unsigned chaos_pct = 10;
+
+    // set by a test to drop a held acknowledge at the next edge
+    bit drop_now;
+
+    rng_stream rng;
+
     int unsigned grants;
     int unsigned releases;
     int unsigned withdrawn;
+    int unsigned crossed;
+    int unsigned drops;
+
+    function new();
+      rng = new(1);
+      clear_counts();
+    endfunction
+
+    function void clear_counts();
+      grants = 0;
+      releases = 0;
+      withdrawn = 0;
+      crossed = 0;
+      drops = 0;
+      drop_now = 1'b0;
+    endfunction
   endclass
 
   mc_cfg mstr_mc[MaxSubch];
@@ -84,6 +146,10 @@ package coc_tb_pkg;
   // Backpressure, percent of cycles with ready high
   int unsigned cmd_ready_pct = 100;
   int unsigned dly_ready_pct = 100;
+
+  // Ready override for directed cases: 0 random, 1 held low, 2 held high
+  int unsigned dly_ready_force = 0;
+  rng_stream backpressure_rng = new(1);
 
   // Eye rule on the circle of codes
   typedef struct {

@@ -7,6 +7,7 @@ module coc_tb_top
   import coc_plant_pkg::*;
   import coc_tlm_pkg::*;
   import coc_tb_env_pkg::*;
+  import coc_tb_tests_pkg::*;
 #(
   parameter int unsigned NumSubch = 8,
   parameter int unsigned NumNibbles = 10,
@@ -131,6 +132,8 @@ module coc_tb_top
       .dly_valid_i(dly_valid),
       .dly_ready_i(dly_ready),
       .dly_write_i(dly_write),
+      .mstr_req_i(phymstr_req[s]),
+      .mstr_ack_i(phymstr_ack[s]),
       .rd_valid_o(rd_valid[s]),
       .rd_data_o(rd_data[s]),
       .wl_valid_o(wl_valid[s]),
@@ -155,8 +158,10 @@ module coc_tb_top
 
   // Backpressure
   always @(posedge clk) begin
-    cmd_ready <= ($urandom % 100) < cmd_ready_pct;
-    dly_ready <= ($urandom % 100) < dly_ready_pct;
+    cmd_ready <= backpressure_rng.percent(cmd_ready_pct);
+    if (dly_ready_force == 1) dly_ready <= 1'b0;
+    else if (dly_ready_force == 2) dly_ready <= 1'b1;
+    else dly_ready <= backpressure_rng.percent(dly_ready_pct);
   end
 
   coc_tlm #(
@@ -246,7 +251,7 @@ module coc_tb_top
     string name;
     int unsigned seed;
     apb_driver apb;
-    tb_env env;
+    tb_tests env;
 
     if (!$value$plusargs("test=%s", name)) name = "none";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -259,6 +264,7 @@ module coc_tb_top
       mstr_mc[s] = new();
       upd_mc[s] = new();
     end
+    backpressure_rng.reseed(seed);
     tlm_model = new(NumSubch, NumRanks, NumNibbles, NumCodes);
     apb = new(apb_bus);
     apb.idle();

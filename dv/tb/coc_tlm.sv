@@ -174,6 +174,202 @@ package coc_tlm_pkg;
 
   rd_center_model tlm_model;
 
+  // The fence flag may follow the cause by a register stage or two. This is our
+  // assumption, since the specification gives the cycle of the fence but not of the flag.
+  localparam int unsigned FenceFlagLatency = 2;
+
+  // The specification's bound from a missed acknowledge change to the fence
+  localparam int unsigned FenceBound = 2048;
+
+  // Event that starts the clock of a predicted fence
+  typedef enum int {
+    REF_MSTR_RISE,
+    REF_MSTR_FALL,
+    REF_UPD_FALL,
+    REF_MSTR_ACK_DROP,
+    REF_UPD_ACK_RISE
+  } fence_ref_e;
+
+  // Predicted fences: which subchannel, which cause, and the latest cycle of the flag
+  class fence_model;
+    int unsigned num_subch;
+    bit armed[MaxSubch];
+    fence_ref_e reference[MaxSubch];
+    err_cause_e cause[MaxSubch];
+    int unsigned allowance[MaxSubch];
+    longint ref_cycle[MaxSubch];
+    longint deadline[MaxSubch];
+    longint fence_cycle[MaxSubch];
+    bit fenced_q[MaxSubch];
+    bit mstr_req_q[MaxSubch];
+    bit mstr_ack_q[MaxSubch];
+    bit upd_req_q[MaxSubch];
+    bit upd_ack_q[MaxSubch];
+    string error;
+
+    function new(int unsigned subchs);
+      num_subch = subchs;
+      clear();
+    endfunction
+
+    function void clear();
+      for (int s = 0; s < MaxSubch; s++) begin
+        armed[s] = 1'b0;
+        ref_cycle[s] = -1;
+        deadline[s] = -1;
+        fence_cycle[s] = -1;
+        fenced_q[s] = 1'b0;
+        mstr_req_q[s] = 1'b0;
+        mstr_ack_q[s] = 1'b0;
+        upd_req_q[s] = 1'b0;
+        upd_ack_q[s] = 1'b0;
+      end
+      error = "";
+    endfunction
+
+    // The fence must follow the next reference event within the allowance
+    function void predict(int unsigned subch, err_cause_e fence_cause, fence_ref_e ref_event,
+                          int unsigned ref_allowance);
+      armed[subch] = 1'b1;
+      cause[subch] = fence_cause;
+      reference[subch] = ref_event;
+      allowance[subch] = ref_allowance;
+      ref_cycle[subch] = -1;
+      deadline[subch] = -1;
+      fence_cycle[subch] = -1;
+    endfunction
+
+    function void complain(string what);
+      if (error == "") error = what;
+    endfunction
+
+    function longint latency(int unsigned subch);
+      return (fence_cycle[subch] < 0 || ref_cycle[subch] < 0) ? -1 :
+             fence_cycle[subch] - ref_cycle[subch];
+    endfunction
+
+    function void sample(longint cycle, logic [MaxSubch-1:0] mstr_req,
+                         logic [MaxSubch-1:0] mstr_ack, logic [MaxSubch-1:0] upd_req,
+                         logic [MaxSubch-1:0] upd_ack, logic [MaxSubch-1:0] fenced);
+      for (int s = 0; s < num_subch; s++) begin
+        if (armed[s] && ref_cycle[s] < 0) begin
+          bit seen;
+          case (reference[s])
+            REF_MSTR_RISE: seen = mstr_req[s] && !mstr_req_q[s];
+            REF_MSTR_FALL: seen = !mstr_req[s] && mstr_req_q[s];
+            REF_UPD_FALL: seen = !upd_req[s] && upd_req_q[s];
+            REF_MSTR_ACK_DROP: seen = !mstr_ack[s] && mstr_ack_q[s] && mstr_req[s];
+            REF_UPD_ACK_RISE: seen = upd_ack[s] && !upd_ack_q[s];
+            default: seen = 1'b0;
+          endcase
+          if (seen) begin
+            ref_cycle[s] = cycle;
+            deadline[s] = cycle + allowance[s] + FenceFlagLatency;
+          end
+        end
+
+        if (fenced[s] && !fenced_q[s]) begin
+          if (!armed[s])
+            complain($sformatf("subch %0d fenced at cycle %0d with no fence predicted", s, cycle));
+          else if (ref_cycle[s] < 0)
+            complain($sformatf("subch %0d fenced at cycle %0d before its cause (%s)", s, cycle,
+                               reference[s].name()));
+          else fence_cycle[s] = cycle;
+          armed[s] = 1'b0;
+        end
+
+        if (armed[s] && deadline[s] >= 0 && cycle > deadline[s])
+          complain($sformatf("subch %0d not fenced by cycle %0d (%s at cycle %0d, allowance %0d)",
+                             s, deadline[s], reference[s].name(), ref_cycle[s], allowance[s]));
+
+        fenced_q[s] = fenced[s];
+        mstr_req_q[s] = mstr_req[s];
+        mstr_ack_q[s] = mstr_ack[s];
+        upd_req_q[s] = upd_req[s];
+        upd_ack_q[s] = upd_ack[s];
+      end
+    endfunction
+  endclass
+
+  // One delay write as seen at the port
+  typedef struct {
+    longint cycle;
+    int unsigned rank;
+    int unsigned nibble;
+    int unsigned bit_sel;
+    dly_field_e field;
+    int unsigned code;
+    bit tracking;
+  } port_write_t;
+
+  // What a run leaves on each subchannel, kept to compare a faulty run with a clean one
+  class run_record;
+    port_write_t writes[MaxSubch][$];
+    int unsigned tracking_writes[MaxSubch];
+    int unsigned update_count[MaxSubch];
+    int unsigned refusal_count[MaxSubch];
+    logic [31:0] status_before[MaxSubch];
+    logic [31:0] status_after[MaxSubch];
+    int unsigned final_code[MaxSubch][MaxRanks][MaxNibbles];
+    longint start_cycle;
+
+    function new();
+      for (int s = 0; s < MaxSubch; s++) begin
+        tracking_writes[s] = 0;
+        update_count[s] = 0;
+        refusal_count[s] = 0;
+      end
+    endfunction
+
+    function void add(int unsigned subch, port_write_t write);
+      writes[subch].push_back(write);
+      if (write.tracking) tracking_writes[subch]++;
+    endfunction
+
+    // Codes, queues and update counts of one subchannel against a clean run
+    function string compare(run_record clean, int unsigned subch, int unsigned ranks,
+                            int unsigned nibbles);
+      int unsigned common;
+      if (tracking_writes[subch] * 100 <= clean.tracking_writes[subch] * 99 &&
+          clean.tracking_writes[subch] != 0)
+        return $sformatf("subch %0d: %0d tracking writes against %0d in the clean run", subch,
+                         tracking_writes[subch], clean.tracking_writes[subch]);
+      if (clean.tracking_writes[subch] == 0)
+        return $sformatf("subch %0d: no tracking writes in the clean run", subch);
+      if (status_before[subch][13:8] != clean.status_before[subch][13:8] ||
+          status_after[subch][13:8] != clean.status_after[subch][13:8] ||
+          status_after[subch][13:8] != status_before[subch][13:8])
+        return $sformatf("subch %0d: queue levels 0x%02h then 0x%02h, clean run 0x%02h then 0x%02h",
+                         subch, status_before[subch][13:8], status_after[subch][13:8],
+                         clean.status_before[subch][13:8], clean.status_after[subch][13:8]);
+      // code sequence of every rank, nibble and field, so that a move landing one batch
+      // later is not taken for a different code
+      for (int r = 0; r < ranks; r++) begin
+        for (int n = 0; n < nibbles; n++) begin
+          int unsigned mine[$];
+          int unsigned theirs[$];
+          foreach (writes[subch][i])
+            if (writes[subch][i].rank == r && writes[subch][i].nibble == n &&
+                writes[subch][i].tracking)
+              mine.push_back(writes[subch][i].code);
+          foreach (clean.writes[subch][i])
+            if (clean.writes[subch][i].rank == r && clean.writes[subch][i].nibble == n &&
+                clean.writes[subch][i].tracking)
+              theirs.push_back(clean.writes[subch][i].code);
+          common = (mine.size() < theirs.size()) ? mine.size() : theirs.size();
+          for (int i = 0; i < common; i++)
+            if (mine[i] != theirs[i])
+              return $sformatf("subch %0d rank %0d nibble %0d: move %0d wrote %0d, clean run %0d",
+                               subch, r, n, i, mine[i], theirs[i]);
+          if (int'(theirs.size()) - int'(mine.size()) > 1)
+            return $sformatf("subch %0d rank %0d nibble %0d: %0d moves, clean run %0d", subch, r,
+                             n, mine.size(), theirs.size());
+        end
+      end
+      return "";
+    endfunction
+  endclass
+
 endpackage
 
 module coc_tlm

@@ -1,0 +1,1100 @@
+// Fencing, recovery, crossed grants and engine sharing across subchannels
+
+package coc_tb_tests_pkg;
+  import coc_pkg::*;
+  import coc_tb_pkg::*;
+  import coc_apb_pkg::*;
+  import coc_plant_pkg::*;
+  import coc_tlm_pkg::*;
+  import coc_tb_env_pkg::*;
+
+  // Tracking runs
+  localparam int unsigned DriftPeriod = 10000;
+  localparam int unsigned TrackInterval = 1024;
+  localparam int unsigned BringUpCycles = 160000;
+  localparam int unsigned MeasureCycles = 240000;
+
+  // Fairness targets of the requirements
+  localparam int unsigned FairWindow = 262144;
+  localparam int unsigned FairExtra = 32768;
+  localparam int unsigned WaitBound = 40000;
+
+  // "Within 5%" is read as the share of engine cycles being within 0.05 of the weight's
+  // share, which is how the specification's fairness condition derives its 13,107 cycles.
+  localparam real FairTolerance = 0.05;
+
+  typedef enum int {
+    FAULT_NONE,
+    FAULT_MSTR_STUCK_LOW,
+    FAULT_MSTR_STUCK_HIGH,
+    FAULT_UPD_STUCK_LOW,
+    FAULT_UPD_STUCK_HIGH,
+    FAULT_UPD_REFUSED_LONG
+  } fault_e;
+
+  class tb_tests extends tb_env;
+    fence_model fences;
+    run_record record;
+    longint now;
+
+    // observation of one subchannel in directed cases
+    int unsigned focus;
+    bit in_window_write_error;
+    string observe_error;
+    longint upd_fall_cycle;
+    longint upd_ack_rise_cycle;
+    int unsigned crossed_writes;
+    longint mstr_rise_count[MaxSubch];
+    longint last_ack_high;
+    bit mstr_req_q[MaxSubch];
+    bit mstr_ack_q[MaxSubch];
+    bit upd_req_q[MaxSubch];
+    bit upd_ack_q[MaxSubch];
+
+    // cleanup after recovery
+    bit watch_cleanup;
+    int unsigned committed[MaxBits];
+    bit restored[MaxBits];
+    int unsigned restored_count;
+    int unsigned cleanup_bad_writes;
+    string cleanup_error;
+
+    // PHY state at the end of the first window after recovery
+    bit window_closed;
+    int window_end_code[MaxBits];
+    bit window_in_training;
+
+    // engine sharing
+    bit fair_on;
+    byte unsigned occupancy[];
+    int unsigned fair_head;
+    longint fair_samples;
+    int unsigned share_cycles[MaxSubch];
+    real worst_share_error;
+    longint worst_share_cycle;
+    int unsigned worst_share_subch;
+    bit job_active[MaxSubch];
+    longint wait_start[MaxSubch];
+    longint largest_wait;
+    int unsigned largest_wait_subch;
+
+    // addresses chosen once per test, reused by every run
+    byte unsigned rtm_address;
+    byte unsigned pattern_low_address;
+    byte unsigned pattern_high_address;
+    longint run_origin;
+
+    // long refusal
+    int unsigned refused_error;
+    bit refused_moves_held;
+    longint regrant_cycle;
+    longint retrain_first_wait;
+
+    // tracking steps
+    int unsigned step_limit;
+    int unsigned step_violations;
+    string first_step_violation;
+
+    function new(virtual coc_tb_if bus, apb_driver driver, rd_center_model model,
+                 int unsigned subchs, int unsigned nibbles, int unsigned ranks,
+                 int unsigned width);
+      super.new(bus, driver, model, subchs, nibbles, ranks, width);
+      fences = new(subchs);
+      record = null;
+      now = 0;
+      focus = 0;
+      fair_on = 1'b0;
+      watch_cleanup = 1'b0;
+      step_limit = 1;
+      clear_observations();
+    endfunction
+
+    function void clear_observations();
+      observe_error = "";
+      upd_fall_cycle = -1;
+      upd_ack_rise_cycle = -1;
+      crossed_writes = 0;
+      last_ack_high = -1;
+      step_violations = 0;
+      first_step_violation = "";
+      for (int s = 0; s < MaxSubch; s++) begin
+        mstr_rise_count[s] = 0;
+        mstr_req_q[s] = 1'b0;
+        mstr_ack_q[s] = 1'b0;
+        upd_req_q[s] = 1'b0;
+        upd_ack_q[s] = 1'b0;
+      end
+    endfunction
+
+    // Test steps run two time units past the edge, after the observer at one
+    // Subchannel under test, drawn from the seed unless +victim= names it
+    function int unsigned pick_victim();
+      int unsigned chosen;
+      chosen = urange(0, num_subch - 1);
+      if ($value$plusargs("victim=%d", chosen)) chosen = chosen % num_subch;
+      return chosen;
+    endfunction
+
+    // Backpressure, overridden by +cmd_ready_pct= and +dly_ready_pct= when given
+    function void set_backpressure(int unsigned cmd_pct, int unsigned dly_pct);
+      cmd_ready_pct = cmd_pct;
+      dly_ready_pct = dly_pct;
+      void'($value$plusargs("cmd_ready_pct=%d", cmd_ready_pct));
+      void'($value$plusargs("dly_ready_pct=%d", dly_ready_pct));
+      $display("backpressure: command ready %0d%%, delay ready %0d%%", cmd_ready_pct,
+               dly_ready_pct);
+    endfunction
+
+    task tick();
+      @(posedge vif.clk);
+      #2;
+    endtask
+
+    task ticks(int unsigned count);
+      repeat (count) tick();
+    endtask
+
+    function void complain(string what);
+      if (observe_error == "") observe_error = $sformatf("cycle %0d: %s", now, what);
+    endfunction
+
+    function void observe_write();
+      port_write_t write;
+      int unsigned s;
+      int unsigned bit_index;
+      s = vif.dly_write.subch;
+      if (s >= num_subch) return;
+      write.cycle = now;
+      write.rank = vif.dly_write.rank;
+      write.nibble = vif.dly_write.nibble;
+      write.bit_sel = vif.dly_write.bit_sel;
+      write.field = vif.dly_write.field;
+      write.code = vif.dly_write.code;
+      write.tracking = vif.phyupd_req[s] && vif.phyupd_ack[s];
+      if (!(vif.phyupd_req[s] && vif.phyupd_ack[s]) && !(vif.phymstr_req[s] && vif.phymstr_ack[s]))
+        complain($sformatf("delay write of subch %0d outside its windows", s));
+      if (s == focus && !vif.phyupd_req[s] && vif.phyupd_ack[s]) crossed_writes++;
+
+      // step limit of tracking, against the code the PHY holds before this write
+      if (write.tracking && write.field == DLY_RD_DQS && plants[s] != null) begin
+        int previous;
+        previous = plants[s].phy_code(write.rank, write.nibble, 0, DLY_RD_DQS);
+        if (circ_dist(int'(write.code), previous, num_codes) > int'(step_limit)) begin
+          step_violations++;
+          if (first_step_violation == "")
+            first_step_violation = $sformatf(
+                "cycle %0d: subch %0d rank %0d nibble %0d read DQS moved from %0d to %0d",
+                now, s, write.rank, write.nibble, previous, write.code);
+        end
+      end
+
+      // the cleanup restores every read DQ code of the dirty rank to its committed value
+      if (watch_cleanup && s == focus && write.rank == 0 && write.field == DLY_RD_DQ) begin
+        int unsigned dq;
+        dq = write.nibble * BitsPerNibble + write.bit_sel;
+        if (!restored[dq]) begin
+          if (write.code != committed[dq]) begin
+            cleanup_bad_writes++;
+            if (cleanup_error == "")
+              cleanup_error = $sformatf("cycle %0d: first read DQ write of dq %0d after recovery carries %0d, committed %0d",
+                                        now, dq, write.code, committed[dq]);
+          end
+          restored[dq] = 1'b1;
+          restored_count++;
+        end
+      end
+
+      if (record != null) record.add(s, write);
+    endfunction
+
+    function void observe_sharing();
+      byte unsigned mask;
+      mask = 0;
+      for (int s = 0; s < num_subch; s++) begin
+        bit busy_engine;
+        busy_engine = vif.phymstr_req[s] || vif.phymstr_ack[s];
+        if (busy_engine) mask |= byte'(1 << s);
+
+        // waits of active jobs, to the first slice and between slices
+        if (job_active[s]) begin
+          if (vif.phymstr_req[s] && !mstr_req_q[s]) begin
+            if (wait_start[s] >= 0 && now - wait_start[s] > largest_wait) begin
+              largest_wait = now - wait_start[s];
+              largest_wait_subch = s;
+            end
+            wait_start[s] = -1;
+          end
+          if (!vif.phymstr_ack[s] && mstr_ack_q[s] && !vif.phymstr_req[s]) wait_start[s] = now;
+        end
+      end
+
+      // sliding window of engine occupancy
+      if (fair_samples >= FairWindow) begin
+        byte unsigned old;
+        old = occupancy[fair_head];
+        for (int s = 0; s < num_subch; s++) if (old[s]) share_cycles[s]--;
+      end
+      occupancy[fair_head] = mask;
+      for (int s = 0; s < num_subch; s++) if (mask[s]) share_cycles[s]++;
+      fair_head = (fair_head + 1) % FairWindow;
+      fair_samples++;
+      if (fair_samples >= FairWindow) begin
+        int unsigned total;
+        total = 0;
+        for (int s = 0; s < num_subch; s++) total += share_cycles[s];
+        if (total != 0) begin
+          for (int s = 0; s < num_subch; s++) begin
+            real error;
+            error = real'(share_cycles[s]) / real'(total) - 1.0 / real'(num_subch);
+            if (error < 0) error = -error;
+            if (error > worst_share_error) begin
+              worst_share_error = error;
+              worst_share_cycle = now;
+              worst_share_subch = s;
+            end
+          end
+        end
+      end
+    endfunction
+
+    function void observe();
+      now++;
+      if (!vif.rst_n) return;
+      fences.sample(now, vif.phymstr_req, vif.phymstr_ack, vif.phyupd_req, vif.phyupd_ack,
+                    vif.fenced);
+      if (vif.dly_valid && vif.dly_ready) observe_write();
+      for (int s = 0; s < num_subch; s++)
+        if (vif.phymstr_req[s] && !mstr_req_q[s]) mstr_rise_count[s]++;
+      if (!vif.phyupd_req[focus] && upd_req_q[focus]) upd_fall_cycle = now;
+      if (vif.phyupd_ack[focus] && !upd_ack_q[focus]) upd_ack_rise_cycle = now;
+      if (vif.phymstr_ack[focus] || vif.phyupd_ack[focus]) last_ack_high = now;
+      if (fair_on) observe_sharing();
+      for (int s = 0; s < num_subch; s++) begin
+        mstr_req_q[s] = vif.phymstr_req[s];
+        mstr_ack_q[s] = vif.phymstr_ack[s];
+        upd_req_q[s] = vif.phyupd_req[s];
+        upd_ack_q[s] = vif.phyupd_ack[s];
+      end
+    endfunction
+
+    task observer();
+      forever begin
+        @(posedge vif.clk);
+        #1;
+        observe();
+        if (fences.error != "") tb_fail(fences.error);
+        if (observe_error != "") tb_fail(observe_error);
+        if (step_violations != 0) tb_fail(first_step_violation);
+      end
+    endtask
+
+    // Fresh plants and controllers with streams drawn from the seed alone, so that a
+    // second run of a test repeats the first one cycle for cycle until a fault differs
+    task start_run(int unsigned run_index);
+      apb.idle();
+      vif.rst_n <= 1'b0;
+
+      // controllers finish what the last run left open before their streams restart
+      for (int s = 0; s < MaxSubch; s++) begin
+        mstr_mc[s].mode = MC_GOOD;
+        upd_mc[s].mode = MC_GOOD;
+      end
+      ticks(64);
+      for (int s = 0; s < MaxSubch; s++) begin
+        plants[s] = new(s, num_ranks, num_nibbles, num_codes);
+        plants[s].rng.reseed(test_seed * 131 + s * 7 + 1);
+        plants[s].read_latency = 12;
+        plants[s].rtm_addr = rtm_address;
+        plants[s].rtm_mask = 8'h01;
+        plants[s].pattern_low_addr = pattern_low_address;
+        plants[s].pattern_high_addr = pattern_high_address;
+        plants[s].settle_cycles = setup.settle;
+        plants[s].trcd_cycles = setup.trcd;
+        mstr_mc[s] = new();
+        mstr_mc[s].rng.reseed(test_seed * 257 + s * 2 + 11);
+        upd_mc[s] = new();
+        upd_mc[s].rng.reseed(test_seed * 257 + s * 2 + 12);
+      end
+      backpressure_rng.reseed(test_seed * 17 + 5);
+      dly_ready_force = 0;
+      fences.clear();
+      clear_observations();
+      record = null;
+      ticks(8);
+      vif.rst_n <= 1'b1;
+      tick();
+      run_origin = now;
+      wait_init_done();
+    endtask
+
+    task choose_addresses();
+      choose_rd_setup();
+      setup.bursts = 2;
+      setup.burst_gap = 2;
+      setup.settle = 2;
+      setup.trcd = 8;
+      setup.trp = 4;
+      setup.tmrd = 4;
+      tlm.set_sweep(setup.pattern, setup.threshold, setup.bursts, setup.hyst);
+      rtm_address = plants[0].rtm_addr;
+      pattern_low_address = plants[0].pattern_low_addr;
+      pattern_high_address = plants[0].pattern_high_addr;
+    endtask
+
+    task program_tables(dly_field_e field);
+      int unsigned entry;
+      apb.write(mr_addr(setup.rtm_index), {16'h0, 8'h01, rtm_address});
+      apb.write(mr_addr(setup.pattern_low_index), {16'h0, setup.pattern[7:0],
+                                                   pattern_low_address});
+      apb.write(mr_addr(setup.pattern_high_index), {16'h0, setup.pattern[15:8],
+                                                    pattern_high_address});
+      apb.write(mr_addr(setup.exit_index), {16'h0, 8'h00, rtm_address});
+      for (int kind = 0; kind < NumKinds; kind++) write_step(kind, 0, step_end());
+      entry = 0;
+      write_step(KIND_RD_CENTER, entry++, step_mrw(setup.rtm_index, setup.tmrd));
+      write_step(KIND_RD_CENTER, entry++, step_mrw(setup.pattern_low_index, setup.tmrd));
+      write_step(KIND_RD_CENTER, entry++, step_mrw(setup.pattern_high_index, setup.tmrd));
+      write_step(KIND_RD_CENTER, entry++, step_cmd(CMD_ACT, 1'b0, setup.bank, setup.row,
+                                                   setup.trcd));
+      write_step(KIND_RD_CENTER, entry++, step_sweep(field, 1'b0, 1'b0, setup.hyst,
+                                                     setup.threshold, setup.bursts,
+                                                     setup.burst_gap, setup.settle,
+                                                     setup.pattern));
+      write_step(KIND_RD_CENTER, entry++, step_epilogue());
+      write_step(KIND_RD_CENTER, entry++, step_cmd(CMD_PRE, 1'b1, 0, 0, setup.trp));
+      write_step(KIND_RD_CENTER, entry++, step_mrw(setup.exit_index, setup.tmrd));
+      write_step(KIND_RD_CENTER, entry++, step_end());
+    endtask
+
+    // Eyes of one nibble share a center, so that a read DQS sweep finds all four bits,
+    // and the phase detector aims at the same center
+    function void make_dqs_eyes(int unsigned subch);
+      for (int n = 0; n < num_nibbles; n++) begin
+        int center;
+        center = int'(plants[subch].rng.range(0, num_codes - 1));
+        for (int r = 0; r < num_ranks; r++)
+          for (int b = 0; b < BitsPerNibble; b++)
+            set_eye(subch, r, n * BitsPerNibble + b, center, int'(ui_codes / 4), 1'b0);
+        plants[subch].pd_target[n] = center;
+        plants[subch].drift_sign[n] = plants[subch].rng.percent(50) ? 1 : -1;
+        plants[subch].drift_offset[n] = plants[subch].rng.range(0, DriftPeriod - 1);
+      end
+      plants[subch].drift_period = DriftPeriod;
+      plants[subch].drift_origin = plants[subch].cycle;
+      plants[subch].pd_model = 1'b1;
+    endfunction
+
+    task submit(int unsigned subch, logic [MaxRanks-1:0] ranks);
+      apb.write(page_addr(subch, PageJobInitial), {20'h0, ranks, 1'b0, 7'(1 << KIND_RD_CENTER)});
+    endtask
+
+    task read_field(int unsigned subch, logic [15:0] offset, output logic [31:0] data);
+      apb.read(page_addr(subch, offset), data);
+    endtask
+
+    task wait_clean(logic [MaxSubch-1:0] pages, int unsigned limit);
+      logic [31:0] data;
+      longint start;
+      start = now;
+      for (int s = 0; s < num_subch; s++) begin
+        if (pages[s]) begin
+          do begin
+            ticks(32);
+            read_field(s, PageStatus, data);
+            if (now - start > limit)
+              tb_fail($sformatf("subch %0d still dirty %0d cycles after the engine enable", s,
+                                limit));
+          end while (data[StDirty]);
+        end
+      end
+    endtask
+
+    task wait_jobs(logic [MaxSubch-1:0] pages, int unsigned count, int unsigned limit);
+      logic [31:0] data;
+      longint start;
+      start = now;
+      for (int s = 0; s < num_subch; s++) begin
+        if (pages[s]) begin
+          do begin
+            ticks(64);
+            read_field(s, PageJobCount, data);
+            if (vif.fenced[s]) tb_fail($sformatf("subch %0d fenced during bring-up", s));
+            if (now - start > limit)
+              tb_fail($sformatf("subch %0d has %0d of %0d jobs done after %0d cycles", s,
+                                data[15:0], count, limit));
+          end while (data[15:0] < count);
+        end
+      end
+    endtask
+
+    // Every page tracking, every read DQS committed on every rank
+    task tracking_bring_up(logic [MaxSubch-1:0] pages, int unsigned ack_timeout,
+                           int unsigned release_timeout, int unsigned upd_timeout);
+      for (int s = 0; s < num_subch; s++) if (pages[s]) make_dqs_eyes(s);
+      program_tables(DLY_RD_DQS);
+      // the quantum must cover the acknowledge timeout, the minimum slice and the allowance
+      apb.write(GlbQuantum, (ack_timeout + 256 + 64 + 3) / 4);
+      for (int s = 0; s < num_subch; s++) begin
+        apb.write(page_addr(s, PageSliceMax), 32'd4096);
+        apb.write(page_addr(s, PageDataTimeout), 32'd128);
+        apb.write(page_addr(s, PageMstrTimeout), {4'h0, 12'(release_timeout), 4'h0,
+                                                 12'(ack_timeout)});
+        apb.write(page_addr(s, PageUpdTimeout), {8'd8, 8'd32, 4'h0, 12'(upd_timeout)});
+        apb.write(page_addr(s, PageTrackGain), {16'h0, 8'd0, 8'd16});
+        apb.write(page_addr(s, PageTrackCtrl), {16'(TrackInterval), 8'h00, 4'd1, 4'd0});
+        apb.write(page_addr(s, PageCtrl), pages[s] ? 32'h3 : 32'h0);
+      end
+      apb.write(GlbCtrl, 32'h1);
+      wait_clean(pages, 60000);
+      for (int s = 0; s < num_subch; s++)
+        if (pages[s]) submit(s, MaxRanks'((1 << num_ranks) - 1));
+      wait_jobs(pages, 1, BringUpCycles);
+    endtask
+
+    task read_counts(run_record rec, bit after);
+      logic [31:0] data;
+      for (int s = 0; s < num_subch; s++) begin
+        read_field(s, PageStatus, data);
+        if (after) rec.status_after[s] = data;
+        else rec.status_before[s] = data;
+        read_field(s, PageUpdateCount, data);
+        if (after) rec.update_count[s] = data[15:0] - rec.update_count[s];
+        else rec.update_count[s] = data[15:0];
+        read_field(s, PageRefusalCount, data);
+        if (after) rec.refusal_count[s] = data[15:0] - rec.refusal_count[s];
+        else rec.refusal_count[s] = data[15:0];
+      end
+    endtask
+
+    function int worst_dqs_error(int unsigned subch);
+      int worst;
+      worst = 0;
+      for (int n = 0; n < num_nibbles; n++) begin
+        int error;
+        error = plants[subch].dqs_error(n);
+        if (error < 0) error = -error;
+        if (error > worst) worst = error;
+      end
+      return worst;
+    endfunction
+
+    task check_fence(int unsigned subch, err_cause_e cause);
+      logic [31:0] data;
+      longint latency;
+      latency = fences.latency(subch);
+      if (latency < 0) tb_fail($sformatf("subch %0d never fenced", subch));
+      $display("subch %0d fenced %0d cycles after %s (allowance %0d)", subch, latency,
+               fences.reference[subch].name(), fences.allowance[subch]);
+      if (latency > FenceBound)
+        tb_fail($sformatf("fence %0d cycles after the missed change, bound %0d", latency,
+                          FenceBound));
+      read_field(subch, PageStatus, data);
+      if (!data[StFenced]) tb_fail($sformatf("page status 0x%08h without the fence bit", data));
+      read_field(subch, PageError, data);
+      if (!data[cause])
+        tb_fail($sformatf("page error 0x%08h, expected cause %s", data, cause.name()));
+      read_field(subch, PageErrorInfo, data);
+      if (data[3:0] != 4'(cause))
+        tb_fail($sformatf("error info cause %0d, expected %s", data[3:0], cause.name()));
+      read_field(subch, PageFenceCount, data);
+      if (data[15:0] != 16'd1) tb_fail($sformatf("fence count %0d, expected 1", data[15:0]));
+    endtask
+
+    // One run of an isolation test. The fault hits subchannel victim a quarter into the
+    // measurement, and the run keeps what every subchannel did.
+    task isolation_run(fault_e fault, int unsigned victim, run_record rec);
+      int unsigned release_timeout;
+      int unsigned ack_timeout;
+      int unsigned upd_timeout;
+      ack_timeout = 2000;
+      release_timeout = 2000;
+      upd_timeout = (fault == FAULT_UPD_REFUSED_LONG) ? 2000 : 200;
+      start_run(0);
+      tracking_bring_up(MaxSubch'((1 << num_subch) - 1), ack_timeout, release_timeout,
+                        upd_timeout);
+      if (now - run_origin > BringUpCycles)
+        tb_fail($sformatf("bring-up took %0d cycles, the runs align at %0d", now - run_origin,
+                          BringUpCycles));
+      while (now - run_origin < BringUpCycles) tick();
+      $display("%s run: bring-up done, worst read DQS error %0d steps on subch 0",
+               fault.name(), worst_dqs_error(0));
+      for (int n = 0; n < num_nibbles; n++) begin
+        logic [31:0] data;
+        apb.read(shadow_addr(0, 0, n, 8), data);
+        $display("  nibble %0d: target %0d drift %0d, PHY read DQS %0d, shadow 0x%03h", n,
+                 plants[0].pd_target[n], plants[0].drift(n),
+                 plants[0].phy_code(0, n, 0, DLY_RD_DQS), data[8:0]);
+      end
+
+      rec.start_cycle = now;
+      read_counts(rec, 1'b0);
+      record = rec;
+      while (now - rec.start_cycle < MeasureCycles / 4) tick();
+
+      case (fault)
+        FAULT_MSTR_STUCK_LOW: begin
+          mstr_mc[victim].mode = MC_STICK_LOW;
+          fences.predict(victim, ERR_MSTR_ACK_TIMEOUT, REF_MSTR_RISE, ack_timeout);
+        end
+        FAULT_MSTR_STUCK_HIGH: begin
+          mstr_mc[victim].mode = MC_STICK_HIGH;
+          fences.predict(victim, ERR_MSTR_ACK_STUCK, REF_MSTR_FALL, release_timeout);
+        end
+        FAULT_UPD_STUCK_HIGH: begin
+          upd_mc[victim].mode = MC_STICK_HIGH;
+          fences.predict(victim, ERR_UPD_ACK_STUCK, REF_UPD_FALL, release_timeout);
+        end
+        FAULT_UPD_STUCK_LOW, FAULT_UPD_REFUSED_LONG: upd_mc[victim].mode = MC_STICK_LOW;
+        default: ;
+      endcase
+
+      // a retrain on the victim in every run, so that only the fault differs
+      upd_mc[victim].clear_counts();
+      submit(victim, MaxRanks'(1));
+      if (fault == FAULT_UPD_REFUSED_LONG || fault == FAULT_NONE) begin
+        longint start;
+        longint rises;
+        rises = mstr_rise_count[victim];
+        start = now;
+        while (mstr_rise_count[victim] == rises && now - start < 4000) tick();
+        retrain_first_wait = now - start;
+      end
+
+      if (fault == FAULT_UPD_REFUSED_LONG) begin
+        while (now - rec.start_cycle < MeasureCycles / 2) tick();
+        refused_moves_held = 1'b1;
+        for (int i = 0; i < rec.writes[victim].size(); i++)
+          if (rec.writes[victim][i].tracking && rec.writes[victim][i].cycle >
+              rec.start_cycle + MeasureCycles / 4 + 64)
+            refused_moves_held = 1'b0;
+        refused_error = worst_dqs_error(victim);
+        upd_mc[victim].mode = MC_GOOD;
+        regrant_cycle = now;
+      end
+
+      while (now - rec.start_cycle < MeasureCycles) tick();
+      record = null;
+      read_counts(rec, 1'b1);
+    endtask
+
+    task test_isolation(fault_e fault);
+      run_record clean;
+      run_record faulty;
+      int unsigned victim;
+      int unsigned withdrawn;
+      string verdict_text;
+      monitor.cycle_budget = 2 * (BringUpCycles + MeasureCycles) + 200000;
+      set_backpressure(90, 90);
+      victim = pick_victim();
+      focus = victim;
+      choose_addresses();
+      $display("victim subch %0d, fault %s", victim, fault.name());
+
+      clean = new();
+      isolation_run(FAULT_NONE, victim, clean);
+      faulty = new();
+      isolation_run(fault, victim, faulty);
+      withdrawn = upd_mc[victim].withdrawn;
+
+      $display("subch  clean tracking writes  faulty  clean UPDATE_COUNT  faulty  refusals");
+      for (int s = 0; s < num_subch; s++)
+        $display("%5d  %21d  %6d  %18d  %6d  %8d", s, clean.tracking_writes[s],
+                 faulty.tracking_writes[s], clean.update_count[s], faulty.update_count[s],
+                 faulty.refusal_count[s]);
+
+      // the others
+      for (int s = 0; s < num_subch; s++) begin
+        if (s != victim) begin
+          verdict_text = faulty.compare(clean, s, num_ranks, num_nibbles);
+          if (verdict_text != "") tb_fail(verdict_text);
+          if (vif.fenced[s]) tb_fail($sformatf("subch %0d fenced", s));
+          if (worst_dqs_error(s) > 2)
+            tb_fail($sformatf("subch %0d read DQS %0d steps off at the end", s,
+                              worst_dqs_error(s)));
+        end
+      end
+
+      // the victim
+      case (fault)
+        FAULT_MSTR_STUCK_LOW: check_fence(victim, ERR_MSTR_ACK_TIMEOUT);
+        FAULT_MSTR_STUCK_HIGH: check_fence(victim, ERR_MSTR_ACK_STUCK);
+        FAULT_UPD_STUCK_HIGH: check_fence(victim, ERR_UPD_ACK_STUCK);
+        default: begin
+          logic [31:0] data;
+          if (vif.fenced[victim]) tb_fail("refused updates fenced the subchannel");
+          read_field(victim, PageFenceCount, data);
+          if (data[15:0] != 0) tb_fail($sformatf("fence count %0d after refusals", data[15:0]));
+          $display("victim: %0d update requests withdrawn, %0d refusals counted", withdrawn,
+                   faulty.refusal_count[victim]);
+          if (withdrawn == 0) tb_fail("no update request was refused");
+          if (faulty.refusal_count[victim] != withdrawn)
+            tb_fail($sformatf("%0d refusals counted for %0d withdrawn requests",
+                              faulty.refusal_count[victim], withdrawn));
+        end
+      endcase
+
+      if (fault == FAULT_UPD_STUCK_LOW) begin
+        int unsigned late;
+        late = 0;
+        foreach (faulty.writes[victim][i])
+          if (faulty.writes[victim][i].tracking &&
+              faulty.writes[victim][i].cycle > faulty.start_cycle + MeasureCycles / 4 + 64)
+            late++;
+        if (late != 0) tb_fail($sformatf("%0d tracking writes while every window was refused",
+                                         late));
+      end
+
+      if (fault == FAULT_UPD_REFUSED_LONG) begin
+        int unsigned after;
+        after = 0;
+        foreach (faulty.writes[victim][i])
+          if (faulty.writes[victim][i].tracking && faulty.writes[victim][i].cycle > regrant_cycle)
+            after++;
+        $display("victim: read DQS %0d steps off when windows came back, %0d after, %0d tracking writes since, first slice of the retrain %0d cycles after its submit",
+                 refused_error, worst_dqs_error(victim), after, retrain_first_wait);
+        if (!refused_moves_held) tb_fail("tracking writes while windows were refused");
+        if (refused_error < 2) tb_fail("refused stretch too short to build up a lag");
+        if (worst_dqs_error(victim) > 2)
+          tb_fail($sformatf("read DQS still %0d steps off after the windows came back",
+                            worst_dqs_error(victim)));
+        if (retrain_first_wait > 1000)
+          tb_fail($sformatf("retrain waited %0d cycles for its first slice behind refused updates",
+                            retrain_first_wait));
+      end
+    endtask
+
+    // Recovery after the acknowledge falls in the middle of a read-centering sweep
+    task test_recover(bit with_job);
+      logic [31:0] data;
+      longint start;
+      longint cleared;
+      int unsigned victim;
+      int unsigned rises;
+      int unsigned scratch_left;
+      int unsigned recover_time;
+      monitor.cycle_budget = 600000;
+      choose_addresses();
+      set_backpressure(urange(60, 95), urange(60, 95));
+      victim = pick_victim();
+      focus = victim;
+      recover_time = urange(32, 128);
+      start_run(0);
+      for (int s = 0; s < num_subch; s++) make_plain_eyes(s);
+      program_tables(DLY_RD_DQ);
+      for (int s = 0; s < num_subch; s++) begin
+        apb.write(page_addr(s, PageSliceMax), 32'd1024);
+        apb.write(page_addr(s, PageDataTimeout), 32'd128);
+        apb.write(page_addr(s, PageRecoverTime), recover_time);
+        apb.write(page_addr(s, PageCtrl), 32'h1);
+      end
+      apb.write(GlbCtrl, 32'h1);
+      wait_clean(MaxSubch'((1 << num_subch) - 1), 60000);
+
+      // a first job commits every read DQ code of rank 0
+      submit(victim, MaxRanks'(1));
+      wait_jobs(MaxSubch'(1 << victim), 1, 200000);
+      for (int d = 0; d < num_bits; d++) begin
+        apb.read(shadow_addr(victim, 0, d / BitsPerNibble, d % BitsPerNibble), data);
+        if (!data[8]) tb_fail($sformatf("dq %0d not committed by the first job", d));
+        committed[d] = data[7:0];
+      end
+
+      // the second one loses its window in its third slice
+      rises = mstr_rise_count[victim];
+      submit(victim, MaxRanks'(1));
+      start = now;
+      while (mstr_rise_count[victim] < rises + 3 || !vif.phymstr_ack[victim]) begin
+        tick();
+        if (now - start > 100000) tb_fail("no third slice of the second job");
+      end
+      ticks(urange(150, 400));
+      if (!(vif.phymstr_req[victim] && vif.phymstr_ack[victim]))
+        tb_fail("window ended before the acknowledge could be dropped");
+      fences.predict(victim, ERR_MSTR_ACK_DROP, REF_MSTR_ACK_DROP, 0);
+      mstr_mc[victim].drop_now = 1'b1;
+      start = now;
+      while (!vif.fenced[victim]) begin
+        tick();
+        if (now - start > FenceBound) tb_fail("no fence after the acknowledge fell early");
+      end
+      check_fence(victim, ERR_MSTR_ACK_DROP);
+      read_field(victim, PageStatus, data);
+      if (!data[StDirty]) tb_fail($sformatf("dirty record cleared by the fence, status 0x%08h",
+                                            data));
+      scratch_left = 0;
+      for (int d = 0; d < num_bits; d++)
+        if (plants[victim].phy_code(0, d / BitsPerNibble, d % BitsPerNibble, DLY_RD_DQ) !=
+            int'(committed[d]))
+          scratch_left++;
+      $display("fenced with %0d scratch codes in the PHY, training mode %0d", scratch_left,
+               plants[victim].in_training(0));
+      if (scratch_left == 0) tb_fail("the lost window left no scratch code, nothing to clean");
+
+      // firmware recovers while the controller still misbehaves
+      mstr_mc[victim].chaos_pct = 30;
+      upd_mc[victim].chaos_pct = 30;
+      mstr_mc[victim].mode = MC_CHAOS;
+      upd_mc[victim].mode = MC_CHAOS;
+      apb.write(page_addr(victim, PageCtrl), 32'h101);
+      ticks(urange(1000, 3000));
+      if (!vif.fenced[victim]) tb_fail("fence cleared while the acknowledges still toggled");
+      mstr_mc[victim].mode = MC_GOOD;
+      upd_mc[victim].mode = MC_GOOD;
+      for (int d = 0; d < num_bits; d++) restored[d] = 1'b0;
+      restored_count = 0;
+      cleanup_bad_writes = 0;
+      cleanup_error = "";
+      watch_cleanup = 1'b1;
+      start = now;
+      while (vif.fenced[victim]) begin
+        tick();
+        if (now - start > 4000) tb_fail("fence not cleared after the acknowledges settled");
+      end
+      cleared = now;
+      $display("fence cleared %0d cycles after the last acknowledge high, recover time %0d",
+               cleared - last_ack_high, recover_time);
+      if (cleared - last_ack_high < recover_time)
+        tb_fail($sformatf("fence cleared %0d cycles after the last acknowledge, recover time %0d",
+                          cleared - last_ack_high, recover_time));
+      if (with_job) submit(victim, MaxRanks'(1));
+
+      // recovery is not complete before the cleanup; the first window cleans by itself
+      rises = mstr_rise_count[victim];
+      window_closed = 1'b0;
+      fork
+        begin
+          while (!(mstr_rise_count[victim] > rises && !vif.phymstr_req[victim] &&
+                   !vif.phymstr_ack[victim]))
+            tick();
+          for (int d = 0; d < num_bits; d++)
+            window_end_code[d] = plants[victim].phy_code(0, d / BitsPerNibble,
+                                                         d % BitsPerNibble, DLY_RD_DQ);
+          window_in_training = plants[victim].in_training(0);
+          window_closed = 1'b1;
+        end
+      join_none
+      start = now;
+      forever begin
+        read_field(victim, PageStatus, data);
+        if (!data[StDirty] && !data[StFenced] && restored_count < num_bits)
+          tb_fail($sformatf("status 0x%08h reports recovery with %0d of %0d codes restored",
+                            data, restored_count, num_bits));
+        if (window_closed) break;
+        if (now - start > 60000) tb_fail("no PHY-master window after recovery");
+      end
+      watch_cleanup = 1'b0;
+      if (cleanup_error != "") tb_fail(cleanup_error);
+      if (restored_count < num_bits)
+        tb_fail($sformatf("first window after recovery restored %0d of %0d read DQ codes",
+                          restored_count, num_bits));
+      for (int d = 0; d < num_bits; d++) begin
+        int phy;
+        phy = window_end_code[d];
+        apb.read(shadow_addr(victim, 0, d / BitsPerNibble, d % BitsPerNibble), data);
+        if (phy != int'(data[7:0]) || data[7:0] != committed[d])
+          tb_fail($sformatf("dq %0d: PHY holds %0d, shadow %0d, committed %0d", d, phy,
+                            data[7:0], committed[d]));
+      end
+      if (window_in_training) tb_fail("DRAM left in read training mode by the cleanup window");
+      read_field(victim, PageStatus, data);
+      $display("cleanup window done %0d cycles after the fence cleared, status 0x%08h",
+               now - cleared, data);
+
+      if (with_job) begin
+        wait_jobs(MaxSubch'(1 << victim), 2, 200000);
+      end else begin
+        rises = mstr_rise_count[victim];
+        ticks(20000);
+        if (mstr_rise_count[victim] != rises)
+          tb_fail("PHY-master windows after the cleanup with no job");
+      end
+      read_field(victim, PageStatus, data);
+      if (data[StDirty] || data[StFenced])
+        tb_fail($sformatf("status 0x%08h at the end", data));
+    endtask
+
+    // Late update acknowledges after a withdrawal: inside the response window they are
+    // crossed grants, past it they fence
+    task test_crossed_grant();
+      logic [31:0] data;
+      logic [31:0] refusals;
+      int unsigned victim;
+      int unsigned delays[$];
+      int unsigned response_window;
+      monitor.cycle_budget = 900000;
+      response_window = 8;
+      choose_addresses();
+      set_backpressure(90, 90);
+      victim = pick_victim();
+      focus = victim;
+      start_run(0);
+      tracking_bring_up(MaxSubch'(1 << victim), 200, 200, 200);
+      delays = '{0, 1, 2, response_window + 2};
+      foreach (delays[i]) begin
+        longint start;
+        int unsigned withdrawn;
+        int unsigned writes;
+        read_field(victim, PageRefusalCount, refusals);
+        upd_mc[victim].clear_counts();
+        upd_mc[victim].late_delay = delays[i];
+        upd_mc[victim].late_hold = 4;
+        upd_mc[victim].mode = MC_LATE;
+        crossed_writes = 0;
+        if (delays[i] > response_window)
+          fences.predict(victim, ERR_ACK_UNEXPECTED, REF_UPD_ACK_RISE, 0);
+        start = now;
+        while (upd_mc[victim].crossed == 0) begin
+          tick();
+          if (now - start > 200000) tb_fail("no update request to refuse");
+        end
+        ticks(12);
+        upd_mc[victim].mode = MC_GOOD;
+        withdrawn = upd_mc[victim].withdrawn;
+        $display("acknowledge %0d cycles after the withdrawal: request fell at %0d, acknowledge rose at %0d",
+                 delays[i], upd_fall_cycle, upd_ack_rise_cycle);
+        if (upd_ack_rise_cycle - upd_fall_cycle != delays[i])
+          tb_fail($sformatf("controller model put the acknowledge %0d cycles after the withdrawal, wanted %0d",
+                            upd_ack_rise_cycle - upd_fall_cycle, delays[i]));
+        if (crossed_writes != 0)
+          tb_fail($sformatf("%0d delay writes during a crossed grant", crossed_writes));
+        if (delays[i] <= response_window) begin
+          ticks(64);
+          if (vif.fenced[victim]) tb_fail($sformatf("fenced by a crossed grant at T+%0d",
+                                                    delays[i]));
+          read_field(victim, PageRefusalCount, data);
+          $display("  %0d withdrawn, refusal count %0d to %0d", withdrawn, refusals[15:0],
+                   data[15:0]);
+          if (data[15:0] != refusals[15:0] + 16'(withdrawn))
+            tb_fail($sformatf("refusal count moved by %0d for %0d withdrawals",
+                              data[15:0] - refusals[15:0], withdrawn));
+        end else begin
+          start = now;
+          while (!vif.fenced[victim]) begin
+            tick();
+            if (now - start > FenceBound) tb_fail("acknowledge past the response window did not fence");
+          end
+          check_fence(victim, ERR_ACK_UNEXPECTED);
+        end
+      end
+    endtask
+
+    // Ready low at the port while the acknowledge falls under a waiting write
+    task test_backpressure_r11();
+      longint start;
+      int unsigned victim;
+      int unsigned held;
+      int unsigned writes_before;
+      monitor.cycle_budget = 400000;
+      choose_addresses();
+      set_backpressure(90, 80);
+      victim = pick_victim();
+      focus = victim;
+      start_run(0);
+      make_plain_eyes(victim);
+      program_tables(DLY_RD_DQ);
+      apb.write(page_addr(victim, PageSliceMax), 32'd1024);
+      apb.write(page_addr(victim, PageCtrl), 32'h1);
+      apb.write(GlbCtrl, 32'h1);
+      wait_clean(MaxSubch'(1 << victim), 60000);
+      submit(victim, MaxRanks'(1));
+
+      // a sequencer write of the victim waiting at the port in its second slice
+      start = now;
+      while (!(mstr_rise_count[victim] >= 2 && vif.phymstr_ack[victim] && vif.dly_valid &&
+               vif.dly_write.subch == victim)) begin
+        tick();
+        if (now - start > 100000) tb_fail("no delay write in a second slice");
+      end
+      dly_ready_force = 1;
+      held = urange(2, 6);
+      ticks(held);
+      if (!vif.dly_valid) tb_fail("delay write gone while ready was low");
+      writes_before = plants[victim].delay_writes;
+
+      // acknowledge low and ready high in the same cycle
+      fences.predict(victim, ERR_MSTR_ACK_DROP, REF_MSTR_ACK_DROP, 0);
+      mstr_mc[victim].drop_now = 1'b1;
+      dly_ready_force = 2;
+      tick();
+      if (vif.phymstr_ack[victim]) tb_fail("acknowledge did not fall");
+      if (!vif.dly_ready) tb_fail("ready did not rise with the acknowledge fall");
+      if (vif.dly_valid && vif.dly_write.subch == victim)
+        tb_fail("delay valid high in the cycle the acknowledge fell");
+      ticks(4);
+      dly_ready_force = 0;
+      if (plants[victim].delay_writes != writes_before)
+        tb_fail($sformatf("%0d delay writes reached the PHY after the acknowledge fell",
+                          plants[victim].delay_writes - writes_before));
+      start = now;
+      while (!vif.fenced[victim]) begin
+        tick();
+        if (now - start > FenceBound) tb_fail("no fence for the early fall");
+      end
+      check_fence(victim, ERR_MSTR_ACK_DROP);
+      ticks(2000);
+      $display("write held %0d cycles with ready low, dropped with the window", held);
+    endtask
+
+    // All eight retraining at once, equal weights
+    task test_fairness();
+      logic [31:0] data;
+      longint start;
+      longint end_cycle;
+      longint wall_start;
+      monitor.cycle_budget = 60000 + 200000 + FairWindow + FairExtra + 200000;
+      choose_addresses();
+      set_backpressure(90, 90);
+      focus = 0;
+      start_run(0);
+      for (int s = 0; s < num_subch; s++) make_plain_eyes(s);
+      program_tables(DLY_RD_DQ);
+      for (int s = 0; s < num_subch; s++) begin
+        apb.write(page_addr(s, PageIrqEnable), 32'h2);
+        apb.write(page_addr(s, PageCtrl), 32'h1);
+      end
+      apb.write(GlbCtrl, 32'h1);
+      wait_clean(MaxSubch'((1 << num_subch) - 1), 60000);
+
+      occupancy = new[FairWindow];
+      fair_head = 0;
+      fair_samples = 0;
+      worst_share_error = 0.0;
+      largest_wait = 0;
+      for (int s = 0; s < MaxSubch; s++) begin
+        share_cycles[s] = 0;
+        job_active[s] = 1'b0;
+        wait_start[s] = -1;
+      end
+      for (int s = 0; s < num_subch; s++) begin
+        submit(s, MaxRanks'(1));
+        job_active[s] = 1'b1;
+        wait_start[s] = now;
+      end
+
+      // every subchannel has had its first slice before the shares count
+      start = now;
+      while (1) begin
+        bit all_started;
+        all_started = 1'b1;
+        for (int s = 0; s < num_subch; s++) if (mstr_rise_count[s] == 0) all_started = 1'b0;
+        if (all_started) break;
+        tick();
+        if (now - start > 100000) tb_fail("not every subchannel got a slice");
+      end
+      fair_on = 1'b1;
+      start = now;
+      end_cycle = now + FairWindow + FairExtra;
+
+      // resubmit each job as it completes
+      while (now < end_cycle) begin
+        apb.read(GlbIrqSummary, data);
+        for (int s = 0; s < num_subch; s++) begin
+          if (data[s]) begin
+            job_active[s] = 1'b0;
+            apb.write(page_addr(s, PageIrqStatus), 32'h2);
+            submit(s, MaxRanks'(1));
+            job_active[s] = 1'b1;
+            wait_start[s] = now;
+          end
+        end
+        if (vif.fenced != '0) tb_fail($sformatf("fenced %b", vif.fenced));
+        ticks(32);
+      end
+      fair_on = 1'b0;
+      $display("shares measured over %0d cycles (%0d windows of %0d cycles, one a cycle)",
+               now - start, FairExtra + 1, FairWindow);
+      for (int s = 0; s < num_subch; s++) begin
+        read_field(s, PageJobCount, data);
+        $display("subch %0d: %0d jobs done, engine cycles in the last window %0d", s,
+                 data[15:0], share_cycles[s]);
+      end
+      $display("worst share error %0.4f (subch %0d, window ending at cycle %0d), tolerance %0.2f",
+               worst_share_error, worst_share_subch, worst_share_cycle - start, FairTolerance);
+      $display("largest active-job wait %0d cycles (subch %0d), bound %0d", largest_wait,
+               largest_wait_subch, WaitBound);
+      if (worst_share_error > FairTolerance)
+        tb_fail($sformatf("share of subch %0d off its weight's share by %0.4f", worst_share_subch,
+                          worst_share_error));
+      if (largest_wait > WaitBound)
+        tb_fail($sformatf("subch %0d job waited %0d cycles for the engine", largest_wait_subch,
+                          largest_wait));
+    endtask
+
+    // An engine enable with an enabled page whose quantum is too short is refused
+    task test_enable_refused();
+      logic [31:0] data;
+      int unsigned needed;
+      int unsigned rises;
+      monitor.cycle_budget = 200000;
+      focus = 0;
+      choose_addresses();
+      start_run(0);
+      apb.write(GlbReleaseAllow, 32'd64);
+      apb.write(GlbSliceMin, 32'd256);
+      for (int s = 0; s < num_subch; s++) begin
+        apb.write(page_addr(s, PageMstrTimeout), {4'h0, 12'd200, 4'h0, 12'd200});
+        apb.write(page_addr(s, PageCtrl), 32'h1);
+      end
+      needed = 200 + 256 + 64;
+
+      // weight 4 at a unit one short, then at the limit
+      apb.write(GlbQuantum, (needed + 3) / 4 - 1);
+      rises = mstr_rise_count[0];
+      apb.expect_error(1'b1, GlbCtrl, 32'h1, 4'hF);
+      apb.check(GlbCtrl, 32'h1, 32'h0, "CTRL after a refused enable");
+      ticks(2000);
+      for (int s = 0; s < num_subch; s++)
+        if (mstr_rise_count[s] != 0) tb_fail($sformatf("subch %0d requested after a refused enable",
+                                                       s));
+
+      // a short quantum on one page alone is enough, on a disabled page it is not
+      apb.write(GlbQuantum, 32'd256);
+      apb.write(page_addr(num_subch - 1, PageWeight), 32'd1);
+      apb.expect_error(1'b1, GlbCtrl, 32'h1, 4'hF);
+      apb.check(GlbCtrl, 32'h1, 32'h0, "CTRL after a refused enable");
+      apb.write(page_addr(num_subch - 1, PageCtrl), 32'h0);
+      apb.write(GlbCtrl, 32'h1);
+      apb.check(GlbCtrl, 32'h1, 32'h1, "CTRL after an accepted enable");
+      apb.write(GlbCtrl, 32'h0);
+      apb.write(page_addr(num_subch - 1, PageWeight), 32'd4);
+      apb.write(page_addr(num_subch - 1, PageCtrl), 32'h1);
+
+      // a unit that makes the quantum exactly the sum is accepted
+      apb.write(GlbQuantum, needed / 4);
+      apb.write(GlbCtrl, 32'h1);
+      apb.check(GlbCtrl, 32'h1, 32'h1, "CTRL with the quantum at the sum");
+      wait_clean(MaxSubch'((1 << num_subch) - 1), 60000);
+      if (vif.fenced != '0) tb_fail($sformatf("fenced %b", vif.fenced));
+    endtask
+
+    task run(string name);
+      case (name)
+        "iso_mstr_stuck_low", "iso_mstr_stuck_high", "iso_upd_stuck_low", "iso_upd_stuck_high",
+        "upd_refused_long", "recover_with_job", "recover_no_job", "crossed_grant",
+        "backpressure_r11", "fairness_top", "enable_refused": begin
+          fork
+            monitor.run();
+            observer();
+          join_none
+          case (name)
+            "iso_mstr_stuck_low": test_isolation(FAULT_MSTR_STUCK_LOW);
+            "iso_mstr_stuck_high": test_isolation(FAULT_MSTR_STUCK_HIGH);
+            "iso_upd_stuck_low": test_isolation(FAULT_UPD_STUCK_LOW);
+            "iso_upd_stuck_high": test_isolation(FAULT_UPD_STUCK_HIGH);
+            "upd_refused_long": test_isolation(FAULT_UPD_REFUSED_LONG);
+            "recover_with_job": test_recover(1'b1);
+            "recover_no_job": test_recover(1'b0);
+            "crossed_grant": test_crossed_grant();
+            "backpressure_r11": test_backpressure_r11();
+            "fairness_top": test_fairness();
+            default: test_enable_refused();
+          endcase
+          if (fences.error != "") tb_fail(fences.error);
+          if (observe_error != "") tb_fail(observe_error);
+        end
+        default: super.run(name);
+      endcase
+    endtask
+  endclass
+
+endpackage
