@@ -23,7 +23,7 @@ sl_params = $(foreach p,$(join NumSubch= NumNibbles= NumRanks= CodeWidth=,$(PARA
 VL_SIM_FLAGS := --binary --timing --assert -O2 -Wno-fatal --x-assign unique --x-initial unique \
   --build-jobs $(JOBS) -CFLAGS -O1
 
-.PHONY: all lint lint-verilator lint-slang test benches elab model mutants mutants-ci format clean
+.PHONY: all lint lint-verilator lint-slang test benches elab formal model mutants mutants-ci format clean
 .PHONY: lint-verilator-% lint-slang-% elab-%
 
 all: lint test elab
@@ -51,7 +51,7 @@ lint-slang-%:
 # Simulation benches, one binary per bench and build
 
 TOP_BENCHES := top_default top_min top_max
-UNIT_BENCHES := eye_default eye_cw6 eye_cw8 cmp_default cmp_min sched_default sched_n2 sched_n1
+UNIT_BENCHES := eye_default eye_cw6 eye_cw8 cmp_default cmp_min sched_default sched_n2 sched_n1 track_default
 
 $(BUILD)/top_%/Vcoc_tb_top: $(wildcard rtl/*.sv rtl/*.svh dv/tb/*.sv dv/tb/*.svh)
 	$(VERILATOR) $(VL_SIM_FLAGS) -f rtl/coc.f -f dv/tb/tb.f --top-module coc_tb_top \
@@ -73,6 +73,11 @@ $(BUILD)/sched_%/Vcoc_sched_tb: $(wildcard rtl/*.sv rtl/*.svh dv/unit/*.sv)
 	  $(SCHED_PARAMS_$*) -Mdir $(BUILD)/sched_$* -o Vcoc_sched_tb > $(BUILD)/sched_$*.build.log 2>&1 \
 	  || { tail -40 $(BUILD)/sched_$*.build.log; exit 1; }
 
+$(BUILD)/track_%/Vcoc_track_tb: $(wildcard rtl/*.sv rtl/*.svh dv/unit/*.sv)
+	$(VERILATOR) $(VL_SIM_FLAGS) -f dv/unit/track_tb.f --top-module coc_track_tb \
+	  $(TRACK_PARAMS_$*) -Mdir $(BUILD)/track_$* -o Vcoc_track_tb > $(BUILD)/track_$*.build.log 2>&1 \
+	  || { tail -40 $(BUILD)/track_$*.build.log; exit 1; }
+
 EYE_PARAMS_default :=
 EYE_PARAMS_cw6 := -GCodeWidth=6 -GNumNibbles=5
 EYE_PARAMS_cw8 := -GCodeWidth=8
@@ -81,11 +86,13 @@ CMP_PARAMS_min := -GNumSubch=1 -GNumNibbles=5
 SCHED_PARAMS_default :=
 SCHED_PARAMS_n2 := -GNumSubch=2
 SCHED_PARAMS_n1 := -GNumSubch=1
+TRACK_PARAMS_default :=
 
 BENCH_BINS := $(foreach b,$(TOP_BENCHES),$(BUILD)/$(b)/Vcoc_tb_top) \
   $(foreach b,$(filter eye_%,$(UNIT_BENCHES)),$(BUILD)/$(b)/Vcoc_eye_tb) \
   $(foreach b,$(filter cmp_%,$(UNIT_BENCHES)),$(BUILD)/$(b)/Vcoc_cmp_tb) \
-  $(foreach b,$(filter sched_%,$(UNIT_BENCHES)),$(BUILD)/$(b)/Vcoc_sched_tb)
+  $(foreach b,$(filter sched_%,$(UNIT_BENCHES)),$(BUILD)/$(b)/Vcoc_sched_tb) \
+  $(foreach b,$(filter track_%,$(UNIT_BENCHES)),$(BUILD)/$(b)/Vcoc_track_tb)
 
 $(BUILD):
 	mkdir -p $(BUILD)
@@ -103,6 +110,11 @@ elab: $(addprefix elab-,$(SHIPPED) proof)
 elab-%: | $(BUILD)
 	@echo "yosys elaboration: $* build"
 	BUILD_PARAMS="$(call sl_params,$*)" $(YOSYS) -q -l $(BUILD)/elab_$*.log -c syn/elab.tcl
+
+# SymbiYosys proofs of the invariants at the proof build
+
+formal: | $(BUILD)
+	dv/formal/run.sh $(BUILD)/formal
 
 # Mutants: every row of the table, or only those marked for CI
 

@@ -453,7 +453,11 @@ count less the early count of every valid phase-detector cycle, in a 21-bit
 signed accumulator. A late sample means read DQS sampled early, so a positive
 ``D`` and a positive move add read DQS delay. The interval counts only
 accumulating cycles and is ``track_interval`` or 256 cycles, whichever is
-larger.
+larger. Intervals are back to back: the next one starts in the cycle after an
+expiry, and counts taken while the expired sums stream through the datapath
+belong to it. While a subchannel's dirty record is set its counts are taken on
+codes that may be scratch codes, so nothing is accumulated and the interval
+restarts when the record clears.
 
 .. list-table::
    :header-rows: 1

@@ -41,8 +41,8 @@ First review
      - No accumulation from the PHY-master request rise to the acknowledge
        fall. The interval restarts with its counts dropped when a move lands
        or a job ends.
-     - top-level retrain with phase-detector activity inside the windows,
-       planned
+     - tracking unit test ``hold_windows``, passes. A top-level retrain with
+       phase-detector activity inside its windows is planned
    * - R3
      - Write drift of 3 steps with a step limit of 1. Moving write DQS does
        not change the DRAM's oscillator count, so every drift job moves
@@ -52,8 +52,9 @@ First review
        move is the wanted correction less the applied one. A write DQS or
        write DQ commit zeroes the correction, drops pending write moves and
        reads a new baseline.
-     - top-level fixed drift converging in 3 updates, then write retrain and
-       drift jobs moving nothing, planned
+     - tracking unit test ``write_drift`` (converges in 3 updates, then a write
+       commit and drift counts move nothing), passes. The top-level version
+       is planned
    * - R4
      - Hysteresis 4, 7-bit codes, an eye passing at codes 110 to 127 and 0 to
        2. The three passes from zero never open a run, and the center comes
@@ -61,7 +62,8 @@ First review
      - medium
      - The eye rule is defined on the circle. The RTL counts raw passes from
        code zero and extends a run open at the top code by them.
-     - eye unit testbench wrap cases, top-level ``rd_center_wrap``
+     - eye unit tests ``directed`` and ``random``, top-level ``rd_center_wrap``,
+       all pass
    * - R5
      - Weights 10,1,1,1,1,1,1,1 with a unit of 512. One slice per visit caps
        subchannel 0 at 4,096 cycles a round (53% against 59%), and its
@@ -70,7 +72,8 @@ First review
      - Quantum clamped at the slice maximum with the clamp in status, deficit
        capped at one quantum plus the worst overrun, fairness condition
        stated with handshakes and unused slice tails.
-     - top-level fairness test at equal and unequal weights, planned
+     - scheduler unit tests ``clamp``, ``fair_equal`` and ``fair_weighted``, and
+       top-level ``fairness_top`` at equal weights, all pass
    * - R6
      - Tracking had priority at the delay port. Seven batches of up to 560
        writes queue ahead of the owner's last step and write-back, and push
@@ -88,8 +91,9 @@ First review
      - The slice is counted from the request rise. Eligibility needs budget
        for the release allowance, the acknowledge timeout and a minimum
        slice. Each cycle is charged to the window in which it falls.
-     - top-level budget test with slow acknowledges and straddling slices,
-       and the formal budget property, planned
+     - scheduler unit test ``budget``, passes, but no slice in it straddles a
+       window boundary under a binding budget yet. The formal budget property
+       is in the formal set
    * - R8
      - A firmware job queued behind a long job of its own subchannel waits
        about 164,000 cycles.
@@ -97,7 +101,8 @@ First review
      - Jobs of one subchannel run one at a time. The 40,000-cycle bound covers
        the active job's wait, first slice and between slices, and the queue
        status shows jobs waiting behind their own subchannel.
-     - top-level fairness test printing the largest wait, planned
+     - scheduler unit fairness tests and top-level ``fairness_top`` print and
+       check the largest wait, all pass
    * - R9
      - The acknowledge falls early in a write Vref 2D slice. Scratch DQ codes
        and a swept DRAM Vref stay in place, and traffic resumes on them after
@@ -107,8 +112,8 @@ First review
        window finishes restore and epilogue first. Otherwise the first
        window after recovery runs a cleanup. After reset every record is
        dirty.
-     - top-level early acknowledge fall then recovery, and reset mid-slice,
-       planned
+     - top-level ``recover_with_job`` and ``recover_no_job``, pass. Reset
+       mid-slice is planned
    * - R10
      - A PHY-update request is withdrawn at its timeout T and the controller
        acknowledges at T+1. The acknowledge rises with no request, and a
@@ -117,15 +122,15 @@ First review
      - An acknowledge rising within the response window after a withdrawal is
        a crossed grant. Nothing is written, the acknowledge must fall within
        the release timeout, and a refusal is counted.
-     - top-level acknowledges at T, T+1, T+2 and past the window, planned
+     - top-level ``crossed_grant``, passes
    * - R11
      - A delay write waits with ready low. The acknowledge falls in cycle t
        and ready rises in cycle t, so the write transfers outside the window.
      - medium
      - Command and delay valids are gated in the same cycle by the live
        acknowledge and may fall without a transfer.
-     - top-port assertions in every top-level test, and the formal window
-       proofs (planned)
+     - top-port assertions in every top-level test, ``backpressure_r11``
+       passes, and the formal window property
 
 Second review
 -------------
@@ -148,7 +153,8 @@ Second review
      - When write leveling commits a nibble's write DQS, the nibble's write
        DQ codes move by the same amount in the same window, in the PHY and
        the shadow.
-     - rule in the specification, top-level test planned with write leveling
+     - built in the sequencer. A top-level test needs the plant's
+       write-leveling feedback and is planned
    * - S2
      - The acknowledge falls early during a sweep and the subchannel recovers
        with no job. Cleanup waits for a window that is granted only to a
@@ -156,8 +162,7 @@ Second review
      - high
      - A dirty record makes an enabled, unfenced subchannel eligible without
        a job, and recovery is reported complete after the cleanup.
-     - rule in the specification and the scheduler, top-level recovery test
-       without a job planned
+     - top-level ``recover_no_job`` and scheduler unit test ``limits``, pass
    * - S3
      - Offsetting a read DQ sweep by the read DQS tracking change corrects the
        drift twice. A bit centered at 35 is committed at 30.
@@ -173,7 +178,7 @@ Second review
      - Enabling the engine is refused while an enabled page has a quantum
        below the acknowledge timeout plus the minimum slice plus the release
        allowance.
-     - APB test of the refused enable, planned
+     - top-level ``enable_refused``, passes
    * - S5
      - Hysteresis 8 and an eye at codes 121 to 127 and 0 to 20. The seven
        passes at the top never open a run, so the center comes out at 10
@@ -182,7 +187,7 @@ Second review
      - The eye rule is defined on the circle. The RTL extends a first run
        that starts at code zero downwards by the raw passes ending at the top
        code.
-     - eye unit testbench wrap cases
+     - eye unit test ``directed``, passes
    * - S6
      - All controllers refuse PHY updates for a long stretch. A subchannel's
        PHY-master request waits about 1,000 cycles for its pending update
@@ -191,5 +196,5 @@ Second review
      - medium
      - The next candidate's unacknowledged update request is withdrawn, and
        no new one rises until its PHY-master request has risen.
-     - rule in the specification and in the handshake unit, top-level test
-       planned
+     - top-level ``upd_refused_long`` (a retrain's first slice is not delayed
+       by the refused update requests), passes

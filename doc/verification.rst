@@ -49,6 +49,10 @@ known issues run too but do not fail the target.
 Test plan
 ---------
 
+The regression list in ``dv/tests`` names every test run by ``make test``,
+with its bench, build and seed. Tests that fail today stay in the list and
+are named in the known-issues list beside it, with their reasons.
+
 .. list-table::
    :header-rows: 1
 
@@ -56,47 +60,56 @@ Test plan
      - Checks
      - Status
    * - ``apb_basic``
-     - identifier, build parameters, reset values, ``pslverr`` on an unmapped address
+     - identifier, build parameters, reset values, ``pslverr`` on unmapped addresses and partial strobes
      - in regression
-   * - ``rd_center``
-     - one subchannel's read centering over several slices, every center against the model and within one step of the plant's truth, shadow readback, status and counters
+   * - ``rd_center``, ``rd_center_wrap``
+     - one subchannel's read centering over many slices, every center against the model and within one step of the plant's truth, shadow readback, status and counters, eyes wrapping past code zero by 1 to H-1 codes
+     - in regression, also at the minimum and maximum builds
+   * - ``iso_mstr_stuck_low``, ``iso_mstr_stuck_high``, ``iso_upd_stuck_low``, ``iso_upd_stuck_high``
+     - one acknowledge stuck, fence within 2,048 cycles (or none for a refused update), the other seven subchannels' tracking writes and codes against a fault-free run of the same seed
      - in regression
-   * - ``rd_center_wrap``
-     - as ``rd_center`` with eyes wrapping past code zero by 1 to H-1 codes on either side
+   * - ``recover_with_job``, ``recover_no_job``
+     - early acknowledge fall mid-sweep, recovery while the controller still misbehaves, cleanup by itself, plant codes equal to the shadow before traffic
+     - in regression
+   * - ``crossed_grant``
+     - update acknowledges at T, T+1, T+2 after a withdrawal and past the response window
+     - in regression
+   * - ``backpressure_r11``
+     - delay-port ready rising in the cycle the acknowledge falls
+     - in regression
+   * - ``upd_refused_long``
+     - update windows refused for a long stretch, moves held and caught up, retrain slices not delayed
+     - in regression
+   * - ``fairness_top``
+     - eight subchannels retraining, share per sliding 262,144-cycle window, largest active-job wait
+     - in regression
+   * - ``enable_refused``
+     - engine enable refused while a quantum is too short for a useful slice
      - in regression
    * - eye unit tests
-     - random patterns and hysteresis, wraps, glitches, ties, empty and whole-circle eyes
+     - random patterns and hysteresis, wraps, glitches, ties, empty and whole-circle eyes, edge search, restarts
      - in regression
    * - compare unit tests
      - fixed and PRBS patterns, thresholds, burst counting with other subchannels active, data timeout, write bursts, MRR capture
      - in regression
-   * - fairness
-     - eight subchannels retraining at equal and unequal weights, share per sliding 262,144-cycle window, largest active-job wait
+   * - scheduler unit tests
+     - class queues, fairness at equal and unequal weights, quantum clamp, budgets, slice limits, cleanup grants
+     - in regression
+   * - tracking unit tests
+     - the loop against a NumPy model, step limit and dead band, holds, retrain wins, refused windows, fence and dirty, write drift, batches
+     - in regression, four of them known issues
+   * - budget straddle under a binding budget
+     - slices crossing a budget-window boundary while the budget limits them
      - planned
-   * - budget
-     - slow acknowledges and slices straddling budget windows, occupancy per window, grant bound
-     - planned
-   * - isolation
-     - acknowledges stuck low and high on each handshake, fence within 2,048 cycles, other subchannels' codes, queues and update counts
-     - planned
-   * - recovery and cleanup
-     - early acknowledge fall mid-sweep, recovery with and without a job, plant codes and DRAM Vref equal to the committed ones before traffic
-     - planned
-   * - crossed grant
-     - update acknowledges at T, T+1, T+2 and past the response window after a withdrawal
-     - planned
-   * - every training kind
-     - write leveling with a dead nibble, read gate one cycle off, write centering, read and write Vref 2D, empty eye
-     - planned
-   * - tracking
-     - drift ramp with jitter against the NumPy loop model, retrain during tracking, refused update windows, write drift convergence
+   * - every training kind at the top
+     - write leveling with a dead nibble, read gate one cycle off, write centering, read and write Vref 2D, empty eye, R1 drift through a 2D job
+     - planned, needs the plant's write eyes, leveling feedback, gate samples and 2D eyes
+   * - tracking at the top
+     - drift ramp with jitter against the NumPy model, retrain during tracking (R2), all intervals expiring during an owner's last step (R6)
      - planned
    * - reset
      - reset alone, mid-slice, mid-batch and mid-APB, an access in the first cycle after reset
      - planned
-   * - parameter builds
-     - the top-level test at the minimum and maximum builds
-     - in regression
 
 Cover points
 ------------

@@ -17,6 +17,7 @@ run_one() {
     eye_*) bin="$build/$bench/Vcoc_eye_tb" ;;
     cmp_*) bin="$build/$bench/Vcoc_cmp_tb" ;;
     sched_*) bin="$build/$bench/Vcoc_sched_tb" ;;
+    track_*) bin="$build/$bench/Vcoc_track_tb" ;;
     *) echo "FAIL $name: unknown bench $bench"; return ;;
   esac
   local log="$logs/$name.log"
@@ -24,7 +25,7 @@ run_one() {
     echo "FAIL $name: no binary $bin"
     return
   fi
-  timeout 600 "$bin" "$@" > "$log" 2>&1
+  timeout 600 "$bin" "$@" +log_dir="$logs" > "$log" 2>&1
   local rc=$?
   if [ $rc -eq 0 ] && grep -q '^TEST PASSED' "$log" && ! grep -q '^TEST FAILED' "$log"; then
     echo "PASS $name"

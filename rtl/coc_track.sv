@@ -127,8 +127,9 @@ module coc_track
       limit = (page_cfg_i[s].track_interval < IntervalWidth'(IntervalMin)) ?
               IntervalWidth'(IntervalMin) : page_cfg_i[s].track_interval;
       // Counts are also ignored in the cycle after the acknowledge falls
-      counting[s] = running[s] & ~mstr_busy_i[s] & ~busy_q[s] & ~expired_q[s];
-      expire[s] = counting[s] & ~restart[s] & (interval_q[s] >= limit - 1'b1);
+      counting[s] = running[s] & ~mstr_busy_i[s] & ~busy_q[s];
+      // A new expiry waits while the last one's sums are still streaming
+      expire[s] = counting[s] & ~restart[s] & ~expired_q[s] & (interval_q[s] >= limit - 1'b1);
     end
   end
 
@@ -140,20 +141,42 @@ module coc_track
     end else begin
       busy_q <= mstr_busy_i;
       for (int unsigned s = 0; s < NumSubch; s++) begin
-        if (restart[s] || stream_done[s]) begin
+        if (restart[s]) begin
           interval_q[s] <= '0;
           expired_q[s]  <= 1'b0;
         end else if (expire[s]) begin
-          expired_q[s] <= 1'b1;
-        end else if (counting[s]) begin
-          interval_q[s] <= interval_q[s] + 1'b1;
+          interval_q[s] <= '0;
+          expired_q[s]  <= 1'b1;
+        end else begin
+          if (stream_done[s]) begin
+            expired_q[s] <= 1'b0;
+          end
+          if (counting[s]) begin
+            interval_q[s] <= interval_q[s] + 1'b1;
+          end
         end
       end
     end
   end
 
-  // Early and late counts, summed as late minus early
+  // Early and late counts, summed as late minus early. At expiry the sums move
+  // to a snapshot that the datapath streams from, so the next interval starts
+  // at once and no count is lost while the nibbles stream.
   diff_t [NumSubch-1:0][NumNibbles-1:0] acc_q;
+  diff_t [NumSubch-1:0][NumNibbles-1:0] snap_q;
+  diff_t [NumSubch-1:0][NumNibbles-1:0] acc_next;
+
+  always_comb begin
+    for (int unsigned s = 0; s < NumSubch; s++) begin
+      for (int unsigned n = 0; n < NumNibbles; n++) begin
+        acc_next[s][n] = acc_q[s][n];
+        if (counting[s] && pd_valid_i[s]) begin
+          acc_next[s][n] = acc_q[s][n] + diff_t'($signed({1'b0, pd_late_i[s][n]})) -
+              diff_t'($signed({1'b0, pd_early_i[s][n]}));
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -161,13 +184,20 @@ module coc_track
     end else begin
       for (int unsigned s = 0; s < NumSubch; s++) begin
         for (int unsigned n = 0; n < NumNibbles; n++) begin
-          if (restart[s] || stream_done[s]) begin
+          if (restart[s] || expire[s]) begin
             acc_q[s][n] <= '0;
-          end else if (counting[s] && pd_valid_i[s]) begin
-            acc_q[s][n] <= acc_q[s][n] + diff_t'($signed({1'b0, pd_late_i[s][n]})) -
-                diff_t'($signed({1'b0, pd_early_i[s][n]}));
+          end else begin
+            acc_q[s][n] <= acc_next[s][n];
           end
         end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned s = 0; s < NumSubch; s++) begin
+      if (expire[s]) begin
+        snap_q[s] <= acc_next[s];
       end
     end
   end
@@ -259,7 +289,7 @@ module coc_track
     if (stream_active_q) begin
       pi_in_subch_q <= subch_id_t'(stream_subch_q);
       pi_in_nibble_q <= nibble_id_t'(stream_nibble_q);
-      pi_in_diff_q <= acc_q[stream_subch_q][stream_nibble_q];
+      pi_in_diff_q <= snap_q[stream_subch_q][stream_nibble_q];
       pi_in_integ_q <= integ_q[stream_subch_q][stream_nibble_q];
       pi_in_kp_q <= page_cfg_i[stream_subch_q].track_kp;
       pi_in_ki_q <= page_cfg_i[stream_subch_q].track_ki;

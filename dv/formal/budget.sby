@@ -1,0 +1,15 @@
+[options]
+mode bmc
+depth 48
+timeout 600
+
+[engines]
+abc bmc3
+
+[script]
+read_slang -D SYNTHESIS -D COC_FORMAL_BUDGET -f coc.f coc_formal_sched.sv --top coc_formal_sched
+prep -top coc_formal_sched
+
+[files]
+../../rtl/coc.f
+coc_formal_sched.sv

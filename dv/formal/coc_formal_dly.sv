@@ -1,0 +1,181 @@
+// Formal wrapper of coc_dfi and coc_dly: delay writes only in granted windows
+
+module coc_formal_dly
+  import coc_pkg::*;
+#(
+  parameter int unsigned NumSubch = 2,
+  parameter int unsigned NumNibbles = 2,
+  parameter int unsigned NumRanks = 1,
+  parameter int unsigned CodeWidth = 4
+) (
+  input  logic clk_i,
+  input  logic rst_ni,
+
+  input  page_cfg_t [NumSubch-1:0] page_cfg_i,
+  input  logic [NumSubch-1:0] recover_i,
+  input  logic [NumSubch-1:0] dfi_phymstr_ack_i,
+  input  logic [NumSubch-1:0] dfi_phyupd_ack_i,
+  input  logic slice_start_i,
+  input  slice_grant_t slice_grant_i,
+  input  logic [NumSubch-1:0] next_candidate_i,
+  input  logic [NumSubch-1:0] mstr_release_i,
+  input  logic [NumSubch-1:0] seq_fence_i,
+  input  err_info_t seq_fence_err_i,
+  input  logic [NumSubch-1:0] upd_want_i,
+  input  logic [NumSubch-1:0] upd_done_i,
+
+  input  logic seq_valid_i,
+  input  dly_req_t seq_req_i,
+  input  logic trk_valid_i,
+  input  dly_req_t trk_req_i,
+  input  logic dly_ready_i,
+  input  logic seq_rd_req_i,
+  input  shadow_addr_t seq_rd_addr_i,
+  input  logic apb_rd_req_i,
+  input  shadow_addr_t apb_rd_addr_i
+);
+
+  logic [NumSubch-1:0] mstr_req;
+  logic [NumSubch-1:0][1:0] mstr_type;
+  logic [NumSubch-1:0][NumRanks-1:0] mstr_cs;
+  logic [NumSubch-1:0] upd_req;
+  logic [NumSubch-1:0][1:0] upd_type;
+  logic [NumSubch-1:0][NumRanks-1:0] upd_cs;
+  logic [NumSubch-1:0] mstr_win;
+  logic [NumSubch-1:0] mstr_live;
+  logic [NumSubch-1:0] upd_win;
+  logic [NumSubch-1:0] upd_live;
+  logic [NumSubch-1:0] mstr_busy;
+  logic [NumSubch-1:0] mstr_ready;
+  logic [NumSubch-1:0] fenced;
+  dfi_status_t [NumSubch-1:0] dfi_status;
+
+  coc_dfi #(
+    .NumSubch(NumSubch),
+    .NumRanks(NumRanks)
+  ) u_dfi (
+    .clk_i                 (clk_i),
+    .rst_ni                (rst_ni),
+    .page_cfg_i            (page_cfg_i),
+    .recover_i             (recover_i),
+    .dfi_phymstr_req_o     (mstr_req),
+    .dfi_phymstr_type_o    (mstr_type),
+    .dfi_phymstr_cs_state_o(mstr_cs),
+    .dfi_phymstr_ack_i     (dfi_phymstr_ack_i),
+    .dfi_phyupd_req_o      (upd_req),
+    .dfi_phyupd_type_o     (upd_type),
+    .dfi_phyupd_cs_state_o (upd_cs),
+    .dfi_phyupd_ack_i      (dfi_phyupd_ack_i),
+    .slice_start_i         (slice_start_i),
+    .slice_grant_i         (slice_grant_i),
+    .next_candidate_i      (next_candidate_i),
+    .mstr_release_i        (mstr_release_i),
+    .seq_fence_i           (seq_fence_i),
+    .seq_fence_err_i       (seq_fence_err_i),
+    .upd_want_i            (upd_want_i),
+    .upd_done_i            (upd_done_i),
+    .mstr_win_o            (mstr_win),
+    .mstr_live_o           (mstr_live),
+    .upd_win_o             (upd_win),
+    .upd_live_o            (upd_live),
+    .mstr_busy_o           (mstr_busy),
+    .mstr_ready_o          (mstr_ready),
+    .fenced_o              (fenced),
+    .status_o              (dfi_status)
+  );
+
+  logic seq_ready;
+  logic seq_done;
+  logic seq_drop;
+  logic trk_ready;
+  logic trk_done;
+  logic trk_drop;
+  logic dly_valid;
+  dly_write_t dly_write;
+  logic event_valid;
+  dly_event_t dly_event;
+  logic seq_rd_gnt;
+  logic seq_rd_valid;
+  shadow_word_t seq_rd_data;
+  logic apb_rd_gnt;
+  logic apb_rd_valid;
+  shadow_word_t apb_rd_data;
+  logic init_done;
+
+  coc_dly #(
+    .NumSubch  (NumSubch),
+    .NumNibbles(NumNibbles),
+    .NumRanks  (NumRanks),
+    .CodeWidth (CodeWidth)
+  ) u_dly (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .seq_valid_i   (seq_valid_i),
+    .seq_req_i     (seq_req_i),
+    .seq_ready_o   (seq_ready),
+    .seq_done_o    (seq_done),
+    .seq_drop_o    (seq_drop),
+    .trk_valid_i   (trk_valid_i),
+    .trk_req_i     (trk_req_i),
+    .trk_ready_o   (trk_ready),
+    .trk_done_o    (trk_done),
+    .trk_drop_o    (trk_drop),
+    .mstr_live_i   (mstr_live),
+    .upd_live_i    (upd_live),
+    .dly_valid_o   (dly_valid),
+    .dly_ready_i   (dly_ready_i),
+    .dly_write_o   (dly_write),
+    .event_valid_o (event_valid),
+    .event_o       (dly_event),
+    .seq_rd_req_i  (seq_rd_req_i),
+    .seq_rd_addr_i (seq_rd_addr_i),
+    .seq_rd_gnt_o  (seq_rd_gnt),
+    .seq_rd_valid_o(seq_rd_valid),
+    .seq_rd_data_o (seq_rd_data),
+    .apb_rd_req_i  (apb_rd_req_i),
+    .apb_rd_addr_i (apb_rd_addr_i),
+    .apb_rd_gnt_o  (apb_rd_gnt),
+    .apb_rd_valid_o(apb_rd_valid),
+    .apb_rd_data_o (apb_rd_data),
+    .init_done_o   (init_done)
+  );
+
+  // Reset in the first cycle, free afterwards
+  logic first_q = 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    first_q <= 1'b0;
+  end
+
+  always_comb begin
+    if (first_q) begin
+      assume (!rst_ni);
+    end
+  end
+
+  // Both sources name subchannels of the build, as the sequencer and
+  // tracking do
+  always_comb begin
+    assume (!seq_valid_i || 32'(seq_req_i.write.subch) < NumSubch);
+    assume (!trk_valid_i || 32'(trk_req_i.write.subch) < NumSubch);
+  end
+
+  // Delay transfers only inside a granted window of their own subchannel
+  logic [NumSubch-1:0] granted;
+  logic [NumSubch-1:0] target;
+
+  assign granted = (mstr_req & dfi_phymstr_ack_i) | (upd_req & dfi_phyupd_ack_i);
+
+  always_comb begin
+    target = '0;
+    for (int s = 0; s < NumSubch; s++) begin
+      target[s] = (dly_write.subch == subch_id_t'(s));
+    end
+  end
+
+  always_comb begin
+    assert (!(dly_valid && dly_ready_i) || ((target & granted) != '0));
+    assert (!dly_valid || ((target & granted) != '0));
+  end
+
+endmodule

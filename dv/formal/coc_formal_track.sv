@@ -1,0 +1,139 @@
+// Formal wrapper of coc_track: every tracking move within the page's step limit
+
+module coc_formal_track
+  import coc_pkg::*;
+#(
+  parameter int unsigned NumSubch = 2,
+  parameter int unsigned NumNibbles = 2,
+  parameter int unsigned NumRanks = 1,
+  parameter int unsigned CodeWidth = 4
+) (
+  input  logic clk_i,
+  input  logic rst_ni,
+
+  input  page_cfg_t [NumSubch-1:0] page_cfg_i,
+  input  logic [NumSubch-1:0] pd_valid_i,
+  input  logic [NumSubch-1:0][NumNibbles-1:0][PdCountWidth-1:0] pd_early_i,
+  input  logic [NumSubch-1:0][NumNibbles-1:0][PdCountWidth-1:0] pd_late_i,
+  input  logic [NumSubch-1:0] mstr_busy_i,
+  input  logic [NumSubch-1:0] fenced_i,
+  input  logic [NumSubch-1:0] dirty_i,
+  input  logic [NumSubch-1:0] upd_win_i,
+  input  logic dly_ready_i,
+  input  logic dly_done_i,
+  input  logic dly_drop_i,
+  input  logic dly_event_valid_i,
+  input  dly_event_t dly_event_i,
+  input  logic [NumSubch-1:0] job_end_i,
+  input  logic osc_valid_i,
+  input  osc_tag_t osc_tag_i,
+  input  logic [NumNibbles-1:0][MrDataWidth-1:0] osc_data_i
+);
+
+  // Largest move that keeps its sign in a CodeWidth-bit code
+  localparam int unsigned CodeMoveMax = (1 << (CodeWidth - 1)) - 1;
+
+  logic [NumSubch-1:0] upd_want;
+  logic [NumSubch-1:0] upd_done;
+  logic dly_valid;
+  dly_req_t dly_req;
+  track_status_t [NumSubch-1:0] status;
+
+  coc_track #(
+    .NumSubch  (NumSubch),
+    .NumNibbles(NumNibbles),
+    .NumRanks  (NumRanks),
+    .CodeWidth (CodeWidth)
+  ) u_dut (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .page_cfg_i       (page_cfg_i),
+    .pd_valid_i       (pd_valid_i),
+    .pd_early_i       (pd_early_i),
+    .pd_late_i        (pd_late_i),
+    .mstr_busy_i      (mstr_busy_i),
+    .fenced_i         (fenced_i),
+    .dirty_i          (dirty_i),
+    .upd_win_i        (upd_win_i),
+    .upd_want_o       (upd_want),
+    .upd_done_o       (upd_done),
+    .dly_valid_o      (dly_valid),
+    .dly_req_o        (dly_req),
+    .dly_ready_i      (dly_ready_i),
+    .dly_done_i       (dly_done_i),
+    .dly_drop_i       (dly_drop_i),
+    .dly_event_valid_i(dly_event_valid_i),
+    .dly_event_i      (dly_event_i),
+    .job_end_i        (job_end_i),
+    .osc_valid_i      (osc_valid_i),
+    .osc_tag_i        (osc_tag_i),
+    .osc_data_i       (osc_data_i),
+    .status_o         (status)
+  );
+
+  // Reset in the first cycle, free afterwards
+  logic first_q = 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    first_q <= 1'b0;
+  end
+
+  always_comb begin
+    if (first_q) begin
+      assume (!rst_ni);
+    end
+  end
+
+  // Pages are programmed before tracking starts and then held
+  page_cfg_t [NumSubch-1:0] page_cfg_q;
+
+  always_ff @(posedge clk_i) begin
+    page_cfg_q <= page_cfg_i;
+  end
+
+  always_comb begin
+    if (!first_q) begin
+      assume (page_cfg_i == page_cfg_q);
+    end
+  end
+
+  // The delay unit reports events only for subchannels, ranks and nibbles of
+  // the build, and the sequencer tags counts the same way
+  always_comb begin
+    assume (!dly_event_valid_i || (32'(dly_event_i.subch) < NumSubch &&
+                                   32'(dly_event_i.rank) < NumRanks &&
+                                   32'(dly_event_i.nibble) < NumNibbles));
+    assume (!osc_valid_i || (32'(osc_tag_i.subch) < NumSubch &&
+                             32'(osc_tag_i.rank) < NumRanks));
+  end
+
+  // Move carried by the write, and the page's limit
+  logic signed [CodeWidth-1:0] move;
+  logic [CodeWidth-1:0] move_mag;
+  logic [3:0] step;
+  logic [3:0] limit;
+  logic subch_ok;
+
+  assign move = $signed(dly_req.write.code[CodeWidth-1:0]);
+  assign move_mag = move[CodeWidth-1] ? CodeWidth'(-move) : CodeWidth'(move);
+  assign subch_ok = 32'(dly_req.write.subch) < NumSubch;
+
+  always_comb begin
+    step = '0;
+    for (int s = 0; s < NumSubch; s++) begin
+      if (dly_req.write.subch == subch_id_t'(s)) begin
+        step = page_cfg_i[s].track_step;
+      end
+    end
+  end
+
+  assign limit = (32'(step) > CodeMoveMax) ? 4'(CodeMoveMax) : step;
+
+  // Every tracking write is a delta within the step limit of its own page
+  always_comb begin
+    assert (!dly_valid || (subch_ok && dly_req.op == DLY_OP_DELTA &&
+                           32'(move_mag) <= 32'(limit) &&
+                           (32'(dly_req.write.code) >> CodeWidth) == 0));
+  end
+
+endmodule

@@ -1,0 +1,29 @@
+#!/usr/bin/env bash
+# Run every formal proof into the given build folder; fail unless each passes
+set -u
+
+if [ $# -ne 1 ]; then
+  echo "usage: $0 <build folder>" >&2
+  exit 2
+fi
+
+here=$(cd "$(dirname "$0")" && pwd)
+build=$(mkdir -p "$1" && cd "$1" && pwd)
+export COC_ROOT=${COC_ROOT:-$(cd "$here/../.." && pwd)}
+export TMPDIR=/tmp
+
+cd "$here"
+failed=0
+for file in *.sby; do
+  name=${file%.sby}
+  start=$(date +%s)
+  sby -f -d "$build/$name" "$file" > "$build/$name.log" 2>&1
+  status=$(cat "$build/$name/status" 2>/dev/null | awk '{print $1}')
+  echo "$name: ${status:-ERROR} in $(( $(date +%s) - start )) s"
+  if [ "$status" != "PASS" ]; then
+    tail -n 5 "$build/$name.log"
+    failed=1
+  fi
+done
+
+exit $failed
