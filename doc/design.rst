@@ -160,6 +160,13 @@ enabled and unfenced. ``coc_dfi`` withdraws an unacknowledged PHY-update
 request of the next candidate and holds off new ones until its PHY-master
 request has risen, so a refused update request never delays a slice.
 
+Fairness is measured per 262,144-cycle window, sliding by one cycle. A
+subchannel's share is its charged cycles over all charged cycles in the
+window, and it must lie within 0.05 of its weight's share, that is within 5%
+of the window (13,107 cycles). This follows the budget reasoning below, and
+it is looser than a 5% bound relative to each share, which a subchannel with
+a small weight cannot meet with one slice a round.
+
 Fairness condition. Let the round be the sum of the quanta of the requesting
 subchannels plus, for each, one handshake (acknowledge latency and release)
 and the unused tail of its slice. A subchannel's share of engine cycles stays

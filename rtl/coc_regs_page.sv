@@ -41,10 +41,7 @@ module coc_regs_page
 
   // Unit status
   input  sched_status_t sched_status_i,
-  // No register records a recovery, the fence flag in STATUS shows it
-  // verilator lint_off UNUSEDSIGNAL
   input  dfi_status_t dfi_status_i,
-  // verilator lint_on UNUSEDSIGNAL
   input  seq_status_t seq_status_i,
   input  track_status_t track_status_i,
 
@@ -114,22 +111,22 @@ module coc_regs_page
 
   typedef struct packed {
     logic [25:0] reserved_31_6;
-    logic [1:0] upd_type;
-    logic [1:0] reserved_3_2;
-    logic [1:0] mstr_type;
+    logic [1:0]  upd_type;
+    logic [1:0]  reserved_3_2;
+    logic [1:0]  mstr_type;
   } mstr_cfg_reg_t;
 
   typedef struct packed {
     logic [15:0] reserved_31_16;
-    logic [7:0] ki;
-    logic [7:0] kp;
+    logic [7:0]  ki;
+    logic [7:0]  kp;
   } track_gain_reg_t;
 
   typedef struct packed {
     logic [15:0] interval;
-    logic [7:0] reserved_15_8;
-    logic [3:0] step;
-    logic [3:0] dead_band;
+    logic [7:0]  reserved_15_8;
+    logic [3:0]  step;
+    logic [3:0]  dead_band;
   } track_ctrl_reg_t;
 
   typedef struct packed {
@@ -137,7 +134,8 @@ module coc_regs_page
     logic [1:0] periodic_level;
     logic [1:0] firmware_level;
     logic [1:0] initial_level;
-    logic [1:0] reserved_7_6;
+    logic reserved_7;
+    logic recovering;
     logic quantum_clamped;
     logic dirty;
     logic tracking;
@@ -172,6 +170,7 @@ module coc_regs_page
   } error_info_reg_t;
 
   typedef struct packed {
+    logic recovered;
     logic error;
     logic job_done;
     logic fence;
@@ -188,6 +187,7 @@ module coc_regs_page
   } counter_e;
 
   localparam int unsigned NumCounters = 6;
+  localparam int unsigned IrqWidth = $bits(irq_t);
   localparam int unsigned IncrementWidth = 3;
 
   // Limits
@@ -237,6 +237,8 @@ module coc_regs_page
   irq_t irq_set;
   irq_t irq_clear;
   logic irq_q;
+  logic recovering_d, recovering_q;
+  logic recovery_done;
   logic [NumCounters-1:0][EventCountWidth-1:0] count_q;
   logic [NumCounters-1:0][IncrementWidth-1:0] count_increment;
   logic [QuantumWidth-1:0] quantum_q;
@@ -288,10 +290,10 @@ module coc_regs_page
         end
         REG_JOB_INITIAL, REG_JOB_FIRMWARE, REG_JOB_PERIODIC: begin
           job_submit_d = 1'b1;
-          job_d.kinds = wr_job.kinds;
-          job_d.ranks = wr_job.ranks & RankMask;
+          job_d.kinds  = wr_job.kinds;
+          job_d.ranks  = wr_job.ranks & RankMask;
           unique case (offset_i)
-            REG_JOB_INITIAL: job_d.job_class = JOB_INITIAL;
+            REG_JOB_INITIAL:  job_d.job_class = JOB_INITIAL;
             REG_JOB_FIRMWARE: job_d.job_class = JOB_FIRMWARE;
             default: begin
               job_d.job_class = JOB_PERIODIC;
@@ -307,7 +309,7 @@ module coc_regs_page
         end
         REG_MSTR_TIMEOUT: begin
           cfg_d.mstr_ack_timeout = clamp_timeout(wr_mstr_timeout.ack_timeout);
-          cfg_d.release_timeout = clamp_timeout(wr_mstr_timeout.release_timeout);
+          cfg_d.release_timeout  = clamp_timeout(wr_mstr_timeout.release_timeout);
         end
         REG_UPD_TIMEOUT: begin
           cfg_d.upd_ack_timeout = clamp_timeout(wr_upd_timeout.ack_timeout);
@@ -319,7 +321,7 @@ module coc_regs_page
         REG_PERIODIC_TIMER: cfg_d.periodic_interval = wdata_i[23:0];
         REG_MSTR_CFG: begin
           cfg_d.mstr_type = wr_mstr_cfg.mstr_type;
-          cfg_d.upd_type = wr_mstr_cfg.upd_type;
+          cfg_d.upd_type  = wr_mstr_cfg.upd_type;
         end
         REG_TRACK_GAIN: begin
           cfg_d.track_kp = wr_track_gain.kp;
@@ -331,7 +333,7 @@ module coc_regs_page
           cfg_d.track_interval = wr_track_ctrl.interval;
         end
         REG_WR_DRIFT_GAIN: cfg_d.wr_drift_gain = wdata_i[15:0];
-        REG_IRQ_ENABLE: irq_enable_d = irq_t'(wdata_i[2:0]);
+        REG_IRQ_ENABLE: irq_enable_d = irq_t'(wdata_i[IrqWidth-1:0]);
         default: ;
       endcase
     end
@@ -402,7 +404,13 @@ module coc_regs_page
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       error_q <= '0;
-      error_info_q <= '{cause: ERR_NONE, kind: KIND_WR_LEVEL, rank: '0, nibble: '0, bit_sel: '0};
+      error_info_q <= '{
+          cause: ERR_NONE,
+          kind: KIND_WR_LEVEL,
+          rank: '0,
+          nibble: '0,
+          bit_sel: '0
+      };
     end else begin
       error_q <= error_d;
       if (error_info_load) begin
@@ -411,15 +419,39 @@ module coc_regs_page
     end
   end
 
+  // Recovery. The fence clears with the dirty record kept, so a recovery that
+  // starts dirty completes only when the cleanup window clears the record.
+  assign recovery_done = !seq_status_i.dirty && !dfi_status_i.fenced &&
+                         (dfi_status_i.recovered || recovering_q);
+
+  always_comb begin
+    recovering_d = recovering_q;
+    if (dfi_status_i.recovered && seq_status_i.dirty) begin
+      recovering_d = 1'b1;
+    end
+    if (recovery_done || dfi_status_i.fenced) begin
+      recovering_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      recovering_q <= 1'b0;
+    end else begin
+      recovering_q <= recovering_d;
+    end
+  end
+
   // Interrupts
   always_comb begin
     irq_set.fence = dfi_status_i.fence_event;
     irq_set.job_done = sched_status_i.job_done;
     irq_set.error = error_set != '0;
+    irq_set.recovered = recovery_done;
 
     irq_clear = '0;
     if (write_i && offset_i == REG_IRQ_STATUS) begin
-      irq_clear = irq_t'(wdata_i[2:0]);
+      irq_clear = irq_t'(wdata_i[IrqWidth-1:0]);
     end
 
     irq_status_d = (irq_status_q & ~irq_clear) | irq_set;
@@ -498,6 +530,7 @@ module coc_regs_page
     rd_status.tracking = track_status_i.tracking;
     rd_status.dirty = seq_status_i.dirty;
     rd_status.quantum_clamped = sched_status_i.quantum_clamped;
+    rd_status.recovering = recovering_q;
     rd_status.initial_level = sched_status_i.queue_level[JOB_INITIAL];
     rd_status.firmware_level = sched_status_i.queue_level[JOB_FIRMWARE];
     rd_status.periodic_level = sched_status_i.queue_level[JOB_PERIODIC];
@@ -517,7 +550,7 @@ module coc_regs_page
 
   always_comb begin
     mapped_o = 1'b1;
-    rdata_o = '0;
+    rdata_o  = '0;
     unique case (offset_i)
       REG_CTRL: begin
         rdata_o[0] = cfg_q.enable;
@@ -526,7 +559,7 @@ module coc_regs_page
       REG_JOB_INITIAL, REG_JOB_FIRMWARE: ;
       REG_JOB_PERIODIC: begin
         rdata_o[NumKinds-1:0] = cfg_q.periodic_job.kinds;
-        rdata_o[8+:MaxRanks] = cfg_q.periodic_job.ranks;
+        rdata_o[8+:MaxRanks]  = cfg_q.periodic_job.ranks;
       end
       REG_WEIGHT: rdata_o[7:0] = cfg_q.weight;
       REG_BUDGET: rdata_o[BudgetWidth-1:0] = cfg_q.budget;
@@ -548,20 +581,20 @@ module coc_regs_page
         rdata_o[5:4] = cfg_q.upd_type;
       end
       REG_TRACK_GAIN: begin
-        rdata_o[7:0] = cfg_q.track_kp;
+        rdata_o[7:0]  = cfg_q.track_kp;
         rdata_o[15:8] = cfg_q.track_ki;
       end
       REG_TRACK_CTRL: begin
-        rdata_o[3:0] = cfg_q.track_dead_band;
-        rdata_o[7:4] = cfg_q.track_step;
+        rdata_o[3:0]   = cfg_q.track_dead_band;
+        rdata_o[7:4]   = cfg_q.track_step;
         rdata_o[31:16] = cfg_q.track_interval;
       end
       REG_WR_DRIFT_GAIN: rdata_o[15:0] = cfg_q.wr_drift_gain;
       REG_STATUS: rdata_o = rd_status;
       REG_ERROR: rdata_o = rd_error;
       REG_ERROR_INFO: rdata_o = rd_error_info;
-      REG_IRQ_ENABLE: rdata_o[2:0] = irq_enable_q;
-      REG_IRQ_STATUS: rdata_o[2:0] = irq_status_q;
+      REG_IRQ_ENABLE: rdata_o[IrqWidth-1:0] = irq_enable_q;
+      REG_IRQ_STATUS: rdata_o[IrqWidth-1:0] = irq_status_q;
       REG_FENCE_COUNT: rdata_o[EventCountWidth-1:0] = count_q[CNT_FENCE];
       REG_REFUSAL_COUNT: rdata_o[EventCountWidth-1:0] = count_q[CNT_REFUSAL];
       REG_UPDATE_COUNT: rdata_o[EventCountWidth-1:0] = count_q[CNT_UPDATE];
@@ -591,6 +624,10 @@ module coc_regs_page
   `COC_ASSERT(no_cause_zero_a, !error_q.causes[ERR_NONE])
 
   `COC_ASSERT(irq_level_a, irq_q == |(irq_status_q & irq_enable_q))
+
+  // Recovery completes on a clean record only
+  `COC_ASSERT(recovered_clean_a, irq_set.recovered |-> !seq_status_i.dirty)
+  `COC_ASSERT(recovering_unfenced_a, recovering_q |-> !$past(dfi_status_i.fenced))
 
   // A write to an unmapped offset changes nothing
   `COC_ASSERT(unmapped_write_inert_a, write_i && !mapped_o |=> cfg_q == $past(cfg_q)

@@ -5,7 +5,9 @@
 // eligibility of every subchannel, so the handoff only waits for the
 // pipeline to settle on the final deficit and budget of the old slice. The
 // slice limit is the smallest of the slice maximum, the credited deficit and
-// the budget left less the release allowance.
+// the budget left less the release allowance. A candidate whose PHY-master
+// request cannot rise when the engine is free is passed over for the first
+// ready subchannel after the old owner, and it keeps its turn and its deficit.
 
 `include "coc_assert.svh"
 
@@ -95,6 +97,17 @@ module coc_sched
   logic [NumSubch-1:0] before_candidate;
   logic [NumSubch-1:0] skipped;
 
+  // Stand-in for a candidate that is not ready
+  logic [NumSubch-1:0] ready_q;
+  logic [NumSubch-1:0] after_owner;
+  logic fallback_valid_q, fallback_valid_d;
+  index_t fallback_q, fallback_d;
+  logic pass_q, pass_d;
+  logic use_fallback;
+  logic chosen_valid;
+  index_t chosen;
+  logic primary_grant;
+
   // Grant
   logic grant_fire;
   logic credit_pass;
@@ -171,6 +184,35 @@ module coc_sched
     end
   end
 
+  // Stand-in pick, first eligible and ready after the old owner. The old owner
+  // comes last, so the subchannels behind a stuck candidate take turns.
+  always_comb begin
+    logic [NumSubch-1:0] usable;
+    logic [NumSubch-1:0] ahead;
+
+    for (int s = 0; s < NumSubch; s++) begin
+      after_owner[s] = (index_t'(s) > owner_q);
+    end
+
+    usable           = eligible & ready_q;
+    ahead            = usable & after_owner;
+    fallback_valid_d = (usable != '0);
+    fallback_d       = '0;
+    for (int s = NumSubch - 1; s >= 0; s--) begin
+      if (ahead != '0 ? ahead[s] : usable[s]) begin
+        fallback_d = index_t'(s);
+      end
+    end
+  end
+
+  // The stand-in is announced in place of the candidate only while the engine
+  // waits on a candidate that cannot raise its request. coc_dfi then holds off
+  // the stand-in's update requests before its grant, and the candidate is held
+  // off again as soon as the stand-in is granted.
+  assign use_fallback = pass_q && fallback_valid_q;
+  assign chosen_valid = use_fallback || candidate_valid_q;
+  assign chosen = use_fallback ? fallback_q : candidate_q;
+
   // Visits passed over for want of deficit are credited at the grant
   assign skipped = (candidate_q >= pointer_q) ? (at_or_after_pointer & before_candidate) :
                                                 (at_or_after_pointer | before_candidate);
@@ -178,17 +220,24 @@ module coc_sched
   // Engine handoff
   assign engine_free = (done_seen_q || slice_done_i) &&
                        (!mstr_busy_i[owner_q] || fenced_i[owner_q]);
-  assign handoff = (state_q == ENG_SLICE) && engine_free && (candidate_q != owner_q);
-  assign grant_fire = ((state_q == ENG_IDLE) || handoff) && candidate_valid_q &&
-                      grantable[candidate_q];
+  assign handoff = (state_q == ENG_SLICE) && engine_free && (chosen != owner_q);
+  assign grant_fire = ((state_q == ENG_IDLE) || handoff) && chosen_valid && grantable[chosen];
+  assign primary_grant = grant_fire && candidate_valid_q && (chosen == candidate_q);
   assign credit_pass = (state_q == ENG_IDLE) && !candidate_valid_q && (short != '0);
+
+  // Pass over the candidate from the next cycle while the engine is free and
+  // the candidate's request cannot rise
+  assign pass_d = ((state_q != ENG_SLICE) || engine_free) && !grant_fire && candidate_valid_q &&
+                  !mstr_ready_i[candidate_q];
 
   always_comb begin
     grant  = '0;
     credit = '0;
     if (grant_fire) begin
-      grant[candidate_q] = 1'b1;
-      credit             = skipped & short;
+      grant[chosen] = 1'b1;
+      if (primary_grant) begin
+        credit = skipped & short;
+      end
     end else if (credit_pass) begin
       credit = short;
     end
@@ -230,18 +279,21 @@ module coc_sched
     endcase
 
     // A candidate other than the old owner has settled values already, so it
-    // is granted in the cycle the engine becomes free
+    // is granted in the cycle the engine becomes free. A stand-in leaves the
+    // pointer on the candidate it replaced.
     if (grant_fire) begin
       state_d         = ENG_SLICE;
       done_seen_d     = 1'b0;
       owner_valid_d   = 1'b1;
-      owner_d         = candidate_q;
-      pointer_d       = (candidate_q == index_t'(NumSubch - 1)) ? '0 : candidate_q + 1'b1;
-      grant_d.subch   = subch_id_t'(candidate_q);
-      grant_d.job     = active_job[candidate_q];
-      grant_d.new_job = new_job[candidate_q];
-      grant_d.cleanup = dirty_i[candidate_q];
-      grant_d.limit   = limit[candidate_q];
+      owner_d         = chosen;
+      grant_d.subch   = subch_id_t'(chosen);
+      grant_d.job     = active_job[chosen];
+      grant_d.new_job = new_job[chosen];
+      grant_d.cleanup = dirty_i[chosen];
+      grant_d.limit   = limit[chosen];
+    end
+    if (primary_grant) begin
+      pointer_d = (candidate_q == index_t'(NumSubch - 1)) ? '0 : candidate_q + 1'b1;
     end
   end
 
@@ -253,6 +305,10 @@ module coc_sched
       pointer_q         <= '0;
       candidate_valid_q <= 1'b0;
       candidate_q       <= '0;
+      ready_q           <= '0;
+      fallback_valid_q  <= 1'b0;
+      fallback_q        <= '0;
+      pass_q            <= 1'b0;
       start_q           <= 1'b0;
       grant_q           <= '0;
       owner_valid_q     <= 1'b0;
@@ -264,6 +320,10 @@ module coc_sched
       pointer_q         <= pointer_d;
       candidate_valid_q <= candidate_valid_d;
       candidate_q       <= candidate_d;
+      ready_q           <= mstr_ready_i;
+      fallback_valid_q  <= fallback_valid_d;
+      fallback_q        <= fallback_d;
+      pass_q            <= pass_d;
       start_q           <= grant_fire;
       grant_q           <= grant_d;
       owner_valid_q     <= owner_valid_d;
@@ -278,8 +338,8 @@ module coc_sched
 
   always_comb begin
     next_candidate_o = '0;
-    if (candidate_valid_q) begin
-      next_candidate_o[candidate_q] = 1'b1;
+    if (chosen_valid) begin
+      next_candidate_o[chosen] = 1'b1;
     end
   end
 
@@ -292,9 +352,9 @@ module coc_sched
   logic [NumSubch-1:0] stray_busy;
   logic candidate_eligible;
 
-  assign candidate_eligible = glb_cfg_i.engine_enable && page_cfg_i[candidate_q].enable &&
-                              !fenced_i[candidate_q] && mstr_ready_i[candidate_q] &&
-                              (status_o[candidate_q].job_active || dirty_i[candidate_q]);
+  assign candidate_eligible = glb_cfg_i.engine_enable && page_cfg_i[chosen].enable &&
+                              !fenced_i[chosen] && mstr_ready_i[chosen] &&
+                              (status_o[chosen].job_active || dirty_i[chosen]);
 
   always_comb begin
     owner_mask = '0;
@@ -324,9 +384,13 @@ module coc_sched
               slice_done_i |-> state_q == ENG_SLICE && slice_result_i.subch == owner_o)
   if (NumSubch < (1 << IndexWidth)) begin : g_range
     `COC_ASSERT(candidate_in_range_a, candidate_valid_q |-> candidate_q <= index_t'(NumSubch - 1))
+    `COC_ASSERT(fallback_in_range_a, fallback_valid_q |-> fallback_q <= index_t'(NumSubch - 1))
   end
+  `COC_ASSERT(announced_at_grant_a, grant_fire |-> next_candidate_o[chosen])
+  `COC_ASSERT(fallback_keeps_pointer_a, grant_fire && !primary_grant |=> $stable(pointer_q))
   `COC_COVER(credit_pass_c, credit_pass)
   `COC_COVER(direct_handoff_c, handoff && grant_fire)
+  `COC_COVER(fallback_grant_c, grant_fire && !primary_grant)
 `endif
 
 endmodule

@@ -89,9 +89,7 @@ for report in flat_wc_max flat_bc_min units_wc_max; do
     [ "$(grep -c "^$label " "$summary")" -eq 10 ] || fail "$summary lacks the ten worst $label paths"
   done
   [ -s "$build/sta_$report.paths.rpt" ] || fail "path report of $report is empty"
-  if grep -q "Warning: There .* unconstrained endpoints" "$build/sta_$report.check_setup.rpt"; then
-    fail "unconstrained endpoints in $report"
-  fi
+  [ ! -s "$build/sta_$report.check_setup.rpt" ] || fail "constraint problems in $report, see its check_setup report"
 done
 grep -q "^unit u_" "$build/sta_units_wc_max.summary" || fail "no unit breakdown"
 grep -q "^macro " "$build/sta_flat_wc_max.summary" || fail "no RAM macro in the netlist"

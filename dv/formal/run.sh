@@ -12,14 +12,23 @@ build=$(mkdir -p "$1" && cd "$1" && pwd)
 export COC_ROOT=${COC_ROOT:-$(cd "$here/../.." && pwd)}
 export TMPDIR=/tmp
 
+# The proofs are independent, so they run side by side
 cd "$here"
+for file in *.sby; do
+  name=${file%.sby}
+  (
+    start=$(date +%s)
+    sby -f -d "$build/$name" "$file" > "$build/$name.log" 2>&1
+    echo $(( $(date +%s) - start )) > "$build/$name.seconds"
+  ) &
+done
+wait
+
 failed=0
 for file in *.sby; do
   name=${file%.sby}
-  start=$(date +%s)
-  sby -f -d "$build/$name" "$file" > "$build/$name.log" 2>&1
-  status=$(cat "$build/$name/status" 2>/dev/null | awk '{print $1}')
-  echo "$name: ${status:-ERROR} in $(( $(date +%s) - start )) s"
+  status=$(awk '{print $1}' "$build/$name/status" 2>/dev/null)
+  echo "$name: ${status:-ERROR} in $(cat "$build/$name.seconds" 2>/dev/null || echo '?') s"
   if [ "$status" != "PASS" ]; then
     tail -n 5 "$build/$name.log"
     failed=1

@@ -119,6 +119,17 @@ package coc_tb_env_pkg;
 
     logic [MaxSubch-1:0] phymstr_req_q;
     logic [MaxSubch-1:0] phyupd_req_q;
+    logic [MaxSubch-1:0] irq_q;
+
+    // job-done interrupt against the windows of the job
+    int unsigned irq_rises[MaxSubch];
+    longint irq_rise_cycle[MaxSubch];
+    longint last_mstr_rise[MaxSubch];
+
+    // activity since reset: 0 before the first PHY-master window, 1 inside it, 2 after
+    int unsigned first_window[MaxSubch];
+    cmd_t first_window_cmds[MaxSubch][$];
+    int unsigned first_window_writes[MaxSubch];
 
     function new(virtual coc_tb_if bus, int unsigned subchs);
       vif = bus;
@@ -127,7 +138,10 @@ package coc_tb_env_pkg;
       cycle_budget = 1000000;
       phymstr_req_q = '0;
       phyupd_req_q = '0;
+      irq_q = '0;
       for (int s = 0; s < MaxSubch; s++) begin
+        first_window[s] = 0;
+        first_window_writes[s] = 0;
         expect_window[s] = 1'b0;
         check_fields[s] = 1'b0;
         expect_cs_state[s] = '0;
@@ -143,6 +157,9 @@ package coc_tb_env_pkg;
         commands_to[s] = 0;
         writes_to[s] = 0;
         busy_seen[s] = 1'b0;
+        irq_rises[s] = 0;
+        irq_rise_cycle[s] = -1;
+        last_mstr_rise[s] = -1;
       end
       window_mismatches = 0;
       first_window_mismatch = "";
@@ -153,12 +170,55 @@ package coc_tb_env_pkg;
       if (first_window_mismatch == "") first_window_mismatch = what;
     endfunction
 
+    // Nothing of a subchannel moves before its first PHY-master window after reset,
+    // which must be the cleanup
+    function void sample_first_window();
+      for (int s = 0; s < num_subch; s++) begin
+        bit cmd_here;
+        bit write_here;
+        cmd_here = vif.cmd_valid && vif.cmd_ready && vif.cmd.subch == s;
+        write_here = vif.dly_valid && vif.dly_ready && vif.dly_write.subch == s;
+        case (first_window[s])
+          0: begin
+            if (cmd_here)
+              tb_fail($sformatf("cycle %0d: %s to subch %0d before its first window after reset",
+                                cycle, vif.cmd.kind.name(), s));
+            if (write_here)
+              tb_fail($sformatf("cycle %0d: delay write to subch %0d before its first window after reset",
+                                cycle, s));
+            if (vif.phyupd_req[s])
+              tb_fail($sformatf("cycle %0d: PHY-update request of subch %0d before its first cleanup window",
+                                cycle, s));
+            if (vif.phymstr_req[s]) first_window[s] = 1;
+          end
+          1: begin
+            if (cmd_here) first_window_cmds[s].push_back(vif.cmd);
+            if (write_here) first_window_writes[s]++;
+            if (!vif.phymstr_req[s] && !vif.phymstr_ack[s]) first_window[s] = 2;
+          end
+          default: ;
+        endcase
+      end
+    endfunction
+
     function void sample();
       cycle++;
       if (cycle > cycle_budget) tb_fail($sformatf("watchdog at cycle %0d", cycle));
-      if (vif.rst_n) begin
+      if (!vif.rst_n) begin
+        for (int s = 0; s < MaxSubch; s++) begin
+          first_window[s] = 0;
+          first_window_cmds[s].delete();
+          first_window_writes[s] = 0;
+        end
+      end else begin
+        sample_first_window();
         for (int s = 0; s < num_subch; s++) begin
+          if (vif.irq[s] && !irq_q[s]) begin
+            irq_rises[s]++;
+            irq_rise_cycle[s] = cycle;
+          end
           if (vif.phymstr_req[s] && !phymstr_req_q[s]) begin
+            last_mstr_rise[s] = cycle;
             slices[s]++;
             if (!expect_window[s])
               mismatch($sformatf("PHY-master request of subch %0d at cycle %0d", s, cycle));
@@ -178,6 +238,7 @@ package coc_tb_env_pkg;
       end
       phymstr_req_q = vif.phymstr_req;
       phyupd_req_q = vif.phyupd_req;
+      irq_q = vif.irq;
     endfunction
 
     task run();
@@ -215,6 +276,16 @@ package coc_tb_env_pkg;
     int unsigned row;
   } rd_setup_t;
 
+  // One shadow readback taken while a job runs
+  typedef struct {
+    int unsigned rank;
+    int unsigned nibble;
+    int unsigned slot;
+    logic [8:0] value;
+  } shadow_probe_t;
+
+  localparam int unsigned NumShadowSlots = 13;
+
   class tb_env;
     virtual coc_tb_if vif;
     apb_driver apb;
@@ -230,6 +301,22 @@ package coc_tb_env_pkg;
 
     rd_setup_t setup;
     string misses[$];
+
+    // jobs each page must have counted
+    int unsigned jobs_expected[MaxSubch];
+
+    // write-drift table, when a test programs one
+    bit drift_table;
+    int unsigned osc_index;
+    int unsigned osc_low_index;
+    int unsigned osc_high_index;
+    byte unsigned osc_addr;
+    byte unsigned osc_low_addr;
+    byte unsigned osc_high_addr;
+
+    // shadow seen before and during a job
+    logic [8:0] shadow_before[MaxRanks][MaxNibbles][NumShadowSlots];
+    shadow_probe_t probes[$];
     int unsigned wrapped_eyes;
     int unsigned short_wrapped_eyes;
 
@@ -247,6 +334,8 @@ package coc_tb_env_pkg;
       num_codes = 1 << width;
       ui_codes = num_codes / 2;
       monitor = new(bus, subchs);
+      drift_table = 1'b0;
+      foreach (jobs_expected[s]) jobs_expected[s] = 0;
     endfunction
 
     task wait_cycles(int unsigned count);
@@ -256,6 +345,123 @@ package coc_tb_env_pkg;
     task write_step(int unsigned kind, int unsigned entry, logic [63:0] value);
       apb.write(step_addr(kind, entry), value[31:0]);
       apb.write(step_addr(kind, entry) + 16'd4, value[63:32]);
+    endtask
+
+    // Exit entries of the programmed tables, the only commands a cleanup may send
+    function bit is_exit_command(cmd_t cmd);
+      if (cmd.kind == CMD_PRE && cmd.all_banks) return 1'b1;
+      if (cmd.kind == CMD_MRW && cmd.mr_addr == plants[0].rtm_addr && cmd.mr_data == 8'h00)
+        return 1'b1;
+      if (drift_table && cmd.kind == CMD_MRW && cmd.mr_addr == osc_addr && cmd.mr_data == 8'h00)
+        return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // The first window after reset runs the exit entries of every kind and nothing else.
+    // Which ranks get them is not given, so any rank is accepted.
+    function string cleanup_issue(int unsigned subch);
+      bit saw_pre;
+      bit saw_rd_exit;
+      bit saw_osc_exit;
+      if (monitor.first_window[subch] != 2)
+        return $sformatf("subch %0d: first window after reset not closed", subch);
+      saw_pre = 1'b0;
+      saw_rd_exit = 1'b0;
+      saw_osc_exit = !drift_table;
+      foreach (monitor.first_window_cmds[subch][i]) begin
+        cmd_t cmd;
+        cmd = monitor.first_window_cmds[subch][i];
+        if (!is_exit_command(cmd))
+          return $sformatf("subch %0d: first window after reset sent %s rank %0d MR 0x%02h data 0x%02h, not an exit entry",
+                           subch, cmd.kind.name(), cmd.rank, cmd.mr_addr, cmd.mr_data);
+        if (cmd.kind == CMD_PRE) saw_pre = 1'b1;
+        else if (cmd.mr_addr == plants[0].rtm_addr) saw_rd_exit = 1'b1;
+        else saw_osc_exit = 1'b1;
+      end
+      if (!saw_pre || !saw_rd_exit || !saw_osc_exit)
+        return $sformatf("subch %0d: first window after reset sent %0d commands, missing exit entries (precharge %0d, read exit %0d, oscillator exit %0d)",
+                         subch, monitor.first_window_cmds[subch].size(), saw_pre, saw_rd_exit,
+                         saw_osc_exit);
+      return "";
+    endfunction
+
+    // No job counted and no interrupt status set
+    task check_quiet_pages(string when);
+      for (int s = 0; s < num_subch; s++) begin
+        apb.check(page_addr(s, PageJobCount), 32'h0000_FFFF, 32'(jobs_expected[s]),
+                  $sformatf("subch %0d JOB_COUNT %s", s, when));
+        apb.check(page_addr(s, PageIrqStatus), 32'h7, 32'h0,
+                  $sformatf("subch %0d IRQ_STATUS %s", s, when));
+      end
+    endtask
+
+    // Shadow slots a job can touch or must leave alone
+    function bit probed_slot(int unsigned slot);
+      return slot < 4 || slot == 8 || slot == 11;
+    endfunction
+
+    task shadow_snapshot(int unsigned subch, logic [MaxRanks-1:0] ranks);
+      logic [31:0] data;
+      probes.delete();
+      for (int r = 0; r < num_ranks; r++)
+        if (ranks[r])
+          for (int n = 0; n < num_nibbles; n++)
+            for (int f = 0; f < NumShadowSlots; f++)
+              if (probed_slot(f)) begin
+                apb.read(shadow_addr(subch, r, n, f), data);
+                shadow_before[r][n][f] = data[8:0];
+              end
+    endtask
+
+    task shadow_probe(int unsigned subch, logic [MaxRanks-1:0] ranks, int unsigned count);
+      logic [31:0] data;
+      shadow_probe_t probe;
+      for (int i = 0; i < count; i++) begin
+        do probe.rank = urange(0, num_ranks - 1); while (!ranks[probe.rank]);
+        probe.nibble = urange(0, num_nibbles - 1);
+        do probe.slot = urange(0, NumShadowSlots - 1); while (!probed_slot(probe.slot));
+        apb.read(shadow_addr(subch, probe.rank, probe.nibble, probe.slot), data);
+        probe.value = data[8:0];
+        probes.push_back(probe);
+      end
+    endtask
+
+    // A read DQ slot holds its old value until the commit, then the new one; nothing
+    // else of the word moves
+    task check_shadow_probes(int unsigned subch);
+      logic [31:0] data;
+      logic [8:0] final_value[MaxRanks][MaxNibbles][NumShadowSlots];
+      bit final_seen[MaxRanks][MaxNibbles][NumShadowSlots];
+      bit known[MaxRanks][MaxNibbles][NumShadowSlots];
+      foreach (known[r, n, f]) begin
+        known[r][n][f] = 1'b0;
+        final_seen[r][n][f] = 1'b0;
+      end
+      foreach (probes[i]) begin
+        shadow_probe_t probe;
+        logic [8:0] old_value;
+        probe = probes[i];
+        if (!known[probe.rank][probe.nibble][probe.slot]) begin
+          apb.read(shadow_addr(subch, probe.rank, probe.nibble, probe.slot), data);
+          final_value[probe.rank][probe.nibble][probe.slot] = data[8:0];
+          known[probe.rank][probe.nibble][probe.slot] = 1'b1;
+        end
+        old_value = shadow_before[probe.rank][probe.nibble][probe.slot];
+        if (probe.slot >= 4) begin
+          if (probe.value != old_value)
+            tb_fail($sformatf("shadow rank %0d nibble %0d slot %0d read 0x%03h during the job, 0x%03h before it",
+                              probe.rank, probe.nibble, probe.slot, probe.value, old_value));
+        end else if (probe.value == final_value[probe.rank][probe.nibble][probe.slot]) begin
+          final_seen[probe.rank][probe.nibble][probe.slot] = 1'b1;
+        end else if (probe.value != old_value ||
+                     final_seen[probe.rank][probe.nibble][probe.slot]) begin
+          tb_fail($sformatf("shadow rank %0d nibble %0d slot %0d read 0x%03h during the job, 0x%03h before and 0x%03h after it",
+                            probe.rank, probe.nibble, probe.slot, probe.value, old_value,
+                            final_value[probe.rank][probe.nibble][probe.slot]));
+        end
+      end
+      $display("%0d shadow readbacks during the job, every one the old or the final value",
+               probes.size());
     endtask
 
     // Reset and initialization
@@ -411,6 +617,8 @@ package coc_tb_env_pkg;
 
       reset_dut();
       wait_init_done();
+      foreach (jobs_expected[s]) jobs_expected[s] = 0;
+      check_quiet_pages("after reset");
 
       // every record is dirty after reset
       for (int s = 0; s < num_subch; s++) begin
@@ -446,6 +654,11 @@ package coc_tb_env_pkg;
       monitor.expect_window[0] = 1'b0;
       $display("cleanup done after %0d cycles in %0d windows", monitor.cycle - start,
                monitor.slices[0]);
+
+      // the cleanup is no job
+      if (cleanup_issue(0) != "") tb_fail(cleanup_issue(0));
+      if (monitor.irq_rises[0] != 0 || vif.irq[0]) tb_fail("interrupt raised by the cleanup");
+      check_quiet_pages("after the cleanup");
     endtask
 
     // One read-centering job, then every center against the model, the port, the PHY,
@@ -464,6 +677,11 @@ package coc_tb_env_pkg;
       monitor.check_fields[subch] = 1'b1;
       monitor.expect_cs_state[subch] = ranks;
       apb.read(page_addr(subch, PageJobCount), jobs_before);
+      if (jobs_before[15:0] != 16'(jobs_expected[subch]))
+        tb_fail($sformatf("job count %0d before the job, %0d jobs completed", jobs_before[15:0],
+                          jobs_expected[subch]));
+      shadow_snapshot(subch, ranks);
+      monitor.clear();
       start = monitor.cycle;
       apb.write(page_addr(subch, PageJobInitial), {20'h0, ranks, 1'b0,
                                                    7'(1 << KIND_RD_CENTER)});
@@ -481,7 +699,8 @@ package coc_tb_env_pkg;
 
       // wait for the job-done count to move
       do begin
-        wait_cycles(256);
+        shadow_probe(subch, ranks, 3);
+        wait_cycles(200);
         apb.read(page_addr(subch, PageJobCount), jobs_after);
       end while (jobs_after[15:0] == jobs_before[15:0]);
       $display("job ranks %b done after %0d cycles, %0d slices, %0d commands, %0d delay writes",
@@ -507,10 +726,23 @@ package coc_tb_env_pkg;
         tb_fail($sformatf("page status 0x%08h after the job", data));
       apb.check(page_addr(subch, PageIrqStatus), 32'h2, 32'h2, "job-done interrupt status");
       if (!vif.irq[subch]) tb_fail("job-done interrupt not raised");
+      if (monitor.irq_rises[subch] != 1)
+        tb_fail($sformatf("interrupt rose %0d times during one job", monitor.irq_rises[subch]));
+      if (monitor.irq_rise_cycle[subch] < monitor.last_mstr_rise[subch])
+        tb_fail($sformatf("job-done interrupt at cycle %0d, before the last window of the job at %0d",
+                          monitor.irq_rise_cycle[subch], monitor.last_mstr_rise[subch]));
       apb.write(page_addr(subch, PageIrqStatus), 32'h2);
       wait_cycles(4);
       if (vif.irq[subch]) tb_fail("interrupt still raised after the status was cleared");
       apb.check(page_addr(subch, PageError), 32'hFFFF_FFFF, 32'h0, "page error");
+
+      // one completion, counted once and signalled once
+      jobs_expected[subch]++;
+      wait_cycles(1000);
+      check_quiet_pages("1000 cycles after the job and the status clear");
+      if (monitor.irq_rises[subch] != 1 || vif.irq[subch])
+        tb_fail("job-done interrupt raised again with no new job");
+      check_shadow_probes(subch);
 
       // ports and plants
       if (monitor.window_mismatches != 0) tb_fail(monitor.first_window_mismatch);

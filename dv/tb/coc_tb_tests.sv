@@ -90,6 +90,15 @@ package coc_tb_tests_pkg;
     longint regrant_cycle;
     longint retrain_first_wait;
 
+    // command capture of the focus subchannel, with the window each one fell in
+    bit capture_cmds;
+    cmd_t captured_cmds[$];
+    longint captured_cycles[$];
+    longint captured_windows[$];
+
+    // codes committed by an earlier job, per subchannel, rank and DQ
+    int unsigned old_code[MaxSubch][MaxRanks][MaxBits];
+
     // tracking steps
     int unsigned step_limit;
     int unsigned step_violations;
@@ -105,6 +114,7 @@ package coc_tb_tests_pkg;
       focus = 0;
       fair_on = 1'b0;
       watch_cleanup = 1'b0;
+      capture_cmds = 1'b0;
       step_limit = 1;
       clear_observations();
     endfunction
@@ -263,6 +273,11 @@ package coc_tb_tests_pkg;
       fences.sample(now, vif.phymstr_req, vif.phymstr_ack, vif.phyupd_req, vif.phyupd_ack,
                     vif.fenced);
       if (vif.dly_valid && vif.dly_ready) observe_write();
+      if (capture_cmds && vif.cmd_valid && vif.cmd_ready && vif.cmd.subch == focus) begin
+        captured_cmds.push_back(vif.cmd);
+        captured_cycles.push_back(now);
+        captured_windows.push_back(mstr_rise_count[focus]);
+      end
       for (int s = 0; s < num_subch; s++)
         if (vif.phymstr_req[s] && !mstr_req_q[s]) mstr_rise_count[s]++;
       if (!vif.phyupd_req[focus] && upd_req_q[focus]) upd_fall_cycle = now;
@@ -1067,11 +1082,516 @@ package coc_tb_tests_pkg;
       if (vif.fenced != '0) tb_fail($sformatf("fenced %b", vif.fenced));
     endtask
 
+    // Write-drift table: start the oscillator, read both count bytes, stop it
+    task program_drift_table();
+      int unsigned free_index[$];
+      int unsigned stop_index;
+      int unsigned entry;
+      for (int i = 24; i < 32; i++) if (i != setup.exit_index) free_index.push_back(i);
+      osc_index = free_index[0];
+      osc_low_index = free_index[1];
+      osc_high_index = free_index[2];
+      stop_index = free_index[3];
+      osc_addr = 8'd251;
+      osc_low_addr = 8'd252;
+      osc_high_addr = 8'd253;
+      for (int s = 0; s < num_subch; s++)
+        for (int r = 0; r < num_ranks; r++) begin
+          plants[s].mr[r][osc_low_addr] = 8'(plants[s].rng.next());
+          plants[s].mr[r][osc_high_addr] = 8'(plants[s].rng.next());
+        end
+      apb.write(mr_addr(osc_index), {16'h0, 8'h01, osc_addr});
+      apb.write(mr_addr(osc_low_index), {16'h0, 8'h00, osc_low_addr});
+      apb.write(mr_addr(osc_high_index), {16'h0, 8'h00, osc_high_addr});
+      apb.write(mr_addr(stop_index), {16'h0, 8'h00, osc_addr});
+      entry = 0;
+      write_step(KIND_WR_DRIFT, entry++, step_mrw(osc_index, setup.tmrd));
+      write_step(KIND_WR_DRIFT, entry++, step_mrr(osc_low_index, MRR_TO_OSC_LOW, setup.tmrd));
+      write_step(KIND_WR_DRIFT, entry++, step_mrr(osc_high_index, MRR_TO_OSC_HIGH, setup.tmrd));
+      write_step(KIND_WR_DRIFT, entry++, step_epilogue());
+      write_step(KIND_WR_DRIFT, entry++, step_mrw(stop_index, setup.tmrd));
+      write_step(KIND_WR_DRIFT, entry++, step_end());
+      drift_table = 1'b1;
+    endtask
+
+    // Read DQ of one rank: kept bits hold the earlier commit, the others the model's center
+    task check_commits(int unsigned subch, int unsigned rank, logic [MaxBits-1:0] kept);
+      logic [31:0] data;
+      for (int d = 0; d < num_bits; d++) begin
+        int unsigned nibble;
+        int unsigned bit_index;
+        int unsigned expected;
+        int phy;
+        nibble = d / BitsPerNibble;
+        bit_index = d % BitsPerNibble;
+        apb.read(shadow_addr(subch, rank, nibble, bit_index), data);
+        phy = plants[subch].phy_code(rank, nibble, bit_index, DLY_RD_DQ);
+        if (kept[d]) begin
+          expected = old_code[subch][rank][d];
+        end else begin
+          eye_t eye;
+          string issue;
+          eye = tlm.predict(subch, rank, d, issue);
+          if (issue != "" || eye.empty) begin
+            misses.push_back($sformatf("subch %0d rank %0d dq %0d: no model center, %s passes %s",
+                                       subch, rank, d, issue, tlm.pass_string(subch, rank, d)));
+            continue;
+          end
+          expected = eye.center;
+        end
+        if (data[7:0] != 8'(expected) || !data[8] || phy != int'(expected))
+          misses.push_back($sformatf("subch %0d rank %0d dq %0d: shadow 0x%03h, PHY %0d, expected %0d (%s)",
+                                     subch, rank, d, data[8:0], phy, expected,
+                                     kept[d] ? "kept" : "committed"));
+      end
+    endtask
+
+    task save_commits(int unsigned subch);
+      logic [31:0] data;
+      for (int r = 0; r < num_ranks; r++)
+        for (int d = 0; d < num_bits; d++) begin
+          apb.read(shadow_addr(subch, r, d / BitsPerNibble, d % BitsPerNibble), data);
+          old_code[subch][r][d] = data[7:0];
+        end
+    endtask
+
+    // Page registers of a subchannel that nothing should have touched
+    task check_untouched(int unsigned subch, int unsigned jobs);
+      logic [31:0] data;
+      if (vif.fenced[subch]) tb_fail($sformatf("subch %0d fenced", subch));
+      read_field(subch, PageError, data);
+      if (data[17:0] != 0) tb_fail($sformatf("subch %0d ERROR 0x%05h", subch, data[17:0]));
+      read_field(subch, PageErrorInfo, data);
+      if (data[17:0] != 0) tb_fail($sformatf("subch %0d ERROR_INFO 0x%05h", subch, data[17:0]));
+      read_field(subch, PageFenceCount, data);
+      if (data[15:0] != 0) tb_fail($sformatf("subch %0d fence count %0d", subch, data[15:0]));
+      read_field(subch, PageJobCount, data);
+      if (data[15:0] != 16'(jobs))
+        tb_fail($sformatf("subch %0d job count %0d, %0d jobs completed", subch, data[15:0], jobs));
+      if (plants[subch].errors != 0)
+        tb_fail($sformatf("plant of subch %0d: %s", subch, plants[subch].first_error));
+    endtask
+
+    // The expected first-error record of a failed sweep. For a dead lane we take the bit
+    // field to be the first empty bit of the nibble, bit 0, since every bit is empty.
+    function logic [17:0] expected_error_info(err_cause_e cause, train_kind_e kind,
+                                              int unsigned rank, int unsigned nibble,
+                                              int unsigned bit_index);
+      logic [17:0] info;
+      info = '0;
+      info[3:0] = 4'(cause);
+      info[6:4] = 3'(kind);
+      info[9:8] = 2'(rank);
+      info[15:12] = 4'(nibble);
+      info[17:16] = (cause == ERR_DEAD_LANE) ? 2'd0 : 2'(bit_index);
+      return info;
+    endfunction
+
+    // A read-centering job on a subchannel whose bit, or whole nibble, has no passing code,
+    // beside a healthy job on the next subchannel
+    task test_empty_eye(bit whole_nibble);
+      logic [31:0] data;
+      logic [MaxBits-1:0] kept;
+      logic [MaxRanks-1:0] all_ranks;
+      err_cause_e cause;
+      run_record rec;
+      longint start;
+      longint latency;
+      int unsigned victim;
+      int unsigned bystander;
+      int unsigned bad_nibble;
+      int unsigned bad_bit;
+      int unsigned shift;
+      int unsigned late_writes;
+      int unsigned other_rank_writes;
+      monitor.cycle_budget = 900000;
+      choose_addresses();
+      set_backpressure(urange(70, 95), urange(70, 95));
+      victim = pick_victim();
+      bystander = (victim + 1) % num_subch;
+      focus = victim;
+      all_ranks = MaxRanks'((1 << num_ranks) - 1);
+      cause = whole_nibble ? ERR_DEAD_LANE : ERR_EMPTY_EYE;
+      start_run(0);
+      for (int s = 0; s < num_subch; s++) make_plain_eyes(s);
+      program_tables(DLY_RD_DQ);
+      for (int s = 0; s < num_subch; s++) begin
+        apb.write(page_addr(s, PageSliceMax), 32'd1024);
+        apb.write(page_addr(s, PageDataTimeout), 32'd128);
+        apb.write(page_addr(s, PageIrqEnable), 32'h7);
+        apb.write(page_addr(s, PageCtrl), 32'h1);
+      end
+      apb.write(GlbCtrl, 32'h1);
+      wait_clean(MaxSubch'((1 << num_subch) - 1), 60000);
+
+      // a first job commits every code of every rank
+      tlm.job_begin(victim);
+      submit(victim, all_ranks);
+      wait_jobs(MaxSubch'(1 << victim), 1, 300000);
+      for (int r = 0; r < num_ranks; r++) check_commits(victim, r, '0);
+      report_misses("first job");
+      save_commits(victim);
+      apb.write(page_addr(victim, PageIrqStatus), 32'h7);
+
+      // rank 0 loses its bit or nibble, every other eye moves a few codes
+      bad_nibble = urange(0, num_nibbles - 1);
+      bad_bit = urange(0, BitsPerNibble - 1);
+      shift = urange(2, 4);
+      kept = '0;
+      for (int r = 0; r < num_ranks; r++)
+        for (int d = 0; d < num_bits; d++)
+          plants[victim].eye_center[r][d] = (plants[victim].eye_center[r][d] + shift) %
+                                            num_codes;
+      for (int b = 0; b < BitsPerNibble; b++) begin
+        if (whole_nibble || b == bad_bit) begin
+          set_eye(victim, 0, bad_nibble * BitsPerNibble + b, 0, -1, 1'b0);
+          kept[bad_nibble * BitsPerNibble + b] = 1'b1;
+        end
+      end
+      $display("victim subch %0d rank 0 nibble %0d %s, eyes moved by %0d, bystander subch %0d",
+               victim, bad_nibble,
+               whole_nibble ? "dead" : $sformatf("bit %0d empty", bad_bit), shift, bystander);
+
+      tlm.job_begin(victim);
+      if (bystander != victim) tlm.job_begin(bystander);
+      rec = new();
+      record = rec;
+      fences.predict(victim, cause, REF_MSTR_ACK_FALL, 0);
+      submit(victim, all_ranks);
+      if (bystander != victim) submit(bystander, all_ranks);
+      start = now;
+      while (!vif.fenced[victim]) begin
+        tick();
+        if (now - start > 300000) tb_fail("no fence within 300000 cycles of the second job");
+      end
+      latency = fences.latency(victim);
+      $display("fenced %0d cycles after the acknowledge fell, %0d cycles after the submit",
+               latency, now - start);
+      if (latency < 1 || latency > 1 + FenceFlagLatency)
+        tb_fail($sformatf("fence flag %0d cycles after the acknowledge fell, expected 1 to %0d",
+                          latency, 1 + FenceFlagLatency));
+      if (bystander != victim) wait_jobs(MaxSubch'(1 << bystander), 1, 300000);
+      ticks(2000);
+      record = null;
+
+      // the victim's page
+      check_fence(victim, cause);
+      read_field(victim, PageError, data);
+      if (data[17:0] != 18'(1 << cause))
+        tb_fail($sformatf("ERROR 0x%05h, expected only cause %s", data[17:0], cause.name()));
+      read_field(victim, PageErrorInfo, data);
+      if (data[17:0] != expected_error_info(cause, KIND_RD_CENTER, 0, bad_nibble, bad_bit))
+        tb_fail($sformatf("ERROR_INFO 0x%05h, expected 0x%05h", data[17:0],
+                          expected_error_info(cause, KIND_RD_CENTER, 0, bad_nibble, bad_bit)));
+      read_field(victim, PageIrqStatus, data);
+      if (data[2:0] != 3'b101)
+        tb_fail($sformatf("IRQ_STATUS 0x%0h after the failed job, expected fence and error only",
+                          data[2:0]));
+      if (!vif.irq[victim]) tb_fail("interrupt not raised for the fence");
+      read_field(victim, PageJobCount, data);
+      if (data[15:0] != 16'd1)
+        tb_fail($sformatf("job count %0d, one job completed and one failed", data[15:0]));
+      read_field(victim, PageStatus, data);
+      if (data[StBusy] || data[StDirty])
+        tb_fail($sformatf("status 0x%08h after restore and epilogue in the window", data));
+
+      // the PHY and the DRAM after restore and epilogue, nothing after the fence
+      if (plants[victim].in_training(0)) tb_fail("rank 0 left in read training mode");
+      for (int b = 0; b < 32; b++)
+        if (plants[victim].bank_open[0][b]) tb_fail($sformatf("bank %0d of rank 0 left open", b));
+      late_writes = 0;
+      other_rank_writes = 0;
+      foreach (rec.writes[victim][i]) begin
+        if (rec.writes[victim][i].cycle >= fences.fence_cycle[victim]) late_writes++;
+        if (rec.writes[victim][i].rank != 0) other_rank_writes++;
+      end
+      if (late_writes != 0) tb_fail($sformatf("%0d delay writes after the fence", late_writes));
+      if (other_rank_writes != 0)
+        tb_fail($sformatf("%0d delay writes to later ranks after the job stopped on rank 0",
+                          other_rank_writes));
+      check_commits(victim, 0, kept);
+      for (int r = 1; r < num_ranks; r++) check_commits(victim, r, '1);
+
+      // everyone else
+      if (bystander != victim) begin
+        for (int r = 0; r < num_ranks; r++) check_commits(bystander, r, '0);
+        check_untouched(bystander, 1);
+      end
+      for (int s = 0; s < num_subch; s++) begin
+        if (s != victim && s != bystander) begin
+          check_untouched(s, 0);
+          read_field(s, PageIrqStatus, data);
+          if (data[2:0] != 0) tb_fail($sformatf("subch %0d IRQ_STATUS 0x%0h", s, data[2:0]));
+        end
+      end
+      report_misses(whole_nibble ? "dead nibble" : "empty eye");
+    endtask
+
+    // Training kind of a command of the read-centering or write-drift table, -1 for neither
+    function int table_kind(cmd_t cmd);
+      if (cmd.kind == CMD_ACT || cmd.kind == CMD_RD || cmd.kind == CMD_PRE) return KIND_RD_CENTER;
+      if (cmd.kind == CMD_MRR) return KIND_WR_DRIFT;
+      if (cmd.kind == CMD_MRW && cmd.mr_addr == osc_addr) return KIND_WR_DRIFT;
+      if (cmd.kind == CMD_MRW && (cmd.mr_addr == rtm_address || cmd.mr_addr == pattern_low_address ||
+                                  cmd.mr_addr == pattern_high_address))
+        return KIND_RD_CENTER;
+      return -1;
+    endfunction
+
+    function bit is_mrw(cmd_t cmd, byte unsigned address, byte unsigned value);
+      return cmd.kind == CMD_MRW && cmd.mr_addr == address && cmd.mr_data == value;
+    endfunction
+
+    // One run of a kind on a rank inside one window must open with the prologue and
+    // close with the epilogue
+    function string segment_issue(int unsigned first, int unsigned last);
+      cmd_t cmd[$];
+      int kind;
+      for (int i = first; i <= last; i++) cmd.push_back(captured_cmds[i]);
+      kind = table_kind(cmd[0]);
+      if (kind == KIND_RD_CENTER) begin
+        if (cmd.size() < 6) return $sformatf("%0d commands", cmd.size());
+        if (!is_mrw(cmd[0], rtm_address, 8'h01) ||
+            !is_mrw(cmd[1], pattern_low_address, setup.pattern[7:0]) ||
+            !is_mrw(cmd[2], pattern_high_address, setup.pattern[15:8]) ||
+            cmd[3].kind != CMD_ACT || cmd[3].bank != 5'(setup.bank) ||
+            cmd[3].row != 18'(setup.row))
+          return "does not open with the read-centering prologue";
+        if (!(cmd[cmd.size() - 2].kind == CMD_PRE && cmd[cmd.size() - 2].all_banks) ||
+            !is_mrw(cmd[cmd.size() - 1], rtm_address, 8'h00))
+          return "does not close with the read-centering epilogue";
+        for (int i = 4; i < cmd.size() - 2; i++)
+          if (cmd[i].kind != CMD_RD) return $sformatf("%s inside the sweep", cmd[i].kind.name());
+      end else begin
+        if (cmd.size() != 4 || !is_mrw(cmd[0], osc_addr, 8'h01) || cmd[1].kind != CMD_MRR ||
+            cmd[1].mr_addr != osc_low_addr || cmd[2].kind != CMD_MRR ||
+            cmd[2].mr_addr != osc_high_addr || !is_mrw(cmd[3], osc_addr, 8'h00))
+          return $sformatf("%0d commands, not the write-drift table", cmd.size());
+      end
+      return "";
+    endfunction
+
+    // Write drift and read centering over every rank: kinds in their fixed order, ranks
+    // ascending, and each kind's prologue and epilogue on each rank
+    task test_kinds_order();
+      logic [31:0] data;
+      logic [MaxRanks-1:0] all_ranks;
+      run_record rec;
+      int unsigned victim;
+      int unsigned first;
+      int unsigned segments[NumKinds][MaxRanks];
+      int previous_key;
+      int last_write_rank;
+      longint last_write_cycle;
+      longint first_drift_cycle;
+      monitor.cycle_budget = 700000;
+      choose_addresses();
+      set_backpressure(urange(70, 95), urange(70, 95));
+      victim = pick_victim();
+      focus = victim;
+      all_ranks = MaxRanks'((1 << num_ranks) - 1);
+      start_run(0);
+      make_plain_eyes(victim);
+      program_tables(DLY_RD_DQ);
+      program_drift_table();
+      apb.write(page_addr(victim, PageSliceMax), 32'd1024);
+      apb.write(page_addr(victim, PageDataTimeout), 32'd128);
+      apb.write(page_addr(victim, PageIrqEnable), 32'h2);
+      apb.write(page_addr(victim, PageCtrl), 32'h1);
+      apb.write(GlbCtrl, 32'h1);
+      wait_clean(MaxSubch'(1 << victim), 60000);
+      wait_first_windows(MaxSubch'(1 << victim), 60000);
+      if (cleanup_issue(victim) != "") tb_fail(cleanup_issue(victim));
+
+      tlm.job_begin(victim);
+      rec = new();
+      record = rec;
+      captured_cmds.delete();
+      captured_cycles.delete();
+      captured_windows.delete();
+      capture_cmds = 1'b1;
+      apb.write(page_addr(victim, PageJobInitial),
+                {20'h0, all_ranks, 1'b0, 7'((1 << KIND_RD_CENTER) | (1 << KIND_WR_DRIFT))});
+      wait_jobs(MaxSubch'(1 << victim), 1, 400000);
+      ticks(200);
+      capture_cmds = 1'b0;
+      record = null;
+      $display("job done: %0d commands in %0d windows, %0d delay writes",
+               captured_cmds.size(), mstr_rise_count[victim], rec.writes[victim].size());
+      if (captured_cmds.size() == 0) tb_fail("no command captured");
+
+      // segments and their order
+      foreach (segments[k, r]) segments[k][r] = 0;
+      previous_key = -1;
+      first = 0;
+      for (int i = 0; i < captured_cmds.size(); i++) begin
+        int kind;
+        int key;
+        kind = table_kind(captured_cmds[i]);
+        if (kind < 0)
+          tb_fail($sformatf("cycle %0d: %s MR 0x%02h belongs to no programmed table",
+                            captured_cycles[i], captured_cmds[i].kind.name(),
+                            captured_cmds[i].mr_addr));
+        key = kind * MaxRanks + captured_cmds[i].rank;
+        if (key < previous_key)
+          tb_fail($sformatf("cycle %0d: %s of kind %0d rank %0d after kind %0d rank %0d",
+                            captured_cycles[i], captured_cmds[i].kind.name(), kind,
+                            captured_cmds[i].rank, previous_key / MaxRanks,
+                            previous_key % MaxRanks));
+        if (i == captured_cmds.size() - 1 || captured_windows[i + 1] != captured_windows[i] ||
+            table_kind(captured_cmds[i + 1]) != kind ||
+            captured_cmds[i + 1].rank != captured_cmds[i].rank) begin
+          string issue;
+          issue = segment_issue(first, i);
+          if (issue != "")
+            tb_fail($sformatf("window %0d, kind %0d rank %0d, cycles %0d to %0d: %s",
+                              captured_windows[i], kind, captured_cmds[i].rank,
+                              captured_cycles[first], captured_cycles[i], issue));
+          segments[kind][captured_cmds[i].rank]++;
+          first = i + 1;
+        end
+        previous_key = key;
+      end
+      for (int r = 0; r < num_ranks; r++) begin
+        $display("rank %0d: %0d read-centering runs, %0d write-drift runs", r,
+                 segments[KIND_RD_CENTER][r], segments[KIND_WR_DRIFT][r]);
+        if (segments[KIND_RD_CENTER][r] == 0 || segments[KIND_WR_DRIFT][r] != 1)
+          tb_fail($sformatf("rank %0d ran read centering %0d times and write drift %0d times",
+                            r, segments[KIND_RD_CENTER][r], segments[KIND_WR_DRIFT][r]));
+      end
+
+      // delay writes: read DQ only, ranks ascending, all before the write-drift kind
+      last_write_rank = 0;
+      last_write_cycle = -1;
+      foreach (rec.writes[victim][i]) begin
+        port_write_t write;
+        write = rec.writes[victim][i];
+        if (write.field != DLY_RD_DQ)
+          tb_fail($sformatf("cycle %0d: delay write of field %s", write.cycle, write.field.name()));
+        if (int'(write.rank) < last_write_rank)
+          tb_fail($sformatf("cycle %0d: delay write to rank %0d after one to rank %0d",
+                            write.cycle, write.rank, last_write_rank));
+        last_write_rank = write.rank;
+        last_write_cycle = write.cycle;
+      end
+      first_drift_cycle = -1;
+      foreach (captured_cmds[i])
+        if (first_drift_cycle < 0 && table_kind(captured_cmds[i]) == KIND_WR_DRIFT)
+          first_drift_cycle = captured_cycles[i];
+      if (last_write_cycle > first_drift_cycle)
+        tb_fail($sformatf("read DQ write at cycle %0d after write drift began at %0d",
+                          last_write_cycle, first_drift_cycle));
+
+      for (int r = 0; r < num_ranks; r++) check_commits(victim, r, '0);
+      check_untouched(victim, 1);
+      read_field(victim, PageStatus, data);
+      if (data[StBusy] || data[StDirty] || !data[StTrained])
+        tb_fail($sformatf("status 0x%08h after the job", data));
+      report_misses("read centering inside a two-kind job");
+    endtask
+
+    task wait_first_windows(logic [MaxSubch-1:0] pages, int unsigned limit);
+      longint start;
+      start = now;
+      for (int s = 0; s < num_subch; s++)
+        if (pages[s])
+          while (monitor.first_window[s] != 2) begin
+            tick();
+            if (now - start > limit)
+              tb_fail($sformatf("subch %0d: no closed first window %0d cycles after the enable",
+                                s, limit));
+          end
+    endtask
+
+    // Program every page for the reset cases, tracking on
+    task reset_case_setup();
+      program_tables(DLY_RD_DQ);
+      program_drift_table();
+      for (int s = 0; s < num_subch; s++) begin
+        apb.write(page_addr(s, PageSliceMax), 32'd1024);
+        apb.write(page_addr(s, PageDataTimeout), 32'd128);
+        apb.write(page_addr(s, PageCtrl), 32'h3);
+      end
+    endtask
+
+    // The first window after reset is the cleanup, with a job already queued, and again
+    // after a reset in the middle of that job
+    task test_reset_first_window();
+      logic [31:0] data;
+      logic [MaxSubch-1:0] all_pages;
+      longint start;
+      int unsigned victim;
+      int unsigned rises;
+      bit left_in_training;
+      monitor.cycle_budget = 500000;
+      choose_addresses();
+      set_backpressure(90, 90);
+      victim = pick_victim();
+      focus = victim;
+      all_pages = MaxSubch'((1 << num_subch) - 1);
+      start_run(0);
+      for (int s = 0; s < num_subch; s++) make_plain_eyes(s);
+      reset_case_setup();
+      submit(victim, MaxRanks'(1));
+      apb.write(GlbCtrl, 32'h1);
+      wait_first_windows(all_pages, 60000);
+      for (int s = 0; s < num_subch; s++)
+        if (cleanup_issue(s) != "") tb_fail(cleanup_issue(s));
+      $display("first windows after reset ran only exit entries, %0d commands on subch %0d",
+               monitor.first_window_cmds[victim].size(), victim);
+
+      // reset in the third window of the job
+      rises = mstr_rise_count[victim];
+      start = now;
+      while (mstr_rise_count[victim] < rises + 3 || !vif.phymstr_ack[victim]) begin
+        tick();
+        if (now - start > 100000) tb_fail("no third window of the job");
+      end
+      ticks(urange(20, 200));
+      left_in_training = plants[victim].in_training(0);
+      $display("reset at cycle %0d inside a window, read training mode %0d", now,
+               left_in_training);
+      vif.rst_n <= 1'b0;
+      ticks(urange(16, 40));
+      vif.rst_n <= 1'b1;
+      tick();
+      wait_init_done();
+      for (int s = 0; s < num_subch; s++) jobs_expected[s] = 0;
+      check_quiet_pages("after a reset in the middle of a job");
+      for (int s = 0; s < num_subch; s++) begin
+        read_field(s, PageStatus, data);
+        if (!data[StDirty] || data[StFenced] || data[StBusy] || data[StTrained] || data[13:8] != 0)
+          tb_fail($sformatf("subch %0d status 0x%08h after reset", s, data));
+      end
+
+      // tables are cleared by the reset, so firmware programs them again
+      reset_case_setup();
+      apb.write(GlbCtrl, 32'h1);
+      wait_first_windows(all_pages, 60000);
+      for (int s = 0; s < num_subch; s++)
+        if (cleanup_issue(s) != "") tb_fail(cleanup_issue(s));
+      if (plants[victim].in_training(0)) tb_fail("rank 0 still in read training mode");
+      for (int b = 0; b < 32; b++)
+        if (plants[victim].bank_open[0][b])
+          tb_fail($sformatf("bank %0d of rank 0 still open after the cleanup", b));
+      ticks(2000);
+
+      // a fresh job runs clean and is counted from zero
+      tlm.job_begin(victim);
+      submit(victim, MaxRanks'(1));
+      wait_jobs(MaxSubch'(1 << victim), 1, 200000);
+      check_commits(victim, 0, '0);
+      check_untouched(victim, 1);
+      for (int s = 0; s < num_subch; s++) if (s != victim) check_untouched(s, 0);
+      report_misses("read centering after the reset");
+    endtask
+
     task run(string name);
       case (name)
         "iso_mstr_stuck_low", "iso_mstr_stuck_high", "iso_upd_stuck_low", "iso_upd_stuck_high",
         "upd_refused_long", "recover_with_job", "recover_no_job", "crossed_grant",
-        "backpressure_r11", "fairness_top", "enable_refused": begin
+        "backpressure_r11", "fairness_top", "enable_refused", "empty_eye", "dead_nibble_rd",
+        "kinds_order", "reset_first_window": begin
           fork
             monitor.run();
             observer();
@@ -1087,6 +1607,10 @@ package coc_tb_tests_pkg;
             "crossed_grant": test_crossed_grant();
             "backpressure_r11": test_backpressure_r11();
             "fairness_top": test_fairness();
+            "empty_eye": test_empty_eye(1'b0);
+            "dead_nibble_rd": test_empty_eye(1'b1);
+            "kinds_order": test_kinds_order();
+            "reset_first_window": test_reset_first_window();
             default: test_enable_refused();
           endcase
           if (fences.error != "") tb_fail(fences.error);

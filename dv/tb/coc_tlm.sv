@@ -187,7 +187,8 @@ package coc_tlm_pkg;
     REF_MSTR_FALL,
     REF_UPD_FALL,
     REF_MSTR_ACK_DROP,
-    REF_UPD_ACK_RISE
+    REF_UPD_ACK_RISE,
+    REF_MSTR_ACK_FALL
   } fence_ref_e;
 
   // Predicted fences: which subchannel, which cause, and the latest cycle of the flag
@@ -252,6 +253,10 @@ package coc_tlm_pkg;
                          logic [MaxSubch-1:0] mstr_ack, logic [MaxSubch-1:0] upd_req,
                          logic [MaxSubch-1:0] upd_ack, logic [MaxSubch-1:0] fenced);
       for (int s = 0; s < num_subch; s++) begin
+        // a sequencer fence follows the end of whichever window found the fault, so every
+        // acknowledge fall restarts its clock and only the latency is checked
+        if (armed[s] && reference[s] == REF_MSTR_ACK_FALL && !mstr_ack[s] && mstr_ack_q[s])
+          ref_cycle[s] = cycle;
         if (armed[s] && ref_cycle[s] < 0) begin
           bit seen;
           case (reference[s])
@@ -260,6 +265,7 @@ package coc_tlm_pkg;
             REF_UPD_FALL: seen = !upd_req[s] && upd_req_q[s];
             REF_MSTR_ACK_DROP: seen = !mstr_ack[s] && mstr_ack_q[s] && mstr_req[s];
             REF_UPD_ACK_RISE: seen = upd_ack[s] && !upd_ack_q[s];
+            REF_MSTR_ACK_FALL: seen = 1'b0;
             default: seen = 1'b0;
           endcase
           if (seen) begin

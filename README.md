@@ -37,12 +37,15 @@ the others. One clock, the 333 MHz DFI clock.
 - The full top level with every unit: APB register pages, step and
   mode-register tables over APB, shadow readback, scheduler with job queues,
   deficit round robin and budget windows, both DFI handshakes with timeouts,
-  fencing and recovery, the table-driven sequencer, the 640-bit compare, the
-  streaming eye search with wrap handling, the tracking loop and the delay
-  port with its shadow RAM.
-- One subchannel's read per-bit deskew and centering end to end through every
-  unit, over many slices, checked against a transaction-level model and a
-  plant model.
+  fencing, crossed grants and recovery, the table-driven sequencer, the
+  640-bit compare, the streaming eye search with wrap handling, the tracking
+  loop with write drift, and the delay port with its shadow RAM.
+- Read per-bit deskew and centering end to end through every unit over many
+  slices, checked against a transaction-level model and a plant model.
+- Fencing of a subchannel whose acknowledge sticks, recovery with its cleanup
+  window, and isolation of the other subchannels, checked at the top level.
+- Write leveling (with the matching write DQ move) and the two-stage read gate
+  search are built in the sequencer; only a private bench has run them so far.
 
 See the known issues below for what is not built or not yet shown by a test.
 
@@ -50,7 +53,13 @@ See the known issues below for what is not built or not yet shown by a test.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| read centers within one step of the plant's true center | 99% | see below | `make test` (`rd_center`) |
+| trained read centers within one step of the plant's true center | 99% | 100% (0 misses in 80 centers per default run, 160 at the maximum build, 91 of them wrapped eyes in `rd_center_wrap`) | `make test` |
+| worst share error over sliding 262,144-cycle windows, eight subchannels | 0.05 of the window | 0.0076 top level, equal weights; 0.020 in the scheduler unit test at weights 64:1 (8.0% relative to that share) | `make test` |
+| largest wait of an active job for the engine | 40,000 cycles | 6,788 top level; 14,835 in the scheduler unit test | `make test` |
+| fence after a stuck acknowledge | 2,048 cycles | 2,000 (the programmed timeout) on every handshake | `make test` |
+| tracking updates lost by the other seven subchannels | under 1% | none lost in the isolation tests | `make test` |
+| tracked read DQS distance from the true phase after lock | 2 steps | 1.96 and 2.01 steps (two seeds, tracking unit test) | `make test` |
+| invariants at the proof build | proved | see the verification plan | `make formal` |
 
 ## Use
 
@@ -58,11 +67,12 @@ See the known issues below for what is not built or not yet shown by a test.
 make lint     # Verilator -Wall and slang on the minimum, default and maximum builds
 make test     # unit and top-level tests on fixed seeds
 make elab     # Yosys elaboration: no latch, loop, undriven or multiply driven net
+make formal   # SymbiYosys proofs of the invariants at the proof build
 make model    # Murphi models of the handshakes and the delay pipeline (needs rumur)
 make mutants  # one-line RTL faults against their catching tests
 ```
 
-The CI test command is `make lint test elab`, run by `.ci/run`.
+The CI test command is `make lint test elab formal`, run by `.ci/run`.
 
 ## Layout
 
@@ -75,3 +85,48 @@ The CI test command is `make lint test elab`, run by `.ci/run`.
 | `sw/` | the C register header |
 
 ## Known issues
+
+Each line is a missing feature, a failing test kept in the regression, a
+missed target or a weakness found by a probe, a proof or by reasoning.
+
+- Read Vref 2D and write Vref 2D are not built. The sequencer passes over
+  `OP_VREF`, so these kinds run as one-dimensional sweeps at the current Vref.
+  The eye unit's 2D fold, per-bit read alignment after a DQS sweep, and the
+  dirty record's DRAM Vref bit are not built either.
+- Write leveling, read gate and write centering run only on a private bench so
+  far. The top-level plant does not yet model leveling feedback, gate samples
+  or write eyes.
+- The read gate search reports a healthy nibble as a dead lane when its edge
+  lies within H-1 codes of a coarse sample point, sweeps every coarse code, and
+  commits coarse before fine, so a job failing between the two stages leaves
+  a mismatched pair. A window lost between the write DQS and write DQ commit
+  walks of write leveling leaves the pair split until the next leveling job.
+- `track_pi_numpy_s2`: the tracked read DQS code ends 2.01 steps from the true
+  phase after lock, against the two-step target, at the default gains, dead
+  band and interval. Seed 1 gives 1.96 steps.
+- `track_fence_dirty_s1` and `_s2` fail because the testbench model still
+  counts phase-detector samples while a subchannel is dirty, which the
+  specification now excludes.
+- The grant bound can be exceeded when the scheduler's candidate has a
+  PHY-update window held open by port backpressure, because the engine waits
+  for that candidate instead of passing over it (found by the bounded grant
+  check with the batch drain left free).
+- A change of the tracking step limit while a move is pending is applied when
+  the move was computed, not when it lands. The step-limit proof assumes
+  constant page settings.
+- The budget per window and the grant bound are checked only by bounded model
+  checking (48 and 88 cycles at small register values). Their unbounded proofs
+  are undecided. No test yet has a slice straddle a budget-window boundary
+  while the budget limits it.
+- Fairness is checked against 0.05 of the window. Relative to a small share
+  the worst deviation seen is 8.0% (weights 64:1, scheduler unit test).
+- An APB step-table access waits for as long as the sequencer reads the table
+  in consecutive cycles. Changing weights, quanta or timeouts while the engine
+  is enabled is not checked against the no-progress rule.
+- Mutants: the table of 30 is drawn. Of the 23 rows marked for CI, one run
+  killed 8, 8 survived (M06, M09, M10, M14, M16, M17, M18, M19) and 7 did not
+  build because the testbench was being edited during that run. The survivors
+  need new tests, so `make mutants-ci` is not yet part of CI. The 7 rows of
+  the tracking unit wait for its tests to be assigned.
+- The coverage target is not built, and `make pnr` is not built.
+- Reset in mid-traffic (mid-slice, mid-batch, mid-APB) has no test yet.
