@@ -154,7 +154,11 @@ and its busy flag has fallen, or once the owner is fenced, because a stuck
 acknowledge must not block the others. A different candidate's request rises
 two cycles after the old acknowledge falls. The deficit is credited at each
 grant, and a subchannel passed over only for lack of deficit is credited once
-per pass. Weight 0 is never granted. A fenced subchannel takes no submits, and
+per pass. Weight 0 is never granted. When the engine is free and the next candidate
+cannot raise its PHY-master request (its PHY-update window is open), the
+scheduler grants the first eligible, ready subchannel after the old owner
+instead. The candidate keeps its round-robin turn and its deficit, and it is
+granted once its request can rise. A fenced subchannel takes no submits, and
 each one sets submit-dropped. The periodic timer runs only while the page is
 enabled and unfenced. ``coc_dfi`` withdraws an unacknowledged PHY-update
 request of the next candidate and holds off new ones until its PHY-master

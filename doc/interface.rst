@@ -257,6 +257,13 @@ its high word. Reading either word returns the RAM contents. Both words are
 refused while the engine is busy, and a refused write leaves the holding
 register unchanged. Kind 7 entries are stored but never run.
 
+``STATUS.recovering`` is set when a fence clears while the dirty record is
+set, and clears when the cleanup window has cleared the record or the
+subchannel is fenced again. ``IRQ_STATUS.recovered`` is set when recovery is
+complete: in the cycle the fence clears if the record is clean, and otherwise
+in the cycle the cleanup clears it. ``STATUS.fenced`` clears when the fence
+clears.
+
 ``ERROR_INFO`` records the first cause error (bits 1 to 10) that arrives while
 no cause bit stays set. When the sequencer and the handshake unit report in
 the same cycle, the sequencer's record wins, and a handshake record has kind,
@@ -415,7 +422,7 @@ Subchannel page
      - ``STATUS``
      - RO
      - ``0x10``
-     - [0] fenced, [1] busy, [2] trained, [3] tracking, [4] dirty, [5] quantum clamped, [9:8] initial queue level, [11:10] firmware queue level, [13:12] periodic queue level
+     - [0] fenced, [1] busy, [2] trained, [3] tracking, [4] dirty, [5] quantum clamped, [6] recovering, [9:8] initial queue level, [11:10] firmware queue level, [13:12] periodic queue level
    * - ``0x44``
      - ``ERROR``
      - W1C
@@ -430,12 +437,12 @@ Subchannel page
      - ``IRQ_ENABLE``
      - RW
      - 0
-     - [0] fence, [1] job done, [2] error
+     - [0] fence, [1] job done, [2] error, [3] recovered
    * - ``0x50``
      - ``IRQ_STATUS``
      - W1C
      - 0
-     - [0] fence, [1] job done, [2] error
+     - [0] fence, [1] job done, [2] error, [3] recovered
    * - ``0x60``
      - ``FENCE_COUNT``
      - RO

@@ -111,6 +111,56 @@ are named in the known-issues list beside it, with their reasons.
      - reset alone, mid-slice, mid-batch and mid-APB, an access in the first cycle after reset
      - planned
 
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on the proof build (``NumSubch`` 2,
+``NumNibbles`` 2, ``NumRanks`` 1, ``CodeWidth`` 4), with every acknowledge,
+the command and delay readies, read data, samples and APB left free. The
+design is read with ``SYNTHESIS`` defined, so the proofs restate each
+invariant in a one-expression form in wrappers under ``dv/formal``, while the
+concurrent forms run in every simulation. Helper invariants are proved as
+assertions, never assumed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Scope
+     - Engine
+     - Depth
+   * - delay transfers only with the own subchannel's PHY-master or PHY-update request and acknowledge
+     - ``coc_top``, and ``coc_dfi`` with ``coc_dly``
+     - k-induction, and abc pdr on the units
+     - k = 4, unbounded on the units
+   * - every tracking move within the page's step limit
+     - ``coc_track``, page settings held constant
+     - abc pdr
+     - unbounded
+   * - at most one PHY-master request, commands only to the owner while its request and acknowledge are high
+     - ``coc_top``, and ``coc_sched`` with ``coc_dfi``
+     - k-induction, and abc pdr on the units
+     - k = 4, unbounded on the units
+   * - charged cycles per budget window within the budget
+     - ``coc_sched`` with ``coc_dfi`` and a sequencer stand-in, small registers
+     - bounded model check
+     - 48 cycles
+   * - an eligible subchannel granted within the specification's bound
+     - as above, with tracking batches draining within their bound
+     - bounded model check
+     - 88 cycles
+   * - nothing on one subchannel changes the other's handshake state or outputs
+     - two ``coc_dfi`` instances
+     - k-induction
+     - k = 2
+
+The unbounded proofs of the budget and grant properties were undecided after
+about ten minutes each and are not claimed. Isolation beyond the handshake
+unit depends on timing and is covered by the top-level isolation tests. Each
+proof was shown to fail on a copy of the RTL with one planted fault, except
+the step limit inside the PI datapath, whose fault needs a deeper trace than
+the engines reached.
+
 Cover points
 ------------
 
