@@ -5,10 +5,14 @@ cd "$(dirname "$0")/../.."
 control="${1:-15}"
 datapath="${2:-15}"
 table=dv/mutants/mutants.tsv
-next=$(grep -c '^M' "$table" 2>/dev/null || echo 0)
+next=$(grep -o '^M[0-9]*' "$table" | tr -d M | sed 's/^0*//' | sort -n | tail -1)
+next=${next:-0}
 
 draw() {
-  python3 dv/mutants/candidates.py rtl "$1" | shuf -n "$2" | while IFS=: read -r file line; do
+  local pool
+  pool=$(mktemp)
+  python3 dv/mutants/candidates.py rtl "$1" > "$pool"
+  shuf -n "$2" "$pool" | while IFS=: read -r file line; do
     next=$((next + 1))
     python3 - "$file" "$line" "$1" "$next" <<'PY'
 import sys
@@ -21,9 +25,10 @@ print("\t".join([f"M{number:02d}", name, str(line), kind, text.strip(), mutated.
                  "top_default +test=rd_center +seed=1", "yes"]))
 PY
   done
+  rm -f "$pool"
 }
 
 draw control "$control" >> "$table"
-next=$(grep -c '^M' "$table")
+next=$((next + control))
 draw datapath "$datapath" >> "$table"
 echo "appended rows; set each new row's catching test by hand before any run"

@@ -14,6 +14,8 @@ BENCHES = {
     "top": ("dv/tb/tb.f", "coc_tb_top", True),
     "eye": ("dv/unit/eye_tb.f", "coc_eye_tb", False),
     "cmp": ("dv/unit/cmp_tb.f", "coc_cmp_tb", False),
+    "sched": ("dv/unit/sched_tb.f", "coc_sched_tb", False),
+    "track": ("dv/unit/track_tb.f", "coc_track_tb", False),
 }
 
 SIM_FLAGS = ["--binary", "--timing", "--assert", "-O2", "-Wno-fatal", "--x-assign", "unique",
@@ -64,7 +66,8 @@ def run(row, build, jobs):
     if built.returncode != 0:
         return row, "does not build"
     try:
-        result = subprocess.run([str(work / "obj" / "sim"), *args], cwd=work, capture_output=True,
+        result = subprocess.run([str(work / "obj" / "sim"), *args, f"+log_dir={work}"], cwd=work,
+                                capture_output=True,
                                 text=True, timeout=900)
         output = result.stdout + result.stderr
     except subprocess.TimeoutExpired:
@@ -81,12 +84,16 @@ def main():
     parser.add_argument("--units", default="", help="comma-separated file prefixes to run")
     parser.add_argument("--parallel", type=int, default=4)
     parser.add_argument("--ci", action="store_true", help="only the rows marked for CI")
+    parser.add_argument("--ids", default="", help="comma-separated row ids to run")
     options = parser.parse_args()
 
     rows = read_table(Path(options.table))
     if options.units:
         prefixes = tuple(options.units.split(","))
         rows = [row for row in rows if row["file"].startswith(prefixes)]
+    if options.ids:
+        wanted = set(options.ids.split(","))
+        rows = [row for row in rows if row["id"] in wanted]
     if options.ci:
         rows = [row for row in rows if row.get("ci", "").startswith("yes")]
     if not rows:
