@@ -23,7 +23,7 @@ sl_params = $(foreach p,$(join NumSubch= NumNibbles= NumRanks= CodeWidth=,$(PARA
 VL_SIM_FLAGS := --binary --timing --assert -O2 -Wno-fatal --x-assign unique --x-initial unique \
   --build-jobs $(JOBS) -CFLAGS -O1
 
-.PHONY: all lint lint-verilator lint-slang test benches elab formal model mutants mutants-ci format clean
+.PHONY: all lint lint-verilator lint-slang test benches elab formal synth model mutants mutants-ci format clean
 .PHONY: lint-verilator-% lint-slang-% elab-%
 
 all: lint test elab
@@ -110,6 +110,11 @@ elab: $(addprefix elab-,$(SHIPPED) proof)
 elab-%: | $(BUILD)
 	@echo "yosys elaboration: $* build"
 	BUILD_PARAMS="$(call sl_params,$*)" $(YOSYS) -q -l $(BUILD)/elab_$*.log -c syn/elab.tcl
+
+# Synthesis of the default build on ASAP7 and OpenSTA timing, outside CI
+
+synth: | $(BUILD)
+	syn/run_synth.sh $(BUILD)/synth
 
 # SymbiYosys proofs of the invariants at the proof build
 

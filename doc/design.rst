@@ -146,7 +146,7 @@ counted from the cycle the PHY-master request rises. The deficit and the budget
 are charged one cycle for every cycle from the request rising to the
 acknowledge falling, and each cycle is charged to the budget window in which it
 falls. Budget windows are a free-running count of ``budget_window`` cycles,
-common to all subchannels.
+common to all subchannels and counted from the release of reset.
 
 The next candidate is chosen while the current slice runs, so a handoff costs
 only the DFI handshake. The engine is free once the owner's slice has ended
@@ -494,7 +494,7 @@ real-valued loop the differences are the integrator clamp at 32 steps and
 the rounding of ``u`` to whole steps (at most half a step). While a move of a
 nibble is pending, its PI update is skipped, so neither the integrator nor
 the move changes. Disabling tracking or a fence clears the integrators and
-pending moves. A dirty record only holds them.
+pending moves, and enabling tracking starts a fresh interval. A dirty record only holds them.
 
 Write drift keeps, per rank and nibble, a baseline count and the correction
 already applied. A baseline count (read in a write kind's epilogue) stores
@@ -510,7 +510,8 @@ different subchannels are independent. A batch is at most
 subchannel first on a tie. A batch goes rank by rank in ascending order, read
 DQS moves by nibble and then write DQS moves. With the port always ready and
 tracking served every other cycle, a batch of ``W`` writes ends within
-``2*W + NumRanks + 5`` cycles of its start, and with every window granted in
+``2*W + NumRanks + 5`` cycles of its start, which is the later of its grant
+and the last write of the batch granted before it, and with every window granted in
 one cycle the last batch ends within
 ``NumSubch*(4*NumNibbles*NumRanks + NumRanks + 5) + 1`` cycles (697 at the
 default build, 1,353 at the maximum). Each cycle in which the PHY holds

@@ -81,8 +81,7 @@ First review
      - high
      - Sequencer and tracking alternate when both wait. Step, write-back and
        epilogue are costed at that share. The update interval has a minimum.
-     - top-level test with every tracking interval expiring during an owner's
-       last step, planned
+     - top-level ``r6_last_step``, passes
    * - R7
      - Budget left is the release allowance plus 100, so the slice limit is
        100. A legal acknowledge after 300 cycles puts occupancy 200 cycles
@@ -91,9 +90,9 @@ First review
      - The slice is counted from the request rise. Eligibility needs budget
        for the release allowance, the acknowledge timeout and a minimum
        slice. Each cycle is charged to the window in which it falls.
-     - scheduler unit test ``budget``, passes, but no slice in it straddles a
-       window boundary under a binding budget yet. The formal budget property
-       is in the formal set
+     - scheduler unit test ``budget`` and top-level ``budget_straddle`` (slices
+       straddling window boundaries under a binding budget), pass. The formal
+       budget property is checked to 48 cycles
    * - R8
      - A firmware job queued behind a long job of its own subchannel waits
        about 164,000 cycles.

@@ -264,6 +264,11 @@ complete: in the cycle the fence clears if the record is clean, and otherwise
 in the cycle the cleanup clears it. ``STATUS.fenced`` clears when the fence
 clears.
 
+``IRQ_STATUS.job_done`` is set in the cycle a job completes and stays set
+until it is cleared. ``JOB_COUNT`` counts completed jobs only, so a job that
+fails moves neither. For a dead lane ``ERROR_INFO`` names the nibble with bit
+0.
+
 ``ERROR_INFO`` records the first cause error (bits 1 to 10) that arrives while
 no cause bit stays set. When the sequencer and the handshake unit report in
 the same cycle, the sequencer's record wins, and a handshake record has kind,

@@ -98,14 +98,23 @@ are named in the known-issues list beside it, with their reasons.
    * - tracking unit tests
      - the loop against a NumPy model, step limit and dead band, holds, retrain wins, refused windows, fence and dirty, write drift, batches
      - in regression, four of them known issues
-   * - budget straddle under a binding budget
-     - slices crossing a budget-window boundary while the budget limits them
-     - planned
+   * - ``budget_straddle``
+     - slices crossing budget-window boundaries while the budget limits them, slow acknowledges, occupancy per window, eligibility margin, grant wait
+     - in regression
+   * - ``r6_last_step``
+     - every other subchannel's tracking expiring in the owner's last code step, owner within its slice limit, update windows within the drain bound
+     - in regression
+   * - ``empty_eye``, ``dead_nibble_rd``
+     - a failing bit or nibble fences with the right error record, good bits committed, failing bits keep their codes, bystanders untouched
+     - in regression
+   * - ``kinds_order``, ``reset_first_window``
+     - kind and rank order with prologue and epilogue per rank, no traffic before the first window, a reset inside a window followed by its cleanup
+     - in regression
    * - every training kind at the top
      - write leveling with a dead nibble, read gate one cycle off, write centering, read and write Vref 2D, empty eye, R1 drift through a 2D job
      - planned, needs the plant's write eyes, leveling feedback, gate samples and 2D eyes
    * - tracking at the top
-     - drift ramp with jitter against the NumPy model, retrain during tracking (R2), all intervals expiring during an owner's last step (R6)
+     - drift ramp with jitter against the NumPy model, retrain during tracking (R2)
      - planned
    * - reset
      - reset alone, mid-slice, mid-batch and mid-APB, an access in the first cycle after reset

@@ -6,5 +6,6 @@ ${COC_ROOT}/dv/tb/coc_mc_model.sv
 ${COC_ROOT}/dv/tb/coc_tlm.sv
 ${COC_ROOT}/dv/tb/coc_tb_env.sv
 ${COC_ROOT}/dv/tb/coc_tb_tests.sv
+${COC_ROOT}/dv/tb/coc_tb_slices.sv
 ${COC_ROOT}/dv/tb/coc_top_sva.sv
 ${COC_ROOT}/dv/tb/coc_tb_top.sv

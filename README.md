@@ -60,6 +60,12 @@ See the known issues below for what is not built or not yet shown by a test.
 | tracking updates lost by the other seven subchannels | under 1% | none lost in the isolation tests | `make test` |
 | tracked read DQS distance from the true phase after lock | 2 steps | 1.96 and 2.01 steps (two seeds, tracking unit test) | `make test` |
 | invariants at the proof build | proved | see the verification plan | `make formal` |
+| setup slack at 333 MHz, slow corner, after synthesis | 0 ps or more | +754 ps (176,031 cells, 26,411 um2 with 8 RAM macros) | `make synth` |
+
+`make synth` runs the OpenROAD flow's synthesis step on the default build and
+times the netlist with OpenSTA at the slow corner for setup and the fast corner
+for hold. This is before placement, with ideal clocks and no wire delay, and it
+was run on the RTL before the last scheduler and tracking changes.
 
 ## Use
 
@@ -68,6 +74,7 @@ make lint     # Verilator -Wall and slang on the minimum, default and maximum bu
 make test     # unit and top-level tests on fixed seeds
 make elab     # Yosys elaboration: no latch, loop, undriven or multiply driven net
 make formal   # SymbiYosys proofs of the invariants at the proof build
+make synth    # ASAP7 synthesis and OpenSTA timing of the default build (needs FLOW_HOME)
 make model    # Murphi models of the handshakes and the delay pipeline (needs rumur)
 make mutants  # one-line RTL faults against their catching tests
 ```
@@ -116,8 +123,7 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   constant page settings.
 - The budget per window and the grant bound are checked only by bounded model
   checking (48 and 88 cycles at small register values). Their unbounded proofs
-  are undecided. No test yet has a slice straddle a budget-window boundary
-  while the budget limits it.
+  are undecided.
 - Fairness is checked against 0.05 of the window. Relative to a small share
   the worst deviation seen is 8.0% (weights 64:1, scheduler unit test).
 - An APB step-table access waits for as long as the sequencer reads the table
@@ -128,5 +134,11 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   build because the testbench was being edited during that run. The survivors
   need new tests, so `make mutants-ci` is not yet part of CI. The 7 rows of
   the tracking unit wait for its tests to be assigned.
-- The coverage target is not built, and `make pnr` is not built.
+- The coverage target is not built, and `make pnr` is not built, so reset
+  recovery and removal, wire delay and the gate-level test are not yet run.
+- The tracking unit is the largest unit after synthesis (84,564 of about
+  176,000 cells), mostly write-drift state and accumulators held in flops.
+- The second review's cases S1 (write leveling moves write DQ with DQS) and
+  S3 (no tracking offset on DQ sweeps) are in the design, but their directed
+  top-level tests are not written yet.
 - Reset in mid-traffic (mid-slice, mid-batch, mid-APB) has no test yet.
