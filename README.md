@@ -76,10 +76,10 @@ make elab     # Yosys elaboration: no latch, loop, undriven or multiply driven n
 make formal   # SymbiYosys proofs of the invariants at the proof build
 make synth    # ASAP7 synthesis and OpenSTA timing of the default build (needs FLOW_HOME)
 make model    # Murphi models of the handshakes and the delay pipeline (needs rumur)
-make mutants  # one-line RTL faults against their catching tests
+make mutants  # one-line RTL faults against their catching tests (mutants-ci: the rows marked for CI)
 ```
 
-The CI test command is `make lint test elab formal`, run by `.ci/run`.
+The CI test command is `make lint test elab formal mutants-ci`, run by `.ci/run`.
 
 ## Layout
 
@@ -129,11 +129,13 @@ missed target or a weakness found by a probe, a proof or by reasoning.
 - An APB step-table access waits for as long as the sequencer reads the table
   in consecutive cycles. Changing weights, quanta or timeouts while the engine
   is enabled is not checked against the no-progress rule.
-- Mutants: the table of 30 is drawn. Of the 23 rows marked for CI, one run
-  killed 8, 8 survived (M06, M09, M10, M14, M16, M17, M18, M19) and 7 did not
-  build because the testbench was being edited during that run. The survivors
-  need new tests, so `make mutants-ci` is not yet part of CI. The 7 rows of
-  the tracking unit wait for its tests to be assigned.
+- Mutants: of the 30 rows, 17 are killed by their tests and run in CI
+  (`make mutants-ci`). M06, M19, M21, M23, M26 and M27 survive their top-level
+  tests, and M01, M08, M22, M28 and M30 survive the tracking unit tests, so
+  each needs a new test. M17 and M24 look equivalent (a default overwritten
+  whenever it is used, and a reset value recomputed before any access can see
+  it) but are not yet proved so. Three earlier rows left the table because
+  their lines were rewritten, and three new rows were drawn in their place.
 - The coverage target is not built, and `make pnr` is not built, so reset
   recovery and removal, wire delay and the gate-level test are not yet run.
 - The tracking unit is the largest unit after synthesis (84,564 of about
