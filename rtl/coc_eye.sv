@@ -202,19 +202,19 @@ module coc_eye
 
   for (genvar b = 0; b < BitsPerNibble; b++) begin : g_bit
     coc_eye_bit #(
-        .CodeWidth (CodeWidth),
-        .StateWidth(BitStateWidth)
+      .CodeWidth (CodeWidth),
+      .StateWidth(BitStateWidth)
     ) u_bit (
-        .state_i     (ram_rdata[b*BitStateWidth+:BitStateWidth]),
-        .clear_i     (update_clear_q),
-        .pass_i      (update_pass_q[b]),
-        .code_i      (update_code_q),
-        .hysteresis_i(update_hysteresis_q),
-        .transition_i(update_transition_q),
-        .state_o     (update_word[b*BitStateWidth+:BitStateWidth]),
-        .empty_o     (bit_empty[b]),
-        .center_o    (bit_center[b]),
-        .width_o     (bit_width[b])
+      .state_i     (ram_rdata[b*BitStateWidth+:BitStateWidth]),
+      .clear_i     (update_clear_q),
+      .pass_i      (update_pass_q[b]),
+      .code_i      (update_code_q),
+      .hysteresis_i(update_hysteresis_q),
+      .transition_i(update_transition_q),
+      .state_o     (update_word[b*BitStateWidth+:BitStateWidth]),
+      .empty_o     (bit_empty[b]),
+      .center_o    (bit_center[b]),
+      .width_o     (bit_width[b])
     );
   end
 
@@ -232,17 +232,17 @@ module coc_eye
   end
 
   coc_ram_1r1w #(
-      .Depth(Depth),
-      .Width(WordWidth)
+    .Depth(Depth),
+    .Width(WordWidth)
   ) u_ram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .re_i   (read),
-      .raddr_i(addr_q),
-      .rdata_o(ram_rdata),
-      .we_i   (ram_we),
-      .waddr_i(ram_waddr),
-      .wdata_i(ram_wdata)
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .re_i   (read),
+    .raddr_i(addr_q),
+    .rdata_o(ram_rdata),
+    .we_i   (ram_we),
+    .waddr_i(ram_waddr),
+    .wdata_i(ram_wdata)
   );
 
   // Results

@@ -113,19 +113,19 @@ module coc_regs
 
   // Shadow readback slots
   typedef enum logic [SlotWidth-1:0] {
-    SLOT_RD_DQ_0      = 4'd0,
-    SLOT_RD_DQ_1      = 4'd1,
-    SLOT_RD_DQ_2      = 4'd2,
-    SLOT_RD_DQ_3      = 4'd3,
-    SLOT_WR_DQ_0      = 4'd4,
-    SLOT_WR_DQ_1      = 4'd5,
-    SLOT_WR_DQ_2      = 4'd6,
-    SLOT_WR_DQ_3      = 4'd7,
-    SLOT_RD_DQS       = 4'd8,
-    SLOT_GATE_COARSE  = 4'd9,
-    SLOT_GATE_FINE    = 4'd10,
-    SLOT_WR_DQS       = 4'd11,
-    SLOT_HOST_VREF    = 4'd12
+    SLOT_RD_DQ_0     = 4'd0,
+    SLOT_RD_DQ_1     = 4'd1,
+    SLOT_RD_DQ_2     = 4'd2,
+    SLOT_RD_DQ_3     = 4'd3,
+    SLOT_WR_DQ_0     = 4'd4,
+    SLOT_WR_DQ_1     = 4'd5,
+    SLOT_WR_DQ_2     = 4'd6,
+    SLOT_WR_DQ_3     = 4'd7,
+    SLOT_RD_DQS      = 4'd8,
+    SLOT_GATE_COARSE = 4'd9,
+    SLOT_GATE_FINE   = 4'd10,
+    SLOT_WR_DQS      = 4'd11,
+    SLOT_HOST_VREF   = 4'd12
   } slot_e;
 
   typedef enum logic [2:0] {
@@ -528,7 +528,7 @@ module coc_regs
                 respond_error = 1'b1;
               end else if (write_q && !step_high_word) begin
                 respond = 1'b1;
-                commit = 1'b1;
+                commit  = 1'b1;
               end else if (table_free) begin
                 if (write_q) begin
                   respond = 1'b1;
@@ -589,21 +589,21 @@ module coc_regs
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= APB_IDLE;
-      pready_q <= 1'b0;
+      state_q   <= APB_IDLE;
+      pready_q  <= 1'b0;
       pslverr_q <= 1'b0;
-      prdata_q <= '0;
+      prdata_q  <= '0;
     end else begin
-      state_q <= state_d;
-      pready_q <= respond;
+      state_q   <= state_d;
+      pready_q  <= respond;
       pslverr_q <= respond && respond_error;
-      prdata_q <= (respond && !respond_error) ? respond_data : '0;
+      prdata_q  <= (respond && !respond_error) ? respond_data : '0;
     end
   end
 
-  assign pready_o = pready_q;
+  assign pready_o  = pready_q;
   assign pslverr_o = pslverr_q;
-  assign prdata_o = prdata_q;
+  assign prdata_o  = prdata_q;
 
   // The low word of a step entry waits here for its high word
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -620,7 +620,7 @@ module coc_regs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sweep_state_q <= SWEEP_RUN;
-      sweep_addr_q <= '0;
+      sweep_addr_q  <= '0;
     end else if (sweep_write) begin
       sweep_addr_q <= sweep_addr_q + 1'b1;
       if (sweep_addr_q == StepAddrWidth'(StepTableDepth - 1)) begin
@@ -646,7 +646,7 @@ module coc_regs
     ram_addr = step_addr;
     ram_wdata = {pwdata_i, step_low_q};
     if (step_rd_req_i) begin
-      ram_req = 1'b1;
+      ram_req  = 1'b1;
       ram_addr = step_rd_addr_i;
     end else if (sweep_write) begin
       ram_req = 1'b1;
@@ -655,7 +655,7 @@ module coc_regs
       ram_wdata = '0;
     end else if (table_read || table_write) begin
       ram_req = 1'b1;
-      ram_we = table_write;
+      ram_we  = table_write;
     end
   end
 
@@ -677,7 +677,7 @@ module coc_regs
   // Shadow readback
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      shadow_req_q <= 1'b0;
+      shadow_req_q  <= 1'b0;
       shadow_addr_q <= '0;
     end else if (access && region_q == REGION_SHADOW && !write_q) begin
       shadow_req_q <= 1'b1;

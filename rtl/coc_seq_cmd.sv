@@ -98,8 +98,8 @@ module coc_seq_cmd
       is_mrr_q <= 1'b0;
       mrr_dest_q <= MRR_TO_NONE;
     end else if (flush_i) begin
-      pend_q <= 1'b0;
-      wait_q <= '0;
+      pend_q   <= 1'b0;
+      wait_q   <= '0;
       is_mrr_q <= 1'b0;
     end else begin
       if (wait_q != '0) begin
@@ -163,13 +163,13 @@ module coc_seq_cmd
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       act_bank_q <= '0;
-      act_row_q <= '0;
+      act_row_q  <= '0;
     end else if (flush_i) begin
       act_bank_q <= '0;
-      act_row_q <= '0;
+      act_row_q  <= '0;
     end else if (xfer && cmd_q.kind == CMD_ACT) begin
       act_bank_q <= cmd_q.bank;
-      act_row_q <= cmd_q.row;
+      act_row_q  <= cmd_q.row;
     end
   end
 
@@ -186,7 +186,7 @@ module coc_seq_cmd
       osc_tag_q <= '0;
     end else begin
       mrr_timeout_q <= 1'b0;
-      osc_valid_q <= 1'b0;
+      osc_valid_q   <= 1'b0;
       if (flush_i) begin
         mrr_wait_q <= 1'b0;
       end else if (xfer && is_mrr_q) begin

@@ -143,19 +143,19 @@ module coc_seq_ctx
   // Dirty record, every subchannel dirty for every kind after reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rec_all_q <= '1;
-      rec_kind_q <= '{default: KIND_WR_LEVEL};
-      rec_rank_q <= '0;
+      rec_all_q   <= '1;
+      rec_kind_q  <= '{default: KIND_WR_LEVEL};
+      rec_rank_q  <= '0;
       rec_swept_q <= '0;
       rec_field_q <= '{default: DLY_RD_DQ};
-      rec_mode_q <= '1;
+      rec_mode_q  <= '1;
     end else if (save_i) begin
-      rec_all_q[owner] <= rec_all_i;
-      rec_kind_q[owner] <= rec_kind_i;
-      rec_rank_q[owner] <= rec_rank_i;
+      rec_all_q[owner]   <= rec_all_i;
+      rec_kind_q[owner]  <= rec_kind_i;
+      rec_rank_q[owner]  <= rec_rank_i;
       rec_swept_q[owner] <= rec_swept_i;
       rec_field_q[owner] <= rec_field_i;
-      rec_mode_q[owner] <= rec_mode_i;
+      rec_mode_q[owner]  <= rec_mode_i;
     end
   end
 

@@ -436,8 +436,7 @@ module coc_seq_dly
   `COC_ASSERT(dly_live_a, dly_valid_o |-> live_i)
   // A drop comes with its done, so only done retires a write
   `COC_ASSERT(drop_with_done_a, dly_drop_i |-> dly_done_i)
-  `COC_ASSERT(outstanding_no_underflow_a,
-              outstanding_q >= OutstandingWidth'(dly_done_i))
+  `COC_ASSERT(outstanding_no_underflow_a, outstanding_q >= OutstandingWidth'(dly_done_i))
   `COC_ASSERT(walk_start_idle_a, walk_start_i |-> !walk_active_q && !out_valid_q)
   `COC_ASSERT(shadow_req_held_a, shadow_rd_req_o && !shadow_rd_gnt_i |=> shadow_rd_req_o && $stable
                                  (shadow_rd_addr_o))

@@ -173,19 +173,19 @@ module coc_seq_table
       if (pro_open_q) begin
         if (data_q.op inside {OP_SWEEP, OP_VREF, OP_EPILOGUE, OP_END}) begin
           pro_open_q <= 1'b0;
-          pro_end_q <= IndexWidth'(data_index_q);
+          pro_end_q  <= IndexWidth'(data_index_q);
         end else begin
           pro_cost_q <= pro_cost_q + entry_cost(data_q);
         end
       end
       if (data_q.op == OP_END) begin
-        ended_q <= 1'b1;
+        ended_q   <= 1'b1;
         epi_end_q <= IndexWidth'(data_index_q);
         if (!epi_open_q) begin
           epi_start_q <= IndexWidth'(data_index_q);
         end
       end else if (data_q.op == OP_EPILOGUE && !epi_open_q) begin
-        epi_open_q <= 1'b1;
+        epi_open_q  <= 1'b1;
         epi_start_q <= IndexWidth'(data_index_q) + 1'b1;
       end else if (epi_open_q) begin
         epi_cost_q <= epi_cost_q + entry_cost(data_q);
