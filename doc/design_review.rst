@@ -73,7 +73,7 @@ First review
        capped at one quantum plus the worst overrun, fairness condition
        stated with handshakes and unused slice tails.
      - scheduler unit tests ``clamp``, ``fair_equal`` and ``fair_weighted``, and
-       top-level ``fairness_top`` at equal weights, all pass
+       top-level ``fairness_top`` and ``fairness_weighted``, all pass
    * - R6
      - Tracking had priority at the delay port. Seven batches of up to 560
        writes queue ahead of the owner's last step and write-back, and push

@@ -80,8 +80,8 @@ are named in the known-issues list beside it, with their reasons.
    * - ``upd_refused_long``
      - update windows refused for a long stretch, moves held and caught up, retrain slices not delayed
      - in regression
-   * - ``fairness_top``
-     - eight subchannels retraining, share per sliding 262,144-cycle window, largest active-job wait
+   * - ``fairness_top``, ``fairness_weighted``
+     - eight subchannels retraining at equal weights and at weights 2,1,1,1,2,1,1,1, share per sliding 262,144-cycle window, largest active-job wait
      - in regression
    * - ``enable_refused``
      - engine enable refused while a quantum is too short for a useful slice

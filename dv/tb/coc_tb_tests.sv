@@ -66,6 +66,7 @@ package coc_tb_tests_pkg;
 
     // engine sharing
     bit fair_on;
+    int unsigned fair_weight[MaxSubch];
     byte unsigned occupancy[];
     int unsigned fair_head;
     longint fair_samples;
@@ -255,7 +256,7 @@ package coc_tb_tests_pkg;
         if (total != 0) begin
           for (int s = 0; s < num_subch; s++) begin
             real error;
-            error = real'(share_cycles[s]) / real'(total) - 1.0 / real'(num_subch);
+            error = real'(share_cycles[s]) / real'(total) - fair_share(s);
             if (error < 0) error = -error;
             if (error > worst_share_error) begin
               worst_share_error = error;
@@ -265,6 +266,14 @@ package coc_tb_tests_pkg;
           end
         end
       end
+    endfunction
+
+    // Each subchannel's weight share of the engine
+    function real fair_share(int s);
+      int unsigned sum;
+      sum = 0;
+      for (int k = 0; k < num_subch; k++) sum += fair_weight[k];
+      return real'(fair_weight[s]) / real'(sum);
     endfunction
 
     function void observe();
@@ -950,8 +959,10 @@ package coc_tb_tests_pkg;
       $display("write held %0d cycles with ready low, dropped with the window", held);
     endtask
 
-    // All eight retraining at once, equal weights
-    task test_fairness();
+    // All eight retraining at once, at equal weights or at weights 2,1,1,1,2,1,1,1.
+    // The unequal set keeps every quantum above the enable check's minimum and
+    // the round of quanta and handshakes under 13,107 cycles.
+    task test_fairness(bit weighted = 1'b0);
       logic [31:0] data;
       longint start;
       longint end_cycle;
@@ -963,6 +974,11 @@ package coc_tb_tests_pkg;
       start_run(0);
       for (int s = 0; s < num_subch; s++) make_plain_eyes(s);
       program_tables(DLY_RD_DQ);
+      for (int s = 0; s < MaxSubch; s++) fair_weight[s] = (weighted && s % 4 == 0) ? 2 : 1;
+      if (weighted) begin
+        apb.write(GlbQuantum, 32'd600);
+        for (int s = 0; s < num_subch; s++) apb.write(page_addr(s, PageWeight), fair_weight[s]);
+      end
       for (int s = 0; s < num_subch; s++) begin
         apb.write(page_addr(s, PageIrqEnable), 32'h2);
         apb.write(page_addr(s, PageCtrl), 32'h1);
@@ -1590,7 +1606,7 @@ package coc_tb_tests_pkg;
       case (name)
         "iso_mstr_stuck_low", "iso_mstr_stuck_high", "iso_upd_stuck_low", "iso_upd_stuck_high",
         "upd_refused_long", "recover_with_job", "recover_no_job", "crossed_grant",
-        "backpressure_r11", "fairness_top", "enable_refused", "empty_eye", "dead_nibble_rd",
+        "backpressure_r11", "fairness_top", "fairness_weighted", "enable_refused", "empty_eye", "dead_nibble_rd",
         "kinds_order", "reset_first_window": begin
           fork
             monitor.run();
@@ -1607,6 +1623,7 @@ package coc_tb_tests_pkg;
             "crossed_grant": test_crossed_grant();
             "backpressure_r11": test_backpressure_r11();
             "fairness_top": test_fairness();
+            "fairness_weighted": test_fairness(1'b1);
             "empty_eye": test_empty_eye(1'b0);
             "dead_nibble_rd": test_empty_eye(1'b1);
             "kinds_order": test_kinds_order();

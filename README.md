@@ -54,7 +54,7 @@ See the known issues below for what is not built or not yet shown by a test.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | trained read centers within one step of the plant's true center | 99% | 100% (0 misses in 80 centers per default run, 160 at the maximum build, 91 of them wrapped eyes in `rd_center_wrap`) | `make test` |
-| worst share error over sliding 262,144-cycle windows, eight subchannels | 0.05 of the window | 0.0076 top level, equal weights; 0.020 in the scheduler unit test at weights 64:1 (8.0% relative to that share) | `make test` |
+| worst share error over sliding 262,144-cycle windows, eight subchannels | 0.05 of the window | 0.0076 top level at equal weights, 0.0101 at weights 2,1,1,1,2,1,1,1; 0.020 in the scheduler unit test at weights 64:1 (8.0% relative to that share) | `make test` |
 | largest wait of an active job for the engine | 40,000 cycles | 6,788 top level; 14,835 in the scheduler unit test | `make test` |
 | fence after a stuck acknowledge | 2,048 cycles | 2,000 (the programmed timeout) on every handshake | `make test` |
 | tracking updates lost by the other seven subchannels | under 1% | none lost in the isolation tests | `make test` |
