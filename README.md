@@ -59,7 +59,7 @@ See the known issues below for what is not built or not yet shown by a test.
 | fence after a stuck acknowledge | 2,048 cycles | 2,000 (the programmed timeout) on every handshake | `make test` |
 | tracking updates lost by the other seven subchannels | under 1% | none lost in the isolation tests | `make test` |
 | tracked read DQS distance from the true phase after lock | 2 steps | 1.96 and 2.01 steps (two seeds, tracking unit test) | `make test` |
-| invariants at the proof build | proved | see the verification plan | `make formal` |
+| the four invariants at the proof build | proved | window and ownership proved by induction, step limit proved unbounded, budget and grant bound checked to 48 and 88 cycles only | `make formal` |
 | setup slack at 333 MHz, slow corner, after synthesis | 0 ps or more | +754 ps (176,031 cells, 26,411 um2 with 8 RAM macros) | `make synth` |
 
 `make synth` runs the OpenROAD flow's synthesis step on the default build and
