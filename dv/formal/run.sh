@@ -12,17 +12,21 @@ build=$(mkdir -p "$1" && cd "$1" && pwd)
 export COC_ROOT=${COC_ROOT:-$(cd "$here/../.." && pwd)}
 export TMPDIR=/tmp
 
-# The proofs are independent, so they run side by side
+# The proofs are independent, so they run side by side, at most one per two
+# cores, because the pdr engine slows down badly when the cores are shared.
 cd "$here"
-for file in *.sby; do
-  name=${file%.sby}
-  (
-    start=$(date +%s)
-    sby -f -d "$build/$name" "$file" > "$build/$name.log" 2>&1
-    echo $(( $(date +%s) - start )) > "$build/$name.seconds"
-  ) &
-done
-wait
+jobs=$(( $(nproc) / 2 ))
+[ "$jobs" -ge 1 ] || jobs=1
+prove() {
+  local name=${1%.sby}
+  local start
+  start=$(date +%s)
+  sby -f -d "$build/$name" "$1" > "$build/$name.log" 2>&1
+  echo $(( $(date +%s) - start )) > "$build/$name.seconds"
+}
+export -f prove
+export build
+ls *.sby | xargs -P "$jobs" -I{} bash -c 'prove {}'
 
 failed=0
 for file in *.sby; do
