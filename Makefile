@@ -53,27 +53,27 @@ lint-slang-%:
 TOP_BENCHES := top_default top_min top_max
 UNIT_BENCHES := eye_default eye_cw6 eye_cw8 cmp_default cmp_min sched_default sched_n2 sched_n1 track_default
 
-$(BUILD)/top_%/Vcoc_tb_top: $(wildcard rtl/*.sv rtl/*.svh dv/tb/*.sv dv/tb/*.svh)
+$(BUILD)/top_%/Vcoc_tb_top: $(wildcard rtl/*.sv rtl/*.svh dv/tb/*.sv dv/tb/*.svh) | $(BUILD)
 	$(VERILATOR) $(VL_SIM_FLAGS) -f rtl/coc.f -f dv/tb/tb.f --top-module coc_tb_top \
 	  $(call vl_params,$*) -Mdir $(BUILD)/top_$* -o Vcoc_tb_top > $(BUILD)/top_$*.build.log 2>&1 \
 	  || { tail -40 $(BUILD)/top_$*.build.log; exit 1; }
 
-$(BUILD)/eye_%/Vcoc_eye_tb: $(wildcard rtl/*.sv rtl/*.svh dv/unit/*.sv)
+$(BUILD)/eye_%/Vcoc_eye_tb: $(wildcard rtl/*.sv rtl/*.svh dv/unit/*.sv) | $(BUILD)
 	$(VERILATOR) $(VL_SIM_FLAGS) -f dv/unit/eye_tb.f --top-module coc_eye_tb \
 	  $(EYE_PARAMS_$*) -Mdir $(BUILD)/eye_$* -o Vcoc_eye_tb > $(BUILD)/eye_$*.build.log 2>&1 \
 	  || { tail -40 $(BUILD)/eye_$*.build.log; exit 1; }
 
-$(BUILD)/cmp_%/Vcoc_cmp_tb: $(wildcard rtl/*.sv rtl/*.svh dv/unit/*.sv)
+$(BUILD)/cmp_%/Vcoc_cmp_tb: $(wildcard rtl/*.sv rtl/*.svh dv/unit/*.sv) | $(BUILD)
 	$(VERILATOR) $(VL_SIM_FLAGS) -f dv/unit/cmp_tb.f --top-module coc_cmp_tb \
 	  $(CMP_PARAMS_$*) -Mdir $(BUILD)/cmp_$* -o Vcoc_cmp_tb > $(BUILD)/cmp_$*.build.log 2>&1 \
 	  || { tail -40 $(BUILD)/cmp_$*.build.log; exit 1; }
 
-$(BUILD)/sched_%/Vcoc_sched_tb: $(wildcard rtl/*.sv rtl/*.svh dv/unit/*.sv)
+$(BUILD)/sched_%/Vcoc_sched_tb: $(wildcard rtl/*.sv rtl/*.svh dv/unit/*.sv) | $(BUILD)
 	$(VERILATOR) $(VL_SIM_FLAGS) -f dv/unit/sched_tb.f --top-module coc_sched_tb \
 	  $(SCHED_PARAMS_$*) -Mdir $(BUILD)/sched_$* -o Vcoc_sched_tb > $(BUILD)/sched_$*.build.log 2>&1 \
 	  || { tail -40 $(BUILD)/sched_$*.build.log; exit 1; }
 
-$(BUILD)/track_%/Vcoc_track_tb: $(wildcard rtl/*.sv rtl/*.svh dv/unit/*.sv)
+$(BUILD)/track_%/Vcoc_track_tb: $(wildcard rtl/*.sv rtl/*.svh dv/unit/*.sv) | $(BUILD)
 	$(VERILATOR) $(VL_SIM_FLAGS) -f dv/unit/track_tb.f --top-module coc_track_tb \
 	  $(TRACK_PARAMS_$*) -Mdir $(BUILD)/track_$* -o Vcoc_track_tb > $(BUILD)/track_$*.build.log 2>&1 \
 	  || { tail -40 $(BUILD)/track_$*.build.log; exit 1; }

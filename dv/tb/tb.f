@@ -7,5 +7,9 @@ ${COC_ROOT}/dv/tb/coc_tlm.sv
 ${COC_ROOT}/dv/tb/coc_tb_env.sv
 ${COC_ROOT}/dv/tb/coc_tb_tests.sv
 ${COC_ROOT}/dv/tb/coc_tb_slices.sv
+${COC_ROOT}/dv/tb/coc_tb_train.sv
+${COC_ROOT}/dv/tb/coc_tb_track.sv
+${COC_ROOT}/dv/tb/coc_tb_share.sv
+${COC_ROOT}/dv/tb/coc_tb_regs.sv
 ${COC_ROOT}/dv/tb/coc_top_sva.sv
 ${COC_ROOT}/dv/tb/coc_tb_top.sv

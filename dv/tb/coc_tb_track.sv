@@ -1,0 +1,28 @@
+// Tracking under drift, and resets in mid-traffic
+
+package coc_tb_track_pkg;
+  import coc_pkg::*;
+  import coc_tb_pkg::*;
+  import coc_apb_pkg::*;
+  import coc_plant_pkg::*;
+  import coc_tlm_pkg::*;
+  import coc_tb_env_pkg::*;
+  import coc_tb_tests_pkg::*;
+  import coc_tb_slices_pkg::*;
+  import coc_tb_train_pkg::*;
+
+  class tb_track_tests extends tb_train_tests;
+    function new(virtual coc_tb_if bus, apb_driver driver, rd_center_model model,
+                 int unsigned subchs, int unsigned nibbles, int unsigned ranks,
+                 int unsigned width);
+      super.new(bus, driver, model, subchs, nibbles, ranks, width);
+    endfunction
+
+    task run(string name);
+      case (name)
+        default: super.run(name);
+      endcase
+    endtask
+  endclass
+
+endpackage
