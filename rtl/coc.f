@@ -13,6 +13,9 @@ ${COC_ROOT}/rtl/coc_dfi_upd.sv
 ${COC_ROOT}/rtl/coc_dfi.sv
 ${COC_ROOT}/rtl/coc_seq_cmd.sv
 ${COC_ROOT}/rtl/coc_seq_ctx.sv
+${COC_ROOT}/rtl/coc_seq_job.sv
+${COC_ROOT}/rtl/coc_seq_order.sv
+${COC_ROOT}/rtl/coc_seq_slice.sv
 ${COC_ROOT}/rtl/coc_seq_dly.sv
 ${COC_ROOT}/rtl/coc_seq_sweep.sv
 ${COC_ROOT}/rtl/coc_seq_table.sv

@@ -409,4 +409,28 @@ package coc_pkg;
     logic baseline;
   } osc_tag_t;
 
+  // Sequencer slice states
+  typedef enum logic [4:0] {
+    ST_IDLE,
+    ST_LOAD,
+    ST_CLEAN_BEGIN,
+    ST_CLEAN_SCAN,
+    ST_CLEAN_CHECK,
+    ST_CLEAN_RUN,
+    ST_PASS_BEGIN,
+    ST_PASS_SCAN,
+    ST_PRO_CHECK,
+    ST_PRO_RUN,
+    ST_BODY_FETCH,
+    ST_BODY_DECODE,
+    ST_BODY_CHECK,
+    ST_BODY_RUN,
+    ST_SWEEP,
+    ST_PASS_EPI,
+    ST_END,
+    ST_END_RUN,
+    ST_DRAIN,
+    ST_ABANDON
+  } seq_state_e;
+
 endpackage

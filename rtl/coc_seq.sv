@@ -102,36 +102,7 @@ module coc_seq
   // Cycles of a slice end beyond the costed writes and entries: table fetch
   // fill, delay-port completion latency and the release
   localparam int unsigned EndMargin = 16;
-  // A new kind or rank scans its table and reads the rank's shadow words
-  // before its prologue check, so it starts only with room for both
-  localparam int unsigned PassStartCost = StepsPerKind + 2 * NumNibbles + 8 + EndMargin;
   localparam int unsigned SubchIndexWidth = (NumSubch > 1) ? $clog2(NumSubch) : 1;
-  localparam logic [IndexWidth-1:0] TableEnd = IndexWidth'(StepsPerKind);
-  localparam logic [CostWidth-1:0] PerBitWrites = CostWidth'(NumBits);
-  localparam logic [CostWidth-1:0] PerNibbleWrites = CostWidth'(NumNibbles);
-
-  typedef enum logic [4:0] {
-    ST_IDLE,
-    ST_LOAD,
-    ST_CLEAN_BEGIN,
-    ST_CLEAN_SCAN,
-    ST_CLEAN_CHECK,
-    ST_CLEAN_RUN,
-    ST_PASS_BEGIN,
-    ST_PASS_SCAN,
-    ST_PRO_CHECK,
-    ST_PRO_RUN,
-    ST_BODY_FETCH,
-    ST_BODY_DECODE,
-    ST_BODY_CHECK,
-    ST_BODY_RUN,
-    ST_SWEEP,
-    ST_PASS_EPI,
-    ST_END,
-    ST_END_RUN,
-    ST_DRAIN,
-    ST_ABANDON
-  } seq_state_e;
 
   // Per-kind behaviour of the shared sweep machinery
   typedef struct packed {
@@ -140,9 +111,9 @@ module coc_seq
     logic osc_baseline;
   } kind_info_t;
 
-  function automatic kind_info_t kind_info(train_kind_e kind);
+  function automatic kind_info_t kind_info(train_kind_e train_kind);
     kind_info = '{source: CMP_SRC_READ, transition_search: 1'b0, osc_baseline: 1'b0};
-    unique case (kind)
+    unique case (train_kind)
       KIND_WR_LEVEL:
       kind_info = '{source: CMP_SRC_WLFB, transition_search: 1'b1, osc_baseline: 1'b1};
       KIND_RD_GATE:
@@ -152,66 +123,56 @@ module coc_seq
     endcase
   endfunction
 
-  function automatic logic [CostWidth-1:0] writeback_cost(logic swept, dly_field_e field);
-    if (!swept) begin
-      writeback_cost = '0;
-    end else if (field == DLY_RD_DQ || field == DLY_WR_DQ) begin
-      writeback_cost = PerBitWrites << 1;
-    end else if (field == DLY_GATE_COARSE || field == DLY_GATE_FINE) begin
-      writeback_cost = PerNibbleWrites << 2;
-    end else begin
-      writeback_cost = PerNibbleWrites << 1;
-    end
-  endfunction
-
   // Slice
-  seq_state_e state_q, state_d;
-  subch_id_t owner_q;
+  seq_state_e state;
+  seq_state_e state_next;
+  subch_id_t owner;
   logic [SubchIndexWidth-1:0] owner_index;
-  logic [SliceWidth-1:0] limit_q;
-  logic [UsedWidth-1:0] used_q;
-  logic win_seen_q;
-  logic released_q;
-  // verilator lint_off UNUSEDSIGNAL
-  // The class does not change what the sequencer does
-  job_t job_q;
-  // verilator lint_on UNUSEDSIGNAL
-  logic new_job_q;
-  logic cleanup_req_q;
-  logic clean_q;
-  logic [CycleCountWidth-1:0] data_timeout_q;
-  logic [CostWidth:0] need_q;
-  logic scanned_q;
-  train_kind_e scanned_kind_q;
+  logic [SliceWidth-1:0] limit;
+  logic [UsedWidth-1:0] used;
+  job_t job;
+  logic new_job;
+  logic clean;
+  logic [CycleCountWidth-1:0] data_timeout;
+  logic slice_busy;
+  logic lost;
+  logic exec_en;
+  logic exec_done;
+  logic fit_ok;
 
   // Job context of the owner
-  logic active_q;
-  train_kind_e kind_q;
-  rank_id_t rank_q;
-  logic [IndexWidth-1:0] step_q;
-  logic [CodeWidth:0] code_q;
-  logic sweep_q;
-  logic base_valid_q;
+  logic active;
+  train_kind_e kind;
+  rank_id_t rank;
+  logic [IndexWidth-1:0] step;
+  logic [CodeWidth:0] code;
+  logic sweep;
+  logic base_valid;
 
   // Dirty record of the owner
-  logic rec_all_q;
-  train_kind_e rec_kind_q;
-  rank_id_t rec_rank_q;
-  logic rec_swept_q;
-  dly_field_e rec_field_q;
-  logic rec_mode_q;
+  logic rec_all;
+  train_kind_e rec_kind;
+  rank_id_t rec_rank;
+  logic rec_swept;
+  dly_field_e rec_field;
+  logic rec_mode;
 
   // Slice end
-  logic end_job_done_q;
-  logic end_fail_q;
-  logic end_cleanup_q;
-  err_info_t end_err_q;
-  logic slice_done_q;
-  slice_result_t slice_result_q;
-  logic [NumSubch-1:0] release_q;
-  logic [NumSubch-1:0] fence_q;
-  err_info_t fence_err_q;
-  logic [NumSubch-1:0] job_end_q;
+  logic end_job_done;
+  logic end_fail;
+  logic end_cleanup;
+  err_info_t end_err;
+
+  // Kind and rank order
+  logic first_found;
+  train_kind_e first_kind;
+  rank_id_t first_rank;
+  logic next_found;
+  train_kind_e next_kind;
+  rank_id_t next_rank;
+  logic clean_last;
+  train_kind_e clean_next_kind;
+  rank_id_t clean_next_rank;
 
   // Context view
   logic ctx_active;
@@ -296,593 +257,194 @@ module coc_seq
   step_entry_t burst_entry;
   logic [ColumnWidth-1:0] burst_column;
 
-  // Slice control
+
+  // Current kind and rank, of the dirty record during a cleanup
   train_kind_e cur_kind;
   rank_id_t cur_rank;
   kind_info_t cur_info;
-  logic owner_live;
-  logic slice_busy;
-  logic lost;
-  logic exec_en;
-  logic exec_pop;
-  logic exec_done;
-  logic fit_ok;
-  logic start_fits;
-  logic [NumRanks-1:0] rank_mask;
-  logic first_found;
-  train_kind_e first_kind;
-  rank_id_t first_rank;
-  logic next_found;
-  train_kind_e next_kind;
-  rank_id_t next_rank;
-  logic clean_last;
-  train_kind_e clean_next_kind;
-  rank_id_t clean_next_rank;
-  logic [CostWidth-1:0] entry_cost;
-  // verilator lint_off UNUSEDSIGNAL
-  // Views of the body entry, only the wait and the swept field are needed here
-  step_wait_t entry_args;
-  step_sweep_t entry_sweep;
-  // verilator lint_on UNUSEDSIGNAL
 
-  assign owner_index = SubchIndexWidth'(owner_q);
-  assign cur_kind = clean_q ? rec_kind_q : kind_q;
-  assign cur_rank = clean_q ? rec_rank_q : rank_q;
+  assign owner_index = SubchIndexWidth'(owner);
+  assign cur_kind = clean ? rec_kind : kind;
+  assign cur_rank = clean ? rec_rank : rank;
   assign cur_info = kind_info(cur_kind);
-  assign owner_live = mstr_win_i[owner_index] && mstr_live_i[owner_index];
-  assign slice_busy = !(state_q inside {ST_IDLE, ST_ABANDON});
 
-  // A window is lost when it falls, when the owner is fenced, or when a
-  // delay write is dropped, whichever is seen first
-  assign lost = slice_busy && (fenced_i[owner_index] || dly_drop_i || (win_seen_q && !owner_live));
+  coc_seq_slice #(
+    .NumSubch  (NumSubch),
+    .NumNibbles(NumNibbles),
+    .CostWidth (CostWidth),
+    .EndMargin (EndMargin)
+  ) u_slice (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .page_cfg_i         (page_cfg_i),
+    .slice_start_i      (slice_start_i),
+    .slice_grant_i      (slice_grant_i),
+    .mstr_win_i         (mstr_win_i),
+    .mstr_live_i        (mstr_live_i),
+    .fenced_i           (fenced_i),
+    .dly_drop_i         (dly_drop_i),
+    .state_o            (state),
+    .state_next_o       (state_next),
+    .owner_o            (owner),
+    .limit_o            (limit),
+    .used_o             (used),
+    .job_o              (job),
+    .new_job_o          (new_job),
+    .clean_o            (clean),
+    .data_timeout_o     (data_timeout),
+    .slice_busy_o       (slice_busy),
+    .lost_o             (lost),
+    .exec_en_o          (exec_en),
+    .exec_done_o        (exec_done),
+    .fit_ok_o           (fit_ok),
+    .ctx_save_o         (ctx_save),
+    .ctx_active_i       (ctx_active),
+    .ctx_dirty_i        (ctx_rec_all || ctx_rec_swept || ctx_rec_mode),
+    .rec_all_i          (rec_all),
+    .rec_swept_i        (rec_swept),
+    .rec_field_i        (rec_field),
+    .rec_mode_i         (rec_mode),
+    .step_i             (step),
+    .end_job_done_i     (end_job_done),
+    .end_fail_i         (end_fail),
+    .end_cleanup_i      (end_cleanup),
+    .end_err_i          (end_err),
+    .cur_kind_i         (cur_kind),
+    .first_found_i      (first_found),
+    .next_found_i       (next_found),
+    .clean_last_i       (clean_last),
+    .scan_start_o       (scan_start),
+    .scan_busy_i        (scan_busy),
+    .pro_end_i          (pro_end),
+    .epi_start_i        (epi_start),
+    .epi_end_i          (epi_end),
+    .pro_cost_i         (pro_cost),
+    .epi_cost_i         (epi_cost),
+    .fetch_start_o      (fetch_start),
+    .fetch_first_o      (fetch_first),
+    .fetch_end_o        (fetch_end),
+    .entry_valid_i      (entry_valid),
+    .entry_i            (entry),
+    .entry_pop_o        (entry_pop),
+    .fetch_idle_i       (fetch_idle),
+    .cmd_req_ready_i    (cmd_req_ready),
+    .cmd_idle_i         (cmd_idle),
+    .mrr_timeout_i      (mrr_timeout),
+    .cmd_flush_o        (cmd_flush),
+    .shadow_start_o     (shadow_start),
+    .shadow_busy_i      (shadow_busy),
+    .walk_start_o       (walk_start),
+    .walk_op_o          (walk_op),
+    .walk_field_o       (walk_field),
+    .walk_follow_o      (walk_follow),
+    .walk_flush_o       (walk_flush),
+    .walk_idle_i        (walk_idle),
+    .sweep_start_o      (sweep_start),
+    .sweep_busy_i       (sweep_busy),
+    .sweep_eye_idle_i   (sweep_eye_idle),
+    .sweep_done_i       (sweep_done),
+    .sweep_yield_i      (sweep_yield),
+    .sweep_fail_i       (sweep_fail),
+    .sweep_field_i      (sweep_field),
+    .sweep_walk_start_i (sweep_walk_start),
+    .sweep_walk_op_i    (sweep_walk_op),
+    .sweep_walk_follow_i(sweep_walk_follow),
+    .slice_done_o       (slice_done_o),
+    .slice_result_o     (slice_result_o),
+    .mstr_release_o     (mstr_release_o),
+    .fence_o            (fence_o),
+    .fence_err_o        (fence_err_o),
+    .job_end_o          (job_end_o),
+    .engine_idle_o      (engine_idle_o)
+  );
 
-  assign exec_en = state_q inside {ST_PRO_RUN, ST_BODY_RUN, ST_PASS_EPI, ST_END_RUN, ST_CLEAN_RUN};
-  assign exec_pop = exec_en && entry_valid && cmd_req_ready;
-  assign exec_done = fetch_idle && cmd_idle;
+  coc_seq_job #(
+    .CodeWidth(CodeWidth)
+  ) u_job (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .state_i           (state),
+    .state_next_i      (state_next),
+    .slice_busy_i      (slice_busy),
+    .new_job_i         (new_job),
+    .clean_i           (clean),
+    .exec_done_i       (exec_done),
+    .walk_idle_i       (walk_idle),
+    .shadow_busy_i     (shadow_busy),
+    .fit_ok_i          (fit_ok),
+    .pro_end_i         (pro_end),
+    .entry_valid_i     (entry_valid),
+    .entry_i           (entry),
+    .mrr_timeout_i     (mrr_timeout),
+    .sweep_code_i      (sweep_code),
+    .sweep_done_i      (sweep_done),
+    .sweep_fail_i      (sweep_fail),
+    .sweep_fail_cause_i(sweep_fail_cause),
+    .empty_nibble_i    (empty_nibble),
+    .empty_bit_i       (empty_bit),
+    .cur_kind_i        (cur_kind),
+    .cur_rank_i        (cur_rank),
+    .first_found_i     (first_found),
+    .first_kind_i      (first_kind),
+    .first_rank_i      (first_rank),
+    .next_found_i      (next_found),
+    .next_kind_i       (next_kind),
+    .next_rank_i       (next_rank),
+    .clean_last_i      (clean_last),
+    .clean_next_kind_i (clean_next_kind),
+    .clean_next_rank_i (clean_next_rank),
+    .ctx_active_i      (ctx_active),
+    .ctx_kind_i        (ctx_kind),
+    .ctx_rank_i        (ctx_rank),
+    .ctx_step_i        (ctx_step),
+    .ctx_code_i        (ctx_code),
+    .ctx_sweep_i       (ctx_sweep),
+    .ctx_base_valid_i  (ctx_base_valid),
+    .ctx_rec_all_i     (ctx_rec_all),
+    .ctx_rec_kind_i    (ctx_rec_kind),
+    .ctx_rec_rank_i    (ctx_rec_rank),
+    .ctx_rec_swept_i   (ctx_rec_swept),
+    .ctx_rec_field_i   (ctx_rec_field),
+    .ctx_rec_mode_i    (ctx_rec_mode),
+    .active_o          (active),
+    .kind_o            (kind),
+    .rank_o            (rank),
+    .step_o            (step),
+    .code_o            (code),
+    .sweep_o           (sweep),
+    .base_valid_o      (base_valid),
+    .rec_all_o         (rec_all),
+    .rec_kind_o        (rec_kind),
+    .rec_rank_o        (rec_rank),
+    .rec_swept_o       (rec_swept),
+    .rec_field_o       (rec_field),
+    .rec_mode_o        (rec_mode),
+    .end_job_done_o    (end_job_done),
+    .end_fail_o        (end_fail),
+    .end_cleanup_o     (end_cleanup),
+    .end_err_o         (end_err)
+  );
 
-  assign fit_ok = ((CostWidth + 1)'(used_q) + need_q) <= (CostWidth + 1)'(limit_q);
-  assign start_fits = (int'(used_q) + PassStartCost) <= int'(limit_q);
-
-  assign entry_args = step_wait_t'(entry.args);
-  assign entry_sweep = step_sweep_t'(entry.args);
-  assign entry_cost = (entry.op inside {OP_MRW, OP_MRR, OP_CMD, OP_WAIT}) ?
-                      CostWidth'(entry_args.wait_cycles) + 1'b1 : CostWidth'(1);
-
-  // Kind and rank order of the job
-  assign rank_mask = job_q.ranks[NumRanks-1:0];
-
-  always_comb begin
-    first_found = 1'b0;
-    first_kind  = KIND_WR_LEVEL;
-    first_rank  = '0;
-    for (int r = NumRanks - 1; r >= 0; r--) begin
-      if (rank_mask[r]) begin
-        first_rank = rank_id_t'(r);
-      end
-    end
-    for (int k = NumKinds - 1; k >= 0; k--) begin
-      if (job_q.kinds[k]) begin
-        first_found = (rank_mask != '0);
-        first_kind  = train_kind_e'(k);
-      end
-    end
-
-    next_found = 1'b0;
-    next_kind  = kind_q;
-    next_rank  = first_rank;
-    for (int k = NumKinds - 1; k >= 0; k--) begin
-      if (job_q.kinds[k] && k > int'(kind_q)) begin
-        next_found = 1'b1;
-        next_kind  = train_kind_e'(k);
-      end
-    end
-    for (int r = NumRanks - 1; r >= 0; r--) begin
-      if (rank_mask[r] && r > int'(rank_q)) begin
-        next_found = 1'b1;
-        next_kind  = kind_q;
-        next_rank  = rank_id_t'(r);
-      end
-    end
-  end
-
-  // Cleanup after reset visits every kind and every rank of the build
-  always_comb begin
-    clean_last = (int'(rec_rank_q) == NumRanks - 1) && (int'(rec_kind_q) == NumKinds - 1);
-    clean_next_kind = rec_kind_q;
-    clean_next_rank = rec_rank_q + 1'b1;
-    if (int'(rec_rank_q) == NumRanks - 1) begin
-      clean_next_kind = train_kind_e'(int'(rec_kind_q) + 1);
-      clean_next_rank = '0;
-    end
-  end
-
-  // Slice state machine
-  always_comb begin
-    state_d = state_q;
-    scan_start = 1'b0;
-    shadow_start = 1'b0;
-    fetch_start = 1'b0;
-    fetch_first = '0;
-    fetch_end = '0;
-    sweep_start = 1'b0;
-    walk_start = 1'b0;
-    walk_op = DLY_OP_RESTORE;
-    walk_field = rec_field_q;
-    walk_follow = 1'b0;
-    entry_pop = exec_pop;
-    ctx_save = 1'b0;
-
-    unique case (state_q)
-      ST_IDLE: begin
-        if (slice_start_i) begin
-          state_d = ST_LOAD;
-        end
-      end
-      ST_LOAD: begin
-        // An empty fetch clears entries left over from an abandoned slice
-        fetch_start = 1'b1;
-        if (cleanup_req_q || ctx_rec_all || ctx_rec_swept || ctx_rec_mode) begin
-          state_d = ST_CLEAN_BEGIN;
-        end else if (new_job_q || !ctx_active) begin
-          state_d = first_found ? ST_PASS_BEGIN : ST_DRAIN;
-        end else begin
-          state_d = ST_PASS_BEGIN;
-        end
-      end
-
-      // Cleanup of the dirty record
-      ST_CLEAN_BEGIN: begin
-        scan_start = !(scanned_q && scanned_kind_q == cur_kind);
-        shadow_start = rec_swept_q;
-        state_d = ST_CLEAN_SCAN;
-      end
-      ST_CLEAN_SCAN: begin
-        if (!scan_busy && !shadow_busy && win_seen_q) begin
-          state_d = ST_CLEAN_CHECK;
-        end
-      end
-      ST_CLEAN_CHECK: begin
-        if (fit_ok) begin
-          walk_start = rec_swept_q;
-          fetch_start = 1'b1;
-          fetch_first = epi_start;
-          fetch_end = (rec_mode_q || rec_all_q) ? epi_end : epi_start;
-          state_d = ST_CLEAN_RUN;
-        end else begin
-          state_d = ST_DRAIN;
-        end
-      end
-      ST_CLEAN_RUN: begin
-        if (exec_done && walk_idle) begin
-          state_d = (rec_all_q && !clean_last && start_fits) ? ST_CLEAN_BEGIN : ST_DRAIN;
-        end
-      end
-
-      // Prologue of a kind and rank
-      ST_PASS_BEGIN: begin
-        scan_start = !(scanned_q && scanned_kind_q == cur_kind);
-        shadow_start = 1'b1;
-        state_d = ST_PASS_SCAN;
-      end
-      ST_PASS_SCAN: begin
-        if (!scan_busy && !shadow_busy && win_seen_q) begin
-          state_d = ST_PRO_CHECK;
-        end
-      end
-      ST_PRO_CHECK: begin
-        if (fit_ok) begin
-          fetch_start = 1'b1;
-          fetch_first = '0;
-          fetch_end = pro_end;
-          state_d = ST_PRO_RUN;
-        end else begin
-          state_d = ST_END;
-        end
-      end
-      ST_PRO_RUN: begin
-        if (mrr_timeout) begin
-          state_d = ST_END;
-        end else if (exec_done) begin
-          state_d = ST_BODY_FETCH;
-        end
-      end
-
-      // Sweep entries and other body entries
-      ST_BODY_FETCH: begin
-        fetch_start = 1'b1;
-        if (step_q >= TableEnd) begin
-          fetch_first = epi_start;
-          fetch_end = epi_end;
-          state_d = ST_PASS_EPI;
-        end else begin
-          fetch_first = step_q;
-          fetch_end = step_q + 1'b1;
-          state_d = ST_BODY_DECODE;
-        end
-      end
-      ST_BODY_DECODE: begin
-        if (entry_valid) begin
-          unique case (entry.op)
-            OP_SWEEP: begin
-              entry_pop = 1'b1;
-              sweep_start = 1'b1;
-              state_d = ST_SWEEP;
-            end
-            OP_EPILOGUE, OP_END: begin
-              fetch_start = 1'b1;
-              fetch_first = epi_start;
-              fetch_end = epi_end;
-              state_d = ST_PASS_EPI;
-            end
-            // Vref rows come with the 2D kinds, the entry is passed over here
-            OP_VREF: begin
-              entry_pop = 1'b1;
-              state_d   = ST_BODY_FETCH;
-            end
-            default: state_d = ST_BODY_CHECK;
-          endcase
-        end
-      end
-      ST_BODY_CHECK: begin
-        state_d = fit_ok ? ST_BODY_RUN : ST_END;
-      end
-      ST_BODY_RUN: begin
-        if (mrr_timeout) begin
-          state_d = ST_END;
-        end else if (exec_done) begin
-          state_d = ST_BODY_FETCH;
-        end
-      end
-      ST_SWEEP: begin
-        walk_start = sweep_walk_start;
-        walk_op = sweep_walk_op;
-        walk_follow = sweep_walk_follow;
-        walk_field = sweep_field;
-        if (sweep_done) begin
-          state_d = ST_BODY_FETCH;
-        end else if (sweep_yield || sweep_fail) begin
-          state_d = ST_END;
-        end
-      end
-
-      // Epilogue of a kind and rank, then the next one
-      ST_PASS_EPI: begin
-        if (exec_done && walk_idle) begin
-          if (end_fail_q) begin
-            state_d = ST_DRAIN;
-          end else if (next_found && start_fits) begin
-            state_d = ST_PASS_BEGIN;
-          end else begin
-            state_d = ST_DRAIN;
-          end
-        end
-      end
-
-      // Slice end: write-back and epilogue together, then drain
-      ST_END: begin
-        walk_start = rec_swept_q;
-        fetch_start = 1'b1;
-        fetch_first = epi_start;
-        fetch_end = rec_mode_q ? epi_end : epi_start;
-        state_d = ST_END_RUN;
-      end
-      ST_END_RUN: begin
-        if (exec_done && walk_idle) begin
-          state_d = ST_DRAIN;
-        end
-      end
-      ST_DRAIN: begin
-        if (exec_done && walk_idle && sweep_eye_idle && !sweep_busy && win_seen_q) begin
-          ctx_save = 1'b1;
-          state_d  = ST_IDLE;
-        end
-      end
-      ST_ABANDON: begin
-        if (walk_idle && sweep_eye_idle) begin
-          ctx_save = 1'b1;
-          state_d  = ST_IDLE;
-        end
-      end
-      default: state_d = ST_IDLE;
-    endcase
-
-    if (lost) begin
-      state_d = ST_ABANDON;
-      scan_start = 1'b0;
-      shadow_start = 1'b0;
-      fetch_start = 1'b0;
-      sweep_start = 1'b0;
-      walk_start = 1'b0;
-      ctx_save = 1'b0;
-    end
-  end
-
-  assign cmd_flush  = lost || (state_q == ST_IDLE);
-  assign walk_flush = lost;
-
-  // Slice registers
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_q <= ST_IDLE;
-      owner_q <= '0;
-      limit_q <= '0;
-      used_q <= '0;
-      win_seen_q <= 1'b0;
-      released_q <= 1'b0;
-      job_q <= '0;
-      new_job_q <= 1'b0;
-      cleanup_req_q <= 1'b0;
-      clean_q <= 1'b0;
-      data_timeout_q <= '0;
-      need_q <= '0;
-      scanned_q <= 1'b0;
-      scanned_kind_q <= KIND_WR_LEVEL;
-    end else begin
-      state_q <= state_d;
-
-      if (state_q == ST_IDLE) begin
-        if (slice_start_i) begin
-          owner_q <= slice_grant_i.subch;
-          limit_q <= slice_grant_i.limit;
-          job_q <= slice_grant_i.job;
-          new_job_q <= slice_grant_i.new_job;
-          cleanup_req_q <= slice_grant_i.cleanup;
-          used_q <= '0;
-          win_seen_q <= 1'b0;
-          released_q <= 1'b0;
-          scanned_q <= 1'b0;
-        end
-      end else if (used_q != '1) begin
-        used_q <= used_q + 1'b1;
-      end
-
-      if (slice_busy && owner_live) begin
-        win_seen_q <= 1'b1;
-      end
-      if (ctx_save && state_q == ST_DRAIN) begin
-        released_q <= 1'b1;
-      end
-
-      if (state_q == ST_LOAD) begin
-        clean_q <= (state_d == ST_CLEAN_BEGIN);
-        data_timeout_q <= page_cfg_i[owner_index].data_timeout;
-      end
-
-      if (scan_start) begin
-        scanned_q <= 1'b1;
-        scanned_kind_q <= cur_kind;
-      end
-
-      // Cost of the next piece of work with the slice end behind it
-      unique case (state_q)
-        ST_CLEAN_SCAN: begin
-          need_q <= (CostWidth + 1)'((rec_mode_q || rec_all_q) ? epi_cost : '0) +
-                    (CostWidth + 1)'(writeback_cost(rec_swept_q, rec_field_q) + EndMargin);
-        end
-        ST_PASS_SCAN: begin
-          need_q <= (CostWidth + 1)'(pro_cost) + (CostWidth + 1)'(epi_cost + EndMargin);
-        end
-        ST_BODY_DECODE: begin
-          need_q <= (CostWidth + 1)'(entry_cost) + (CostWidth + 1)'(epi_cost) +
-                    (CostWidth + 1)'(writeback_cost(rec_swept_q, rec_field_q) + EndMargin);
-        end
-        default: ;
-      endcase
-    end
-  end
-
-  // Job context and dirty record of the owner
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      active_q <= 1'b0;
-      kind_q <= KIND_WR_LEVEL;
-      rank_q <= '0;
-      step_q <= '0;
-      code_q <= '0;
-      sweep_q <= 1'b0;
-      base_valid_q <= 1'b0;
-      rec_all_q <= 1'b0;
-      rec_kind_q <= KIND_WR_LEVEL;
-      rec_rank_q <= '0;
-      rec_swept_q <= 1'b0;
-      rec_field_q <= DLY_RD_DQ;
-      rec_mode_q <= 1'b0;
-      end_job_done_q <= 1'b0;
-      end_fail_q <= 1'b0;
-      end_cleanup_q <= 1'b0;
-      end_err_q <= '0;
-    end else begin
-      unique case (state_q)
-        ST_IDLE: begin
-          end_job_done_q <= 1'b0;
-          end_fail_q <= 1'b0;
-          end_cleanup_q <= 1'b0;
-          end_err_q <= '0;
-        end
-        ST_LOAD: begin
-          active_q <= ctx_active;
-          kind_q <= ctx_kind;
-          rank_q <= ctx_rank;
-          step_q <= ctx_step;
-          code_q <= ctx_code;
-          sweep_q <= ctx_sweep;
-          base_valid_q <= ctx_base_valid;
-          rec_all_q <= ctx_rec_all;
-          rec_kind_q <= ctx_rec_kind;
-          rec_rank_q <= ctx_rec_rank;
-          rec_swept_q <= ctx_rec_swept;
-          rec_field_q <= ctx_rec_field;
-          rec_mode_q <= ctx_rec_mode;
-          if (state_d != ST_CLEAN_BEGIN && (new_job_q || !ctx_active)) begin
-            active_q <= first_found;
-            kind_q <= first_kind;
-            rank_q <= first_rank;
-            step_q <= '0;
-            code_q <= '0;
-            sweep_q <= 1'b0;
-            base_valid_q <= 1'b0;
-            end_job_done_q <= !first_found;
-          end
-        end
-        ST_CLEAN_RUN: begin
-          if (exec_done && walk_idle) begin
-            rec_swept_q <= 1'b0;
-            if (rec_all_q && !clean_last) begin
-              rec_kind_q <= clean_next_kind;
-              rec_rank_q <= clean_next_rank;
-            end else begin
-              rec_all_q <= 1'b0;
-              rec_mode_q <= 1'b0;
-              end_cleanup_q <= 1'b1;
-            end
-          end
-        end
-        ST_PASS_SCAN: begin
-          if (!shadow_busy) begin
-            base_valid_q <= 1'b1;
-          end
-        end
-        ST_PRO_CHECK: begin
-          if (fit_ok) begin
-            rec_mode_q <= 1'b1;
-            rec_kind_q <= kind_q;
-            rec_rank_q <= rank_q;
-          end
-        end
-        ST_PRO_RUN, ST_BODY_RUN: begin
-          if (exec_done) begin
-            if (step_q < pro_end) begin
-              step_q <= pro_end;
-            end else if (state_q == ST_BODY_RUN) begin
-              step_q <= step_q + 1'b1;
-            end
-          end
-        end
-        ST_BODY_DECODE: begin
-          if (entry_valid && entry.op == OP_VREF) begin
-            step_q <= step_q + 1'b1;
-          end
-          if (entry_valid && entry.op == OP_SWEEP) begin
-            rec_swept_q <= 1'b1;
-            rec_field_q <= entry_sweep.field;
-            if (!sweep_q) begin
-              code_q <= '0;
-            end
-            sweep_q <= 1'b1;
-          end
-        end
-        ST_SWEEP: begin
-          code_q <= sweep_code;
-          if (sweep_done) begin
-            step_q <= step_q + 1'b1;
-            code_q <= '0;
-            sweep_q <= 1'b0;
-            rec_swept_q <= 1'b0;
-          end
-        end
-        ST_PASS_EPI: begin
-          if (exec_done && walk_idle) begin
-            rec_mode_q  <= 1'b0;
-            rec_swept_q <= 1'b0;
-            if (!end_fail_q) begin
-              if (next_found) begin
-                kind_q <= next_kind;
-                rank_q <= next_rank;
-                step_q <= '0;
-                code_q <= '0;
-                sweep_q <= 1'b0;
-                base_valid_q <= 1'b0;
-              end else begin
-                active_q <= 1'b0;
-                end_job_done_q <= 1'b1;
-              end
-            end
-          end
-        end
-        ST_END_RUN: begin
-          if (exec_done && walk_idle) begin
-            rec_mode_q  <= 1'b0;
-            rec_swept_q <= 1'b0;
-          end
-        end
-        ST_ABANDON: begin
-          if (sweep_q) begin
-            code_q <= sweep_code;
-          end
-        end
-        default: ;
-      endcase
-
-      // Failures end the job after the write-back and epilogue
-      if (slice_busy && !end_fail_q) begin
-        if (state_q == ST_SWEEP && sweep_fail) begin
-          end_fail_q <= 1'b1;
-          active_q <= 1'b0;
-          end_err_q <= '{
-              cause: sweep_fail_cause,
-              kind: cur_kind,
-              rank: cur_rank,
-              nibble: (sweep_fail_cause == ERR_DATA_TIMEOUT) ? '0 : empty_nibble,
-              bit_sel: (sweep_fail_cause == ERR_DATA_TIMEOUT) ? '0 : empty_bit
-          };
-        end else if (mrr_timeout && !clean_q) begin
-          end_fail_q <= 1'b1;
-          active_q <= 1'b0;
-          end_err_q <= '{
-              cause: ERR_DATA_TIMEOUT,
-              kind: cur_kind,
-              rank: cur_rank,
-              nibble: '0,
-              bit_sel: '0
-          };
-        end
-      end
-    end
-  end
-
-  // Slice end outputs
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      slice_done_q <= 1'b0;
-      slice_result_q <= '0;
-      release_q <= '0;
-      fence_q <= '0;
-      fence_err_q <= '0;
-      job_end_q <= '0;
-    end else begin
-      slice_done_q <= 1'b0;
-      release_q <= '0;
-      fence_q <= '0;
-      job_end_q <= '0;
-      if (ctx_save) begin
-        slice_done_q <= 1'b1;
-        slice_result_q <= '0;
-        slice_result_q.subch <= owner_q;
-        if (state_q == ST_ABANDON) begin
-          slice_result_q.window_lost <= 1'b1;
-        end else begin
-          release_q[owner_index] <= 1'b1;
-          slice_result_q.job_done <= end_job_done_q;
-          slice_result_q.job_failed <= end_fail_q;
-          slice_result_q.cleanup_done <= end_cleanup_q;
-          slice_result_q.err <= end_err_q;
-          job_end_q[owner_index] <= end_job_done_q || end_fail_q;
-          if (end_fail_q) begin
-            fence_q[owner_index] <= 1'b1;
-            fence_err_q <= end_err_q;
-          end
-        end
-      end
-    end
-  end
-
-  assign slice_done_o = slice_done_q;
-  assign slice_result_o = slice_result_q;
-  assign mstr_release_o = release_q;
-  assign fence_o = fence_q;
-  assign fence_err_o = fence_err_q;
-  assign job_end_o = job_end_q;
-  assign engine_idle_o = (state_q == ST_IDLE);
+  coc_seq_order #(
+    .NumRanks(NumRanks)
+  ) u_order (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .job_i            (job),
+    .kind_i           (kind),
+    .rank_i           (rank),
+    .rec_kind_i       (rec_kind),
+    .rec_rank_i       (rec_rank),
+    .first_found_o    (first_found),
+    .first_kind_o     (first_kind),
+    .first_rank_o     (first_rank),
+    .next_found_o     (next_found),
+    .next_kind_o      (next_kind),
+    .next_rank_o      (next_rank),
+    .clean_last_o     (clean_last),
+    .clean_next_kind_o(clean_next_kind),
+    .clean_next_rank_o(clean_next_rank)
+  );
 
   coc_seq_ctx #(
     .NumSubch  (NumSubch),
@@ -891,7 +453,7 @@ module coc_seq
   ) u_ctx (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
-    .owner_i       (owner_q),
+    .owner_i       (owner),
     .active_o      (ctx_active),
     .kind_o        (ctx_kind),
     .rank_o        (ctx_rank),
@@ -908,28 +470,28 @@ module coc_seq
     .rec_field_o   (ctx_rec_field),
     .rec_mode_o    (ctx_rec_mode),
     .save_i        (ctx_save),
-    .active_i      (active_q),
-    .kind_i        (kind_q),
-    .rank_i        (rank_q),
-    .step_i        (step_q),
-    .code_i        (code_q),
-    .sweep_i       (sweep_q),
-    .base_valid_i  (base_valid_q),
-    .rec_all_i     (rec_all_q),
-    .rec_kind_i    (rec_kind_q),
-    .rec_rank_i    (rec_rank_q),
-    .rec_swept_i   (rec_swept_q),
-    .rec_field_i   (rec_field_q),
-    .rec_mode_i    (rec_mode_q),
-    .base_write_i  (base_write && !clean_q),
+    .active_i      (active),
+    .kind_i        (kind),
+    .rank_i        (rank),
+    .step_i        (step),
+    .code_i        (code),
+    .sweep_i       (sweep),
+    .base_valid_i  (base_valid),
+    .rec_all_i     (rec_all),
+    .rec_kind_i    (rec_kind),
+    .rec_rank_i    (rec_rank),
+    .rec_swept_i   (rec_swept),
+    .rec_field_i   (rec_field),
+    .rec_mode_i    (rec_mode),
+    .base_write_i  (base_write && !clean),
     .base_nibble_i (base_nibble),
     .base_rd_dqs_i (base_rd_dqs),
     .base_wr_dqs_i (base_wr_dqs),
-    .slice_active_i(state_q != ST_IDLE),
-    .slice_dirty_i (rec_all_q || rec_swept_q || rec_mode_q),
-    .job_done_i    (ctx_save && state_q == ST_DRAIN && end_job_done_q),
-    .job_failed_i  (ctx_save && state_q == ST_DRAIN && end_fail_q),
-    .err_i         (end_err_q),
+    .slice_active_i(state != ST_IDLE),
+    .slice_dirty_i (rec_all || rec_swept || rec_mode),
+    .job_done_i    (ctx_save && state == ST_DRAIN && end_job_done),
+    .job_failed_i  (ctx_save && state == ST_DRAIN && end_fail),
+    .err_i         (end_err),
     .fenced_i      (fenced_i),
     .dirty_o       (dirty_o),
     .status_o      (status_o)
@@ -963,7 +525,7 @@ module coc_seq
 
   // Sweep bursts and table entries share the command issue
   always_comb begin
-    if (state_q == ST_SWEEP) begin
+    if (state == ST_SWEEP) begin
       cmd_req_valid  = burst_valid;
       cmd_req_entry  = burst_entry;
       cmd_req_burst  = 1'b1;
@@ -981,11 +543,11 @@ module coc_seq
   ) u_cmd (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
-    .owner_i       (owner_q),
+    .owner_i       (owner),
     .rank_i        (cur_rank),
     .live_i        (mstr_live_i[owner_index]),
     .baseline_i    (cur_info.osc_baseline),
-    .data_timeout_i(data_timeout_q),
+    .data_timeout_i(data_timeout),
     .flush_i       (cmd_flush),
     .mr_table_i    (mr_table_i),
     .req_valid_i   (cmd_req_valid),
@@ -1012,13 +574,13 @@ module coc_seq
   ) u_dly (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
-    .owner_i          (owner_q),
+    .owner_i          (owner),
     .rank_i           (cur_rank),
     .live_i           (mstr_live_i[owner_index]),
     .flush_i          (walk_flush),
     .shadow_start_i   (shadow_start),
     .shadow_busy_o    (shadow_busy),
-    .base_valid_i     (base_valid_q),
+    .base_valid_i     (base_valid),
     .base_rd_dqs_i    (ctx_base_rd_dqs),
     .base_wr_dqs_i    (ctx_base_wr_dqs),
     .base_write_o     (base_write),
@@ -1058,16 +620,16 @@ module coc_seq
   ) u_sweep (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
-    .owner_i         (owner_q),
+    .owner_i         (owner),
     .source_i        (cur_info.source),
     .transition_i    (cur_info.transition_search),
-    .data_timeout_i  (data_timeout_q),
+    .data_timeout_i  (data_timeout),
     .start_i         (sweep_start),
     .entry_i         (entry),
-    .start_code_i    (sweep_q ? code_q : '0),
+    .start_code_i    (sweep ? code : '0),
     .abort_i         (lost),
-    .used_i          (CostWidth'(used_q)),
-    .limit_i         (CostWidth'(limit_q)),
+    .used_i          (CostWidth'(used)),
+    .limit_i         (CostWidth'(limit)),
     .epi_cost_i      (epi_cost),
     .busy_o          (sweep_busy),
     .step_open_o     (sweep_step_open),
@@ -1111,31 +673,18 @@ module coc_seq
 
   // Commands only to the owner, only while it is live
   `COC_ASSERT(cmd_owner_live_a,
-              cmd_valid_o |-> slice_busy && mstr_live_i[owner_index] && cmd_o.subch == owner_q)
+              cmd_valid_o |-> slice_busy && mstr_live_i[owner_index] && cmd_o.subch == owner)
 
   // Delay writes only inside a slice and only for the owner
-  `COC_ASSERT(dly_in_slice_a, dly_valid_o |-> slice_busy && dly_req_o.write.subch == owner_q)
-  `COC_ASSERT(shadow_in_slice_a, shadow_rd_req_o |-> state_q != ST_IDLE)
+  `COC_ASSERT(dly_in_slice_a, dly_valid_o |-> slice_busy && dly_req_o.write.subch == owner)
+  `COC_ASSERT(shadow_in_slice_a, shadow_rd_req_o |-> state != ST_IDLE)
 
   // A started code step completes, fails on a data timeout, or is abandoned
   `COC_ASSERT(step_completes_a,
-              sweep_step_open && state_q == ST_SWEEP && state_d != ST_SWEEP |-> lost || sweep_fail)
-  `COC_ASSERT(step_only_in_sweep_a, sweep_step_open |-> state_q inside {ST_SWEEP, ST_ABANDON})
+              sweep_step_open && state == ST_SWEEP && state_next != ST_SWEEP |-> lost || sweep_fail)
+  `COC_ASSERT(step_only_in_sweep_a, sweep_step_open |-> state inside {ST_SWEEP, ST_ABANDON})
 
-  // Command-port stalls are legal and unbounded, so the limit is a cover here:
-  // tests with a prompt command port and delay port should never hit it
-  `COC_COVER(limit_overrun_c, slice_busy && !released_q && (used_q > UsedWidth'(limit_q)))
-
-  `COC_ASSERT(start_when_idle_a, slice_start_i |-> state_q == ST_IDLE)
-  `COC_ASSERT(release_owner_a, mstr_release_o != '0 |-> mstr_release_o == (NumSubch'(1) << owner_q))
-  `COC_ASSERT(done_with_release_a,
-              slice_done_o && !slice_result_o.window_lost |-> mstr_release_o != '0)
-  `COC_ASSERT(fence_with_fail_a, fence_o != '0 |-> slice_done_o && slice_result_o.job_failed)
-  `COC_ASSERT(cmp_in_slice_a, cmp_start_o |-> slice_busy || state_q == ST_ABANDON)
-  `COC_ASSERT_KNOWN(slice_done_known_a, slice_done_o)
-  `COC_ASSERT_KNOWN(release_known_a, mstr_release_o)
-  `COC_ASSERT_KNOWN(fence_known_a, fence_o)
-  `COC_ASSERT_KNOWN(engine_idle_known_a, engine_idle_o)
+  `COC_ASSERT(cmp_in_slice_a, cmp_start_o |-> slice_busy || state == ST_ABANDON)
   `COC_ASSERT_KNOWN(dirty_known_a, dirty_o)
 
 endmodule

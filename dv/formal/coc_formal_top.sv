@@ -155,8 +155,8 @@ module coc_formal_top
   // Invariants that make the port rules inductive: a window flag implies
   // its request, and every queued write and grant names a subchannel of
   // the build. A raised PHY-master request belongs to the scheduler's owner.
-  // State codes are the enum positions (M_REQ 1, M_WIN 2, ENG_SLICE 1,
-  // ST_IDLE 0, ST_ABANDON 19) and must follow the RTL.
+  // State codes of the units' local enums are their positions (M_REQ 1,
+  // M_WIN 2, ENG_SLICE 1) and must follow the RTL.
   for (genvar s = 0; s < NumSubch; s++) begin : g_lemma
     logic [2:0] mstr_state;
 
@@ -185,20 +185,20 @@ module coc_formal_top
   logic seq_idle;
   logic seq_owner_match;
 
-  assign seq_idle = (u_dut.u_seq.state_q == 5'd0);
+  assign seq_idle = (u_dut.u_seq.u_slice.state_q == ST_IDLE);
   assign seq_owner_match = u_dut.u_sched.owner_valid_q &&
-                           subch_id_t'(u_dut.u_sched.owner_q) == u_dut.u_seq.owner_q;
+                           subch_id_t'(u_dut.u_sched.owner_q) == u_dut.u_seq.u_slice.owner_q;
 
   always_comb begin
     assert (seq_idle || (seq_owner_match && !u_dut.u_sched.start_q &&
                          !u_dut.u_sched.done_seen_q));
-    assert (!u_dut.u_seq.slice_done_q || (seq_idle && seq_owner_match &&
+    assert (!u_dut.u_seq.u_slice.slice_done_q || (seq_idle && seq_owner_match &&
                                           !u_dut.u_sched.start_q &&
                                           !u_dut.u_sched.done_seen_q));
-    assert (!u_dut.u_sched.start_q || (seq_idle && !u_dut.u_seq.slice_done_q));
-    assert (!u_dut.u_sched.done_seen_q || (seq_idle && !u_dut.u_seq.slice_done_q));
-    assert (!(seq_idle || u_dut.u_seq.state_q == 5'd19) || !u_dut.u_seq.u_cmd.pend_q);
-    assert (32'(u_dut.u_seq.owner_q) < NumSubch);
+    assert (!u_dut.u_sched.start_q || (seq_idle && !u_dut.u_seq.u_slice.slice_done_q));
+    assert (!u_dut.u_sched.done_seen_q || (seq_idle && !u_dut.u_seq.u_slice.slice_done_q));
+    assert (!(seq_idle || u_dut.u_seq.u_slice.state_q == ST_ABANDON) || !u_dut.u_seq.u_cmd.pend_q);
+    assert (32'(u_dut.u_seq.u_slice.owner_q) < NumSubch);
     assert (!u_dut.u_seq.u_dly.out_valid_q ||
             32'(u_dut.u_seq.u_dly.out_req_q.write.subch) < NumSubch);
     assert (!u_dut.u_track.req_valid_q || 32'(u_dut.u_track.req_q.write.subch) < NumSubch);

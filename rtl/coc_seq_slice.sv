@@ -1,0 +1,581 @@
+// Slice state machine of the sequencer
+
+`include "coc_assert.svh"
+
+// The assertion macros sample rst_ni in their disable condition, and the
+// linter takes that for a synchronous use of the asynchronous reset.
+// verilator lint_off SYNCASYNCNET
+module coc_seq_slice
+  import coc_pkg::*;
+#(
+  parameter int unsigned NumSubch = 8,
+  parameter int unsigned NumNibbles = 10,
+  parameter int unsigned CostWidth = 22,
+  parameter int unsigned EndMargin = 16,
+  localparam int unsigned NumBits = BitsPerNibble * NumNibbles,
+  localparam int unsigned IndexWidth = StepIndexWidth + 1,
+  localparam int unsigned UsedWidth = SliceWidth + 1
+) (
+  input  logic clk_i,
+  input  logic rst_ni,
+
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the data timeout of the page is read here
+  input  page_cfg_t [NumSubch-1:0] page_cfg_i,
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Slice grant and window state
+  input  logic slice_start_i,
+  input  slice_grant_t slice_grant_i,
+  input  logic [NumSubch-1:0] mstr_win_i,
+  input  logic [NumSubch-1:0] mstr_live_i,
+  input  logic [NumSubch-1:0] fenced_i,
+  input  logic dly_drop_i,
+
+  // Slice state
+  output seq_state_e state_o,
+  output seq_state_e state_next_o,
+  output subch_id_t owner_o,
+  output logic [SliceWidth-1:0] limit_o,
+  output logic [UsedWidth-1:0] used_o,
+  output job_t job_o,
+  output logic new_job_o,
+  output logic clean_o,
+  output logic [CycleCountWidth-1:0] data_timeout_o,
+  output logic slice_busy_o,
+  output logic lost_o,
+  output logic exec_en_o,
+  output logic exec_done_o,
+  output logic fit_ok_o,
+  output logic ctx_save_o,
+
+  // Job context and dirty record of the owner
+  input  logic ctx_active_i,
+  input  logic ctx_dirty_i,
+  input  logic rec_all_i,
+  input  logic rec_swept_i,
+  input  dly_field_e rec_field_i,
+  input  logic rec_mode_i,
+  input  logic [IndexWidth-1:0] step_i,
+  input  logic end_job_done_i,
+  input  logic end_fail_i,
+  input  logic end_cleanup_i,
+  input  err_info_t end_err_i,
+
+  // Kind and rank order
+  input  train_kind_e cur_kind_i,
+  input  logic first_found_i,
+  input  logic next_found_i,
+  input  logic clean_last_i,
+
+  // Table scan and fetch
+  output logic scan_start_o,
+  input  logic scan_busy_i,
+  input  logic [IndexWidth-1:0] pro_end_i,
+  input  logic [IndexWidth-1:0] epi_start_i,
+  input  logic [IndexWidth-1:0] epi_end_i,
+  input  logic [CostWidth-1:0] pro_cost_i,
+  input  logic [CostWidth-1:0] epi_cost_i,
+  output logic fetch_start_o,
+  output logic [IndexWidth-1:0] fetch_first_o,
+  output logic [IndexWidth-1:0] fetch_end_o,
+  input  logic entry_valid_i,
+  input  step_entry_t entry_i,
+  output logic entry_pop_o,
+  input  logic fetch_idle_i,
+
+  // Command issue
+  input  logic cmd_req_ready_i,
+  input  logic cmd_idle_i,
+  input  logic mrr_timeout_i,
+  output logic cmd_flush_o,
+
+  // Shadow reads and delay write walks
+  output logic shadow_start_o,
+  input  logic shadow_busy_i,
+  output logic walk_start_o,
+  output dly_op_e walk_op_o,
+  output dly_field_e walk_field_o,
+  output logic walk_follow_o,
+  output logic walk_flush_o,
+  input  logic walk_idle_i,
+
+  // Sweep
+  output logic sweep_start_o,
+  input  logic sweep_busy_i,
+  input  logic sweep_eye_idle_i,
+  input  logic sweep_done_i,
+  input  logic sweep_yield_i,
+  input  logic sweep_fail_i,
+  input  dly_field_e sweep_field_i,
+  input  logic sweep_walk_start_i,
+  input  dly_op_e sweep_walk_op_i,
+  input  logic sweep_walk_follow_i,
+
+  // Slice end
+  output logic slice_done_o,
+  output slice_result_t slice_result_o,
+  output logic [NumSubch-1:0] mstr_release_o,
+  output logic [NumSubch-1:0] fence_o,
+  output err_info_t fence_err_o,
+  output logic [NumSubch-1:0] job_end_o,
+  output logic engine_idle_o
+);
+
+  // A new kind or rank scans its table and reads the rank's shadow words
+  // before its prologue check, so it starts only with room for both
+  localparam int unsigned PassStartCost = StepsPerKind + 2 * NumNibbles + 8 + EndMargin;
+  localparam int unsigned SubchIndexWidth = (NumSubch > 1) ? $clog2(NumSubch) : 1;
+  localparam logic [IndexWidth-1:0] TableEnd = IndexWidth'(StepsPerKind);
+  localparam logic [CostWidth-1:0] PerBitWrites = CostWidth'(NumBits);
+  localparam logic [CostWidth-1:0] PerNibbleWrites = CostWidth'(NumNibbles);
+
+  function automatic logic [CostWidth-1:0] writeback_cost(logic swept, dly_field_e field);
+    if (!swept) begin
+      writeback_cost = '0;
+    end else if (field == DLY_RD_DQ || field == DLY_WR_DQ) begin
+      writeback_cost = PerBitWrites << 1;
+    end else if (field == DLY_GATE_COARSE || field == DLY_GATE_FINE) begin
+      writeback_cost = PerNibbleWrites << 2;
+    end else begin
+      writeback_cost = PerNibbleWrites << 1;
+    end
+  endfunction
+
+  // Slice
+  seq_state_e state_q, state_d;
+  subch_id_t owner_q;
+  logic [SubchIndexWidth-1:0] owner_index;
+  logic [SliceWidth-1:0] limit_q;
+  logic [UsedWidth-1:0] used_q;
+  logic win_seen_q;
+  logic released_q;
+  job_t job_q;
+  logic new_job_q;
+  logic cleanup_req_q;
+  logic clean_q;
+  logic [CycleCountWidth-1:0] data_timeout_q;
+  logic [CostWidth:0] need_q;
+  logic scanned_q;
+  train_kind_e scanned_kind_q;
+
+  // Slice end
+  logic slice_done_q;
+  slice_result_t slice_result_q;
+  logic [NumSubch-1:0] release_q;
+  logic [NumSubch-1:0] fence_q;
+  err_info_t fence_err_q;
+  logic [NumSubch-1:0] job_end_q;
+
+  // Slice control
+  logic owner_live;
+  logic slice_busy;
+  logic lost;
+  logic exec_en;
+  logic exec_pop;
+  logic exec_done;
+  logic fit_ok;
+  logic start_fits;
+  logic [CostWidth-1:0] entry_cost;
+  logic scan_start;
+  logic shadow_start;
+  logic fetch_start;
+  logic [IndexWidth-1:0] fetch_first;
+  logic [IndexWidth-1:0] fetch_end;
+  logic sweep_start;
+  logic walk_start;
+  dly_op_e walk_op;
+  dly_field_e walk_field;
+  logic walk_follow;
+  logic entry_pop;
+  logic ctx_save;
+  // verilator lint_off UNUSEDSIGNAL
+  // Views of the body entry, only the wait is needed here
+  step_wait_t entry_args;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign owner_index = SubchIndexWidth'(owner_q);
+
+  assign owner_live = mstr_win_i[owner_index] && mstr_live_i[owner_index];
+  assign slice_busy = !(state_q inside {ST_IDLE, ST_ABANDON});
+
+  // A window is lost when it falls, when the owner is fenced, or when a
+  // delay write is dropped, whichever is seen first
+  assign lost = slice_busy && (fenced_i[owner_index] || dly_drop_i || (win_seen_q && !owner_live));
+
+  assign exec_en = state_q inside {ST_PRO_RUN, ST_BODY_RUN, ST_PASS_EPI, ST_END_RUN, ST_CLEAN_RUN};
+  assign exec_pop = exec_en && entry_valid_i && cmd_req_ready_i;
+  assign exec_done = fetch_idle_i && cmd_idle_i;
+
+  assign fit_ok = ((CostWidth + 1)'(used_q) + need_q) <= (CostWidth + 1)'(limit_q);
+  assign start_fits = (int'(used_q) + PassStartCost) <= int'(limit_q);
+
+  assign entry_args = step_wait_t'(entry_i.args);
+  assign entry_cost = (entry_i.op inside {OP_MRW, OP_MRR, OP_CMD, OP_WAIT}) ?
+                      CostWidth'(entry_args.wait_cycles) + 1'b1 : CostWidth'(1);
+
+  // Slice state machine
+  always_comb begin
+    state_d = state_q;
+    scan_start = 1'b0;
+    shadow_start = 1'b0;
+    fetch_start = 1'b0;
+    fetch_first = '0;
+    fetch_end = '0;
+    sweep_start = 1'b0;
+    walk_start = 1'b0;
+    walk_op = DLY_OP_RESTORE;
+    walk_field = rec_field_i;
+    walk_follow = 1'b0;
+    entry_pop = exec_pop;
+    ctx_save = 1'b0;
+
+    unique case (state_q)
+      ST_IDLE: begin
+        if (slice_start_i) begin
+          state_d = ST_LOAD;
+        end
+      end
+      ST_LOAD: begin
+        // An empty fetch clears entries left over from an abandoned slice
+        fetch_start = 1'b1;
+        if (cleanup_req_q || ctx_dirty_i) begin
+          state_d = ST_CLEAN_BEGIN;
+        end else if (new_job_q || !ctx_active_i) begin
+          state_d = first_found_i ? ST_PASS_BEGIN : ST_DRAIN;
+        end else begin
+          state_d = ST_PASS_BEGIN;
+        end
+      end
+
+      // Cleanup of the dirty record
+      ST_CLEAN_BEGIN: begin
+        scan_start = !(scanned_q && scanned_kind_q == cur_kind_i);
+        shadow_start = rec_swept_i;
+        state_d = ST_CLEAN_SCAN;
+      end
+      ST_CLEAN_SCAN: begin
+        if (!scan_busy_i && !shadow_busy_i && win_seen_q) begin
+          state_d = ST_CLEAN_CHECK;
+        end
+      end
+      ST_CLEAN_CHECK: begin
+        if (fit_ok) begin
+          walk_start = rec_swept_i;
+          fetch_start = 1'b1;
+          fetch_first = epi_start_i;
+          fetch_end = (rec_mode_i || rec_all_i) ? epi_end_i : epi_start_i;
+          state_d = ST_CLEAN_RUN;
+        end else begin
+          state_d = ST_DRAIN;
+        end
+      end
+      ST_CLEAN_RUN: begin
+        if (exec_done && walk_idle_i) begin
+          state_d = (rec_all_i && !clean_last_i && start_fits) ? ST_CLEAN_BEGIN : ST_DRAIN;
+        end
+      end
+
+      // Prologue of a kind and rank
+      ST_PASS_BEGIN: begin
+        scan_start = !(scanned_q && scanned_kind_q == cur_kind_i);
+        shadow_start = 1'b1;
+        state_d = ST_PASS_SCAN;
+      end
+      ST_PASS_SCAN: begin
+        if (!scan_busy_i && !shadow_busy_i && win_seen_q) begin
+          state_d = ST_PRO_CHECK;
+        end
+      end
+      ST_PRO_CHECK: begin
+        if (fit_ok) begin
+          fetch_start = 1'b1;
+          fetch_first = '0;
+          fetch_end = pro_end_i;
+          state_d = ST_PRO_RUN;
+        end else begin
+          state_d = ST_END;
+        end
+      end
+      ST_PRO_RUN: begin
+        if (mrr_timeout_i) begin
+          state_d = ST_END;
+        end else if (exec_done) begin
+          state_d = ST_BODY_FETCH;
+        end
+      end
+
+      // Sweep entries and other body entries
+      ST_BODY_FETCH: begin
+        fetch_start = 1'b1;
+        if (step_i >= TableEnd) begin
+          fetch_first = epi_start_i;
+          fetch_end = epi_end_i;
+          state_d = ST_PASS_EPI;
+        end else begin
+          fetch_first = step_i;
+          fetch_end = step_i + 1'b1;
+          state_d = ST_BODY_DECODE;
+        end
+      end
+      ST_BODY_DECODE: begin
+        if (entry_valid_i) begin
+          unique case (entry_i.op)
+            OP_SWEEP: begin
+              entry_pop = 1'b1;
+              sweep_start = 1'b1;
+              state_d = ST_SWEEP;
+            end
+            OP_EPILOGUE, OP_END: begin
+              fetch_start = 1'b1;
+              fetch_first = epi_start_i;
+              fetch_end = epi_end_i;
+              state_d = ST_PASS_EPI;
+            end
+            // Vref rows come with the 2D kinds, the entry_i is passed over here
+            OP_VREF: begin
+              entry_pop = 1'b1;
+              state_d   = ST_BODY_FETCH;
+            end
+            default: state_d = ST_BODY_CHECK;
+          endcase
+        end
+      end
+      ST_BODY_CHECK: begin
+        state_d = fit_ok ? ST_BODY_RUN : ST_END;
+      end
+      ST_BODY_RUN: begin
+        if (mrr_timeout_i) begin
+          state_d = ST_END;
+        end else if (exec_done) begin
+          state_d = ST_BODY_FETCH;
+        end
+      end
+      ST_SWEEP: begin
+        walk_start = sweep_walk_start_i;
+        walk_op = sweep_walk_op_i;
+        walk_follow = sweep_walk_follow_i;
+        walk_field = sweep_field_i;
+        if (sweep_done_i) begin
+          state_d = ST_BODY_FETCH;
+        end else if (sweep_yield_i || sweep_fail_i) begin
+          state_d = ST_END;
+        end
+      end
+
+      // Epilogue of a kind and rank, then the next one
+      ST_PASS_EPI: begin
+        if (exec_done && walk_idle_i) begin
+          if (end_fail_i) begin
+            state_d = ST_DRAIN;
+          end else if (next_found_i && start_fits) begin
+            state_d = ST_PASS_BEGIN;
+          end else begin
+            state_d = ST_DRAIN;
+          end
+        end
+      end
+
+      // Slice end: write-back and epilogue together, then drain
+      ST_END: begin
+        walk_start = rec_swept_i;
+        fetch_start = 1'b1;
+        fetch_first = epi_start_i;
+        fetch_end = rec_mode_i ? epi_end_i : epi_start_i;
+        state_d = ST_END_RUN;
+      end
+      ST_END_RUN: begin
+        if (exec_done && walk_idle_i) begin
+          state_d = ST_DRAIN;
+        end
+      end
+      ST_DRAIN: begin
+        if (exec_done && walk_idle_i && sweep_eye_idle_i && !sweep_busy_i && win_seen_q) begin
+          ctx_save = 1'b1;
+          state_d  = ST_IDLE;
+        end
+      end
+      ST_ABANDON: begin
+        if (walk_idle_i && sweep_eye_idle_i) begin
+          ctx_save = 1'b1;
+          state_d  = ST_IDLE;
+        end
+      end
+      default: state_d = ST_IDLE;
+    endcase
+
+    if (lost) begin
+      state_d = ST_ABANDON;
+      scan_start = 1'b0;
+      shadow_start = 1'b0;
+      fetch_start = 1'b0;
+      sweep_start = 1'b0;
+      walk_start = 1'b0;
+      ctx_save = 1'b0;
+    end
+  end
+
+  assign cmd_flush_o  = lost || (state_q == ST_IDLE);
+  assign walk_flush_o = lost;
+
+  // Slice registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= ST_IDLE;
+      owner_q <= '0;
+      limit_q <= '0;
+      used_q <= '0;
+      win_seen_q <= 1'b0;
+      released_q <= 1'b0;
+      job_q <= '0;
+      new_job_q <= 1'b0;
+      cleanup_req_q <= 1'b0;
+      clean_q <= 1'b0;
+      data_timeout_q <= '0;
+      need_q <= '0;
+      scanned_q <= 1'b0;
+      scanned_kind_q <= KIND_WR_LEVEL;
+    end else begin
+      state_q <= state_d;
+
+      if (state_q == ST_IDLE) begin
+        if (slice_start_i) begin
+          owner_q <= slice_grant_i.subch;
+          limit_q <= slice_grant_i.limit;
+          job_q <= slice_grant_i.job;
+          new_job_q <= slice_grant_i.new_job;
+          cleanup_req_q <= slice_grant_i.cleanup;
+          used_q <= '0;
+          win_seen_q <= 1'b0;
+          released_q <= 1'b0;
+          scanned_q <= 1'b0;
+        end
+      end else if (used_q != '1) begin
+        used_q <= used_q + 1'b1;
+      end
+
+      if (slice_busy && owner_live) begin
+        win_seen_q <= 1'b1;
+      end
+      if (ctx_save && state_q == ST_DRAIN) begin
+        released_q <= 1'b1;
+      end
+
+      if (state_q == ST_LOAD) begin
+        clean_q <= (state_d == ST_CLEAN_BEGIN);
+        data_timeout_q <= page_cfg_i[owner_index].data_timeout;
+      end
+
+      if (scan_start) begin
+        scanned_q <= 1'b1;
+        scanned_kind_q <= cur_kind_i;
+      end
+
+      // Cost of the next piece of work with the slice end behind it
+      unique case (state_q)
+        ST_CLEAN_SCAN: begin
+          need_q <= (CostWidth + 1)'((rec_mode_i || rec_all_i) ? epi_cost_i : '0) +
+                    (CostWidth + 1)'(writeback_cost(rec_swept_i, rec_field_i) + EndMargin);
+        end
+        ST_PASS_SCAN: begin
+          need_q <= (CostWidth + 1)'(pro_cost_i) + (CostWidth + 1)'(epi_cost_i + EndMargin);
+        end
+        ST_BODY_DECODE: begin
+          need_q <= (CostWidth + 1)'(entry_cost) + (CostWidth + 1)'(epi_cost_i) +
+                    (CostWidth + 1)'(writeback_cost(rec_swept_i, rec_field_i) + EndMargin);
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // Slice end outputs
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slice_done_q <= 1'b0;
+      slice_result_q <= '0;
+      release_q <= '0;
+      fence_q <= '0;
+      fence_err_q <= '0;
+      job_end_q <= '0;
+    end else begin
+      slice_done_q <= 1'b0;
+      release_q <= '0;
+      fence_q <= '0;
+      job_end_q <= '0;
+      if (ctx_save) begin
+        slice_done_q <= 1'b1;
+        slice_result_q <= '0;
+        slice_result_q.subch <= owner_q;
+        if (state_q == ST_ABANDON) begin
+          slice_result_q.window_lost <= 1'b1;
+        end else begin
+          release_q[owner_index] <= 1'b1;
+          slice_result_q.job_done <= end_job_done_i;
+          slice_result_q.job_failed <= end_fail_i;
+          slice_result_q.cleanup_done <= end_cleanup_i;
+          slice_result_q.err <= end_err_i;
+          job_end_q[owner_index] <= end_job_done_i || end_fail_i;
+          if (end_fail_i) begin
+            fence_q[owner_index] <= 1'b1;
+            fence_err_q <= end_err_i;
+          end
+        end
+      end
+    end
+  end
+
+  assign slice_done_o = slice_done_q;
+  assign slice_result_o = slice_result_q;
+  assign mstr_release_o = release_q;
+  assign fence_o = fence_q;
+  assign fence_err_o = fence_err_q;
+  assign job_end_o = job_end_q;
+  assign engine_idle_o = (state_q == ST_IDLE);
+
+  assign state_o = state_q;
+  assign state_next_o = state_d;
+  assign owner_o = owner_q;
+  assign limit_o = limit_q;
+  assign used_o = used_q;
+  assign job_o = job_q;
+  assign new_job_o = new_job_q;
+  assign clean_o = clean_q;
+  assign data_timeout_o = data_timeout_q;
+  assign slice_busy_o = slice_busy;
+  assign lost_o = lost;
+  assign exec_en_o = exec_en;
+  assign exec_done_o = exec_done;
+  assign fit_ok_o = fit_ok;
+  assign ctx_save_o = ctx_save;
+  assign scan_start_o = scan_start;
+  assign shadow_start_o = shadow_start;
+  assign fetch_start_o = fetch_start;
+  assign fetch_first_o = fetch_first;
+  assign fetch_end_o = fetch_end;
+  assign entry_pop_o = entry_pop;
+  assign sweep_start_o = sweep_start;
+  assign walk_start_o = walk_start;
+  assign walk_op_o = walk_op;
+  assign walk_field_o = walk_field;
+  assign walk_follow_o = walk_follow;
+
+  // Assertions
+  `COC_ASSERT_INIT(subch_range_a, NumSubch >= 1 && NumSubch <= MaxSubch)
+
+  // Command-port stalls are legal and unbounded, so the limit is a cover here:
+  // tests with a prompt command port and delay port should never hit it
+  `COC_COVER(limit_overrun_c, slice_busy && !released_q && (used_q > UsedWidth'(limit_q)))
+
+  `COC_ASSERT(start_when_idle_a, slice_start_i |-> state_q == ST_IDLE)
+  `COC_ASSERT(release_owner_a, mstr_release_o != '0 |-> mstr_release_o == (NumSubch'(1) << owner_q))
+  `COC_ASSERT(done_with_release_a,
+              slice_done_o && !slice_result_o.window_lost |-> mstr_release_o != '0)
+  `COC_ASSERT(fence_with_fail_a, fence_o != '0 |-> slice_done_o && slice_result_o.job_failed)
+  `COC_ASSERT(load_after_start_a, state_q == ST_LOAD |-> $past(state_q) == ST_IDLE)
+  `COC_ASSERT_KNOWN(slice_done_known_a, slice_done_o)
+  `COC_ASSERT_KNOWN(release_known_a, mstr_release_o)
+  `COC_ASSERT_KNOWN(fence_known_a, fence_o)
+  `COC_ASSERT_KNOWN(engine_idle_known_a, engine_idle_o)
+
+endmodule
