@@ -238,10 +238,18 @@ cycles, to be at most the limit less the cycles used.
      - ``2*W + NumNibbles + 8``
    * - write-back of the swept field
      - ``2*W``
-   * - prologue, epilogue or another table entry
-     - the sum of ``1 + wait_cycles`` over its entries
+   * - prologue or epilogue
+     - the sum of ``1 + wait_cycles`` over its entries, plus one cycle for every eight entries or part of eight
+   * - another table entry
+     - ``1 + wait_cycles``
    * - a new kind or rank inside the slice
      - starts only if ``32 + 2*NumNibbles + 24`` cycles remain, for the table walk and shadow reads
+
+The extra prologue and epilogue cycles pay for the table RAM cycle that the
+sequencer leaves free for APB after eight reads in a row. A single entry
+can lose that cycle too, and the 16-cycle margin covers it. A scan of a
+whole table loses at most three, which the 24 spare cycles of a new kind or
+rank cover.
 
 The costs assume the command port accepts a command every cycle. A PHY that
 stalls the command port longer can push a slice up to the ownership
@@ -669,9 +677,108 @@ is done.
 Reset
 -----
 
-``rst_ni`` is asserted asynchronously and released synchronously. While it is
-asserted every output is low (the DFI requests, the command and delay valids,
-``pready_o``, ``pslverr_o``, the status flags and the interrupts), every
-register holds its reset value, and the RAM contents are undefined until the
-initialization sweep that follows the release. No port accepts a transfer
-while the logic behind it is in reset or in its initialization sweep.
+The block has one clock and one reset domain. ``rst_ni`` is asserted
+asynchronously and released through ``coc_rst_sync``, so every flop of the
+block enters reset as soon as ``rst_ni`` falls and leaves it at the second
+rising edge of ``clk_i`` after ``rst_ni`` rises. The first rising edge at which
+the block samples its inputs and changes state is the third. Below, "the
+first cycle after reset" is the cycle that ends at that edge.
+
+While the reset is asserted, the outputs are as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - In reset
+   * - ``dfi_phymstr_req_o``, ``dfi_phyupd_req_o``
+     - low, with their type and rank fields zero
+   * - ``cmd_valid_o``, ``dly_valid_o``
+     - low. The payloads are zero and carry no meaning while the valid is low
+   * - ``pready_o``, ``pslverr_o``, ``prdata_o``
+     - low and zero
+   * - ``fenced_o``, ``busy_o``, ``trained_o``, ``tracking_o``, ``irq_o``
+     - low
+
+Every register takes the reset value of its table in the interface
+specification, and every piece of control state is reset with it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - After reset
+   * - global and subchannel pages
+     - the listed reset values. Every page and the engine are disabled, the
+       counters, ``ERROR``, ``ERROR_INFO`` and ``IRQ_STATUS`` are zero, and
+       page ``STATUS`` reads ``0x10`` (dirty)
+   * - mode-register table (flops)
+     - every entry zero
+   * - job queues and scheduler
+     - queues empty, no active job, deficits zero, periodic timers stopped.
+       Budget windows count from the release of reset
+   * - handshakes
+     - both state machines idle, no subchannel fenced
+   * - sequencer
+     - idle. Every subchannel's dirty record is set for every kind and its
+       trained flag is clear
+   * - tracking
+     - integrators, accumulators and pending moves zero, and no field is
+       counted as committed
+   * - step-table, shadow and eye-state RAMs
+     - undefined while the reset is asserted, then cleared by the
+       initialization sweep
+
+Each RAM owner sweeps its RAM one word a cycle, starting in the first cycle
+after reset. The step table is written to zero (every entry ``OP_END``), every
+shadow code to zero with its committed flag clear, and the eye state to
+zero. The longest sweep has ``max(256, NumSubch*NumRanks*NumNibbles)`` words
+(320 at the maximum build), and the global ``STATUS.init_done`` bit rises at
+most three cycles after it ends.
+
+No port accepts a transfer while the logic behind it is in reset or in its
+initialization sweep. APB accesses stretch until ``init_done``, so the engine
+and the pages cannot be enabled before it. The command and delay valids stay
+low until firmware has enabled a page and the engine and a window has been
+granted, and tracking writes nothing until a field has been committed since
+reset. Read capture, training samples and phase-detector counts are ignored in
+reset. Afterwards phase-detector counts are not accumulated while a dirty
+record is set, so each subchannel accumulates only from its first cleanup on.
+
+A transfer in flight when the reset asserts is handled as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Transfer
+     - When the reset asserts
+     - In the first cycle after reset
+   * - APB
+     - ``pready_o`` stays low. A transfer in its access phase is dropped by
+       the block, and a write that was already applied is lost with the
+       register's reset
+     - a transfer still held by the requester (``psel_i`` high) is taken as a
+       new transfer and served once the initialization sweep is done, so a
+       write is applied once, after the reset. A new setup phase is accepted
+       and stretched the same way
+   * - DFI PHY-master or PHY-update handshake
+     - the request falls at once. A slice or update batch in progress ends
+       with no release sequence, and the codes it wrote stay in the PHY
+     - an acknowledge that is still high is an unexpected acknowledge. The
+       subchannel is fenced (``ERROR`` cause 4), and firmware recovers it
+       with the recover bit once the controller has dropped the acknowledge
+   * - command or delay write
+     - the valid falls at once without a transfer, whatever ``cmd_ready_i``
+       or ``dly_ready_i`` does
+     - no valid is high, and ``cmd_ready_i`` and ``dly_ready_i`` are ignored
+
+A memory controller that follows the release rule drops its acknowledge
+within the release timeout after the request falls. ``rst_ni`` must therefore
+stay asserted for at least the release timeout when a window may be open, or a healthy subchannel is fenced on the way out of
+reset.
+
+After reset the PHY keeps whatever codes it held, including scratch codes of
+an interrupted sweep. Because every dirty record is set, the first PHY-master
+window of each subchannel runs the exit entries of every kind before any
+job, so no DRAM stays in a training mode. The PHY codes are trained again by
+the job that firmware submits after reset.

@@ -240,9 +240,12 @@ return zero.
 A step-table or mode-register-table write while the engine is not idle
 returns ``pslverr`` and changes nothing. Table reads are always allowed.
 
-A register access completes with exactly one wait state. A step-table access
-takes at least two, and waits through every cycle in which the sequencer
-reads the table. A shadow readback takes at least three plus the grant delay
+A register access completes with exactly one wait state. A step-table read
+takes at least two wait states and a step-table write at least one. The
+sequencer has priority at the table RAM, but after eight consecutive cycles
+of table reads it leaves the RAM free for one cycle. A step-table access
+therefore waits through at most eight sequencer reads and completes with at
+most ten wait states, however the sequencer uses the table. A shadow readback takes at least three plus the grant delay
 of the delay unit. Writes to read-only registers are ignored without error.
 Writes to unmapped offsets of a page return ``pslverr``. Rank bits at or
 above ``NumRanks`` in a job write are dropped. A write of one to ``CTRL`` bit
