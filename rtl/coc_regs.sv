@@ -783,6 +783,22 @@ module coc_regs
   end
 
   `COC_ASSERT(shadow_wait_bound_a, shadow_wait_q < ShadowWaitLimit)
+
+  // The sequencer leaves the table RAM free after eight reads in a row
+  localparam int unsigned TableWaitLimit = 8;
+  int unsigned table_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      table_wait_q <= 0;
+    end else if (access && region_q == REGION_STEP && state_d == APB_ACCESS) begin
+      table_wait_q <= table_wait_q + 1;
+    end else begin
+      table_wait_q <= 0;
+    end
+  end
+
+  `COC_ASSERT(table_wait_bound_a, table_wait_q <= TableWaitLimit)
 `endif
 
   // Engine enable only after initialization and with no page short of quantum

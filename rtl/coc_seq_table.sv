@@ -3,7 +3,9 @@
 // A scan walks one kind's table once and returns the prologue end, the
 // epilogue range and the cost of both. A fetch streams a range of entries
 // through a three-entry queue, so the executor can start one entry a cycle
-// against the one-cycle read latency of the table RAM.
+// against the one-cycle read latency of the table RAM. After eight reads in a
+// row we leave the RAM free for one cycle, which bounds the wait of an APB
+// table access, and the prologue and epilogue costs include those cycles.
 
 `include "coc_assert.svh"
 
@@ -49,6 +51,9 @@ module coc_seq_table
   localparam int unsigned FifoPtrWidth = 2;
   localparam int unsigned FifoCountWidth = 2;
   localparam logic [IndexWidth-1:0] TableEnd = IndexWidth'(StepsPerKind);
+  localparam int unsigned ReadRun = 8;
+  localparam int unsigned RunWidth = 4;
+  localparam int unsigned CostGroupWidth = 3;
 
   typedef logic [StepIndexWidth-1:0] step_index_t;
 
@@ -81,7 +86,10 @@ module coc_seq_table
   logic [IndexWidth-1:0] epi_end_q;
   logic [CostWidth-1:0] pro_cost_q;
   logic [CostWidth-1:0] epi_cost_q;
+  logic scan_want;
   logic scan_issue;
+  logic [CostGroupWidth-1:0] pro_group_q;
+  logic [CostGroupWidth-1:0] epi_group_q;
 
   // Fetch state
   logic fetch_active_q;
@@ -93,14 +101,34 @@ module coc_seq_table
   logic [FifoPtrWidth-1:0] fifo_rd_ptr_q;
   logic [FifoPtrWidth-1:0] fifo_wr_ptr_q;
   logic [FifoCountWidth-1:0] fifo_count_q;
+  logic fetch_want;
   logic fetch_issue;
   logic fifo_push;
+
+  // Consecutive reads
+  logic [RunWidth-1:0] run_q;
+  logic yield;
   logic fifo_pop;
 
   // RAM port, scan and fetch never overlap
-  assign scan_issue = scan_busy_q && (scan_issue_q < TableEnd) && !ended_q;
-  assign fetch_issue = fetch_active_q && (fetch_next_q < fetch_end_q) &&
-                       (int'(fifo_count_q) + int'(fetch_rd_q) < FifoDepth);
+  assign scan_want = scan_busy_q && (scan_issue_q < TableEnd) && !ended_q;
+  assign fetch_want = fetch_active_q && (fetch_next_q < fetch_end_q) &&
+                      (int'(fifo_count_q) + int'(fetch_rd_q) < FifoDepth);
+  assign scan_issue = scan_want && !yield;
+  assign fetch_issue = fetch_want && !yield;
+
+  // APB slot after a run of reads
+  assign yield = (run_q == RunWidth'(ReadRun));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q <= '0;
+    end else if (step_rd_req_o) begin
+      run_q <= run_q + 1'b1;
+    end else begin
+      run_q <= '0;
+    end
+  end
 
   assign step_rd_req_o = scan_issue || fetch_issue;
   assign step_rd_addr_o = scan_issue ? {scan_kind_q, step_index_t'(scan_issue_q)}
@@ -135,7 +163,7 @@ module coc_seq_table
         if (scan_issue) begin
           scan_issue_q <= scan_issue_q + 1'b1;
         end
-        if (!scan_issue && !scan_rd_q && !data_valid_q) begin
+        if (!scan_want && !scan_rd_q && !data_valid_q) begin
           scan_busy_q <= 1'b0;
         end
       end
@@ -160,6 +188,8 @@ module coc_seq_table
       epi_end_q <= TableEnd;
       pro_cost_q <= '0;
       epi_cost_q <= '0;
+      pro_group_q <= '0;
+      epi_group_q <= '0;
     end else if (scan_start_i) begin
       pro_open_q <= 1'b1;
       epi_open_q <= 1'b0;
@@ -169,13 +199,18 @@ module coc_seq_table
       epi_end_q <= TableEnd;
       pro_cost_q <= '0;
       epi_cost_q <= '0;
+      pro_group_q <= '0;
+      epi_group_q <= '0;
     end else if (data_valid_q && !ended_q) begin
+      // The first entry of every group of eight adds the cycle a fetch of the
+      // range can lose to APB
       if (pro_open_q) begin
         if (data_q.op inside {OP_SWEEP, OP_VREF, OP_EPILOGUE, OP_END}) begin
           pro_open_q <= 1'b0;
           pro_end_q  <= IndexWidth'(data_index_q);
         end else begin
-          pro_cost_q <= pro_cost_q + entry_cost(data_q);
+          pro_cost_q  <= pro_cost_q + entry_cost(data_q) + CostWidth'(pro_group_q == '0);
+          pro_group_q <= pro_group_q + 1'b1;
         end
       end
       if (data_q.op == OP_END) begin
@@ -188,7 +223,8 @@ module coc_seq_table
         epi_open_q  <= 1'b1;
         epi_start_q <= IndexWidth'(data_index_q) + 1'b1;
       end else if (epi_open_q) begin
-        epi_cost_q <= epi_cost_q + entry_cost(data_q);
+        epi_cost_q  <= epi_cost_q + entry_cost(data_q) + CostWidth'(epi_group_q == '0);
+        epi_group_q <= epi_group_q + 1'b1;
       end
     end
   end
@@ -260,6 +296,8 @@ module coc_seq_table
 
   // Assertions
   `COC_ASSERT(scan_fetch_exclusive_a, !(scan_issue && fetch_active_q))
+  `COC_ASSERT(read_run_a, run_q <= RunWidth'(ReadRun))
+  `COC_ASSERT(yield_free_a, yield |-> !step_rd_req_o)
   `COC_ASSERT(fifo_no_overflow_a,
               !(fifo_push && !fifo_pop && fifo_count_q == FifoCountWidth'(FifoDepth)))
   `COC_ASSERT(fifo_no_underflow_a, entry_pop_i |-> entry_valid_o)

@@ -126,8 +126,7 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   are undecided.
 - Fairness is checked against 0.05 of the window. Relative to a small share
   the worst deviation seen is 8.0% (weights 64:1, scheduler unit test).
-- An APB step-table access waits for as long as the sequencer reads the table
-  in consecutive cycles. Changing weights, quanta or timeouts while the engine
+- Changing weights, quanta or timeouts while the engine
   is enabled is not checked against the no-progress rule.
 - Mutants: of the 30 rows, 17 are killed by their tests and run in CI
   (`make mutants-ci`). M06, M19, M21, M23, M26 and M27 survive their top-level
