@@ -53,7 +53,7 @@ lint-slang-%:
 TOP_BENCHES := top_default top_min top_max
 UNIT_BENCHES := eye_default eye_cw6 eye_cw8 cmp_default cmp_min sched_default sched_n2 sched_n1 track_default
 
-$(BUILD)/top_%/Vcoc_tb_top: $(wildcard rtl/*.sv rtl/*.svh dv/tb/*.sv dv/tb/*.svh) | $(BUILD)
+$(BUILD)/top_%/Vcoc_tb_top: $(wildcard rtl/*.sv rtl/*.svh dv/tb/*.sv dv/tb/*.svh dv/tb/*.c sw/*.h) | $(BUILD)
 	$(VERILATOR) $(VL_SIM_FLAGS) -f rtl/coc.f -f dv/tb/tb.f --top-module coc_tb_top \
 	  $(call vl_params,$*) -Mdir $(BUILD)/top_$* -o Vcoc_tb_top > $(BUILD)/top_$*.build.log 2>&1 \
 	  || { tail -40 $(BUILD)/top_$*.build.log; exit 1; }

@@ -13,15 +13,342 @@ package coc_tb_regs_pkg;
   import coc_tb_track_pkg::*;
   import coc_tb_share_pkg::*;
 
+  // The map as the header gives it
+  import "DPI-C" function int coc_hdr_count();
+  import "DPI-C" function string coc_hdr_name(input int index);
+  import "DPI-C" function int coc_hdr_is_page(input int index);
+  import "DPI-C" function int unsigned coc_hdr_addr(input int index, input int subch);
+  import "DPI-C" function int unsigned coc_hdr_access(input int index);
+  import "DPI-C" function int unsigned coc_hdr_wmask(input int index);
+  import "DPI-C" function int unsigned coc_hdr_reset(input int index, input int subchs,
+                                                     input int nibbles, input int ranks,
+                                                     input int width);
+  import "DPI-C" function int unsigned coc_hdr_readback(input int index, input int unsigned written,
+                                                        input int ranks);
+  import "DPI-C" function int coc_hdr_mapped(input int unsigned addr, input int subchs,
+                                             input int nibbles, input int ranks);
+
+  // Access types of the header
+  localparam int unsigned AccessRo = 0;
+  localparam int unsigned AccessRw = 1;
+  localparam int unsigned AccessWo = 2;
+  localparam int unsigned AccessW1c = 3;
+
+  // Fields the test needs beyond the table, as the header defines them
+  localparam logic [31:0] ErrorSubmitDropped = 32'h0001_0000;
+  localparam logic [31:0] IrqError = 32'h0000_0004;
+  localparam int unsigned StatusInitialShift = 8;
+  localparam int unsigned StatusFirmwareShift = 10;
+  localparam int unsigned StatusPeriodicShift = 12;
+  localparam int unsigned QueueDepth = 2;
+  localparam int unsigned MrEntries = 32;
+  localparam int unsigned StepKinds = 8;
+  localparam int unsigned StepEntries = 32;
+
   class tb_regs_tests extends tb_share_tests;
+    int unsigned checked;
+
     function new(virtual coc_tb_if bus, apb_driver driver, rd_center_model model,
                  int unsigned subchs, int unsigned nibbles, int unsigned ranks,
                  int unsigned width);
       super.new(bus, driver, model, subchs, nibbles, ranks, width);
     endfunction
 
+    // One access, any answer recorded
+    task reg_read(logic [15:0] addr, string what, output logic [31:0] data);
+      bit error;
+      apb.access(1'b0, addr, 32'h0, 4'h0, data, error);
+      checked++;
+      if (error) misses.push_back($sformatf("%s: pslverr on read of 0x%04h", what, addr));
+    endtask
+
+    task reg_write(logic [15:0] addr, logic [31:0] data, string what);
+      logic [31:0] unused;
+      bit error;
+      apb.access(1'b1, addr, data, 4'hF, unused, error);
+      checked++;
+      if (error) misses.push_back($sformatf("%s: pslverr on write of 0x%08h to 0x%04h", what, data,
+                                            addr));
+    endtask
+
+    task reg_expect(logic [15:0] addr, logic [31:0] expected, string what);
+      logic [31:0] data;
+      reg_read(addr, what, data);
+      if (data !== expected)
+        misses.push_back($sformatf("%s: read 0x%08h at 0x%04h, expected 0x%08h", what, data, addr,
+                                   expected));
+    endtask
+
+    task expect_pslverr(logic [15:0] addr);
+      logic [31:0] unused;
+      bit error;
+      apb.access(1'b0, addr, 32'h0, 4'h0, unused, error);
+      checked++;
+      if (!error) misses.push_back($sformatf("unmapped 0x%04h: no pslverr on read", addr));
+      apb.access(1'b1, addr, 32'hFFFF_FFFF, 4'hF, unused, error);
+      checked++;
+      if (!error) misses.push_back($sformatf("unmapped 0x%04h: no pslverr on write", addr));
+    endtask
+
+    function logic [15:0] hdr_addr(int index, int unsigned subch);
+      return 16'(coc_hdr_addr(index, int'(subch)));
+    endfunction
+
+    function logic [31:0] hdr_reset(int index);
+      return coc_hdr_reset(index, int'(num_subch), int'(num_nibbles), int'(num_ranks),
+                           int'(code_width));
+    endfunction
+
+    function string hdr_what(int index, int unsigned subch);
+      if (coc_hdr_is_page(index) != 0)
+        return $sformatf("subch %0d %s", subch, coc_hdr_name(index));
+      return $sformatf("global %s", coc_hdr_name(index));
+    endfunction
+
+    function int find(string name, bit page);
+      for (int i = 0; i < coc_hdr_count(); i++)
+        if (coc_hdr_name(i) == name && (coc_hdr_is_page(i) != 0) == page) return i;
+      tb_fail($sformatf("register %s not in the header", name));
+      return -1;
+    endfunction
+
+    // An access set up inside the reset, then one set up in the first cycle after it
+    task reset_entry();
+      logic [31:0] data;
+      bit error;
+      int unsigned words;
+      longint unsigned start;
+      int status_index;
+      words = num_subch * num_ranks * num_nibbles;
+      if (words < 256) words = 256;
+      status_index = find("STATUS", 1'b0);
+
+      apb.idle();
+      vif.rst_n <= 1'b0;
+      wait_cycles(3);
+      fork
+        apb.access(1'b0, hdr_addr(find("ID", 1'b0), 0), 32'h0, 4'h0, data, error);
+        begin
+          wait_cycles(4);
+          vif.rst_n <= 1'b1;
+        end
+      join
+      checked++;
+      if (error || data !== hdr_reset(find("ID", 1'b0)))
+        misses.push_back($sformatf("read set up in reset: 0x%08h, error %0d", data, error));
+
+      apb.idle();
+      vif.rst_n <= 1'b0;
+      wait_cycles(5);
+      vif.rst_n <= 1'b1;
+      wait_cycles(2);
+      start = monitor.cycle;
+      apb.access(1'b0, hdr_addr(status_index, 0), 32'h0, 4'h0, data, error);
+      checked++;
+      $display("first access after reset: ready %0d cycles after its setup, longest sweep %0d words",
+               monitor.cycle - start, words);
+      if (error || data !== hdr_reset(status_index))
+        misses.push_back($sformatf("read in the first cycle after reset: 0x%08h, error %0d", data,
+                                   error));
+      if (monitor.cycle - start > longint'(words) + 6)
+        misses.push_back($sformatf("first access after reset took %0d cycles, sweep is %0d words",
+                                   monitor.cycle - start, words));
+    endtask
+
+    task test_regs_header();
+      int unsigned last;
+      logic [31:0] data;
+      logic [31:0] pattern[2];
+      int unsigned pages[$];
+      logic [15:0] probes[$];
+      int error_index;
+      int irq_status_index;
+      int irq_enable_index;
+      int status_index;
+      int summary_index;
+
+      monitor.cycle_budget = monitor.cycle + 400000;
+      checked = 0;
+      last = num_subch - 1;
+      pages = '{0};
+      if (last != 0) pages.push_back(last);
+      pattern = '{32'h5555_5555, 32'hAAAA_AAAA};
+      error_index = find("ERROR", 1'b1);
+      irq_status_index = find("IRQ_STATUS", 1'b1);
+      irq_enable_index = find("IRQ_ENABLE", 1'b1);
+      status_index = find("STATUS", 1'b1);
+      summary_index = find("IRQ_SUMMARY", 1'b0);
+
+      reset_entry();
+      if ({vif.fenced, vif.busy, vif.trained, vif.tracking, vif.irq} !== '0)
+        misses.push_back("a status output is high after reset");
+
+      // reset values, every page
+      for (int i = 0; i < coc_hdr_count(); i++) begin
+        if (coc_hdr_is_page(i) != 0) begin
+          for (int unsigned s = 0; s < num_subch; s++)
+            reg_expect(hdr_addr(i, s), hdr_reset(i), hdr_what(i, s));
+        end else begin
+          reg_expect(hdr_addr(i, 0), hdr_reset(i), hdr_what(i, 0));
+        end
+      end
+
+      // read-only registers ignore writes, write-one-to-clear bits are never set by a write
+      for (int i = 0; i < coc_hdr_count(); i++) begin
+        if (coc_hdr_access(i) != AccessRo && coc_hdr_access(i) != AccessW1c) continue;
+        foreach (pages[p]) begin
+          if (coc_hdr_is_page(i) == 0 && p != 0) continue;
+          reg_write(hdr_addr(i, pages[p]), 32'hFFFF_FFFF, hdr_what(i, pages[p]));
+          reg_expect(hdr_addr(i, pages[p]), hdr_reset(i), hdr_what(i, pages[p]));
+        end
+      end
+
+      // read-write registers, with the header's clamps and rank mask, then back to reset
+      for (int i = 0; i < coc_hdr_count(); i++) begin
+        if (coc_hdr_access(i) != AccessRw) continue;
+        foreach (pages[p]) begin
+          if (coc_hdr_is_page(i) == 0 && p != 0) continue;
+          foreach (pattern[k]) begin
+            reg_write(hdr_addr(i, pages[p]), pattern[k], hdr_what(i, pages[p]));
+            reg_expect(hdr_addr(i, pages[p]), coc_hdr_readback(i, pattern[k], int'(num_ranks)),
+                       $sformatf("%s after 0x%08h", hdr_what(i, pages[p]), pattern[k]));
+          end
+          reg_write(hdr_addr(i, pages[p]), hdr_reset(i), hdr_what(i, pages[p]));
+          reg_expect(hdr_addr(i, pages[p]), hdr_reset(i), hdr_what(i, pages[p]));
+        end
+      end
+
+      // a write with partial strobes is refused and changes nothing
+      begin
+        logic [31:0] unused;
+        bit error;
+        int index;
+        index = find("WEIGHT", 1'b1);
+        apb.access(1'b1, hdr_addr(index, 0), 32'h0000_00FF, 4'h1, unused, error);
+        checked++;
+        if (!error) misses.push_back("no pslverr on a partial-strobe write");
+        reg_expect(hdr_addr(index, 0), hdr_reset(index), "WEIGHT after a partial-strobe write");
+      end
+
+      // The periodic writes above submitted three jobs. The first became the page's
+      // job and two wait, so a fourth is dropped and sets submit-dropped in that page only.
+      foreach (pages[p]) begin
+        reg_read(hdr_addr(status_index, pages[p]), "page STATUS", data);
+        if (data[StatusPeriodicShift+:2] != 2'(QueueDepth) || !data[StBusy])
+          misses.push_back($sformatf("subch %0d: STATUS 0x%08h after three submits", pages[p],
+                                     data));
+        if (vif.busy[pages[p]] !== 1'b1 || vif.fenced[pages[p]] !== 1'b0)
+          misses.push_back($sformatf("subch %0d: busy_o or fenced_o disagrees with STATUS",
+                                     pages[p]));
+        reg_expect(hdr_addr(error_index, pages[p]), 32'h0,
+                   $sformatf("subch %0d ERROR before a dropped submit", pages[p]));
+        reg_write(hdr_addr(find("JOB_PERIODIC", 1'b1), pages[p]), 32'h0, "JOB_PERIODIC");
+        reg_expect(hdr_addr(error_index, pages[p]), ErrorSubmitDropped,
+                   $sformatf("subch %0d ERROR after a dropped submit", pages[p]));
+        reg_expect(hdr_addr(irq_status_index, pages[p]), IrqError,
+                   $sformatf("subch %0d IRQ_STATUS after a dropped submit", pages[p]));
+      end
+      for (int unsigned s = 1; s + 1 < num_subch; s++)
+        reg_expect(hdr_addr(error_index, s), 32'h0, $sformatf("subch %0d ERROR, untouched", s));
+
+      // write one to clear, and the level interrupt that follows it
+      foreach (pages[p]) begin
+        int unsigned s;
+        s = pages[p];
+        reg_write(hdr_addr(irq_enable_index, s), IrqError, "IRQ_ENABLE");
+        tick();
+        if (vif.irq[s] !== 1'b1) misses.push_back($sformatf("subch %0d: irq_o low", s));
+        reg_read(hdr_addr(summary_index, 0), "IRQ_SUMMARY", data);
+        if (data[s] !== 1'b1) misses.push_back($sformatf("IRQ_SUMMARY bit %0d clear", s));
+        reg_write(hdr_addr(error_index, s), 32'h0, "ERROR");
+        reg_expect(hdr_addr(error_index, s), ErrorSubmitDropped, "ERROR after writing zero");
+        reg_write(hdr_addr(error_index, s), ErrorSubmitDropped, "ERROR");
+        reg_expect(hdr_addr(error_index, s), 32'h0, "ERROR after writing one");
+        reg_expect(hdr_addr(irq_status_index, s), IrqError, "IRQ_STATUS after clearing ERROR");
+        reg_write(hdr_addr(irq_status_index, s), IrqError, "IRQ_STATUS");
+        reg_expect(hdr_addr(irq_status_index, s), 32'h0, "IRQ_STATUS after writing one");
+        tick();
+        if (vif.irq[s] !== 1'b0) misses.push_back($sformatf("subch %0d: irq_o high", s));
+        reg_write(hdr_addr(irq_enable_index, s), 32'h0, "IRQ_ENABLE");
+      end
+      reg_expect(hdr_addr(summary_index, 0), 32'h0, "IRQ_SUMMARY after the clears");
+
+      // write-only submits read zero and fill their queues
+      foreach (pages[p]) begin
+        reg_write(hdr_addr(find("JOB_INITIAL", 1'b1), pages[p]), 32'h0, "JOB_INITIAL");
+        reg_write(hdr_addr(find("JOB_FIRMWARE", 1'b1), pages[p]), 32'h0, "JOB_FIRMWARE");
+        reg_expect(hdr_addr(find("JOB_INITIAL", 1'b1), pages[p]), 32'h0, "JOB_INITIAL read");
+        reg_expect(hdr_addr(find("JOB_FIRMWARE", 1'b1), pages[p]), 32'h0, "JOB_FIRMWARE read");
+        reg_read(hdr_addr(status_index, pages[p]), "page STATUS", data);
+        if (data[StatusInitialShift+:2] != 2'd1 || data[StatusFirmwareShift+:2] != 2'd1)
+          misses.push_back($sformatf("subch %0d: queue levels 0x%08h after one submit each",
+                                     pages[p], data));
+      end
+
+      // tables after the initialization sweep, and the mode-register table read back
+      for (int k = 0; k < StepKinds; k += StepKinds - 1) begin
+        for (int e = 0; e < StepEntries; e += StepEntries - 1) begin
+          reg_expect(step_addr(k, e), 32'h0, $sformatf("step %0d.%0d low", k, e));
+          reg_expect(step_addr(k, e) + 16'd4, 32'h0, $sformatf("step %0d.%0d high", k, e));
+        end
+      end
+      for (int i = 0; i < MrEntries; i += MrEntries - 1) begin
+        reg_expect(mr_addr(i), 32'h0, $sformatf("MR entry %0d", i));
+        reg_write(mr_addr(i), 32'hFFFF_FFFF, "MR entry");
+        reg_expect(mr_addr(i), 32'h0000_FFFF, $sformatf("MR entry %0d written", i));
+        reg_write(mr_addr(i), 32'h0, "MR entry");
+      end
+      reg_expect(shadow_addr(0, 0, 0, 0), 32'h0, "shadow readback after reset");
+      reg_expect(shadow_addr(last, num_ranks - 1, num_nibbles - 1, 12), 32'h0,
+                 "shadow readback after reset");
+
+      // every address the header leaves out answers pslverr
+      for (int unsigned offset = 0; offset < 16'h100; offset += 4) begin
+        probes.push_back(16'(offset));
+        foreach (pages[p]) probes.push_back(page_addr(pages[p], 16'(offset)));
+      end
+      probes.push_back(16'h1800);
+      probes.push_back(16'h1FFC);
+      if (num_subch < MaxSubch) probes.push_back(page_addr(num_subch, 16'h0));
+      probes.push_back(16'h2800);
+      probes.push_back(16'h2FFC);
+      probes.push_back(16'h3080);
+      probes.push_back(16'h3FFC);
+      probes.push_back(16'h4000);
+      probes.push_back(16'h7FFC);
+      probes.push_back(shadow_addr(0, 0, 0, 13));
+      probes.push_back(shadow_addr(0, 0, 0, 15));
+      probes.push_back(shadow_addr(0, 0, 15, 0));
+      if (num_nibbles < 16) probes.push_back(shadow_addr(0, 0, num_nibbles, 0));
+      if (num_ranks < MaxRanks) probes.push_back(shadow_addr(0, num_ranks, 0, 0));
+      if (num_subch < MaxSubch) probes.push_back(shadow_addr(num_subch, 0, 0, 0));
+      foreach (probes[i]) begin
+        if (coc_hdr_mapped(32'(probes[i]), int'(num_subch), int'(num_nibbles),
+                           int'(num_ranks)) == 0)
+          expect_pslverr(probes[i]);
+      end
+
+      // the shadow window is read-only
+      begin
+        logic [31:0] unused;
+        bit error;
+        apb.access(1'b1, shadow_addr(0, 0, 0, 0), 32'h1, 4'hF, unused, error);
+        checked++;
+        if (!error) misses.push_back("no pslverr on a shadow write");
+      end
+
+      $display("%0d register accesses checked against the header", checked);
+      report_misses("register map against the header");
+    endtask
+
     task run(string name);
       case (name)
+        "regs_header": begin
+          fork
+            monitor.run();
+          join_none
+          test_regs_header();
+        end
         default: super.run(name);
       endcase
     endtask
