@@ -245,8 +245,9 @@ takes at least two wait states and a step-table write at least one. The
 sequencer has priority at the table RAM, but after eight consecutive cycles
 of table reads it leaves the RAM free for one cycle. A step-table access
 therefore waits through at most eight sequencer reads and completes with at
-most ten wait states, however the sequencer uses the table. A shadow readback takes at least three plus the grant delay
-of the delay unit. Writes to read-only registers are ignored without error.
+most ten wait states, however the sequencer uses the table. A shadow readback
+takes at least three plus the grant delay of the delay unit. Writes to
+read-only registers are ignored without error.
 Writes to unmapped offsets of a page return ``pslverr``. Rank bits at or
 above ``NumRanks`` in a job write are dropped. A write of one to ``CTRL`` bit
 8 also writes bits 0 and 1, so firmware keeps them as they are when it
@@ -278,6 +279,98 @@ the same cycle, the sequencer's record wins, and a handshake record has kind,
 rank, nibble and bit zero. ``IRQ_STATUS.error`` is set by any event that sets
 an ``ERROR`` bit, and ``irq_o`` changes in the same cycle as ``IRQ_STATUS``.
 
+The access types of the register tables are these.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Access
+     - Read
+     - Write
+   * - RO
+     - the current value
+     - ignored, no ``pslverr``
+   * - RW
+     - the last value written, after the clamps and masks of the field, with reserved bits zero
+     - stores the word
+   * - WO
+     - zero
+     - acts (a job submit), stores nothing readable
+   * - W1C
+     - the current bits
+     - a one clears its bit and a zero leaves it. Only the units set bits
+
+We call the cycle before ``pready_o`` rises the decision cycle of an access.
+A read returns the register as it stands in the decision cycle, and a write
+takes effect at its end, so the new value is in place in the cycle in which
+``pready_o`` is high. A job submit and a recover reach the units in that
+cycle.
+The global ``STATUS`` is zero in reset, but because no access completes before
+the initialization sweep is done, the first read returns ``0x3``, and the
+table gives that value. The tables and the readback window read as follows
+after the sweep.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Region
+     - Access
+     - After reset
+   * - step tables
+     - RW, 64-bit entries written as two words, writes refused while the engine is busy
+     - every word zero, so every entry is ``OP_END``
+   * - mode-register table
+     - RW, [15:0], writes refused while the engine is busy
+     - every entry zero
+   * - shadow readback
+     - RO, a write returns ``pslverr``
+     - code zero and committed flag clear in every slot
+
+Accesses that meet
+~~~~~~~~~~~~~~~~~~
+
+APB carries one transfer at a time, so two APB accesses never meet. The table
+gives the outcome wherever an APB access and a unit meet on one register,
+table entry or RAM word. "Same cycle" means the decision cycle of the access,
+or for a submit or recover the cycle in which ``pready_o`` is high. Configuration registers (the RW registers of both
+pages) are written only by APB, so no unit update meets them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Meeting
+     - Outcome
+   * - ``ERROR`` or ``IRQ_STATUS`` write of one and a unit event setting the same bit in the same cycle
+     - the bit stays set, because the event wins over the clear. ``irq_o`` follows both in that cycle
+   * - ``ERROR`` write clearing the last set cause bits and a new cause in the same cycle
+     - the new cause's bit is set and ``ERROR_INFO`` takes the new record, because no earlier cause bit stays set
+   * - ``ERROR_INFO`` read and a cause event in the same cycle
+     - the read returns the record before the event. ``ERROR_INFO`` is only ever replaced by a new record, and clearing ``ERROR`` leaves it as it was
+   * - ``IRQ_ENABLE`` write and an interrupt event in the same cycle
+     - both take effect in that cycle, and ``irq_o`` is the OR of the new status bits under the new enables
+   * - counter or ``STATUS`` read and a unit event in the same cycle
+     - the read returns the value before the event, and the next read sees it. A counter at ``0xFFFF`` stays there
+   * - job submit and a job start taking the head of the same queue in the same cycle
+     - the start frees its place first, so a submit to a full queue is taken when a job leaves the queue in that cycle
+   * - ``JOB_PERIODIC`` write and the periodic timer firing in the same cycle
+     - the written job enters the periodic queue first, then the timer's job. When only one place is free the timer's job is counted as missed (``ERROR.periodic_missed``, ``MISSED_COUNT``)
+   * - job submit and a fence of the same subchannel
+     - the job never runs. A submit that arrives while ``fenced_o`` is high is dropped and sets ``ERROR.submit_dropped``. One that arrived earlier is flushed by the fence and counted in ``DROPPED_COUNT``
+   * - ``CTRL`` recover write and a fence
+     - the recover acts only if ``fenced_o`` is already high when it arrives. Otherwise it is ignored, even in the cycle the fence is raised, and firmware writes it again after reading ``STATUS.fenced``
+   * - step-table or mode-register-table write and a sequencer read
+     - never in the same cycle. Writes are refused with ``pslverr`` unless the global ``STATUS.engine_idle`` is set, and a write is stored in a cycle with no sequencer read. A table written between two slices of a job is used from the job's next slice on, so firmware changes tables while no job is active
+   * - step-table read and a sequencer read in the same cycle
+     - the sequencer reads first and APB waits, at most eight cycles as stated above
+   * - low word of a step entry and a read of that entry
+     - the read returns the RAM entry without the held low word until the high word is written
+   * - shadow readback and a commit or tracking move of the same word
+     - the readback returns the word with every delay write that transferred at least two cycles before ``pready_o`` rises, and none that transferred later. A scratch or restore write never changes the shadow
+   * - shadow readback and sequencer or pipeline reads of the shadow RAM
+     - the pipeline and the sequencer go first. The readback waits at most 16 cycles for its read
+   * - any access and the initialization sweep after reset
+     - the access waits until every sweep is done, so it never meets a sweep write
+
 Global page
 ~~~~~~~~~~~
 
@@ -307,7 +400,7 @@ Global page
    * - ``0x0C``
      - ``STATUS``
      - RO
-     - 0
+     - ``0x3``
      - [0] initialization done, [1] engine idle, [4] owner valid, [10:8] owner
    * - ``0x10``
      - ``QUANTUM``
@@ -354,12 +447,12 @@ Subchannel page
    * - ``0x04``
      - ``JOB_INITIAL``
      - WO
-     - --
+     - 0
      - submit an initial job: [6:0] kinds, [11:8] ranks
    * - ``0x08``
      - ``JOB_FIRMWARE``
      - WO
-     - --
+     - 0
      - submit a firmware job, same fields
    * - ``0x0C``
      - ``JOB_PERIODIC``
@@ -482,9 +575,7 @@ Subchannel page
      - 0
      - [15:0] jobs flushed by fences
 
-An APB write and a unit event that meet on one error or interrupt status bit
-in the same cycle leave the bit set: the event wins over the clear. Counters
-saturate at their maximum.
+Counters saturate at their maximum.
 
 Mode-register table
 ~~~~~~~~~~~~~~~~~~~

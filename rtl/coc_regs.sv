@@ -801,6 +801,12 @@ module coc_regs
   `COC_ASSERT(table_wait_bound_a, table_wait_q <= TableWaitLimit)
 `endif
 
+  // Cover points
+  `COC_COVER(table_wait_full_c,
+             access && region_q == REGION_STEP && !table_free && table_wait_q == TableWaitLimit - 1)
+  `COC_COVER(setup_in_access_c, setup && penable_i)
+  `COC_COVER(shadow_wait_c, shadow_rd_req_o && !shadow_rd_gnt_i)
+
   // Engine enable only after initialization and with no page short of quantum
   `COC_ASSERT(init_done_stays_a, init_done_q |=> init_done_q)
   `COC_ASSERT(enable_after_init_a, glb_cfg_q.engine_enable |-> init_done_q)

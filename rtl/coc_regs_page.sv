@@ -629,6 +629,12 @@ module coc_regs_page
   `COC_ASSERT(recovered_clean_a, irq_set.recovered |-> !seq_status_i.dirty)
   `COC_ASSERT(recovering_unfenced_a, recovering_q |-> !$past(dfi_status_i.fenced))
 
+  // Cover points
+  `COC_COVER(error_clear_meets_set_c, (error_set & error_clear) != '0)
+  `COC_COVER(irq_clear_meets_set_c, (irq_set & irq_clear) != '0)
+  `COC_COVER(error_info_both_c, seq_status_i.fail_event && dfi_status_i.fence_event)
+  `COC_COVER(count_saturated_c, count_q[CNT_REFUSAL] == '1)
+
   // A write to an unmapped offset changes nothing
   `COC_ASSERT(unmapped_write_inert_a, write_i && !mapped_o |=> cfg_q == $past(cfg_q)
                                       && irq_enable_q == $past(irq_enable_q))

@@ -298,6 +298,8 @@ module coc_seq_table
   `COC_ASSERT(scan_fetch_exclusive_a, !(scan_issue && fetch_active_q))
   `COC_ASSERT(read_run_a, run_q <= RunWidth'(ReadRun))
   `COC_ASSERT(yield_free_a, yield |-> !step_rd_req_o)
+  `COC_COVER(yield_fetch_c, yield && fetch_want)
+  `COC_COVER(yield_scan_c, yield && scan_want)
   `COC_ASSERT(fifo_no_overflow_a,
               !(fifo_push && !fifo_pop && fifo_count_q == FifoCountWidth'(FifoDepth)))
   `COC_ASSERT(fifo_no_underflow_a, entry_pop_i |-> entry_valid_o)
