@@ -248,7 +248,7 @@ cycles, to be at most the limit less the cycles used.
 The extra prologue and epilogue cycles pay for the table RAM cycle that the
 sequencer leaves free for APB after eight reads in a row. A single entry
 can lose that cycle too, and the 16-cycle margin covers it. A scan of a
-whole table loses at most three, which the 24 spare cycles of a new kind or
+whole table loses at most four, which the 24 spare cycles of a new kind or
 rank cover.
 
 The costs assume the command port accepts a command every cycle. A PHY that

@@ -7,8 +7,11 @@ and resets in mid-operation, and a recomputation of every budget. A second
 round of cases was worked through the plan and the requirements later. The
 table keeps each fault that held, the fix now in the design, and the test or
 run that covers it. The status column says whether that test exists and
-passes today. A test marked "planned" is in the test plan of the verification
-document and has not been written yet.
+passes on the main branch. "Passes" means the test is in the regression list
+and passed when the table was last checked against a run of it. A test marked
+"planned" is in the test plan of the verification document and has not been
+written yet. The formal results are those recorded in the README for
+``make formal``.
 
 First review
 ------------
@@ -111,8 +114,10 @@ First review
        window finishes restore and epilogue first. Otherwise the first
        window after recovery runs a cleanup. After reset every record is
        dirty.
-     - top-level ``recover_with_job`` and ``recover_no_job``, pass. Reset
-       mid-slice is planned
+     - top-level ``recover_with_job`` and ``recover_no_job``, pass. A reset
+       inside the third window of a job and the cleanup in the first window
+       after it are covered by ``reset_first_window``, which passes. Reset in
+       mid-batch and mid-APB is planned
    * - R10
      - A PHY-update request is withdrawn at its timeout T and the controller
        acknowledges at T+1. The acknowledge rises with no request, and a

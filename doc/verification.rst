@@ -62,6 +62,9 @@ are named in the known-issues list beside it, with their reasons.
    * - ``apb_basic``
      - identifier, build parameters, reset values, ``pslverr`` on unmapped addresses and partial strobes
      - in regression
+   * - ``regs_header``
+     - every register of the C header after reset in every page, read-write readback with the header's clamps and rank mask, read-only registers ignoring writes, write-one-to-clear against a dropped submit with ``irq_o`` and ``IRQ_SUMMARY``, write-only submits, tables and the shadow window after the initialization sweep, ``pslverr`` at every address the header leaves out, an access set up in reset and one in the first cycle after it. Expected values come from the header through DPI-C, never from the RTL
+     - in regression at the default and minimum builds
    * - ``rd_center``, ``rd_center_wrap``
      - one subchannel's read centering over many slices, every center against the model and within one step of the plant's truth, shadow readback, status and counters, eyes wrapping past code zero by 1 to H-1 codes
      - in regression, also at the minimum and maximum builds
@@ -117,8 +120,11 @@ are named in the known-issues list beside it, with their reasons.
      - drift ramp with jitter against the NumPy model, retrain during tracking (R2)
      - planned
    * - reset
-     - reset alone, mid-slice, mid-batch and mid-APB, an access in the first cycle after reset
-     - planned
+     - reset alone, mid-slice, mid-batch and mid-APB, an access on every port in the first cycle after reset, as the Reset section of the design specification states them
+     - planned. ``regs_header`` covers only the APB part
+   * - step-table wait
+     - APB reading a step table while the sequencer reads it in consecutive cycles, every access within ten wait states
+     - planned. The bound is also an assertion in ``coc_regs`` in every top-level test
 
 Formal proofs
 -------------
@@ -170,10 +176,43 @@ proof was shown to fail on a copy of the RTL with one planted fault, except
 the step limit inside the PI datapath, whose fault needs a deeper trace than
 the engines reached.
 
+Coverage
+--------
+
+The coverage target is not built yet. When it is, it builds the top-level
+and unit benches with Verilator ``--coverage-line --coverage-user``, runs the
+regression, merges the data files with ``verilator_coverage`` and reports on
+the files under ``rtl/`` only. Verilator counts a line point for every block,
+so each arm of an ``if`` or ``case`` is a point of its own, and line coverage
+gives branch coverage too. The target is 90% of those points, at the three
+shipped builds merged, and every cover point below hit at least once.
+
+A point is excluded only by a line in a waiver file beside the target, with
+the file, the line and the reason. The planned exclusions are these.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Excluded
+     - Reason
+   * - assertion code (``COC_ASSERT`` macros and the ``ifndef SYNTHESIS`` checkers)
+     - not logic, and an assertion that fires fails the test anyway
+   * - ``default`` arms of fully decoded ``case`` statements
+     - unreachable by construction. They are kept so that an unknown state goes somewhere known
+   * - ``OP_VREF`` and the 2D fold
+     - not built yet, listed as a known issue. The exclusion is dropped when they are built
+   * - RAM wrapper branches for macros
+     - taken only in synthesis, where the wrappers map arrays to ASAP7 macros
+
+A generate branch that only one build takes is covered by merging the three
+builds, so it needs no exclusion.
+
 Cover points
 ------------
 
-The coverage target counts these points as well as lines and branches.
+The coverage target counts these points as well as lines and branches. Each
+is written as a ``cover property`` in the module named, or in the top-port
+assertions for the top ports, so that Verilator's user coverage counts it.
 
 .. list-table::
    :header-rows: 1
@@ -204,3 +243,17 @@ The coverage target counts these points as well as lines and branches.
      - scheduler
    * - a budget-window boundary inside a slice
      - scheduler
+   * - an APB step-table access waiting through eight sequencer reads
+     - register block
+   * - an APB transfer set up in reset and served after the initialization sweep
+     - register block
+   * - a write-one-to-clear and a new event on one bit in the same cycle
+     - register page
+   * - an ``ERROR_INFO`` record from the sequencer and the handshake unit in the same cycle
+     - register page
+   * - a submit to a full queue, and a periodic timer firing with the queue full
+     - scheduler
+   * - a shadow readback waiting behind pipeline or sequencer reads
+     - delay unit
+   * - a counter saturating
+     - register page
