@@ -694,7 +694,7 @@ While the reset is asserted, the outputs are as follows.
    * - ``dfi_phymstr_req_o``, ``dfi_phyupd_req_o``
      - low, with their type and rank fields zero
    * - ``cmd_valid_o``, ``dly_valid_o``
-     - low. The payloads are zero and carry no meaning while the valid is low
+     - low. The payloads (``cmd_o``, ``cmd_wdata_o``, ``dly_write_o``) carry no meaning while the valid is low and need not be reset
    * - ``pready_o``, ``pslverr_o``, ``prdata_o``
      - low and zero
    * - ``fenced_o``, ``busy_o``, ``trained_o``, ``tracking_o``, ``irq_o``
@@ -774,8 +774,8 @@ A transfer in flight when the reset asserts is handled as follows.
 
 A memory controller that follows the release rule drops its acknowledge
 within the release timeout after the request falls. ``rst_ni`` must therefore
-stay asserted for at least the release timeout when a window may be open, or a healthy subchannel is fenced on the way out of
-reset.
+stay asserted for at least the release timeout when a window may be open, or
+a healthy subchannel is fenced on the way out of reset.
 
 After reset the PHY keeps whatever codes it held, including scratch codes of
 an interrupted sweep. Because every dirty record is set, the first PHY-master

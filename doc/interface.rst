@@ -367,7 +367,7 @@ pages) are written only by APB, so no unit update meets them.
    * - shadow readback and a commit or tracking move of the same word
      - the readback returns the word with every delay write that transferred at least two cycles before ``pready_o`` rises, and none that transferred later. A scratch or restore write never changes the shadow
    * - shadow readback and sequencer or pipeline reads of the shadow RAM
-     - the pipeline and the sequencer go first. The readback waits at most 16 cycles for its read
+     - the pipeline and the sequencer go first, and the readback waits within the bound given under shadow readback
    * - any access and the initialization sweep after reset
      - the access waits until every sweep is done, so it never meets a sweep write
 
@@ -592,8 +592,8 @@ bits 0 to 3, and slots 8 to 12 are read DQS, gate coarse, gate fine, write DQS
 and host Vref. Other slots, and subchannels, ranks and nibbles beyond the
 build, are unmapped. The window is read-only, so a write to it returns
 ``pslverr``. A readback waits behind the delay pipeline and sequencer reads
-for at most 16 cycles. It sees every write that transferred before the read
-was granted.
+for at most 16 cycles. Which delay writes it sees is given under accesses
+that meet.
 
 Step table entries
 ------------------
