@@ -1,5 +1,7 @@
 /* The register map as the C header gives it, for the register-map test */
 
+#include <string.h>
+
 #include "../../sw/coc_regs.h"
 
 /* Verilator compiles this file as C++, and the DPI names must stay unmangled */
@@ -135,6 +137,65 @@ unsigned coc_hdr_reset(int index, int subchs, int nibbles, int ranks, int width)
            COC_FIELD(COC_PARAMS_CODE_WIDTH, (unsigned)width);
   }
   return resets[index];
+}
+
+/* Addresses of the tables and windows */
+unsigned coc_hdr_page_addr(int subch, unsigned offset) { return COC_PAGE_BASE(subch) + offset; }
+
+unsigned coc_hdr_step_addr(int kind, int entry) { return COC_STEP_ENTRY_LO(kind, entry); }
+
+unsigned coc_hdr_mr_addr(int index) { return COC_MR_ENTRY(index); }
+
+unsigned coc_hdr_shadow_addr(int subch, int rank, int nibble, int slot) {
+  return COC_SHADOW_ADDR(subch, rank, nibble, slot);
+}
+
+/* Other constants of the header by name, so the test types none of them */
+#define NAMED(name) {#name, name}
+
+static const struct {
+  const char *name;
+  unsigned value;
+} constants[] = {
+  NAMED(COC_ERROR_SUBMIT_DROPPED_MASK),
+  NAMED(COC_IRQ_ERROR_MASK),
+  NAMED(COC_STATUS_BUSY_MASK),
+  NAMED(COC_STATUS_BUSY_SHIFT),
+  NAMED(COC_STATUS_INITIAL_LEVEL_MASK),
+  NAMED(COC_STATUS_INITIAL_LEVEL_SHIFT),
+  NAMED(COC_STATUS_FIRMWARE_LEVEL_MASK),
+  NAMED(COC_STATUS_FIRMWARE_LEVEL_SHIFT),
+  NAMED(COC_STATUS_PERIODIC_LEVEL_MASK),
+  NAMED(COC_STATUS_PERIODIC_LEVEL_SHIFT),
+  NAMED(COC_QUEUE_DEPTH),
+  NAMED(COC_MR_ENTRIES),
+  NAMED(COC_MR_ADDR_MASK),
+  NAMED(COC_MR_DATA_MASK),
+  NAMED(COC_STEP_KINDS),
+  NAMED(COC_STEP_ENTRIES_PER_KIND),
+  NAMED(COC_SHADOW_SLOTS),
+  NAMED(COC_GLB_SIZE),
+  NAMED(COC_PAGE_SIZE),
+  NAMED(COC_STEP_END),
+  NAMED(COC_MR_END),
+  NAMED(COC_SHADOW_BASE),
+  NAMED(COC_ACCESS_RO),
+  NAMED(COC_ACCESS_RW),
+  NAMED(COC_ACCESS_WO),
+  NAMED(COC_ACCESS_W1C),
+};
+
+/* The value of a named constant, or all ones with *found clear */
+unsigned coc_hdr_value(const char *name, int *found) {
+  unsigned i;
+  for (i = 0; i < sizeof(constants) / sizeof(constants[0]); i++) {
+    if (strcmp(constants[i].name, name) == 0) {
+      *found = 1;
+      return constants[i].value;
+    }
+  }
+  *found = 0;
+  return 0xFFFFFFFFu;
 }
 
 /* What a read returns after a write of a word to a read-write register */

@@ -27,23 +27,13 @@ package coc_tb_regs_pkg;
                                                         input int ranks);
   import "DPI-C" function int coc_hdr_mapped(input int unsigned addr, input int subchs,
                                              input int nibbles, input int ranks);
-
-  // Access types of the header
-  localparam int unsigned AccessRo = 0;
-  localparam int unsigned AccessRw = 1;
-  localparam int unsigned AccessWo = 2;
-  localparam int unsigned AccessW1c = 3;
-
-  // Fields the test needs beyond the table, as the header defines them
-  localparam logic [31:0] ErrorSubmitDropped = 32'h0001_0000;
-  localparam logic [31:0] IrqError = 32'h0000_0004;
-  localparam int unsigned StatusInitialShift = 8;
-  localparam int unsigned StatusFirmwareShift = 10;
-  localparam int unsigned StatusPeriodicShift = 12;
-  localparam int unsigned QueueDepth = 2;
-  localparam int unsigned MrEntries = 32;
-  localparam int unsigned StepKinds = 8;
-  localparam int unsigned StepEntries = 32;
+  import "DPI-C" function int unsigned coc_hdr_page_addr(input int subch,
+                                                         input int unsigned offset);
+  import "DPI-C" function int unsigned coc_hdr_step_addr(input int kind, input int entry);
+  import "DPI-C" function int unsigned coc_hdr_mr_addr(input int index);
+  import "DPI-C" function int unsigned coc_hdr_shadow_addr(input int subch, input int rank,
+                                                           input int nibble, input int slot);
+  import "DPI-C" function int unsigned coc_hdr_value(input string name, output int found);
 
   class tb_regs_tests extends tb_share_tests;
     int unsigned checked;
@@ -89,6 +79,37 @@ package coc_tb_regs_pkg;
       checked++;
       if (!error) misses.push_back($sformatf("unmapped 0x%04h: no pslverr on write", addr));
     endtask
+
+    // A named constant of the header
+    function logic [31:0] hdr(string name);
+      int found;
+      logic [31:0] value;
+      value = coc_hdr_value(name, found);
+      if (found == 0) tb_fail($sformatf("%s not in the header", name));
+      return value;
+    endfunction
+
+    function logic [15:0] hdr_page(int unsigned subch, int unsigned offset);
+      return 16'(coc_hdr_page_addr(int'(subch), offset));
+    endfunction
+
+    function logic [15:0] hdr_step(int unsigned kind, int unsigned entry);
+      return 16'(coc_hdr_step_addr(int'(kind), int'(entry)));
+    endfunction
+
+    function logic [15:0] hdr_mr(int unsigned index);
+      return 16'(coc_hdr_mr_addr(int'(index)));
+    endfunction
+
+    function logic [15:0] hdr_shadow(int unsigned subch, int unsigned rank, int unsigned nibble,
+                                     int unsigned slot);
+      return 16'(coc_hdr_shadow_addr(int'(subch), int'(rank), int'(nibble), int'(slot)));
+    endfunction
+
+    // A field of a word under the header's mask
+    function int unsigned field(logic [31:0] word, string name);
+      return int'((word & hdr({name, "_MASK"})) >> hdr({name, "_SHIFT"}));
+    endfunction
 
     function logic [15:0] hdr_addr(int index, int unsigned subch);
       return 16'(coc_hdr_addr(index, int'(subch)));
@@ -162,6 +183,11 @@ package coc_tb_regs_pkg;
       int unsigned pages[$];
       logic [15:0] probes[$];
       int error_index;
+      logic [31:0] submit_dropped;
+      logic [31:0] irq_error;
+      int unsigned mr_entries;
+      int unsigned step_kinds;
+      int unsigned step_entries;
       int irq_status_index;
       int irq_enable_index;
       int status_index;
@@ -178,6 +204,11 @@ package coc_tb_regs_pkg;
       irq_enable_index = find("IRQ_ENABLE", 1'b1);
       status_index = find("STATUS", 1'b1);
       summary_index = find("IRQ_SUMMARY", 1'b0);
+      submit_dropped = hdr("COC_ERROR_SUBMIT_DROPPED_MASK");
+      irq_error = hdr("COC_IRQ_ERROR_MASK");
+      mr_entries = hdr("COC_MR_ENTRIES");
+      step_kinds = hdr("COC_STEP_KINDS");
+      step_entries = hdr("COC_STEP_ENTRIES_PER_KIND");
 
       reset_entry();
       if ({vif.fenced, vif.busy, vif.trained, vif.tracking, vif.irq} !== '0)
@@ -195,7 +226,8 @@ package coc_tb_regs_pkg;
 
       // read-only registers ignore writes, write-one-to-clear bits are never set by a write
       for (int i = 0; i < coc_hdr_count(); i++) begin
-        if (coc_hdr_access(i) != AccessRo && coc_hdr_access(i) != AccessW1c) continue;
+        if (coc_hdr_access(i) != hdr("COC_ACCESS_RO") && coc_hdr_access(i) != hdr("COC_ACCESS_W1C"))
+          continue;
         foreach (pages[p]) begin
           if (coc_hdr_is_page(i) == 0 && p != 0) continue;
           reg_write(hdr_addr(i, pages[p]), 32'hFFFF_FFFF, hdr_what(i, pages[p]));
@@ -205,7 +237,7 @@ package coc_tb_regs_pkg;
 
       // read-write registers, with the header's clamps and rank mask, then back to reset
       for (int i = 0; i < coc_hdr_count(); i++) begin
-        if (coc_hdr_access(i) != AccessRw) continue;
+        if (coc_hdr_access(i) != hdr("COC_ACCESS_RW")) continue;
         foreach (pages[p]) begin
           if (coc_hdr_is_page(i) == 0 && p != 0) continue;
           foreach (pattern[k]) begin
@@ -234,7 +266,8 @@ package coc_tb_regs_pkg;
       // job and two wait, so a fourth is dropped and sets submit-dropped in that page only.
       foreach (pages[p]) begin
         reg_read(hdr_addr(status_index, pages[p]), "page STATUS", data);
-        if (data[StatusPeriodicShift+:2] != 2'(QueueDepth) || !data[StBusy])
+        if (field(data, "COC_STATUS_PERIODIC_LEVEL") != hdr("COC_QUEUE_DEPTH") ||
+            field(data, "COC_STATUS_BUSY") != 1)
           misses.push_back($sformatf("subch %0d: STATUS 0x%08h after three submits", pages[p],
                                      data));
         if (vif.busy[pages[p]] !== 1'b1 || vif.fenced[pages[p]] !== 1'b0)
@@ -243,9 +276,9 @@ package coc_tb_regs_pkg;
         reg_expect(hdr_addr(error_index, pages[p]), 32'h0,
                    $sformatf("subch %0d ERROR before a dropped submit", pages[p]));
         reg_write(hdr_addr(find("JOB_PERIODIC", 1'b1), pages[p]), 32'h0, "JOB_PERIODIC");
-        reg_expect(hdr_addr(error_index, pages[p]), ErrorSubmitDropped,
+        reg_expect(hdr_addr(error_index, pages[p]), submit_dropped,
                    $sformatf("subch %0d ERROR after a dropped submit", pages[p]));
-        reg_expect(hdr_addr(irq_status_index, pages[p]), IrqError,
+        reg_expect(hdr_addr(irq_status_index, pages[p]), irq_error,
                    $sformatf("subch %0d IRQ_STATUS after a dropped submit", pages[p]));
       end
       for (int unsigned s = 1; s + 1 < num_subch; s++)
@@ -255,17 +288,17 @@ package coc_tb_regs_pkg;
       foreach (pages[p]) begin
         int unsigned s;
         s = pages[p];
-        reg_write(hdr_addr(irq_enable_index, s), IrqError, "IRQ_ENABLE");
+        reg_write(hdr_addr(irq_enable_index, s), irq_error, "IRQ_ENABLE");
         tick();
         if (vif.irq[s] !== 1'b1) misses.push_back($sformatf("subch %0d: irq_o low", s));
         reg_read(hdr_addr(summary_index, 0), "IRQ_SUMMARY", data);
         if (data[s] !== 1'b1) misses.push_back($sformatf("IRQ_SUMMARY bit %0d clear", s));
         reg_write(hdr_addr(error_index, s), 32'h0, "ERROR");
-        reg_expect(hdr_addr(error_index, s), ErrorSubmitDropped, "ERROR after writing zero");
-        reg_write(hdr_addr(error_index, s), ErrorSubmitDropped, "ERROR");
+        reg_expect(hdr_addr(error_index, s), submit_dropped, "ERROR after writing zero");
+        reg_write(hdr_addr(error_index, s), submit_dropped, "ERROR");
         reg_expect(hdr_addr(error_index, s), 32'h0, "ERROR after writing one");
-        reg_expect(hdr_addr(irq_status_index, s), IrqError, "IRQ_STATUS after clearing ERROR");
-        reg_write(hdr_addr(irq_status_index, s), IrqError, "IRQ_STATUS");
+        reg_expect(hdr_addr(irq_status_index, s), irq_error, "IRQ_STATUS after clearing ERROR");
+        reg_write(hdr_addr(irq_status_index, s), irq_error, "IRQ_STATUS");
         reg_expect(hdr_addr(irq_status_index, s), 32'h0, "IRQ_STATUS after writing one");
         tick();
         if (vif.irq[s] !== 1'b0) misses.push_back($sformatf("subch %0d: irq_o high", s));
@@ -280,48 +313,47 @@ package coc_tb_regs_pkg;
         reg_expect(hdr_addr(find("JOB_INITIAL", 1'b1), pages[p]), 32'h0, "JOB_INITIAL read");
         reg_expect(hdr_addr(find("JOB_FIRMWARE", 1'b1), pages[p]), 32'h0, "JOB_FIRMWARE read");
         reg_read(hdr_addr(status_index, pages[p]), "page STATUS", data);
-        if (data[StatusInitialShift+:2] != 2'd1 || data[StatusFirmwareShift+:2] != 2'd1)
+        if (field(data, "COC_STATUS_INITIAL_LEVEL") != 1 ||
+            field(data, "COC_STATUS_FIRMWARE_LEVEL") != 1)
           misses.push_back($sformatf("subch %0d: queue levels 0x%08h after one submit each",
                                      pages[p], data));
       end
 
       // tables after the initialization sweep, and the mode-register table read back
-      for (int k = 0; k < StepKinds; k += StepKinds - 1) begin
-        for (int e = 0; e < StepEntries; e += StepEntries - 1) begin
-          reg_expect(step_addr(k, e), 32'h0, $sformatf("step %0d.%0d low", k, e));
-          reg_expect(step_addr(k, e) + 16'd4, 32'h0, $sformatf("step %0d.%0d high", k, e));
+      for (int unsigned k = 0; k < step_kinds; k += step_kinds - 1) begin
+        for (int unsigned e = 0; e < step_entries; e += step_entries - 1) begin
+          reg_expect(hdr_step(k, e), 32'h0, $sformatf("step %0d.%0d low", k, e));
+          reg_expect(hdr_step(k, e) + 16'd4, 32'h0, $sformatf("step %0d.%0d high", k, e));
         end
       end
-      for (int i = 0; i < MrEntries; i += MrEntries - 1) begin
-        reg_expect(mr_addr(i), 32'h0, $sformatf("MR entry %0d", i));
-        reg_write(mr_addr(i), 32'hFFFF_FFFF, "MR entry");
-        reg_expect(mr_addr(i), 32'h0000_FFFF, $sformatf("MR entry %0d written", i));
-        reg_write(mr_addr(i), 32'h0, "MR entry");
+      for (int unsigned i = 0; i < mr_entries; i += mr_entries - 1) begin
+        reg_expect(hdr_mr(i), 32'h0, $sformatf("MR entry %0d", i));
+        reg_write(hdr_mr(i), 32'hFFFF_FFFF, "MR entry");
+        reg_expect(hdr_mr(i), hdr("COC_MR_ADDR_MASK") | hdr("COC_MR_DATA_MASK"),
+                   $sformatf("MR entry %0d written", i));
+        reg_write(hdr_mr(i), 32'h0, "MR entry");
       end
-      reg_expect(shadow_addr(0, 0, 0, 0), 32'h0, "shadow readback after reset");
-      reg_expect(shadow_addr(last, num_ranks - 1, num_nibbles - 1, 12), 32'h0,
-                 "shadow readback after reset");
+      reg_expect(hdr_shadow(0, 0, 0, 0), 32'h0, "shadow readback after reset");
+      reg_expect(hdr_shadow(last, num_ranks - 1, num_nibbles - 1, hdr("COC_SHADOW_SLOTS") - 1),
+                 32'h0, "shadow readback after reset");
 
       // every address the header leaves out answers pslverr
-      for (int unsigned offset = 0; offset < 16'h100; offset += 4) begin
+      for (int unsigned offset = 0; offset < hdr("COC_GLB_SIZE"); offset += 4) begin
         probes.push_back(16'(offset));
-        foreach (pages[p]) probes.push_back(page_addr(pages[p], 16'(offset)));
+        foreach (pages[p]) probes.push_back(hdr_page(pages[p], offset));
       end
-      probes.push_back(16'h1800);
-      probes.push_back(16'h1FFC);
-      if (num_subch < MaxSubch) probes.push_back(page_addr(num_subch, 16'h0));
-      probes.push_back(16'h2800);
-      probes.push_back(16'h2FFC);
-      probes.push_back(16'h3080);
-      probes.push_back(16'h3FFC);
-      probes.push_back(16'h4000);
-      probes.push_back(16'h7FFC);
-      probes.push_back(shadow_addr(0, 0, 0, 13));
-      probes.push_back(shadow_addr(0, 0, 0, 15));
-      probes.push_back(shadow_addr(0, 0, 15, 0));
-      if (num_nibbles < 16) probes.push_back(shadow_addr(0, 0, num_nibbles, 0));
-      if (num_ranks < MaxRanks) probes.push_back(shadow_addr(0, num_ranks, 0, 0));
-      if (num_subch < MaxSubch) probes.push_back(shadow_addr(num_subch, 0, 0, 0));
+      probes.push_back(hdr_page(MaxSubch, 0));
+      probes.push_back(hdr_page(num_subch, 0));
+      probes.push_back(16'(hdr("COC_STEP_END")));
+      probes.push_back(16'(hdr("COC_MR_END")));
+      probes.push_back(16'(hdr("COC_MR_END")) + 16'h0F7C);
+      probes.push_back(16'(hdr("COC_SHADOW_BASE")) - 16'd4);
+      probes.push_back(hdr_shadow(0, 0, 0, hdr("COC_SHADOW_SLOTS")));
+      probes.push_back(hdr_shadow(0, 0, 0, 15));
+      probes.push_back(hdr_shadow(0, 0, 15, 0));
+      probes.push_back(hdr_shadow(0, 0, num_nibbles, 0));
+      if (num_ranks < MaxRanks) probes.push_back(hdr_shadow(0, num_ranks, 0, 0));
+      if (num_subch < MaxSubch) probes.push_back(hdr_shadow(num_subch, 0, 0, 0));
       foreach (probes[i]) begin
         if (coc_hdr_mapped(32'(probes[i]), int'(num_subch), int'(num_nibbles),
                            int'(num_ranks)) == 0)
@@ -332,7 +364,7 @@ package coc_tb_regs_pkg;
       begin
         logic [31:0] unused;
         bit error;
-        apb.access(1'b1, shadow_addr(0, 0, 0, 0), 32'h1, 4'hF, unused, error);
+        apb.access(1'b1, hdr_shadow(0, 0, 0, 0), 32'h1, 4'hF, unused, error);
         checked++;
         if (!error) misses.push_back("no pslverr on a shadow write");
       end
