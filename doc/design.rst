@@ -681,7 +681,8 @@ The block has one clock and one reset domain. ``rst_ni`` is asserted
 asynchronously and released through ``coc_rst_sync``, so every flop of the
 block enters reset as soon as ``rst_ni`` falls and leaves it at the second
 rising edge of ``clk_i`` after ``rst_ni`` rises. The first rising edge at which
-the block samples its inputs and changes state is the third. Below, "the
+the block (apart from the synchronizer) samples its inputs and changes state
+is the third. Below, "the
 first cycle after reset" is the cycle that ends at that edge.
 
 While the reset is asserted, the outputs are as follows.
