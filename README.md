@@ -46,6 +46,9 @@ the others. One clock, the 333 MHz DFI clock.
   window, and isolation of the other subchannels, checked at the top level.
 - Write leveling (with the matching write DQ move) and the two-stage read gate
   search are built in the sequencer; only a private bench has run them so far.
+- The C register header in `sw/`, checked against the RTL by a top-level test
+  that reads the header through DPI-C (`regs_header`, default and minimum
+  builds).
 
 See the known issues below for what is not built or not yet shown by a test.
 
