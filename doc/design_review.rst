@@ -134,7 +134,7 @@ First review
      - Command and delay valids are gated in the same cycle by the live
        acknowledge and may fall without a transfer.
      - top-port assertions in every top-level test, ``backpressure_r11``
-       passes, and the formal window property
+       passes, and the formal window property, proved by k-induction
 
 Second review
 -------------
