@@ -305,6 +305,7 @@ A read returns the register as it stands in the decision cycle, and a write
 takes effect at its end, so the new value is in place in the cycle in which
 ``pready_o`` is high. A job submit and a recover reach the units in that
 cycle.
+
 The global ``STATUS`` is zero in reset, but because no access completes before
 the initialization sweep is done, the first read returns ``0x3``, and the
 table gives that value. The tables and the readback window read as follows
@@ -325,51 +326,6 @@ after the sweep.
    * - shadow readback
      - RO, a write returns ``pslverr``
      - code zero and committed flag clear in every slot
-
-Accesses that meet
-~~~~~~~~~~~~~~~~~~
-
-APB carries one transfer at a time, so two APB accesses never meet. The table
-gives the outcome wherever an APB access and a unit meet on one register,
-table entry or RAM word. "Same cycle" means the decision cycle of the access,
-or for a submit or recover the cycle in which ``pready_o`` is high. Configuration registers (the RW registers of both
-pages) are written only by APB, so no unit update meets them.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Meeting
-     - Outcome
-   * - ``ERROR`` or ``IRQ_STATUS`` write of one and a unit event setting the same bit in the same cycle
-     - the bit stays set, because the event wins over the clear. ``irq_o`` follows both in that cycle
-   * - ``ERROR`` write clearing the last set cause bits and a new cause in the same cycle
-     - the new cause's bit is set and ``ERROR_INFO`` takes the new record, because no earlier cause bit stays set
-   * - ``ERROR_INFO`` read and a cause event in the same cycle
-     - the read returns the record before the event. ``ERROR_INFO`` is only ever replaced by a new record, and clearing ``ERROR`` leaves it as it was
-   * - ``IRQ_ENABLE`` write and an interrupt event in the same cycle
-     - both take effect in that cycle, and ``irq_o`` is the OR of the new status bits under the new enables
-   * - counter or ``STATUS`` read and a unit event in the same cycle
-     - the read returns the value before the event, and the next read sees it. A counter at ``0xFFFF`` stays there
-   * - job submit and a job start taking the head of the same queue in the same cycle
-     - the start frees its place first, so a submit to a full queue is taken when a job leaves the queue in that cycle
-   * - ``JOB_PERIODIC`` write and the periodic timer firing in the same cycle
-     - the written job enters the periodic queue first, then the timer's job. When only one place is free the timer's job is counted as missed (``ERROR.periodic_missed``, ``MISSED_COUNT``)
-   * - job submit and a fence of the same subchannel
-     - the job never runs. A submit that arrives while ``fenced_o`` is high is dropped and sets ``ERROR.submit_dropped``. One that arrived earlier is flushed by the fence and counted in ``DROPPED_COUNT``
-   * - ``CTRL`` recover write and a fence
-     - the recover acts only if ``fenced_o`` is already high when it arrives. Otherwise it is ignored, even in the cycle the fence is raised, and firmware writes it again after reading ``STATUS.fenced``
-   * - step-table or mode-register-table write and a sequencer read
-     - never in the same cycle. Writes are refused with ``pslverr`` unless the global ``STATUS.engine_idle`` is set, and a write is stored in a cycle with no sequencer read. A table written between two slices of a job is used from the job's next slice on, so firmware changes tables while no job is active
-   * - step-table read and a sequencer read in the same cycle
-     - the sequencer reads first and APB waits, at most eight cycles as stated above
-   * - low word of a step entry and a read of that entry
-     - the read returns the RAM entry without the held low word until the high word is written
-   * - shadow readback and a commit or tracking move of the same word
-     - the readback returns the word with every delay write that transferred at least two cycles before ``pready_o`` rises, and none that transferred later. A scratch or restore write never changes the shadow
-   * - shadow readback and sequencer or pipeline reads of the shadow RAM
-     - the pipeline and the sequencer go first, and the readback waits within the bound given under shadow readback
-   * - any access and the initialization sweep after reset
-     - the access waits until every sweep is done, so it never meets a sweep write
 
 Global page
 ~~~~~~~~~~~
@@ -594,6 +550,52 @@ build, are unmapped. The window is read-only, so a write to it returns
 ``pslverr``. A readback waits behind the delay pipeline and sequencer reads
 for at most 16 cycles. Which delay writes it sees is given under accesses
 that meet.
+
+Accesses that meet
+~~~~~~~~~~~~~~~~~~
+
+APB carries one transfer at a time, so two APB accesses never meet. The table
+gives the outcome wherever an APB access and a unit meet on one register,
+table entry or RAM word. "Same cycle" means the decision cycle of the access,
+or for a submit or recover the cycle in which ``pready_o`` is high.
+Configuration registers (the RW registers of both pages) are written only by
+APB, so no unit update meets them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Meeting
+     - Outcome
+   * - ``ERROR`` or ``IRQ_STATUS`` write of one and a unit event setting the same bit in the same cycle
+     - the bit stays set, because the event wins over the clear. ``irq_o`` follows both in that cycle
+   * - ``ERROR`` write clearing the last set cause bits and a new cause in the same cycle
+     - the new cause's bit is set and ``ERROR_INFO`` takes the new record, because no earlier cause bit stays set
+   * - ``ERROR_INFO`` read and a cause event in the same cycle
+     - the read returns the record before the event. ``ERROR_INFO`` is only ever replaced by a new record, and clearing ``ERROR`` leaves it as it was
+   * - ``IRQ_ENABLE`` write and an interrupt event in the same cycle
+     - both take effect in that cycle, and ``irq_o`` is the OR of the new status bits under the new enables
+   * - counter or ``STATUS`` read and a unit event in the same cycle
+     - the read returns the value before the event, and the next read sees it
+   * - job submit and a job start taking the head of the same queue in the same cycle
+     - the start frees its place first, so a submit to a full queue is taken when a job leaves the queue in that cycle
+   * - ``JOB_PERIODIC`` write and the periodic timer firing in the same cycle
+     - the written job enters the periodic queue first, then the timer's job. When only one place is free the timer's job is counted as missed (``ERROR.periodic_missed``, ``MISSED_COUNT``)
+   * - job submit and a fence of the same subchannel
+     - the job never runs. A submit that arrives while ``fenced_o`` is high is dropped and sets ``ERROR.submit_dropped``. One that arrived earlier is flushed by the fence and counted in ``DROPPED_COUNT``
+   * - ``CTRL`` recover write and a fence
+     - the recover acts only if ``fenced_o`` is already high when it arrives. Otherwise it is ignored, even in the cycle the fence is raised, and firmware writes it again after reading ``STATUS.fenced``
+   * - step-table or mode-register-table write and a sequencer read
+     - never in the same cycle. Writes are refused with ``pslverr`` unless the global ``STATUS.engine_idle`` is set, and a write is stored in a cycle with no sequencer read. A table written between two slices of a job is used from the job's next slice on, so firmware changes tables while no job is active
+   * - step-table read and a sequencer read in the same cycle
+     - the sequencer reads first and APB waits, at most eight cycles as stated above
+   * - low word of a step entry and a read of that entry
+     - the read returns the RAM entry without the held low word until the high word is written
+   * - shadow readback and a commit or tracking move of the same word
+     - the readback returns the word with every delay write that transferred at least two cycles before ``pready_o`` rises, and none that transferred later. A scratch or restore write never changes the shadow
+   * - shadow readback and sequencer or pipeline reads of the shadow RAM
+     - the pipeline and the sequencer go first, and the readback waits within the bound given under shadow readback
+   * - any access and the initialization sweep after reset
+     - the access waits until every sweep is done, so it never meets a sweep write
 
 Step table entries
 ------------------
