@@ -211,8 +211,11 @@ Cover points
 ------------
 
 The coverage target counts these points as well as lines and branches. Each
-is written as a ``cover property`` in the module named, or in the top-port
-assertions for the top ports, so that Verilator's user coverage counts it.
+is written as a ``cover property`` (``COC_COVER``) in the module named, or in
+the top-port assertions for the top ports, so that Verilator's user coverage
+counts it. Today the points of the register block, the register page, the
+quantum clamp, the budget-window boundary, the data timeout and the eye
+merge are written. The others are written with the coverage target.
 
 .. list-table::
    :header-rows: 1
