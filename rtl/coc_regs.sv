@@ -783,7 +783,29 @@ module coc_regs
   end
 
   `COC_ASSERT(shadow_wait_bound_a, shadow_wait_q < ShadowWaitLimit)
+
+  // The sequencer leaves the table RAM free after eight reads in a row
+  localparam int unsigned TableWaitLimit = 8;
+  int unsigned table_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      table_wait_q <= 0;
+    end else if (access && region_q == REGION_STEP && state_d == APB_ACCESS) begin
+      table_wait_q <= table_wait_q + 1;
+    end else begin
+      table_wait_q <= 0;
+    end
+  end
+
+  `COC_ASSERT(table_wait_bound_a, table_wait_q <= TableWaitLimit)
 `endif
+
+  // Cover points
+  `COC_COVER(table_wait_full_c,
+             access && region_q == REGION_STEP && !table_free && table_wait_q == TableWaitLimit - 1)
+  `COC_COVER(setup_in_access_c, setup && penable_i)
+  `COC_COVER(shadow_wait_c, shadow_rd_req_o && !shadow_rd_gnt_i)
 
   // Engine enable only after initialization and with no page short of quantum
   `COC_ASSERT(init_done_stays_a, init_done_q |=> init_done_q)
