@@ -11,6 +11,7 @@ ${COC_ROOT}/dv/tb/coc_tb_train.sv
 ${COC_ROOT}/dv/tb/coc_tb_track.sv
 ${COC_ROOT}/dv/tb/coc_tb_share.sv
 ${COC_ROOT}/dv/tb/coc_tb_regs.sv
+${COC_ROOT}/dv/tb/coc_tb_mut.sv
 ${COC_ROOT}/dv/tb/coc_top_sva.sv
 ${COC_ROOT}/dv/tb/coc_tb_top.sv
 ${COC_ROOT}/dv/tb/coc_regs_dpi.c
