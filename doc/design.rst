@@ -211,8 +211,8 @@ A slice runs as follows.
    PHY-master request in the next cycle, and the sequencer starts counting the
    slice limit.
 2. When the window is granted, the sequencer first runs a cleanup if the dirty
-   record asks for one (the exit entries of the recorded kinds and a restore
-   of the swept fields from the shadow).
+   record asks for one (a replay of a split pair, the exit entries of the
+   recorded kinds and a restore of the swept fields from the shadow).
 3. It loads the subchannel's context, runs the prologue of the current kind for
    the current rank, and resumes the sweep where it stopped.
 4. Before each code step it checks that the step's worst-case cost, the
@@ -235,7 +235,7 @@ cycles, to be at most the limit less the cycles used.
    * - code step
      - ``2*W + settle + bursts*g + data_timeout + NumNibbles + 8``, with ``bursts*g`` doubled for a write-first sweep
    * - commit group (all centers of a sweep)
-     - ``2*W + NumNibbles + 8``
+     - ``2*W + NumNibbles + 8``, plus ``8*NumNibbles`` for a paired commit (see Dirty record and cleanup)
    * - write-back of the swept field
      - ``2*W``
    * - prologue, epilogue or another table entry
@@ -324,6 +324,32 @@ record is dirty, so the first window of each subchannel runs the exit entries
 of every kind, and tracking moves no field until it has been committed since
 reset.
 
+Two commits come in pairs that live traffic must never see split: read gate
+coarse with read gate fine, and write DQS from write leveling with the
+matching write DQ move. The sequencer commits a pair one nibble at a time,
+with the nibble's writes back to back (coarse and fine, or write DQS and then
+the four write DQ codes), and it starts the next nibble only after every
+write of the last one has landed or been dropped. At most one pair of a
+subchannel can therefore be open. Its pair record holds the rank, the nibble,
+the fields and every code of the pair. The record is set when the first write
+of the nibble is issued and cleared once every write of it has landed.
+
+A record still set when a window is lost makes the subchannel dirty, like
+the rest of the dirty record, and survives a fence. The cleanup window then
+writes the whole recorded pair again as commits before it restores the swept
+field from the shadow. This rolls the pair forward, whichever of its writes
+had landed, and leaves the PHY and the shadow holding the new pair. A job
+that fails never stops inside a pair, because empty eyes, dead lanes and data
+timeouts are known before the commit group starts. Between the two read-gate
+stages the committed pair is the coarse result with fine ``N/2`` (see Eye
+search), which is a matched pair, so a job that stops between the stages
+leaves the gate in working order. After reset no record is set.
+
+The wait for the landing costs 8 cycles per nibble on top of the writes, so
+a read-gate commit group costs ``13*NumNibbles + 8`` cycles and a
+write-leveling one ``19*NumNibbles + 8``. A cleanup with a pair record adds
+``2*5 + 8 = 18`` cycles to its fit check.
+
 Compare datapath
 ----------------
 
@@ -407,10 +433,11 @@ rotation on random and directed patterns.
 A sweep is a START, then one CODE for every code from 0 upward, then a FINISH.
 Results stream one per nibble, followed by a done pulse.
 
-Write leveling and read gate use the same machinery as 0-to-1 transition
-searches. Their result is the first code of the longest passing run, found
-with the same hysteresis and wrap rules, and ``width`` is that run's length.
-A nibble with no run has no edge and is a dead lane.
+Write leveling uses the same machinery as a 0-to-1 transition search. Its
+result is the first code of the longest passing run, found with the same
+hysteresis and wrap rules, and ``width`` is that run's length. A nibble with
+no run has no edge and is a dead lane. The read gate has a search of its own,
+described below.
 
 Write leveling issues its ``bursts`` samples as WR commands with no RD,
 whatever ``write_first`` says, and each WR returns one per-nibble sample on
@@ -418,22 +445,55 @@ whatever ``write_first`` says, and each WR returns one per-nibble sample on
 one. The committed write DQS is the edge plus the tracking change. When a
 nibble's write DQS and write DQ were both committed before, each write DQ code
 of the nibble is then committed as its shadow code plus the write DQS move,
-in the same window, after the DQS commits.
+right after that nibble's write DQS commit and as one pair with it (see Dirty
+record and cleanup).
 
 A read-gate table holds two ``OP_SWEEP`` entries, ``DLY_GATE_COARSE`` first
 and then ``DLY_GATE_FINE``. Each step of either stage writes both gate fields
 of every nibble, and a write-back or cleanup of a gate field restores both.
-``gate_dqs_i[n]`` is one when the gate opens at or after the first rising DQS
-edge of the burst and zero in the preamble. The coarse stage sweeps every
-coarse code with the fine code held at ``N/2`` and commits ``c1``, the first
-code of the longest run of ones. The fine stage writes fine code ``f`` with
-coarse ``c1`` when ``f < N/2`` and ``c1 - 1`` otherwise, so its window spans
-half a cycle on each side of ``c1*N + N/2``. The fine edge ``e`` is committed
-with coarse ``c1`` when ``e < N/2`` (the edge lies past the fine wrap, a
-carry) and with ``c1 - 1`` otherwise (a borrow). The DQS edge must lie at
-least half a cycle past coarse 0. A gate step has ``W = 2*NumNibbles``.
-A write-leveling step counts ``bursts*g`` once, and its commit group costs
-``11*NumNibbles + 8`` cycles.
+A gate step has ``W = 2*NumNibbles``. We describe a gate by its position
+``P = coarse*N + fine`` in fine codes, one coarse code being one cycle of
+``N`` fine codes. ``gate_dqs_i[n]`` is one when the gate opens at or after the
+first rising DQS edge of the burst and zero in the preamble, so on a clean
+plant whose edge lies at position ``E`` a nibble samples one exactly when
+``P >= E``. A nibble passes a step on a strict majority of ones.
+
+The gate search does not go through the eye unit. Each stage steps
+``k = 0, 1, 2, ...`` and looks for the first step ``k`` at which the steps
+``k`` to ``k + H - 1`` all pass. That step is the nibble's edge in the stage.
+A stage ends after the step in which its last nibble finds its edge, or after
+its last step, and a nibble with no edge is a dead lane.
+
+1. The coarse stage writes coarse ``k`` with fine ``N/2`` at step ``k``, for
+   ``k`` from 0 to ``N - 1``. Its edge ``c1`` is the first coarse code whose
+   sample point ``c1*N + N/2`` lies at or past the DQS edge. An edge at step 0
+   means that the preamble was never seen, and the nibble is a dead lane.
+2. The coarse stage commits the pair (``c1``, ``N/2``) for every nibble with
+   an edge. That pair samples DQS, so a job that stops between the stages
+   leaves a matched pair, at most one cycle past the edge.
+3. The fine stage starts half a cycle ahead of that sample point, at
+   ``P0 = c1*N - N/2``, and step ``k`` writes position ``P0 + k`` for ``k``
+   from 0 to ``N + H - 1``. In codes, steps below ``N/2`` borrow from coarse
+   (coarse ``c1 - 1``, fine ``k + N/2``), and from ``N/2`` on the fine code
+   has wrapped and carried into coarse (coarse ``c1``, fine ``k - N/2``).
+4. The fine stage commits the pair of position ``P0 + k`` at its edge ``k``,
+   that is coarse ``(P0 + k) / N`` and fine ``(P0 + k) mod N``.
+
+On a clean plant the coarse stage brackets the edge,
+``c1*N - N/2 < E <= c1*N + N/2``, so the fine edge is ``k = E - P0`` (1 to
+``N``) and the committed pair is the edge itself: coarse ``E / N`` and fine
+``E mod N``. This holds for every ``E`` from ``N/2 + 1`` to
+``(N - H)*N + N/2``, wherever the edge lies against a coarse sample point or
+the fine wrap. The fine stage runs ``N + H`` steps because an edge at the far
+end of the bracket still needs ``H - 1`` passing steps behind it. Both stages
+start from their step 0 whatever pair was committed before, so a gate that
+is one cycle off ends at the cycle of the edge. For example, at ``N = 128``
+and ``H = 3`` an edge at ``E = 1000`` (coarse 7, fine 104) gives ``c1 = 8``
+(sample point 1,088), ``P0 = 960`` and fine edge ``k = 40``, so the pair
+(7, 104) is committed. The coarse stage stops after step 10 and the fine
+stage after step 42.
+
+A write-leveling step counts ``bursts*g`` once.
 
 For the 2D kinds, each Vref row's composite per-nibble interval goes into a row
 history and is folded as the row completes. The trained point is the center of
