@@ -197,3 +197,45 @@ Second review
        no new one rises until its PHY-master request has risen.
      - top-level ``upd_refused_long`` (a retrain's first slice is not delayed
        by the refused update requests), passes
+
+Code review findings
+--------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run, status
+   * - C1
+     - Hysteresis 3 and a DQS edge one code before the coarse sample point
+       that first sees it. The old fine window ended at that sample point, so
+       the nibble showed a single passing code and was fenced as a dead lane.
+       An edge one code past the sample point before it left a single failing
+       code and gave a whole-circle result. The coarse stage also swept every
+       coarse code.
+     - high
+     - The read gate has a linear edge search of its own. The coarse stage
+       stops once every nibble has H passing steps, and the fine stage starts
+       half a cycle ahead of the coarse sample point and runs ``N + H`` steps,
+       so every edge in the coarse bracket gets its H passing steps. The
+       committed pair is the edge itself, by the rule in the specification
+       (Eye search).
+     - top-level ``top_gate_offsets`` (edges at every offset around a coarse
+       point and the fine wrap, a gate one cycle off), planned
+   * - C2
+     - The acknowledge falls after a nibble's gate coarse commit has landed
+       and before its fine commit, or between write leveling's write DQS
+       commits and the write DQ walk. Live traffic resumes on a split pair.
+       A job failing between the gate stages left the coarse result with the
+       old fine code.
+     - high
+     - Pairs are committed one nibble at a time under a pair record in the
+       dirty record. A record still set after a lost window is replayed as
+       commits by the cleanup window, which rolls the pair forward. The
+       coarse stage commits a matched pair (its result with fine ``N/2``).
+     - top-level ``top_pair_split`` (window lost between the halves, the
+       plant's codes checked before traffic resumes), planned

@@ -15,6 +15,8 @@ ${COC_ROOT}/rtl/coc_seq_cmd.sv
 ${COC_ROOT}/rtl/coc_seq_ctx.sv
 ${COC_ROOT}/rtl/coc_seq_job.sv
 ${COC_ROOT}/rtl/coc_seq_order.sv
+${COC_ROOT}/rtl/coc_seq_gate.sv
+${COC_ROOT}/rtl/coc_seq_pair.sv
 ${COC_ROOT}/rtl/coc_seq_slice.sv
 ${COC_ROOT}/rtl/coc_seq_dly.sv
 ${COC_ROOT}/rtl/coc_seq_sweep.sv

@@ -416,6 +416,7 @@ package coc_pkg;
     ST_CLEAN_BEGIN,
     ST_CLEAN_SCAN,
     ST_CLEAN_CHECK,
+    ST_CLEAN_PAIR,
     ST_CLEAN_RUN,
     ST_PASS_BEGIN,
     ST_PASS_SCAN,
@@ -432,5 +433,18 @@ package coc_pkg;
     ST_DRAIN,
     ST_ABANDON
   } seq_state_e;
+
+  // Paired commit of one nibble (read gate coarse and fine, or write DQS and
+  // its write DQ), kept until every write of it has landed
+  localparam int unsigned PairLanes = 1 + BitsPerNibble;
+
+  typedef struct packed {
+    rank_id_t rank;
+    nibble_id_t nibble;
+    logic gate;
+    dly_field_e first_field;
+    logic [PairLanes-1:0] lanes;
+    code_t [PairLanes-1:0] code;
+  } seq_pair_t;
 
 endpackage

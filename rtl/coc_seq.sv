@@ -231,6 +231,7 @@ module coc_seq
   dly_op_e walk_op;
   dly_field_e walk_field;
   logic walk_follow;
+  logic walk_replay;
   logic walk_idle;
   logic walk_flush;
   logic empty_found;
@@ -252,7 +253,26 @@ module coc_seq
   logic sweep_walk_start;
   dly_op_e sweep_walk_op;
   logic sweep_walk_follow;
-  logic [CodeWidth-1:0] sweep_walk_code;
+  logic [CodeWidth:0] sweep_walk_code;
+
+  // Read-gate edge search
+  logic gate_clear;
+  logic gate_step;
+  logic [NumNibbles-1:0] gate_pass;
+  logic [2:0] gate_hysteresis;
+  logic [NumNibbles-1:0] gate_found;
+  logic [NumNibbles-1:0][CodeWidth:0] gate_edge;
+  logic gate_all_found;
+
+  // Pair record
+  logic pair_set;
+  seq_pair_t pair_new;
+  logic pair_rearm;
+  logic pair_issued;
+  logic writes_idle;
+  logic pair_valid;
+  seq_pair_t pair_record;
+  logic [NumSubch-1:0] pair_dirty;
   logic burst_valid;
   step_entry_t burst_entry;
   logic [ColumnWidth-1:0] burst_column;
@@ -299,11 +319,12 @@ module coc_seq
     .fit_ok_o           (fit_ok),
     .ctx_save_o         (ctx_save),
     .ctx_active_i       (ctx_active),
-    .ctx_dirty_i        (ctx_rec_all || ctx_rec_swept || ctx_rec_mode),
+    .ctx_dirty_i        (ctx_rec_all || ctx_rec_swept || ctx_rec_mode || pair_valid),
     .rec_all_i          (rec_all),
     .rec_swept_i        (rec_swept),
     .rec_field_i        (rec_field),
     .rec_mode_i         (rec_mode),
+    .pair_valid_i       (pair_valid),
     .step_i             (step),
     .end_job_done_i     (end_job_done),
     .end_fail_i         (end_fail),
@@ -337,6 +358,7 @@ module coc_seq
     .walk_op_o          (walk_op),
     .walk_field_o       (walk_field),
     .walk_follow_o      (walk_follow),
+    .walk_replay_o      (walk_replay),
     .walk_flush_o       (walk_flush),
     .walk_idle_i        (walk_idle),
     .sweep_start_o      (sweep_start),
@@ -493,6 +515,7 @@ module coc_seq
     .job_failed_i  (ctx_save && state == ST_DRAIN && end_fail),
     .err_i         (end_err),
     .fenced_i      (fenced_i),
+    .pair_dirty_i  (pair_dirty),
     .dirty_o       (dirty_o),
     .status_o      (status_o)
   );
@@ -600,11 +623,20 @@ module coc_seq
     .walk_field_i     (walk_field),
     .walk_code_i      (sweep_walk_code),
     .walk_follow_i    (walk_follow),
+    .walk_replay_i    (walk_replay),
     .walk_idle_o      (walk_idle),
     .empty_found_o    (empty_found),
     .empty_dead_o     (empty_dead),
     .empty_nibble_o   (empty_nibble),
     .empty_bit_o      (empty_bit),
+    .gate_found_i     (gate_found),
+    .gate_edge_i      (gate_edge),
+    .pair_set_o       (pair_set),
+    .pair_o           (pair_new),
+    .pair_rearm_o     (pair_rearm),
+    .pair_issued_o    (pair_issued),
+    .writes_idle_o    (writes_idle),
+    .pair_i           (pair_record),
     .dly_valid_o      (dly_valid_o),
     .dly_req_o        (dly_req_o),
     .dly_ready_i      (dly_ready_i),
@@ -662,7 +694,47 @@ module coc_seq
     .eye_cmd_o       (eye_cmd_o),
     .eye_pass_o      (eye_pass_o),
     .eye_ready_i     (eye_ready_i),
-    .eye_done_i      (eye_done_i)
+    .eye_done_i      (eye_done_i),
+    .gate_clear_o    (gate_clear),
+    .gate_step_o     (gate_step),
+    .gate_pass_o     (gate_pass),
+    .hysteresis_o    (gate_hysteresis),
+    .gate_all_found_i(gate_all_found)
+  );
+
+  coc_seq_gate #(
+    .NumSubch  (NumSubch),
+    .NumNibbles(NumNibbles),
+    .CodeWidth (CodeWidth)
+  ) u_gate (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .owner_i     (owner),
+    .hysteresis_i(gate_hysteresis),
+    .clear_i     (gate_clear),
+    .step_valid_i(gate_step),
+    .step_i      (sweep_code),
+    .pass_i      (gate_pass),
+    .found_o     (gate_found),
+    .edge_o      (gate_edge),
+    .all_found_o (gate_all_found)
+  );
+
+  coc_seq_pair #(
+    .NumSubch(NumSubch)
+  ) u_pair (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .owner_i      (owner),
+    .set_i        (pair_set),
+    .pair_i       (pair_new),
+    .rearm_i      (pair_rearm),
+    .issued_i     (pair_issued),
+    .drop_i       (dly_drop_i),
+    .writes_idle_i(writes_idle),
+    .valid_o      (pair_valid),
+    .pair_o       (pair_record),
+    .dirty_o      (pair_dirty)
   );
 
   // Assertions

@@ -69,6 +69,7 @@ module coc_seq_ctx
   input  logic job_failed_i,
   input  err_info_t err_i,
   input  logic [NumSubch-1:0] fenced_i,
+  input  logic [NumSubch-1:0] pair_dirty_i,
 
   output logic [NumSubch-1:0] dirty_o,
   output seq_status_t [NumSubch-1:0] status_o
@@ -201,7 +202,7 @@ module coc_seq_ctx
 
   always_comb begin
     for (int s = 0; s < NumSubch; s++) begin
-      dirty_o[s] = rec_all_q[s] || rec_swept_q[s] || rec_mode_q[s] ||
+      dirty_o[s] = rec_all_q[s] || rec_swept_q[s] || rec_mode_q[s] || pair_dirty_i[s] ||
                    (slice_active_i && owner_i == subch_id_t'(s) && slice_dirty_i);
       status_o[s].dirty = dirty_o[s];
       status_o[s].trained = trained_q[s];

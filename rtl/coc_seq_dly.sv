@@ -5,7 +5,9 @@
 // restores from the shadow. Shadow reads at a pass start give the committed
 // flags for restores, the tracking change of the DQS codes since the pass
 // began, which offsets sweeps and commits of a DQS field, and the codes that
-// the gate pair and the write DQ follow-up are computed from.
+// the gate pair and the write DQ follow-up are computed from. Paired commits
+// (gate coarse and fine, write DQS and its write DQ) go one nibble at a time
+// under a pair record, which a cleanup replays.
 
 `include "coc_assert.svh"
 
@@ -57,13 +59,26 @@ module coc_seq_dly
   input  logic walk_start_i,
   input  dly_op_e walk_op_i,
   input  dly_field_e walk_field_i,
-  input  logic [CodeWidth-1:0] walk_code_i,
+  input  logic [CodeWidth:0] walk_code_i,
   input  logic walk_follow_i,
+  input  logic walk_replay_i,
   output logic walk_idle_o,
   output logic empty_found_o,
   output logic empty_dead_o,
   output nibble_id_t empty_nibble_o,
   output bit_id_t empty_bit_o,
+
+  // Gate edges of the owner
+  input  logic [NumNibbles-1:0] gate_found_i,
+  input  logic [NumNibbles-1:0][CodeWidth:0] gate_edge_i,
+
+  // Pair record of the owner
+  output logic pair_set_o,
+  output seq_pair_t pair_o,
+  output logic pair_rearm_o,
+  output logic pair_issued_o,
+  output logic writes_idle_o,
+  input  seq_pair_t pair_i,
 
   // Sequencer source of coc_dly
   output logic dly_valid_o,
@@ -76,13 +91,15 @@ module coc_seq_dly
   localparam int unsigned NumBits = BitsPerNibble * NumNibbles;
   localparam int unsigned OutstandingWidth = $clog2(NumBits + 4) + 1;
   localparam int unsigned LastNibbleValue = NumNibbles - 1;
-  localparam bit_id_t LastBit = bit_id_t'(BitsPerNibble - 1);
   localparam int unsigned ShadowCountWidth = $clog2(NumNibbles + 1);
   localparam int unsigned NibbleIndexWidth = (NumNibbles > 1) ? $clog2(NumNibbles) : 1;
+  localparam int unsigned LaneWidth = 3;
+  localparam logic [CodeWidth:0] HalfCycle = (CodeWidth + 1)'(1) << (CodeWidth - 1);
 
   typedef logic [NibbleIndexWidth-1:0] nibble_index_t;
 
   typedef logic [CodeWidth-1:0] code_short_t;
+  typedef logic [LaneWidth-1:0] lane_t;
 
   function automatic logic field_per_bit(dly_field_e field);
     field_per_bit = (field == DLY_RD_DQ) || (field == DLY_WR_DQ);
@@ -122,9 +139,10 @@ module coc_seq_dly
   logic walk_per_bit_q;
   logic walk_pair_q;
   logic walk_follow_q;
-  code_short_t walk_code_q;
+  logic walk_replay_q;
+  logic [CodeWidth:0] walk_code_q;
   nibble_index_t walk_nibble_q;
-  bit_id_t walk_bit_q;
+  lane_t walk_lane_q;
   logic out_valid_q;
   dly_req_t out_req_q;
   logic [OutstandingWidth-1:0] outstanding_q;
@@ -141,17 +159,23 @@ module coc_seq_dly
   logic walk_skip;
   logic walk_issue;
   logic walk_last;
-  logic walk_multi;
-  logic pair_lane;
+  logic walk_paced;
+  logic walk_final_nibble;
+  logic pace_wait;
+  logic gate_ok;
   bit_id_t lane;
-  bit_id_t last_lane;
+  lane_t last_lane;
   dly_field_e lane_field;
   dly_op_e lane_op;
   code_short_t offset;
   code_short_t walk_code;
-  code_short_t pair_code;
-  code_short_t follow_code;
   code_short_t nibble_center;
+  logic [CodeWidth:0] gate_step;
+  logic [CodeWidth:0] gate_position;
+  code_short_t gate_coarse;
+  code_short_t gate_fine;
+  code_short_t [PairLanes-1:0] lane_code;
+  logic [PairLanes-1:0] lane_live;
 
   assign result_nibble = nibble_index_t'(result_i.nibble);
   assign commit_nibble = nibble_index_t'(out_req_q.write.nibble);
@@ -266,68 +290,104 @@ module coc_seq_dly
   end
 
   // Walk step. A nibble takes four writes for a per-bit field, two for a gate
-  // field (the swept one, then its partner) and one otherwise.
+  // field (the swept one, then its partner), five for a write DQS commit with
+  // its write DQ, and one otherwise. A replay writes the recorded pair only.
   assign xfer = dly_valid_o && dly_ready_i;
   assign slot_free = !out_valid_q || xfer;
-  assign lane = walk_per_bit_q ? walk_bit_q : '0;
-  assign walk_multi = walk_per_bit_q || walk_pair_q;
-  assign last_lane = walk_per_bit_q ? LastBit : bit_id_t'(walk_pair_q);
-  assign pair_lane = walk_pair_q && (walk_bit_q != '0);
-  assign walk_stall = (walk_op_q == DLY_OP_COMMIT) && !got_q[walk_nibble_q];
+  assign walk_final_nibble = walk_replay_q || walk_nibble_q == nibble_index_t'(LastNibbleValue);
+  assign walk_paced = walk_replay_q || (walk_op_q == DLY_OP_COMMIT && (walk_pair_q || walk_follow_q));
   assign nibble_center = center_q[walk_nibble_q][0];
 
-  // The partner of a coarse sweep is put back, so that the fine code never
-  // stays a scratch code behind a committed coarse code
   always_comb begin
+    last_lane = '0;
+    if (walk_per_bit_q) begin
+      last_lane = lane_t'(BitsPerNibble - 1);
+    end else if (walk_replay_q) begin
+      last_lane = pair_i.gate ? lane_t'(1) : lane_t'(BitsPerNibble);
+    end else if (walk_follow_q) begin
+      last_lane = lane_t'(BitsPerNibble);
+    end else if (walk_pair_q) begin
+      last_lane = lane_t'(1);
+    end
+  end
+
+  // A paired nibble starts only when the writes before it have landed
+  assign pace_wait = walk_paced && (walk_lane_q == '0) && (out_valid_q || outstanding_q != '0);
+  assign walk_stall = pace_wait || (walk_op_q == DLY_OP_COMMIT && !walk_replay_q && !walk_pair_q &&
+                                    !got_q[walk_nibble_q]);
+
+  // Gate pair codes. The coarse stage writes coarse k with fine N/2. The fine
+  // stage writes position c1*N - N/2 + k, so the fine code is k + N/2 and the
+  // coarse code borrows one below N/2 and carries back past the fine wrap.
+  assign gate_step = (walk_op_q == DLY_OP_COMMIT) ? gate_edge_i[walk_nibble_q] : walk_code_q;
+  assign gate_position = gate_step + HalfCycle;
+  assign gate_ok = gate_found_i[walk_nibble_q] &&
+                   !(walk_field_q == DLY_GATE_COARSE && gate_edge_i[walk_nibble_q] == '0);
+
+  always_comb begin
+    if (walk_field_q == DLY_GATE_FINE) begin
+      gate_coarse = coarse_q[walk_nibble_q] - code_short_t'(1) +
+                    code_short_t'(gate_position[CodeWidth]);
+      gate_fine = gate_position[CodeWidth-1:0];
+    end else begin
+      gate_coarse = gate_step[CodeWidth-1:0];
+      gate_fine   = HalfCycle[CodeWidth-1:0];
+    end
+  end
+
+  // Write DQ follows write DQS by the same move
+  always_comb begin
+    lane_code[0] = nibble_center + offset_wr_q[walk_nibble_q];
+    for (int b = 0; b < BitsPerNibble; b++) begin
+      lane_code[b+1] = wr_dq_q[walk_nibble_q][b] + nibble_center + offset_wr_q[walk_nibble_q] -
+                       wr_dqs_q[walk_nibble_q];
+    end
+    lane_live = {{BitsPerNibble{follow_ok_q[walk_nibble_q]}}, 1'b1};
+    if (walk_pair_q) begin
+      lane_code = '0;
+      lane_code[0] = (walk_field_q == DLY_GATE_COARSE) ? gate_coarse : gate_fine;
+      lane_code[1] = (walk_field_q == DLY_GATE_COARSE) ? gate_fine : gate_coarse;
+      lane_live = PairLanes'(2'b11);
+    end
+  end
+
+  // Field, bit and operation of the lane
+  always_comb begin
+    lane = walk_per_bit_q ? bit_id_t'(walk_lane_q) : '0;
     lane_field = walk_field_q;
     lane_op = walk_op_q;
-    if (pair_lane) begin
-      lane_field = (walk_field_q == DLY_GATE_COARSE) ? DLY_GATE_FINE : DLY_GATE_COARSE;
-      if (walk_op_q == DLY_OP_COMMIT && walk_field_q == DLY_GATE_COARSE) begin
-        lane_op = DLY_OP_RESTORE;
+    if (walk_lane_q != '0) begin
+      if ((walk_replay_q && !pair_i.gate) || walk_follow_q) begin
+        lane_field = DLY_WR_DQ;
+        lane = bit_id_t'(walk_lane_q - 1'b1);
+      end else if (walk_replay_q || walk_pair_q) begin
+        lane_field = (walk_field_q == DLY_GATE_COARSE) ? DLY_GATE_FINE : DLY_GATE_COARSE;
       end
     end
   end
 
   always_comb begin
-    unique case (lane_op)
-      DLY_OP_COMMIT: begin
-        if (walk_follow_q) begin
-          walk_skip = empty_q[walk_nibble_q][0] || !follow_ok_q[walk_nibble_q];
-        end else begin
-          walk_skip = empty_q[walk_nibble_q][lane];
+    if (walk_replay_q) begin
+      walk_skip = !pair_i.lanes[walk_lane_q];
+    end else begin
+      unique case (lane_op)
+        DLY_OP_COMMIT: begin
+          if (walk_pair_q) begin
+            walk_skip = !gate_ok;
+          end else if (walk_follow_q) begin
+            walk_skip = empty_q[walk_nibble_q][0] || !lane_live[walk_lane_q];
+          end else begin
+            walk_skip = empty_q[walk_nibble_q][lane];
+          end
         end
-      end
-      DLY_OP_RESTORE: walk_skip = !committed_q[walk_nibble_q][lane_field];
-      default: walk_skip = 1'b0;
-    endcase
+        DLY_OP_RESTORE: walk_skip = !committed_q[walk_nibble_q][lane_field];
+        default: walk_skip = 1'b0;
+      endcase
+    end
   end
 
   assign walk_issue = walk_active_q && slot_free && !walk_stall;
-  assign walk_last  = (int'(walk_nibble_q) == LastNibbleValue) && (walk_bit_q == last_lane);
-
-  // The coarse search samples at fine code N/2. Fine codes in the upper half
-  // of the circle then sample one coarse cycle earlier, so the fine window
-  // runs from half a cycle before the coarse result to half a cycle after it.
-  always_comb begin
-    unique case (walk_op_q)
-      DLY_OP_SCRATCH: begin
-        if (walk_field_q == DLY_GATE_FINE) begin
-          pair_code = coarse_q[walk_nibble_q] - code_short_t'(walk_code_q[CodeWidth-1]);
-        end else begin
-          pair_code = code_short_t'(1) << (CodeWidth - 1);
-        end
-      end
-      DLY_OP_COMMIT: begin
-        pair_code = coarse_q[walk_nibble_q] - code_short_t'(nibble_center[CodeWidth-1]);
-      end
-      default: pair_code = '0;
-    endcase
-  end
-
-  // Write DQ follows write DQS by the same move
-  assign follow_code = wr_dq_q[walk_nibble_q][walk_bit_q] + nibble_center +
-                       offset_wr_q[walk_nibble_q] - wr_dqs_q[walk_nibble_q];
+  assign walk_last  = walk_final_nibble && (walk_lane_q == last_lane);
 
   always_comb begin
     unique case (walk_field_q)
@@ -335,18 +395,36 @@ module coc_seq_dly
       DLY_WR_DQS: offset = offset_wr_q[walk_nibble_q];
       default: offset = '0;
     endcase
-    if (walk_follow_q) begin
-      walk_code = follow_code;
-    end else if (pair_lane) begin
-      walk_code = pair_code;
+    if (walk_replay_q) begin
+      walk_code = code_short_t'(pair_i.code[walk_lane_q]);
+    end else if (walk_pair_q || walk_follow_q) begin
+      walk_code = lane_code[walk_lane_q];
     end else begin
       unique case (walk_op_q)
-        DLY_OP_SCRATCH: walk_code = walk_code_q + offset;
+        DLY_OP_SCRATCH: walk_code = walk_code_q[CodeWidth-1:0] + offset;
         DLY_OP_COMMIT: walk_code = center_q[walk_nibble_q][lane] + offset;
         default: walk_code = '0;
       endcase
     end
   end
+
+  // Pair record of a paired nibble, set with its first write
+  always_comb begin
+    pair_o = '0;
+    pair_o.rank = rank_i;
+    pair_o.nibble = nibble_id_t'(walk_nibble_q);
+    pair_o.gate = walk_pair_q;
+    pair_o.first_field = walk_field_q;
+    pair_o.lanes = lane_live;
+    for (int l = 0; l < PairLanes; l++) begin
+      pair_o.code[l] = code_t'(lane_code[l]);
+    end
+  end
+
+  assign pair_set_o = walk_issue && walk_paced && !walk_replay_q && walk_lane_q == '0 && !walk_skip;
+  assign pair_rearm_o = walk_start_i && walk_replay_i;
+  assign pair_issued_o = walk_issue && walk_paced && walk_lane_q == last_lane;
+  assign writes_idle_o = !out_valid_q && (outstanding_q == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -356,9 +434,10 @@ module coc_seq_dly
       walk_per_bit_q <= 1'b0;
       walk_pair_q <= 1'b0;
       walk_follow_q <= 1'b0;
+      walk_replay_q <= 1'b0;
       walk_code_q <= '0;
       walk_nibble_q <= '0;
-      walk_bit_q <= '0;
+      walk_lane_q <= '0;
       out_valid_q <= 1'b0;
       out_req_q <= '0;
       empty_found_q <= 1'b0;
@@ -370,15 +449,16 @@ module coc_seq_dly
       out_valid_q   <= 1'b0;
     end else if (walk_start_i) begin
       walk_active_q <= 1'b1;
-      walk_op_q <= walk_op_i;
-      walk_field_q <= walk_follow_i ? DLY_WR_DQ : walk_field_i;
-      walk_per_bit_q <= walk_follow_i || field_per_bit(walk_field_i);
-      walk_pair_q <= !walk_follow_i && field_gate(walk_field_i);
-      walk_follow_q <= walk_follow_i;
+      walk_op_q <= walk_replay_i ? DLY_OP_COMMIT : walk_op_i;
+      walk_field_q <= walk_replay_i ? pair_i.first_field : walk_field_i;
+      walk_per_bit_q <= !walk_replay_i && field_per_bit(walk_field_i);
+      walk_pair_q <= !walk_replay_i && field_gate(walk_field_i);
+      walk_follow_q <= !walk_replay_i && walk_follow_i;
+      walk_replay_q <= walk_replay_i;
       walk_code_q <= walk_code_i;
-      walk_nibble_q <= '0;
-      walk_bit_q <= '0;
-      if (walk_op_i == DLY_OP_COMMIT && !walk_follow_i) begin
+      walk_nibble_q <= walk_replay_i ? nibble_index_t'(pair_i.nibble) : '0;
+      walk_lane_q <= '0;
+      if (walk_op_i == DLY_OP_COMMIT && !walk_replay_i) begin
         empty_found_q <= 1'b0;
       end
     end else begin
@@ -390,13 +470,13 @@ module coc_seq_dly
           out_valid_q <= 1'b1;
           out_req_q.op <= lane_op;
           out_req_q.write.subch <= owner_i;
-          out_req_q.write.rank <= rank_i;
+          out_req_q.write.rank <= walk_replay_q ? pair_i.rank : rank_i;
           out_req_q.write.nibble <= nibble_id_t'(walk_nibble_q);
           out_req_q.write.bit_sel <= lane;
           out_req_q.write.field <= lane_field;
           out_req_q.write.code <= code_t'(walk_code);
-        end else if (lane_op == DLY_OP_COMMIT && !walk_follow_q && !pair_lane &&
-                     !empty_found_q) begin
+        end else if (lane_op == DLY_OP_COMMIT && !walk_replay_q && !empty_found_q &&
+                     (walk_per_bit_q || walk_lane_q == '0)) begin
           empty_found_q <= 1'b1;
           empty_dead_q <= !walk_per_bit_q || (&empty_q[walk_nibble_q]);
           empty_nibble_q <= walk_nibble_q;
@@ -404,10 +484,10 @@ module coc_seq_dly
         end
         if (walk_last) begin
           walk_active_q <= 1'b0;
-        end else if (walk_multi && walk_bit_q != last_lane) begin
-          walk_bit_q <= walk_bit_q + 1'b1;
+        end else if (walk_lane_q != last_lane) begin
+          walk_lane_q <= walk_lane_q + 1'b1;
         end else begin
-          walk_bit_q <= '0;
+          walk_lane_q   <= '0;
           walk_nibble_q <= walk_nibble_q + 1'b1;
         end
       end
@@ -443,7 +523,11 @@ module coc_seq_dly
   `COC_ASSERT(result_once_a, result_valid_i |-> !got_q[result_nibble])
   `COC_ASSERT(result_in_range_a, result_valid_i |-> int'(result_i.nibble) < NumNibbles)
   `COC_ASSERT(follow_commit_a, walk_start_i && walk_follow_i |-> walk_op_i == DLY_OP_COMMIT)
-  `COC_ASSERT(lane_range_a, walk_active_q |-> walk_bit_q <= last_lane)
+  `COC_ASSERT(lane_range_a, walk_active_q |-> walk_lane_q <= last_lane)
+  `COC_ASSERT(pair_one_nibble_a, pair_set_o |-> writes_idle_o)
+  `COC_ASSERT(
+      gate_edge_range_a,
+      walk_active_q && walk_pair_q && walk_op_q == DLY_OP_COMMIT && gate_ok |-> gate_edge_i[walk_nibble_q] <= (CodeWidth + 1)'((1 << CodeWidth) + 7))
   `COC_ASSERT_KNOWN(dly_valid_known_a, dly_valid_o)
   `COC_ASSERT_KNOWN(dly_req_known_a, dly_valid_o ? dly_req_o : '0)
   `COC_ASSERT_KNOWN(shadow_req_known_a, shadow_rd_req_o)

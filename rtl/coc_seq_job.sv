@@ -308,7 +308,7 @@ module coc_seq_job
 
   // Assertions
   `COC_ASSERT(fail_ends_job_a, end_fail_q |-> !active_q)
-  `COC_ASSERT(sweep_code_range_a, sweep_q |-> code_q <= (CodeWidth + 1)'(1 << CodeWidth))
+  `COC_ASSERT(sweep_code_range_a, sweep_q |-> code_q <= (CodeWidth + 1)'((1 << CodeWidth) + 7))
   `COC_ASSERT_KNOWN(record_known_a, {rec_all_q, rec_swept_q, rec_mode_q})
 
 endmodule

@@ -56,6 +56,7 @@ module coc_seq_slice
   input  logic rec_swept_i,
   input  dly_field_e rec_field_i,
   input  logic rec_mode_i,
+  input  logic pair_valid_i,
   input  logic [IndexWidth-1:0] step_i,
   input  logic end_job_done_i,
   input  logic end_fail_i,
@@ -97,6 +98,7 @@ module coc_seq_slice
   output dly_op_e walk_op_o,
   output dly_field_e walk_field_o,
   output logic walk_follow_o,
+  output logic walk_replay_o,
   output logic walk_flush_o,
   input  logic walk_idle_i,
 
@@ -129,6 +131,8 @@ module coc_seq_slice
   localparam logic [IndexWidth-1:0] TableEnd = IndexWidth'(StepsPerKind);
   localparam logic [CostWidth-1:0] PerBitWrites = CostWidth'(NumBits);
   localparam logic [CostWidth-1:0] PerNibbleWrites = CostWidth'(NumNibbles);
+  // A pair replay is at most five writes at half the port, then their landing
+  localparam logic [CostWidth-1:0] PairReplayCost = CostWidth'(2 * PairLanes + 8);
 
   function automatic logic [CostWidth-1:0] writeback_cost(logic swept, dly_field_e field);
     if (!swept) begin
@@ -187,6 +191,7 @@ module coc_seq_slice
   dly_op_e walk_op;
   dly_field_e walk_field;
   logic walk_follow;
+  logic walk_replay;
   logic entry_pop;
   logic ctx_save;
   // verilator lint_off UNUSEDSIGNAL
@@ -227,6 +232,7 @@ module coc_seq_slice
     walk_op = DLY_OP_RESTORE;
     walk_field = rec_field_i;
     walk_follow = 1'b0;
+    walk_replay = 1'b0;
     entry_pop = exec_pop;
     ctx_save = 1'b0;
 
@@ -260,14 +266,29 @@ module coc_seq_slice
         end
       end
       ST_CLEAN_CHECK: begin
-        if (fit_ok) begin
+        if (!fit_ok) begin
+          state_d = ST_DRAIN;
+        end else if (pair_valid_i) begin
+          walk_start = 1'b1;
+          walk_replay = 1'b1;
+          state_d = ST_CLEAN_PAIR;
+        end else begin
           walk_start = rec_swept_i;
           fetch_start = 1'b1;
           fetch_first = epi_start_i;
           fetch_end = (rec_mode_i || rec_all_i) ? epi_end_i : epi_start_i;
           state_d = ST_CLEAN_RUN;
-        end else begin
-          state_d = ST_DRAIN;
+        end
+      end
+
+      // A split pair is rolled forward before the swept field is restored
+      ST_CLEAN_PAIR: begin
+        if (walk_idle_i) begin
+          walk_start = rec_swept_i;
+          fetch_start = 1'b1;
+          fetch_first = epi_start_i;
+          fetch_end = (rec_mode_i || rec_all_i) ? epi_end_i : epi_start_i;
+          state_d = ST_CLEAN_RUN;
         end
       end
       ST_CLEAN_RUN: begin
@@ -411,6 +432,7 @@ module coc_seq_slice
       fetch_start = 1'b0;
       sweep_start = 1'b0;
       walk_start = 1'b0;
+      walk_replay = 1'b0;
       ctx_save = 1'b0;
     end
   end
@@ -475,7 +497,8 @@ module coc_seq_slice
       unique case (state_q)
         ST_CLEAN_SCAN: begin
           need_q <= (CostWidth + 1)'((rec_mode_i || rec_all_i) ? epi_cost_i : '0) +
-                    (CostWidth + 1)'(writeback_cost(rec_swept_i, rec_field_i) + EndMargin);
+                    (CostWidth + 1)'(writeback_cost(rec_swept_i, rec_field_i) + EndMargin) +
+              (CostWidth + 1)'(pair_valid_i ? PairReplayCost : '0);
         end
         ST_PASS_SCAN: begin
           need_q <= (CostWidth + 1)'(pro_cost_i) + (CostWidth + 1)'(epi_cost_i + EndMargin);
@@ -559,6 +582,7 @@ module coc_seq_slice
   assign walk_op_o = walk_op;
   assign walk_field_o = walk_field;
   assign walk_follow_o = walk_follow;
+  assign walk_replay_o = walk_replay;
 
   // Assertions
   `COC_ASSERT_INIT(subch_range_a, NumSubch >= 1 && NumSubch <= MaxSubch)

@@ -5,8 +5,10 @@
 // centers. Before each step and before the commit group it checks that the
 // work, the slice-end write-back and the epilogue still fit in the slice, and
 // yields otherwise. The eye command of a step is handed over while the next
-// step's scratch writes already run. Write leveling samples on WR commands
-// only, and its write DQS commits are followed by the nibble's write DQ.
+// step's scratch writes already run. A read-gate stage goes to the gate search
+// instead of the eye and stops once every nibble has its edge. Write leveling
+// samples on WR commands only, and each write DQS commit is followed by the
+// nibble's write DQ.
 
 `include "coc_assert.svh"
 
@@ -55,7 +57,7 @@ module coc_seq_sweep
   output logic walk_start_o,
   output dly_op_e walk_op_o,
   output logic walk_follow_o,
-  output logic [CodeWidth-1:0] walk_code_o,
+  output logic [CodeWidth:0] walk_code_o,
   input  logic walk_idle_i,
   input  logic empty_found_i,
   input  logic empty_dead_i,
@@ -80,7 +82,14 @@ module coc_seq_sweep
   output eye_cmd_t eye_cmd_o,
   output logic [NumBits-1:0] eye_pass_o,
   input  logic eye_ready_i,
-  input  logic eye_done_i
+  input  logic eye_done_i,
+
+  // Read-gate edge search
+  output logic gate_clear_o,
+  output logic gate_step_o,
+  output logic [NumNibbles-1:0] gate_pass_o,
+  output logic [2:0] hysteresis_o,
+  input  logic gate_all_found_i
 );
 
   localparam logic [CodeWidth:0] CodeSpan = (CodeWidth + 1)'(1) << CodeWidth;
@@ -91,6 +100,9 @@ module coc_seq_sweep
   localparam int unsigned BurstCyclesWidth = 17;
   localparam logic [ColumnWidth-1:0] BurstColumns = ColumnWidth'(16);
   localparam logic [ColumnWidth-1:0] ColumnWrap = ColumnWidth'(1024);
+  // Cycles per nibble of a paired commit, for the writes of the nibble to
+  // complete before the next nibble starts
+  localparam logic [CostWidth-1:0] PairWait = CostWidth'(8);
 
   typedef enum logic [3:0] {
     SW_IDLE,
@@ -103,8 +115,7 @@ module coc_seq_sweep
     SW_BURST,
     SW_RESULT,
     SW_FINISH_CHECK,
-    SW_COMMIT,
-    SW_FOLLOW
+    SW_COMMIT
   } sweep_state_e;
 
   sweep_state_e state_q, state_d;
@@ -138,6 +149,9 @@ module coc_seq_sweep
   logic gate_pair;
   logic write_only;
   logic follow;
+  logic paced;
+  logic [CodeWidth:0] sweep_end;
+  logic stage_done;
   logic [7:0] burst_gap;
   logic fit_step;
   logic fit_commit;
@@ -155,12 +169,24 @@ module coc_seq_sweep
   // are WR only, and a write DQS commit moves the nibble's write DQ with it
   assign write_only = (source_i == CMP_SRC_WLFB);
   assign follow = write_only && (sweep_q.field == DLY_WR_DQS);
-  assign burst_gap = (sweep_q.burst_gap == '0) ? 8'd1 : sweep_q.burst_gap;
+  assign paced = gate_pair || follow;
+
+  // The fine gate stage runs H steps past the code range, so that an edge at
+  // the end of its bracket still gets its H passing steps
+  always_comb begin
+    sweep_end = CodeSpan;
+    if (sweep_q.field == DLY_GATE_FINE) begin
+      sweep_end = CodeSpan + (CodeWidth + 1)'(hysteresis_o);
+    end
+  end
+
+  assign stage_done = (code_q == sweep_end) || (gate_pair && code_q != '0 && gate_all_found_i);
+  assign burst_gap  = (sweep_q.burst_gap == '0) ? 8'd1 : sweep_q.burst_gap;
 
   // Fit checks from registered needs
-  assign used_wide = {1'b0, used_i};
+  assign used_wide  = {1'b0, used_i};
   assign limit_wide = {1'b0, limit_i};
-  assign fit_step = (used_wide + step_need_q) <= limit_wide;
+  assign fit_step   = (used_wide + step_need_q) <= limit_wide;
   assign fit_commit = (used_wide + commit_need_q) <= limit_wide;
 
   // Step costs, once per sweep entry
@@ -174,7 +200,8 @@ module coc_seq_sweep
       SW_COST_STEP: begin
         step_cost_q <= (writes_q << 1) + CostWidth'(sweep_q.settle) + CostWidth'(burst_cycles_q) +
                        CostWidth'(data_timeout_i) + StepFixed;
-        commit_cost_q <= (writes_q << 1) + (follow ? PerBitWrites << 1 : '0) + StepFixed;
+        commit_cost_q <= (writes_q << 1) + (follow ? PerBitWrites << 1 : '0) + StepFixed +
+                         (paced ? PerNibbleWrites * PairWait : '0);
       end
       SW_COST_NEED: begin
         step_need_q <= (CostWidth + 1)'(step_cost_q) + (CostWidth + 1)'(writes_q << 1) +
@@ -204,6 +231,8 @@ module coc_seq_sweep
     eye_load_start = 1'b0;
     eye_load_code = 1'b0;
     eye_load_finish = 1'b0;
+    gate_clear_o = 1'b0;
+    gate_step_o = 1'b0;
     done_o = 1'b0;
     yield_o = 1'b0;
     fail_o = 1'b0;
@@ -222,12 +251,13 @@ module coc_seq_sweep
 
       // Code step, with a start marker to the eye ahead of code zero
       SW_CHECK: begin
-        if (code_q == CodeSpan) begin
+        if (stage_done) begin
           state_d = SW_FINISH_CHECK;
         end else if (fit_step) begin
           if (code_q == '0) begin
             if (eye_slot) begin
-              eye_load_start = 1'b1;
+              eye_load_start = !gate_pair;
+              gate_clear_o = gate_pair;
               walk_start_o = 1'b1;
               state_d = SW_WRITE;
             end
@@ -285,7 +315,8 @@ module coc_seq_sweep
           fail_cause_o = ERR_DATA_TIMEOUT;
           state_d = SW_IDLE;
         end else if (cmp_done_q && eye_slot) begin
-          eye_load_code = 1'b1;
+          eye_load_code = !gate_pair;
+          gate_step_o = gate_pair;
           code_d = code_q + 1'b1;
           state_d = SW_CHECK;
         end
@@ -295,10 +326,11 @@ module coc_seq_sweep
       SW_FINISH_CHECK: begin
         if (!eye_valid_q) begin
           if (fit_commit) begin
-            eye_load_finish = 1'b1;
+            eye_load_finish = !gate_pair;
             result_clear_o = 1'b1;
             walk_start_o = 1'b1;
             walk_op_o = DLY_OP_COMMIT;
+            walk_follow_o = follow;
             state_d = SW_COMMIT;
           end else begin
             yield_o = 1'b1;
@@ -308,26 +340,7 @@ module coc_seq_sweep
       end
       SW_COMMIT: begin
         walk_op_o = DLY_OP_COMMIT;
-        if (eye_done_q && !eye_valid_q && walk_idle_i) begin
-          if (follow) begin
-            walk_start_o = 1'b1;
-            walk_follow_o = 1'b1;
-            state_d = SW_FOLLOW;
-          end else begin
-            code_d  = '0;
-            state_d = SW_IDLE;
-            if (empty_found_i) begin
-              fail_o = 1'b1;
-              fail_cause_o = empty_dead_i ? ERR_DEAD_LANE : ERR_EMPTY_EYE;
-            end else begin
-              done_o = 1'b1;
-            end
-          end
-        end
-      end
-      SW_FOLLOW: begin
-        walk_op_o = DLY_OP_COMMIT;
-        if (walk_idle_i) begin
+        if ((eye_done_q || gate_pair) && !eye_valid_q && walk_idle_i) begin
           code_d  = '0;
           state_d = SW_IDLE;
           if (empty_found_i) begin
@@ -355,7 +368,7 @@ module coc_seq_sweep
       done_o = 1'b0;
       yield_o = 1'b0;
       fail_o = 1'b0;
-      code_d = (state_q inside {SW_COMMIT, SW_FOLLOW}) ? '0 : code_q;
+      code_d = (state_q == SW_COMMIT) ? '0 : code_q;
     end
   end
 
@@ -491,14 +504,23 @@ module coc_seq_sweep
   assign eye_idle_o = !eye_valid_q && !finish_open_q;
   assign field_o = sweep_q.field;
   assign code_o = code_q;
-  assign walk_code_o = code_q[CodeWidth-1:0];
-  assign result_capture_o = (state_q inside {SW_COMMIT, SW_FOLLOW}) || finish_open_q;
+  assign walk_code_o = code_q;
+  assign result_capture_o = (state_q == SW_COMMIT) || finish_open_q;
+
+  // Gate steps pass per nibble
+  always_comb begin
+    for (int n = 0; n < NumNibbles; n++) begin
+      gate_pass_o[n] = &pass_q[n*BitsPerNibble+:BitsPerNibble];
+    end
+  end
+  assign hysteresis_o = (sweep_q.hysteresis == '0) ? 3'd1 : sweep_q.hysteresis;
 
   // Assertions
   `COC_ASSERT(eye_stable_a, eye_valid_o && !eye_ready_i |=> eye_valid_o && $stable(eye_cmd_o))
   `COC_ASSERT(eye_load_free_a, (eye_load_start || eye_load_code || eye_load_finish) |-> eye_slot)
   `COC_ASSERT(start_when_idle_a, start_i |-> state_q == SW_IDLE)
-  `COC_ASSERT(code_in_range_a, code_q <= CodeSpan)
+  `COC_ASSERT(code_in_range_a, code_q <= CodeSpan + (CodeWidth + 1)'(7))
+  `COC_ASSERT(gate_no_eye_a, gate_pair && state_q != SW_IDLE |-> !eye_valid_q)
   `COC_ASSERT(
       burst_hold_a,
       burst_valid_o && !burst_ready_i && !abort_i |=> burst_valid_o || cmp_timeout_q || abort_i)
