@@ -334,16 +334,18 @@ subchannel can therefore be open. Its pair record holds the rank, the nibble,
 the fields and every code of the pair. The record is set when the first write
 of the nibble is issued and cleared once every write of it has landed.
 
-A record still set when a window is lost makes the subchannel dirty, like
-the rest of the dirty record, and survives a fence. The cleanup window then
-writes the whole recorded pair again as commits before it restores the swept
-field from the shadow. This rolls the pair forward, whichever of its writes
-had landed, and leaves the PHY and the shadow holding the new pair. A job
-that fails never stops inside a pair, because empty eyes, dead lanes and data
-timeouts are known before the commit group starts. Between the two read-gate
-stages the committed pair is the coarse result with fine ``N/2`` (see Eye
-search), which is a matched pair, so a job that stops between the stages
-leaves the gate in working order. After reset no record is set.
+A record still set when a window is lost makes the subchannel dirty, like the
+rest of the dirty record, and survives a fence. The cleanup window then writes
+the whole recorded pair again as commits before it restores the swept field
+from the shadow. This rolls the pair forward, whichever of its writes had
+landed, and leaves the PHY and the shadow holding the new pair. After a window
+lost in a commit group, every nibble of the rank up to the last one whose
+commit had started therefore holds its new pair, and every later nibble its
+old one. A job that fails never stops inside a pair, because a failing nibble
+is skipped whole and the job ends only after its commit group. Between the two
+read-gate stages the committed pair is the coarse result with fine ``N/2``
+(see Eye search), which is a matched pair, so a job that stops between the
+stages leaves the gate in working order. After reset no record is set.
 
 The wait for the landing costs 8 cycles per nibble on top of the writes, so
 a read-gate commit group costs ``13*NumNibbles + 8`` cycles and a
