@@ -126,9 +126,13 @@ Scheduling
 The scheduler visits subchannels in round-robin order and credits each visit
 with a quantum of ``weight * quantum_unit`` cycles. The quantum is clamped at
 the slice maximum of the page, and the clamp is shown in the page status. The
-deficit is capped at one quantum plus the worst overrun of a slice (the release
-timeout plus 64 cycles), so it never grows without bound, and it is cleared
-whenever the subchannel has neither a job nor a cleanup to run.
+deficit is capped at ``q + e``, one quantum plus the deficit swing
+``e = slice_min + release_timeout + 80`` of the page. The swing covers the
+unused tail of a slice, which is shorter than ``slice_min + 16`` cycles when
+``slice_min`` covers the costliest piece of work of the tables, and an overrun
+of at most the release timeout plus 64 cycles. The cap keeps the deficit
+bounded and still carries every unused tail to the next visit. The deficit is
+cleared whenever the subchannel has neither a job nor a cleanup to run.
 
 A subchannel is eligible when all of these hold:
 
@@ -149,51 +153,138 @@ falls. Budget windows are a free-running count of ``budget_window`` cycles,
 common to all subchannels and counted from the release of reset.
 
 The next candidate is chosen while the current slice runs, so a handoff costs
-only the DFI handshake. The engine is free once the owner's slice has ended
-and its busy flag has fallen, or once the owner is fenced, because a stuck
-acknowledge must not block the others. A different candidate's request rises
-two cycles after the old acknowledge falls. The deficit is credited at each
-grant, and a subchannel passed over only for lack of deficit is credited once
-per pass. Weight 0 is never granted. When the engine is free and the next candidate
-cannot raise its PHY-master request (its PHY-update window is open), the
-scheduler grants the first eligible, ready subchannel after the old owner
-instead. The candidate keeps its round-robin turn and its deficit, and it is
-granted once its request can rise. A fenced subchannel takes no submits, and
-each one sets submit-dropped. The periodic timer runs only while the page is
-enabled and unfenced. ``coc_dfi`` withdraws an unacknowledged PHY-update
-request of the next candidate and holds off new ones until its PHY-master
-request has risen, so a refused update request never delays a slice.
+only the DFI handshake. The candidate is the first subchannel at or after the
+round-robin pointer that is eligible apart from its PHY-master readiness, and
+``coc_dfi`` holds off its PHY-update requests. The engine is free once the
+owner's slice has ended and its busy flag has fallen, or once the owner is
+fenced, because a stuck acknowledge must not block the others. A different
+candidate's request rises two cycles after the old acknowledge falls. Each
+grant moves the pointer to the subchannel after the one granted. The deficit
+is credited at each grant, and a subchannel passed over only for lack of
+deficit is credited once per pass. When no subchannel can be granted and some
+lack deficit, they are all credited. Weight 0 is never granted.
 
-Fairness is measured per 262,144-cycle window, sliding by one cycle. A
-subchannel's share is its charged cycles over all charged cycles in the
-window, and it must lie within 0.05 of its weight's share, that is within 5%
-of the window (13,107 cycles). This follows the budget reasoning below, and
-it is looser than a 5% bound relative to each share, which a subchannel with
-a small weight cannot meet with one slice a round.
+When the engine is free and the candidate cannot raise its PHY-master request,
+the scheduler does not wait for it, because a PHY-update window held open by
+delay-port backpressure has no bound. From the next cycle the first eligible
+subchannel at or after the pointer that can raise its request is announced
+and granted instead, and the pointer moves past it. The candidate loses that
+turn and keeps its deficit. In normal operation this is rare, because the
+candidate is announced a whole slice before the handoff and its update window
+drains in the meantime. A fenced subchannel takes no submits, and each one
+sets submit-dropped. The periodic timer runs only while the page is enabled
+and unfenced. ``coc_dfi`` withdraws an unacknowledged PHY-update request of
+the next candidate and holds off new ones until its PHY-master request has
+risen, so a refused update request never delays a slice.
 
-Fairness condition. Let the round be the sum of the quanta of the requesting
-subchannels plus, for each, one handshake (acknowledge latency and release)
-and the unused tail of its slice. A subchannel's share of engine cycles stays
-within 5% of its weight's share over every 262,144-cycle window when the round
-is at most 13,107 cycles (5% of 262,144) and no quantum is clamped. The default
-registers (``quantum_unit`` 256, weight 4) give a round of 8 quanta of 1,024
-cycles, 8,192 cycles plus handshakes, which meets it. A subchannel with budget
-left is granted within one round, so the grant bound is
-``(NumSubch - 1) * (slice_max + mstr_ack_timeout + release_timeout + response_window + 64)``
-cycles, 7 * (4,096 + 2,000 + 2,000 + 255 + 64) = 58,905 cycles at the register
-limits and far less at the defaults. The response window appears because a
-withdrawn update request of the next candidate must be allowed its crossed
-grant before the PHY-master request rises. At the default registers the active-job
-wait is below 7 * (1,024 + 2 * 200) = 9,968 cycles with the reference
-controller model.
+Fairness
+~~~~~~~~
 
-Settings whose smallest quantum is below the PHY-master acknowledge timeout
-plus the costliest indivisible code step plus the release allowance can grant
-a subchannel forever without progress. Firmware programs ``slice_min`` at
-least as large as the costliest code step of its tables, and a write that
-enables the engine while an enabled page has a quantum below
-``mstr_ack_timeout + slice_min + release_allowance`` is refused with
-``pslverr``.
+Fairness is measured per 262,144-cycle window, sliding by one cycle, while
+every enabled subchannel requests retraining without a break. A subchannel's
+share is its charged cycles over all charged cycles in the window, and its
+target share is its weight over the sum of the weights of the enabled
+subchannels. The share must lie within 5% of the target share, relative to that
+share, in every window::
+
+   |share - target| <= 0.05 * target
+
+At eight equal weights the target is 0.125, so a subchannel may be off by
+0.00625 of the window (1,638 cycles) and no more.
+
+The bound follows from the deficit. Each visit of a subchannel that always has
+work charges its quantum on average, because the deficit carries what a slice
+leaves unused and what it overruns. Before a credit the deficit of page ``j``
+stays within a range of ``e_j``, so one visit charges at most ``q_j + e_j``.
+With ``R = sum(q_j + 8)`` over the enabled pages (8 cycles of each handoff are
+charged to nobody), ``rho_s = q_s / R`` and ``E = sum(e_j)``, subchannel
+``s`` receives ``rho_s`` of any stretch of time give or take
+``(1 - rho_s) * (q_s + 2*e_s)`` for its own visits and deficit, and
+``rho_s * (E - e_s)`` for the deficits of the others, which move its visits in
+time. Dividing by ``rho_s * 262,144`` and asking for 5% at most gives the
+fairness rule. Every enabled page ``s`` must satisfy
+
+* ``q_s + e_s <= slice_max_s``, so the quantum is not clamped and a credited
+  deficit fits in one slice, and
+* ``(R - q_s) * (q_s + 2*e_s) + q_s * (E - e_s) <= 13,107 * q_s``,
+
+with ``q_j = weight_j * quantum_unit`` and ``e_j = slice_min +
+release_timeout_j + 80``. The rule also assumes that ``slice_min`` covers the
+costliest code step, commit group or table entry of the tables (firmware owns
+the tables, so this part is not checked) and that no budget runs out, because
+a budget deliberately caps a share below the weight's share.
+
+The rule is a condition on settings, and it is flagged, never refused: a page
+outside it shows ``STATUS.fairness_unmet`` (bit 7) while it is enabled. A
+refusal would forbid legal settings such as acknowledge timeouts near their
+2,000-cycle limit, whose handshakes alone make a round too long to hold 5% of
+a small share. ``coc_regs_check`` evaluates the rule on the current settings,
+one page a cycle, so the flag follows a write within ``2*NumSubch + 6`` cycles.
+
+The default registers (``quantum_unit`` 128, weight 4, ``slice_min`` 128,
+release timeout 200, slice maximum 4,096) give ``q`` 512 and ``e`` 408 on
+every page, and the rule holds at eight enabled pages with a bound of 4.7%. A
+share of only a few minimum slices per window cannot be held to 5% by any
+slicing scheduler, and the rule says how few is too few. At the default slice
+minimum, release allowance and timeouts, the widest weight spread the rule
+accepts is 16 to 7 (one page at weight 16 and seven at weight 7, quantum unit
+56). The widest spread of the form ``k,1,1,1,1,1,1,1`` is 2 to 1, accepted
+with quantum units 392 to 442 (392 is the smallest unit the no-progress rule
+accepts at weight 1). The top-level weighted fairness test runs at weights
+2,1,1,1,1,1,1,1 and quantum unit 400.
+
+Grant bound and job wait
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A subchannel with budget left that can raise its request is granted before
+the pointer passes it, so at most one visit of every other enabled page comes
+first, the owner's visit in progress included. One visit of page ``j`` takes
+at most
+
+``v_j = slice_max_j + release_timeout_j + response_window_j + 64``
+
+cycles from the engine becoming free to the engine becoming free again. The
+acknowledge wait is inside the slice limit, because the no-progress rule below
+keeps ``slice_max_j`` at least ``mstr_ack_timeout_j + slice_min``, so a
+window opening just before its timeout still ends within the slice maximum.
+The response window appears because a withdrawn update request of the next
+candidate must be allowed its crossed grant before the PHY-master request
+rises, and 64 cycles cover the handoff and the settling of the deficit. The
+grant bound of subchannel ``s`` is the sum of ``v_j`` over the other enabled
+pages. It also bounds the wait of an active job for the engine, from the job
+becoming active to its first slice and between any two of its slices, as long
+as its budget lasts. A job whose budget is spent waits for the next budget
+window by design, and that wait is not a wait for the engine.
+
+Grant rule. The grant bound of every enabled page must be at most 40,000
+cycles, the wait target. At the register limits the bound would be
+7 * (4,096 + 2,000 + 255 + 64) = 44,905 cycles, so such settings are refused.
+At the defaults it is 7 * (4,096 + 200 + 8 + 64) = 30,576 cycles. With both
+PHY-master timeouts at 2,000, slice maxima up to 3,642 are accepted at eight
+enabled pages.
+
+No-progress rule
+~~~~~~~~~~~~~~~~
+
+Settings whose quantum is below the PHY-master acknowledge timeout plus the
+costliest indivisible code step plus the release allowance can grant a
+subchannel forever without progress. Firmware programs ``slice_min`` at least
+as large as the costliest code step of its tables. Every enabled page must
+have ``weight * quantum_unit`` and ``slice_max`` both at least
+``mstr_ack_timeout + slice_min + release_allowance``.
+
+Checked writes
+~~~~~~~~~~~~~~
+
+``coc_regs_check`` applies the grant rule and the no-progress rule to the
+settings a write would leave. A write that sets the engine enable is refused
+with ``pslverr``, and changes nothing, when the settings break either rule.
+While the engine is enabled, a write to a global ``QUANTUM``, ``SLICE_MIN`` or
+``RELEASE_ALLOW``, or to a page ``CTRL``, ``WEIGHT``, ``SLICE_MAX``,
+``MSTR_TIMEOUT`` or ``UPD_TIMEOUT`` is refused in the same way when the
+settings after it would break either rule. Both rules are evaluated over the
+enabled pages, so disabling a page is never refused, and while the engine is
+enabled the settings always meet both rules.
 
 Slices and the sequencer
 ------------------------

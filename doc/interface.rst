@@ -240,9 +240,22 @@ return zero.
 A step-table or mode-register-table write while the engine is not idle
 returns ``pslverr`` and changes nothing. Table reads are always allowed.
 
-A register access completes with exactly one wait state. A step-table access
-takes at least two, and waits through every cycle in which the sequencer
-reads the table. A shadow readback takes at least three plus the grant delay
+A write that would leave the engine enabled with settings that break the
+grant rule or the no-progress rule of the design specification (Scheduling)
+returns ``pslverr`` and changes nothing. This covers the global ``CTRL`` write
+that enables the engine and, while it is enabled, writes to the global
+``QUANTUM``, ``SLICE_MIN`` and ``RELEASE_ALLOW`` and to a page's ``CTRL``,
+``WEIGHT``, ``SLICE_MAX``, ``MSTR_TIMEOUT`` and ``UPD_TIMEOUT``. The rules
+are evaluated on the settings after the write, clamps applied, over the
+enabled pages. A write that disables the engine or a page is never refused.
+``STATUS.fairness_unmet`` of an enabled page is set while its settings are
+outside the fairness rule, and it follows a write within ``2*NumSubch + 6``
+cycles. It refuses nothing.
+
+A register read completes with exactly one wait state and a register write
+with exactly four, because every write waits for the setting rules. A
+step-table access takes at least two (four for a write), and waits through
+every cycle in which the sequencer reads the table. A shadow readback takes at least three plus the grant delay
 of the delay unit. Writes to read-only registers are ignored without error.
 Writes to unmapped offsets of a page return ``pslverr``. Rank bits at or
 above ``NumRanks`` in a job write are dropped. A write of one to ``CTRL`` bit
@@ -309,7 +322,7 @@ Global page
    * - ``0x10``
      - ``QUANTUM``
      - RW
-     - 256
+     - 128
      - [11:0] quantum unit in cycles
    * - ``0x14``
      - ``BUDGET_WINDOW``
@@ -319,7 +332,7 @@ Global page
    * - ``0x18``
      - ``SLICE_MIN``
      - RW
-     - 256
+     - 128
      - [11:0] minimum useful slice in cycles
    * - ``0x1C``
      - ``RELEASE_ALLOW``
@@ -427,7 +440,7 @@ Subchannel page
      - ``STATUS``
      - RO
      - ``0x10``
-     - [0] fenced, [1] busy, [2] trained, [3] tracking, [4] dirty, [5] quantum clamped, [6] recovering, [9:8] initial queue level, [11:10] firmware queue level, [13:12] periodic queue level
+     - [0] fenced, [1] busy, [2] trained, [3] tracking, [4] dirty, [5] quantum clamped, [6] recovering, [7] fairness unmet, [9:8] initial queue level, [11:10] firmware queue level, [13:12] periodic queue level
    * - ``0x44``
      - ``ERROR``
      - W1C

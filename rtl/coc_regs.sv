@@ -89,6 +89,10 @@ module coc_regs
   localparam logic [3:0] MapStep = 4'h2;
   localparam logic [3:0] MapMr = 4'h3;
 
+  // Page STATUS word and the bit that flags a page outside the fairness rule
+  localparam logic [OffsetWidth-1:0] PageStatusOffset = 6'h10;
+  localparam int unsigned PageUnfairBit = 7;
+
   typedef enum logic [2:0] {
     REGION_NONE   = 3'd0,
     REGION_GLOBAL = 3'd1,
@@ -200,9 +204,9 @@ module coc_regs
 
   localparam glb_cfg_t GlbCfgReset = '{
       engine_enable: 1'b0,
-      quantum_unit: 12'd256,
+      quantum_unit: 12'd128,
       budget_window: BudgetWidth'(65536),
-      slice_min: 12'd256,
+      slice_min: 12'd128,
       release_allowance: 10'd64
   };
 
@@ -242,6 +246,9 @@ module coc_regs
   logic [WordWidth-1:0] page_word;
   logic [WordWidth-1:0] glb_word;
   logic enable_refused;
+  logic check_done;
+  logic check_refused;
+  logic [NumSubch-1:0] page_unfair;
 
   // Step table RAM port
   sweep_state_e sweep_state_q;
@@ -371,7 +378,29 @@ module coc_regs
     for (int s = 0; s < NumSubch; s++) begin
       page_word |= page_select[s] ? page_rdata[s] : '0;
     end
+    if (offset == PageStatusOffset) begin
+      page_word[PageUnfairBit] = |(page_select & page_unfair);
+    end
   end
+
+  // Setting rules, checked on every write before it commits
+  coc_regs_check #(
+    .NumSubch(NumSubch)
+  ) u_check (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .glb_cfg_i (glb_cfg_q),
+    .page_cfg_i(page_cfg_o),
+    .start_i   (setup && pwrite_i),
+    .global_i  (region_d == REGION_GLOBAL),
+    .page_i    (region_d == REGION_PAGE),
+    .subch_i   (setup_page.subch),
+    .offset_i  (setup_page.offset),
+    .wdata_i   (pwdata_i),
+    .done_o    (check_done),
+    .refuse_o  (check_refused),
+    .unfair_o  (page_unfair)
+  );
 
   assign page_write = (commit && write_q) ? page_select : '0;
 
@@ -500,12 +529,12 @@ module coc_regs
       end
 
       APB_ACCESS: begin
-        if (init_done_q) begin
+        if (init_done_q && (check_done || !write_q)) begin
           unique case (region_q)
             REGION_GLOBAL: begin
               respond = 1'b1;
               respond_data = write_q ? '0 : glb_word;
-              respond_error = write_q && (strobe_error_q || enable_refused);
+              respond_error = write_q && (strobe_error_q || enable_refused || check_refused);
               commit = !respond_error;
             end
             // An unmapped page offset writes nothing in the page, so the
@@ -513,8 +542,8 @@ module coc_regs
             REGION_PAGE: begin
               respond = 1'b1;
               respond_data = write_q ? '0 : page_word;
-              respond_error = !page_hit || (write_q && strobe_error_q);
-              commit = !(write_q && strobe_error_q);
+              respond_error = !page_hit || (write_q && (strobe_error_q || check_refused));
+              commit = !(write_q && (strobe_error_q || check_refused));
             end
             REGION_MR: begin
               respond = 1'b1;

@@ -6,8 +6,9 @@
 // pipeline to settle on the final deficit and budget of the old slice. The
 // slice limit is the smallest of the slice maximum, the credited deficit and
 // the budget left less the release allowance. A candidate whose PHY-master
-// request cannot rise when the engine is free is passed over for the first
-// ready subchannel after the old owner, and it keeps its turn and its deficit.
+// request cannot rise when the engine is free loses its turn to the first
+// ready subchannel after it, because an update window held open by delay-port
+// backpressure has no bound. It keeps its deficit.
 
 `include "coc_assert.svh"
 
@@ -94,19 +95,17 @@ module coc_sched
   logic candidate_valid_q, candidate_valid_d;
   index_t candidate_q, candidate_d;
   logic [NumSubch-1:0] at_or_after_pointer;
-  logic [NumSubch-1:0] before_candidate;
+  logic [NumSubch-1:0] before_chosen;
   logic [NumSubch-1:0] skipped;
 
   // Stand-in for a candidate that is not ready
   logic [NumSubch-1:0] ready_q;
-  logic [NumSubch-1:0] after_owner;
   logic fallback_valid_q, fallback_valid_d;
   index_t fallback_q, fallback_d;
   logic pass_q, pass_d;
   logic use_fallback;
   logic chosen_valid;
   index_t chosen;
-  logic primary_grant;
 
   // Grant
   logic grant_fire;
@@ -171,7 +170,6 @@ module coc_sched
 
     for (int s = 0; s < NumSubch; s++) begin
       at_or_after_pointer[s] = (index_t'(s) >= pointer_q);
-      before_candidate[s]    = (index_t'(s) < candidate_q);
     end
 
     ahead             = eligible & at_or_after_pointer;
@@ -184,18 +182,14 @@ module coc_sched
     end
   end
 
-  // Stand-in pick, first eligible and ready after the old owner. The old owner
-  // comes last, so the subchannels behind a stuck candidate take turns.
+  // Stand-in pick, first eligible and ready at or after the pointer, which is
+  // the first one after a candidate that is not ready
   always_comb begin
     logic [NumSubch-1:0] usable;
     logic [NumSubch-1:0] ahead;
 
-    for (int s = 0; s < NumSubch; s++) begin
-      after_owner[s] = (index_t'(s) > owner_q);
-    end
-
     usable           = eligible & ready_q;
-    ahead            = usable & after_owner;
+    ahead            = usable & at_or_after_pointer;
     fallback_valid_d = (usable != '0);
     fallback_d       = '0;
     for (int s = NumSubch - 1; s >= 0; s--) begin
@@ -206,24 +200,32 @@ module coc_sched
   end
 
   // The stand-in is announced in place of the candidate only while the engine
-  // waits on a candidate that cannot raise its request. coc_dfi then holds off
-  // the stand-in's update requests before its grant, and the candidate is held
-  // off again as soon as the stand-in is granted.
+  // is free and the candidate cannot raise its request. coc_dfi then holds off
+  // the stand-in's update requests from the cycle of its grant.
   assign use_fallback = pass_q && fallback_valid_q;
   assign chosen_valid = use_fallback || candidate_valid_q;
   assign chosen = use_fallback ? fallback_q : candidate_q;
 
   // Visits passed over for want of deficit are credited at the grant
-  assign skipped = (candidate_q >= pointer_q) ? (at_or_after_pointer & before_candidate) :
-                                                (at_or_after_pointer | before_candidate);
+  always_comb begin
+    for (int s = 0; s < NumSubch; s++) begin
+      before_chosen[s] = (index_t'(s) < chosen);
+    end
+  end
+
+  assign skipped = (chosen >= pointer_q) ? (at_or_after_pointer & before_chosen) :
+                                           (at_or_after_pointer | before_chosen);
 
   // Engine handoff
   assign engine_free = (done_seen_q || slice_done_i) &&
                        (!mstr_busy_i[owner_q] || fenced_i[owner_q]);
   assign handoff = (state_q == ENG_SLICE) && engine_free && (chosen != owner_q);
   assign grant_fire = ((state_q == ENG_IDLE) || handoff) && chosen_valid && grantable[chosen];
-  assign primary_grant = grant_fire && candidate_valid_q && (chosen == candidate_q);
-  assign credit_pass = (state_q == ENG_IDLE) && !candidate_valid_q && (short != '0);
+
+  // With nobody to grant, every subchannel short of deficit is credited, as
+  // a round that found no work would do
+  assign credit_pass = (state_q == ENG_IDLE) && (short != '0) &&
+                       (!candidate_valid_q || (pass_q && !fallback_valid_q));
 
   // Pass over the candidate from the next cycle while the engine is free and
   // the candidate's request cannot rise
@@ -235,9 +237,7 @@ module coc_sched
     credit = '0;
     if (grant_fire) begin
       grant[chosen] = 1'b1;
-      if (primary_grant) begin
-        credit = skipped & short;
-      end
+      credit = skipped & short;
     end else if (credit_pass) begin
       credit = short;
     end
@@ -279,8 +279,7 @@ module coc_sched
     endcase
 
     // A candidate other than the old owner has settled values already, so it
-    // is granted in the cycle the engine becomes free. A stand-in leaves the
-    // pointer on the candidate it replaced.
+    // is granted in the cycle the engine becomes free
     if (grant_fire) begin
       state_d         = ENG_SLICE;
       done_seen_d     = 1'b0;
@@ -291,9 +290,7 @@ module coc_sched
       grant_d.new_job = new_job[chosen];
       grant_d.cleanup = dirty_i[chosen];
       grant_d.limit   = limit[chosen];
-    end
-    if (primary_grant) begin
-      pointer_d = (candidate_q == index_t'(NumSubch - 1)) ? '0 : candidate_q + 1'b1;
+      pointer_d       = (chosen == index_t'(NumSubch - 1)) ? '0 : chosen + 1'b1;
     end
   end
 
@@ -387,10 +384,13 @@ module coc_sched
     `COC_ASSERT(fallback_in_range_a, fallback_valid_q |-> fallback_q <= index_t'(NumSubch - 1))
   end
   `COC_ASSERT(announced_at_grant_a, grant_fire |-> next_candidate_o[chosen])
-  `COC_ASSERT(fallback_keeps_pointer_a, grant_fire && !primary_grant |=> $stable(pointer_q))
+  `COC_ASSERT(
+      pointer_past_grant_a,
+      grant_fire |=> pointer_q == ((owner_q == index_t'(NumSubch - 1)) ? '0 : owner_q + 1'b1))
   `COC_COVER(credit_pass_c, credit_pass)
   `COC_COVER(direct_handoff_c, handoff && grant_fire)
-  `COC_COVER(fallback_grant_c, grant_fire && !primary_grant)
+  `COC_COVER(fallback_grant_c, grant_fire && use_fallback)
+  `COC_COVER(credit_pass_blocked_c, credit_pass && candidate_valid_q)
 `endif
 
 endmodule

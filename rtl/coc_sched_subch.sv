@@ -65,7 +65,9 @@ module coc_sched_subch
   localparam int unsigned ProductWidth = 20;
   localparam int unsigned CalcWidth = BudgetWidth + 2;
   localparam int unsigned TimerWidth = 24;
-  localparam int unsigned OverrunMargin = 64;
+  // The deficit cap carries an unused slice tail (below slice_min + 16 cycles)
+  // and absorbs an overrun (up to the release timeout plus 64 cycles).
+  localparam int unsigned SwingMargin = 80;
   localparam int unsigned FlushWidth = 3;
 
   localparam logic signed [DeficitWidth-1:0] DeficitMin = {1'b1, {(DeficitWidth - 1) {1'b0}}};
@@ -155,8 +157,8 @@ module coc_sched_subch
       slice_max_q <= slice_max_d;
       quantum_q <= quantum_d;
       clamped_q <= clamped_d;
-      cap_q        <= deficit_t'(quantum_d) + deficit_t'(page_cfg_i.release_timeout) +
-                      deficit_t'(OverrunMargin);
+      cap_q        <= deficit_t'(quantum_d) + deficit_t'(glb_cfg_i.slice_min) +
+                      deficit_t'(page_cfg_i.release_timeout) + deficit_t'(SwingMargin);
       avail_base_q <= calc_t'(page_cfg_i.budget) - calc_t'(glb_cfg_i.release_allowance);
       threshold_q  <= calc_t'(page_cfg_i.budget) - calc_t'(glb_cfg_i.release_allowance) -
                       calc_t'(page_cfg_i.mstr_ack_timeout) - calc_t'(glb_cfg_i.slice_min);

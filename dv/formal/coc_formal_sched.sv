@@ -47,8 +47,7 @@ module coc_formal_sched
   localparam int unsigned Threshold = Budget - ReleaseAllowance - MstrAckTimeout - SliceMin;
 
   // Grant bound of the design specification at these registers
-  localparam int unsigned GrantBound =
-      (NumSubch - 1) * (SliceMax + MstrAckTimeout + ReleaseTimeout + ResponseWindow + 64);
+  localparam int unsigned GrantBound = (NumSubch - 1) * (SliceMax + ReleaseTimeout + ResponseWindow + 64);
 
   glb_cfg_t glb_cfg;
   page_cfg_t [NumSubch-1:0] page_cfg;
@@ -349,29 +348,8 @@ module coc_formal_sched
     end
   end
 
-  // Tracking ends a batch within the specification's drain time, here with
-  // the delay port always ready (2 * NumNibbles * NumRanks writes at the
-  // proof build)
-  localparam int unsigned BatchWrites = 2 * 2 * NumRanks;
-  localparam int unsigned DrainBound = 2 * BatchWrites + NumRanks + 5;
-
-  logic [NumSubch-1:0][7:0] upd_age_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      upd_age_q <= '0;
-    end else begin
-      for (int s = 0; s < NumSubch; s++) begin
-        upd_age_q[s] <= (upd_win[s] && upd_age_q[s] != '1) ? upd_age_q[s] + 1'b1 : '0;
-      end
-    end
-  end
-
-  always_comb begin
-    for (int s = 0; s < NumSubch; s++) begin
-      assume (!upd_win[s] || 32'(upd_age_q[s]) + 1 < DrainBound || upd_done_i[s]);
-    end
-  end
+  // Tracking may hold a PHY-update window open for as long as it likes, as
+  // delay-port backpressure can, so upd_done_i is left free.
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

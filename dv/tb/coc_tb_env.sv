@@ -840,9 +840,9 @@ package coc_tb_env_pkg;
       global_resets = '{
           '{GlbCtrl, 32'h0000_0001, 32'h0, "CTRL"},
           '{GlbStatus, 32'h0000_0013, 32'h0000_0003, "STATUS"},
-          '{GlbQuantum, 32'h0000_0FFF, 32'd256, "QUANTUM"},
+          '{GlbQuantum, 32'h0000_0FFF, 32'd128, "QUANTUM"},
           '{GlbBudgetWindow, 32'h000F_FFFF, 32'd65536, "BUDGET_WINDOW"},
-          '{GlbSliceMin, 32'h0000_0FFF, 32'd256, "SLICE_MIN"},
+          '{GlbSliceMin, 32'h0000_0FFF, 32'd128, "SLICE_MIN"},
           '{GlbReleaseAllow, 32'h0000_03FF, 32'd64, "RELEASE_ALLOW"},
           '{GlbIrqSummary, 32'h0000_00FF, 32'h0, "IRQ_SUMMARY"}};
       page_resets = '{
@@ -920,7 +920,7 @@ package coc_tb_env_pkg;
 
       // partial strobes change nothing
       apb.expect_error(1'b1, GlbQuantum, 32'd512, 4'h3);
-      apb.check(GlbQuantum, 32'h0000_0FFF, 32'd256, "QUANTUM after a partial-strobe write");
+      apb.check(GlbQuantum, 32'h0000_0FFF, 32'd128, "QUANTUM after a partial-strobe write");
 
       apb.collect = 1'b0;
       misses = apb.complaints;

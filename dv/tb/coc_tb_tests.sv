@@ -459,7 +459,8 @@ package coc_tb_tests_pkg;
       // the quantum must cover the acknowledge timeout, the minimum slice and the allowance
       apb.write(GlbQuantum, (ack_timeout + 256 + 64 + 3) / 4);
       for (int s = 0; s < num_subch; s++) begin
-        apb.write(page_addr(s, PageSliceMax), 32'd4096);
+        // within the grant rule with both PHY-master timeouts at 2,000
+        apb.write(page_addr(s, PageSliceMax), 32'd3072);
         apb.write(page_addr(s, PageDataTimeout), 32'd128);
         apb.write(page_addr(s, PageMstrTimeout), {4'h0, 12'(release_timeout), 4'h0,
                                                  12'(ack_timeout)});

@@ -35,6 +35,9 @@ module coc_sched_tb;
   localparam int unsigned FairWindow = 262_144;
   localparam int unsigned WaitBound = 40_000;
   localparam int unsigned OverrunMax = 64;
+  localparam int unsigned SwingMargin = 80;
+  localparam int unsigned VisitMargin = 64;
+  localparam real FairTolerance = 0.05;
   localparam int unsigned MaxPrints = 20;
   localparam int NumPhases = 2 * BudgetPhaseSpan + 1;
 
@@ -122,6 +125,13 @@ module coc_sched_tb;
     bit random_dirty = 1'b0;
     job_class_e refill_class = JOB_PERIODIC;
     int unsigned early_end_mask = 0;
+    // Unused tail of every slice, as the sequencer's fit check leaves it: 0
+    // keeps the older model of slices that end anywhere
+    int unsigned tail_max = 0;
+    // One subchannel whose PHY-update window is held open, whatever its turn
+    int held_subch = -1;
+    longint held_until = -1;
+    int unsigned held_grants = 0;
 
     bit req[NumSubch];
     bit ack[NumSubch];
@@ -197,6 +207,7 @@ module coc_sched_tb;
     int unsigned grants[NumSubch];
     int unsigned cleanup_grants = 0;
     int unsigned limit_checks = 0;
+    int unsigned config_races = 0;
     int unsigned limit_by_deficit = 0;
     int unsigned limit_by_budget = 0;
     int unsigned limit_by_max = 0;
@@ -242,7 +253,7 @@ module coc_sched_tb;
     endfunction
 
     function automatic longint cap_of(int s);
-      return quantum_of(s) + page_cfg[s].release_timeout + OverrunMax;
+      return quantum_of(s) + glb_cfg.slice_min + page_cfg[s].release_timeout + SwingMargin;
     endfunction
 
     function automatic longint margin();
@@ -585,7 +596,21 @@ module coc_sched_tb;
         end
         if (matching != '0) deficit[j] += slack;
       end
-      clear_slack[j] = 1'b0;
+      // A clear that may have come one cycle early stays open until a limit
+      // set by the deficit settles it
+      if (slice_grant.limit < slice_max_of(j) &&
+          slice_grant.limit < budget_left(j, BudgetPhaseSpan) - glb_cfg.release_allowance)
+        clear_slack[j] = 1'b0;
+      // A register write that lands within a few cycles of the grant reaches
+      // the RTL's registered quantum and cap later than the model, so the
+      // limit is not checked and the model takes the granted deficit.
+      if (matching == '0 && cycle - config_changed <= SettleCycles) begin
+        longint budget_term = budget_left(j, BudgetPhaseSpan) - glb_cfg.release_allowance;
+        if (slice_grant.limit < slice_max_of(j) && slice_grant.limit < budget_term)
+          deficit[j] = slice_grant.limit;
+        matching = '1;
+        config_races++;
+      end
       if (matching == '0) begin
         longint budget_term = budget_left(j, BudgetPhaseSpan) - glb_cfg.release_allowance;
         fail(cycle, $sformatf(
@@ -658,6 +683,7 @@ module coc_sched_tb;
 
       if (limit == 0) limit = 1;
       if (ack_latency >= limit) ack_latency = limit > 1 ? limit - 1 : 1;
+      if (tail_max != 0 && limit > ack_latency + tail_max) hold = limit - pick(0, tail_max - 1);
       if (roll < early_end_percent || early_end_mask[s]) hold = pick(ack_latency + 1, limit);
       else if (roll < early_end_percent + overrun_percent) hold = limit + pick(1, OverrunMax);
       if (hold > SliceMaxCycles - 1 && hold > limit) hold = limit;
@@ -741,6 +767,15 @@ module coc_sched_tb;
         end
       end
 
+      // An update window held open by delay-port backpressure, candidate or not
+      if (held_subch >= 0) begin
+        ready_q[held_subch] = !(next < held_until);
+        if (next == held_until && wait_from[held_subch] >= 0) wait_from[held_subch] = next;
+        if (slice_active && slice_subch != held_subch && slice_rise == next && !ready_q[held_subch] &&
+            has_work(held_subch))
+          held_grants++;
+      end
+
       // coc_dfi holds off updates of the candidate, so only others lose readiness
       if (toggle_ready)
         for (int s = 0; s < NumSubch; s++) begin
@@ -777,9 +812,9 @@ module coc_sched_tb;
     task default_config();
       glb_next = '0;
       glb_next.engine_enable = 1'b1;
-      glb_next.quantum_unit = 256;
+      glb_next.quantum_unit = 128;
       glb_next.budget_window = 65_536;
-      glb_next.slice_min = 256;
+      glb_next.slice_min = 128;
       glb_next.release_allowance = 64;
       for (int s = 0; s < NumSubch; s++) begin
         page_next[s] = page_cfg_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
@@ -837,11 +872,17 @@ module coc_sched_tb;
     task check_shares(int unsigned weights[NumSubch], bit enforce);
       real worst = 0.0;
       real worst_relative = 0.0;
+      real relative[NumSubch];
+      longint relative_end[NumSubch];
       int worst_subch = -1;
       longint worst_end = -1;
       int unsigned weight_sum = 0;
       int unsigned length = prefix[0].size();
-      for (int s = 0; s < NumSubch; s++) weight_sum += weights[s];
+      for (int s = 0; s < NumSubch; s++) begin
+        weight_sum += weights[s];
+        relative[s] = 0.0;
+        relative_end[s] = -1;
+      end
       if (length <= FairWindow) begin
         fail(cycle, $sformatf("run of %0d cycles shorter than one fairness window", length));
         return;
@@ -857,27 +898,57 @@ module coc_sched_tb;
           real share = total == 0 ? 0.0 : real'(used_cycles[s]) / real'(total);
           real target = real'(weights[s]) / real'(weight_sum);
           real deviation = share > target ? share - target : target - share;
-          if (deviation > worst) begin
-            worst = deviation;
+          if (deviation > worst) worst = deviation;
+          if (deviation / target > relative[s]) begin
+            relative[s] = deviation / target;
+            relative_end[s] = t;
+          end
+          if (deviation / target > worst_relative) begin
+            worst_relative = deviation / target;
             worst_subch = s;
             worst_end = t;
           end
-          if (deviation / target > worst_relative) worst_relative = deviation / target;
         end
       end
-      $display("fairness: worst share deviation %0.4f (subch %0d, window ending %0d), worst relative %0.4f",
-               worst, worst_subch, worst_end, worst_relative);
+      $display("fairness: worst error relative to the share %0.4f (subch %0d, window ending %0d), tolerance %0.2f",
+               worst_relative, worst_subch, worst_end, FairTolerance);
+      $display("fairness: worst error as a fraction of the window %0.4f", worst);
       for (int s = 0; s < NumSubch; s++)
-        $display("  subch %0d weight %0d charged %0d grants %0d", s, weights[s], charged_total[s],
-                 grants[s]);
-      if (enforce && worst > 0.05)
-        fail(cycle, $sformatf("share of subch %0d off its weight's share by %0.4f", worst_subch,
-                              worst));
+        $display("  subch %0d weight %0d charged %0d grants %0d worst relative error %0.4f (window ending %0d)",
+                 s, weights[s], charged_total[s], grants[s], relative[s], relative_end[s]);
+      if (enforce && worst_relative > FairTolerance)
+        fail(cycle, $sformatf("share of subch %0d off its weight's share by %0.4f of that share",
+                              worst_subch, worst_relative));
     endtask
 
+    // Fairness rule of the design specification, written from its text
+    function automatic bit fairness_rule(int unsigned weights[NumSubch], output real bound);
+      longint q[NumSubch];
+      longint e[NumSubch];
+      longint round = 0;
+      longint swings = 0;
+      bit ok = 1'b1;
+      bound = 0.0;
+      for (int s = 0; s < NumSubch; s++) begin
+        q[s] = longint'(weights[s]) * glb_next.quantum_unit;
+        e[s] = longint'(glb_next.slice_min) + page_next[s].release_timeout + SwingMargin;
+        round += q[s] + 8;
+        swings += e[s];
+      end
+      for (int s = 0; s < NumSubch; s++) begin
+        longint lhs = (round - q[s]) * (q[s] + 2 * e[s]) + q[s] * (swings - e[s]);
+        real relative = real'(lhs) / real'(q[s]) / real'(FairWindow);
+        if (relative > bound) bound = relative;
+        if (q[s] + e[s] > page_next[s].slice_max || lhs > 13_107 * q[s]) ok = 1'b0;
+        if (q[s] < longint'(page_next[s].mstr_ack_timeout) + glb_next.slice_min +
+                   glb_next.release_allowance) ok = 1'b0;
+      end
+      return ok;
+    endfunction
+
     task report_common();
-      $display("limits checked %0d (deficit-bound %0d, budget-bound %0d, slice-max-bound %0d)",
-               limit_checks, limit_by_deficit, limit_by_budget, limit_by_max);
+      $display("limits checked %0d (deficit-bound %0d, budget-bound %0d, slice-max-bound %0d), %0d not checked for a register write at the grant",
+               limit_checks, limit_by_deficit, limit_by_budget, limit_by_max, config_races);
       $display("largest active-job wait %0d cycles (subch %0d), bound %0d", wait_worst,
                wait_worst_subch, WaitBound);
       $display("handoffs to a waiting candidate %0d, gap 0/1/2/3+: %0d %0d %0d %0d", handoffs,
@@ -1052,33 +1123,68 @@ module coc_sched_tb;
       run(1);
     endtask
 
+    // Both fairness tests keep to the fairness rule: every slice leaves an
+    // unused tail below slice_min + 16, acknowledges and releases come within
+    // their timeouts, and the last slice of a job may end anywhere. The
+    // weighted one runs at the widest spread the rule accepts.
     task test_fair(bit weighted, longint cycles);
       int unsigned weights[NumSubch];
-      int unsigned pattern[8] = '{64, 1, 2, 4, 8, 16, 32, 1};
+      real bound;
       order_check = 1'b1;
       handoff_check = 1'b1;
+      early_end_percent = 0;
+      overrun_percent = 5;
       if (weighted) begin
-        // Smallest quantum the enable check accepts, largest one not clamped
-        glb_next.quantum_unit = 64;
-        glb_next.slice_min = 32;
-        glb_next.release_allowance = 16;
-        for (int s = 0; s < NumSubch; s++) begin
-          page_next[s].mstr_ack_timeout = 16;
-          weights[s] = NumSubch == 2 ? (s == 0 ? 64 : 1) : pattern[s];
-          page_next[s].weight = 8'(weights[s]);
+        for (int s = 0; s < NumSubch; s++) weights[s] = (s == 0) ? 16 : 7;
+        glb_next.quantum_unit = 56;
+        if (NumSubch == 2) begin
+          weights[0] = 28;
+          weights[1] = 3;
+          glb_next.quantum_unit = 131;
         end
-        ack_latency_max = 12;
-        release_latency_max = 12;
       end else begin
         for (int s = 0; s < NumSubch; s++) weights[s] = 4;
-        ack_latency_max = 40;
-        release_latency_max = 30;
       end
+      for (int s = 0; s < NumSubch; s++) page_next[s].weight = 8'(weights[s]);
+      ack_latency_max = 40;
+      release_latency_max = 30;
+      tail_max = glb_next.slice_min + 16;
+      if (!fairness_rule(weights, bound))
+        fail(cycle, "test settings outside the fairness rule of the specification");
+      $display("fairness rule bound at these settings %0.4f of each share", bound);
       run(4);
       start_all_busy(JOB_FIRMWARE);
       record_charge = 1'b1;
       run(cycles);
       check_shares(weights, 1'b1);
+      report_common();
+    endtask
+
+    // A PHY-update window held open on one subchannel for a long stretch. The
+    // others are granted in turn within the grant bound, the held one loses
+    // its turns while it cannot raise its request and is granted afterwards.
+    task test_held_update();
+      int held = NumSubch > 1 ? 1 : 0;
+      longint visit = longint'(SliceMaxCycles) + 200 + 8 + VisitMargin;
+      order_check = 1'b1;
+      measure_grant_wait = 1'b1;
+      early_end_percent = 20;
+      overrun_percent = 0;
+      grant_bound = longint'(NumSubch - 1) * visit;
+      if (grant_bound == 0) grant_bound = visit;
+      run(4);
+      start_all_busy(JOB_FIRMWARE);
+      run(20_000);
+      held_subch = held;
+      held_until = cycle + 150_000;
+      run(150_000);
+      if (NumSubch > 1 && held_grants == 0)
+        fail(cycle, "no grant passed over the held subchannel");
+      $display("grants while subch %0d held its update window: %0d", held, held_grants);
+      wait_grant(held, grant_bound + 100);
+      run(20_000);
+      $display("grant wait with budget left: largest %0d cycles, bound %0d", grant_wait_worst,
+               grant_bound);
       report_common();
     endtask
 
@@ -1199,6 +1305,7 @@ module coc_sched_tb;
       "clamp": bench.test_clamp();
       "budget": bench.test_budget();
       "limits": bench.test_limits();
+      "held_update": bench.test_held_update();
       default: fail(0, $sformatf("unknown test %s", test_name));
     endcase
     finish_test();
