@@ -51,7 +51,7 @@ lint-slang-%:
 # Simulation benches, one binary per bench and build
 
 TOP_BENCHES := top_default top_min top_max
-UNIT_BENCHES := eye_default eye_cw6 eye_cw8 cmp_default cmp_min sched_default sched_n2 sched_n1 track_default
+UNIT_BENCHES := eye_default eye_cw6 eye_cw8 cmp_default cmp_min sched_default sched_n2 sched_n1 track_default sched_check
 
 $(BUILD)/top_%/Vcoc_tb_top: $(wildcard rtl/*.sv rtl/*.svh dv/tb/*.sv dv/tb/*.svh) | $(BUILD)
 	$(VERILATOR) $(VL_SIM_FLAGS) -f rtl/coc.f -f dv/tb/tb.f --top-module coc_tb_top \
@@ -72,6 +72,12 @@ $(BUILD)/sched_%/Vcoc_sched_tb: $(wildcard rtl/*.sv rtl/*.svh dv/unit/*.sv) | $(
 	$(VERILATOR) $(VL_SIM_FLAGS) -f dv/unit/sched_tb.f --top-module coc_sched_tb \
 	  $(SCHED_PARAMS_$*) -Mdir $(BUILD)/sched_$* -o Vcoc_sched_tb > $(BUILD)/sched_$*.build.log 2>&1 \
 	  || { tail -40 $(BUILD)/sched_$*.build.log; exit 1; }
+
+# The setting-rule bench runs with the scheduler benches, under their binary name
+$(BUILD)/sched_check/Vcoc_sched_tb: $(wildcard rtl/*.sv rtl/*.svh dv/unit/*.sv) | $(BUILD)
+	$(VERILATOR) $(VL_SIM_FLAGS) -f dv/unit/regs_check_tb.f --top-module coc_regs_check_tb \
+	  -Mdir $(BUILD)/sched_check -o Vcoc_sched_tb > $(BUILD)/sched_check.build.log 2>&1 \
+	  || { tail -40 $(BUILD)/sched_check.build.log; exit 1; }
 
 $(BUILD)/track_%/Vcoc_track_tb: $(wildcard rtl/*.sv rtl/*.svh dv/unit/*.sv) | $(BUILD)
 	$(VERILATOR) $(VL_SIM_FLAGS) -f dv/unit/track_tb.f --top-module coc_track_tb \

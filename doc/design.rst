@@ -212,7 +212,11 @@ with ``q_j = weight_j * quantum_unit`` and ``e_j = slice_min +
 release_timeout_j + 80``. The rule also assumes that ``slice_min`` covers the
 costliest code step, commit group or table entry of the tables (firmware owns
 the tables, so this part is not checked) and that no budget runs out, because
-a budget deliberately caps a share below the weight's share.
+a budget deliberately caps a share below the weight's share. It counts every
+slice as one of a long job. A slice in which a job ends stops early, and the
+next credit keeps at most ``e`` of what it left, so each job end can cost its
+subchannel up to ``q - e`` cycles, which the rule does not count. The
+scheduler unit test ends jobs after 1 to 12 slices and stays inside 5%.
 
 The rule is a condition on settings, and it is flagged, never refused: a page
 outside it shows ``STATUS.fairness_unmet`` (bit 7) while it is enabled. A

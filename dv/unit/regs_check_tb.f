@@ -1,0 +1,4 @@
++incdir+${COC_ROOT}/rtl
+${COC_ROOT}/rtl/coc_pkg.sv
+${COC_ROOT}/rtl/coc_regs_check.sv
+${COC_ROOT}/dv/unit/coc_regs_check_tb.sv
