@@ -231,8 +231,8 @@ every page, and the rule holds at eight enabled pages with a bound of 4.7%. A
 share of only a few minimum slices per window cannot be held to 5% by any
 slicing scheduler, and the rule says how few is too few. At the default slice
 minimum, release allowance and timeouts, the widest weight spread the rule
-accepts is 16 to 7 (one page at weight 16 and seven at weight 7, quantum unit
-56). The widest spread of the form ``k,1,1,1,1,1,1,1`` is 2 to 1, accepted
+accepts is about 2.3 to 1, for example one page at weight 16 and seven at
+weight 7 with quantum unit 56. The widest spread of the form ``k,1,1,1,1,1,1,1`` is 2 to 1, accepted
 with quantum units 392 to 442 (392 is the smallest unit the no-progress rule
 accepts at weight 1). The top-level weighted fairness test runs at weights
 2,1,1,1,1,1,1,1 and quantum unit 400.

@@ -197,3 +197,74 @@ Second review
        no new one rises until its PHY-master request has risen.
      - top-level ``upd_refused_long`` (a retrain's first slice is not delayed
        by the refused update requests), passes
+
+Code review findings
+--------------------
+
+Later review of the scheduler and its settings found the cases below. The
+rules they led to are in the design specification (Scheduling).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run, status
+   * - C-S1
+     - Eight subchannels at equal weights and the old defaults (quantum 1,024,
+       slice minimum 256). The top-level share of subchannel 1 was off by
+       0.0076 of the window, 6.1% of its 0.125 share, while the specification
+       asked only for 0.05 of the window. Unused slice tails longer than the
+       release timeout plus 64 were dropped at the deficit cap.
+     - high
+     - Fairness is stated relative to each share. A fairness rule on the
+       settings is derived from the deficit swing and flagged in
+       ``STATUS.fairness_unmet``. The cap carries every unused tail, and the
+       defaults (quantum unit 128, slice minimum 128) meet the rule with a
+       bound of 4.7%.
+     - scheduler unit tests ``fair_equal`` and ``fair_weighted`` (weights
+       16,7,7,7,7,7,7,7, and 28,3 at two subchannels) print the worst
+       relative error of every subchannel, pass. ``fairness_top`` passes
+       against the older measure, the top-level relative measure is planned
+   * - C-S2
+     - With controllers that acknowledge and release late but inside their
+       timeouts, seven slices at the register limits make a grant wait of
+       up to 58,905 cycles by the old formula, above the 40,000-cycle target.
+     - high
+     - Grant rule: the sum of ``slice_max + release_timeout +
+       response_window + 64`` over the other enabled pages must be at most
+       40,000 cycles. Engine enables and writes while enabled that break it
+       are refused with ``pslverr``.
+     - unit test of the setting rules (``sched_check_random``,
+       ``sched_check_directed``), pass, and the formal grant bound at the new
+       formula. A top-level refusal test is planned
+   * - C-S3
+     - Writes of weight, quantum unit, slice limits and timeouts while the
+       engine is enabled were not checked, so a quantum could be made too
+       short for progress after the enable.
+     - medium
+     - ``coc_regs_check`` checks every write against the no-progress rule
+       and the grant rule on the settings it would leave, in four pipelined
+       cycles, and a register write takes four wait states.
+     - unit test of the setting rules with random writes while enabled,
+       pass. ``enable_refused`` still passes. A top-level test of refused
+       writes while enabled is planned
+   * - C-S4
+     - A PHY-update window of the next candidate held open by delay-port
+       backpressure. The engine waited for that candidate instead of passing
+       over it (reported by the bounded grant check with the batch drain
+       left free), and subchannels short of deficit were credited only when
+       there was no candidate at all. By reasoning, a stand-in grant also
+       left the pointer on the candidate, so a subchannel behind it could
+       wait for nearly two rounds.
+     - high
+     - When the engine is free and the candidate cannot raise its request,
+       the first eligible subchannel that can is granted and the pointer
+       moves past it. The candidate loses the turn and keeps its deficit.
+       With nobody grantable, every subchannel short of deficit is credited.
+     - scheduler unit test ``held_update`` (one subchannel's window held for
+       150,000 cycles), pass. Formal grant bound with the batch drain left
+       free, pass to its stated depth

@@ -93,7 +93,10 @@ are named in the known-issues list beside it, with their reasons.
      - fixed and PRBS patterns, thresholds, burst counting with other subchannels active, data timeout, write bursts, MRR capture
      - in regression
    * - scheduler unit tests
-     - class queues, fairness at equal and unequal weights, quantum clamp, budgets, slice limits, cleanup grants
+     - class queues, fairness at equal weights and at the widest spread the fairness rule accepts, each share's worst error relative to that share, quantum clamp, budgets, slice limits, cleanup grants, a PHY-update window held open for 150,000 cycles
+     - in regression
+   * - setting-rule unit tests (``sched_check``)
+     - random and directed writes against the grant, no-progress and fairness rules written from the specification, verdict timing, the fairness flag after each write
      - in regression
    * - tracking unit tests
      - the loop against a NumPy model, step limit and dead band, holds, retrain wins, refused windows, fence and dirty, write drift, batches
@@ -155,7 +158,7 @@ assertions, never assumed.
      - bounded model check
      - 48 cycles
    * - an eligible subchannel granted within the specification's bound
-     - as above, with tracking batches draining within their bound
+     - as above, with the tracking batch drain left free
      - bounded model check
      - 88 cycles
    * - nothing on one subchannel changes the other's handshake state or outputs

@@ -54,8 +54,8 @@ See the known issues below for what is not built or not yet shown by a test.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | trained read centers within one step of the plant's true center | 99% | 100% (0 misses in 80 centers per default run, 160 at the maximum build, 91 of them wrapped eyes in `rd_center_wrap`) | `make test` |
-| worst share error over sliding 262,144-cycle windows, eight subchannels | 0.05 of the window | 0.0076 top level at equal weights, 0.0101 at weights 2,1,1,1,2,1,1,1; 0.020 in the scheduler unit test at weights 64:1 (8.0% relative to that share) | `make test` |
-| largest wait of an active job for the engine | 40,000 cycles | 6,788 top level; 14,835 in the scheduler unit test | `make test` |
+| worst share error over sliding 262,144-cycle windows, eight subchannels, relative to each subchannel's own share | 5% of the share | 1.7% top level at equal weights (0.0021 of the window against a 0.125 share, `top_fairness_top_s1`); scheduler unit test 1.77% at equal weights, 1.75% at weights 16,7,7,7,7,7,7,7 (about the widest spread the fairness rule accepts), 1.52% at weights 28,3 on two subchannels | `make test` |
+| largest wait of an active job for the engine, budget left | 40,000 cycles | 3,994 top level (`top_fairness_top_s1`); 4,414 in the scheduler unit test with one update window held open for 150,000 cycles (`sched_held_update_s1`), 9,420 with random slice limits, fences and readiness (`sched_limits_s1`) | `make test` |
 | fence after a stuck acknowledge | 2,048 cycles | 2,000 (the programmed timeout) on every handshake | `make test` |
 | tracking updates lost by the other seven subchannels | under 1% | none lost in the isolation tests | `make test` |
 | tracked read DQS distance from the true phase after lock | 2 steps | 1.96 and 2.01 steps (two seeds, tracking unit test) | `make test` |
@@ -114,21 +114,31 @@ missed target or a weakness found by a probe, a proof or by reasoning.
 - `track_fence_dirty_s1` and `_s2` fail because the testbench model still
   counts phase-detector samples while a subchannel is dirty, which the
   specification now excludes.
-- The grant bound can be exceeded when the scheduler's candidate has a
-  PHY-update window held open by port backpressure, because the engine waits
-  for that candidate instead of passing over it (found by the bounded grant
-  check with the batch drain left free).
 - A change of the tracking step limit while a move is pending is applied when
   the move was computed, not when it lands. The step-limit proof assumes
   constant page settings.
 - The budget per window and the grant bound are checked only by bounded model
   checking (48 and 88 cycles at small register values). Their unbounded proofs
   are undecided.
-- Fairness is checked against 0.05 of the window. Relative to a small share
-  the worst deviation seen is 8.0% (weights 64:1, scheduler unit test).
+- The top-level fairness tests still measure the share error as a fraction
+  of the window, and `top_fairness_weighted` runs at weights 2,1,1,1,2,1,1,1
+  and quantum unit 600, outside the fairness rule (its pages show
+  `STATUS.fairness_unmet`). There the worst error, 0.0116 of the window for
+  subchannel 0, is 5.8% of its 0.2 share. The specification now asks for the
+  relative measure at weights 2,1,1,1,1,1,1,1 and quantum unit 400, and the
+  test is to follow.
+- The fairness rule assumes that `slice_min` covers the costliest code step of
+  the tables. At the default data timeout of 256 cycles a per-bit code step
+  costs more than the default `slice_min` of 128, so firmware must raise
+  `slice_min` (and with it the quantum) or lower the data timeout for the
+  rule's bound to hold. A job that ends inside a slice can also give up up to
+  `q - e` cycles of credit, which the rule does not count.
 - An APB step-table access waits for as long as the sequencer reads the table
-  in consecutive cycles. Changing weights, quanta or timeouts while the engine
-  is enabled is not checked against the no-progress rule.
+  in consecutive cycles.
+- The refusal of settings that break the grant or no-progress rule, on an
+  engine enable and on writes while enabled, is checked by the unit test of
+  the setting rules only. Top-level tests of refused writes and of
+  `STATUS.fairness_unmet` are not written yet.
 - Mutants: of the 30 rows, 17 are killed by their tests and run in CI
   (`make mutants-ci`). M06, M19, M21, M23, M26 and M27 survive their top-level
   tests, and M01, M08, M22, M28 and M30 survive the tracking unit tests, so
