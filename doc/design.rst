@@ -162,7 +162,8 @@ candidate's request rises two cycles after the old acknowledge falls. Each
 grant moves the pointer to the subchannel after the one granted. The deficit
 is credited at each grant, and a subchannel passed over only for lack of
 deficit is credited once per pass. When no subchannel can be granted and some
-lack deficit, they are all credited. Weight 0 is never granted.
+that can raise their requests lack deficit, they are all credited, again
+until one of them can be granted. Weight 0 is never granted.
 
 When the engine is free and the candidate cannot raise its PHY-master request,
 the scheduler does not wait for it, because a PHY-update window held open by

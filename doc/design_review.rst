@@ -253,18 +253,21 @@ rules they led to are in the design specification (Scheduling).
        pass. ``enable_refused`` still passes. A top-level test of refused
        writes while enabled is planned
    * - C-S4
-     - A PHY-update window of the next candidate held open by delay-port
-       backpressure. The engine waited for that candidate instead of passing
-       over it (reported by the bounded grant check with the batch drain
-       left free), and subchannels short of deficit were credited only when
-       there was no candidate at all. By reasoning, a stand-in grant also
-       left the pointer on the candidate, so a subchannel behind it could
-       wait for nearly two rounds.
+     - The next candidate's PHY-update window is held open by delay-port
+       backpressure, and the others end their slices short of deficit
+       (small quantum, slow releases). They were credited only when there
+       was no candidate at all, so the engine waited for the held candidate
+       and the others waited about 150,000 cycles. A stand-in grant also left
+       the pointer on the candidate, so by reasoning a subchannel behind it
+       could wait for nearly two rounds.
      - high
      - When the engine is free and the candidate cannot raise its request,
        the first eligible subchannel that can is granted and the pointer
        moves past it. The candidate loses the turn and keeps its deficit.
-       With nobody grantable, every subchannel short of deficit is credited.
-     - scheduler unit test ``held_update`` (one subchannel's window held for
-       150,000 cycles), pass. Formal grant bound with the batch drain left
-       free, pass to its stated depth
+       With nobody grantable, every subchannel short of deficit that can
+       raise its request is credited.
+     - scheduler unit tests ``held_update`` and ``held_short`` (one window
+       held for 150,000 cycles), pass, and ``held_short`` fails on the
+       previous RTL. The formal grant bound with the batch drain left free
+       passes to its stated depth, and did not reach the fault on the
+       previous RTL at that depth

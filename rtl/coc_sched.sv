@@ -84,6 +84,7 @@ module coc_sched
   // Per-subchannel state
   logic [NumSubch-1:0] eligible;
   logic [NumSubch-1:0] short;
+  logic [NumSubch-1:0] short_ready;
   logic [NumSubch-1:0] grantable;
   logic [NumSubch-1:0][SliceWidth-1:0] limit;
   job_t [NumSubch-1:0] active_job;
@@ -222,9 +223,11 @@ module coc_sched
   assign handoff = (state_q == ENG_SLICE) && engine_free && (chosen != owner_q);
   assign grant_fire = ((state_q == ENG_IDLE) || handoff) && chosen_valid && grantable[chosen];
 
-  // With nobody to grant, every subchannel short of deficit is credited, as
-  // a round that found no work would do
-  assign credit_pass = (state_q == ENG_IDLE) && (short != '0) &&
+  // Only a subchannel that could raise its request is passed over for want of
+  // deficit. With nobody to grant, every such subchannel is credited, as a
+  // round that found no work would do.
+  assign short_ready = short & ready_q;
+  assign credit_pass = (state_q == ENG_IDLE) && (short_ready != '0) &&
                        (!candidate_valid_q || (pass_q && !fallback_valid_q));
 
   // Pass over the candidate from the next cycle while the engine is free and
@@ -237,9 +240,9 @@ module coc_sched
     credit = '0;
     if (grant_fire) begin
       grant[chosen] = 1'b1;
-      credit = skipped & short;
+      credit = skipped & short_ready;
     end else if (credit_pass) begin
-      credit = short;
+      credit = short_ready;
     end
   end
 

@@ -114,6 +114,7 @@ module coc_sched_tb;
     int unsigned ack_latency_min = 2;
     int unsigned ack_latency_max = 16;
     int unsigned release_latency_max = 16;
+    int unsigned release_latency_min = 1;
     int unsigned early_end_percent = 10;
     int unsigned overrun_percent = 5;
     int unsigned fail_percent = 0;
@@ -569,7 +570,7 @@ module coc_sched_tb;
       forever begin
         s = (s + 1) % NumSubch;
         steps++;
-        if (steps > 4 * NumSubch) break;
+        if (steps > 256 * NumSubch) break;
         if (s != j && !waiting(s)) continue;
         if (!deficit_ok(s)) begin
           credit(s);
@@ -694,7 +695,7 @@ module coc_sched_tb;
       slice_limit = limit;
       slice_ack_rise = slice_rise + ack_latency;
       slice_release = slice_rise + hold - 1;
-      slice_release_latency = pick(1, release_latency_max);
+      slice_release_latency = pick(release_latency_min, release_latency_max);
       slice_ack_fall = -1;
       slice_cleanup = slice_grant.cleanup;
       slice_window = 1'b0;
@@ -1163,13 +1164,24 @@ module coc_sched_tb;
     // A PHY-update window held open on one subchannel for a long stretch. The
     // others are granted in turn within the grant bound, the held one loses
     // its turns while it cannot raise its request and is granted afterwards.
-    task test_held_update();
+    // With short_deficit the quantum is tiny and releases are slow, so a
+    // subchannel often ends its slice short of deficit and must be credited
+    // while the held candidate blocks the round.
+    task test_held_update(bit short_deficit);
       int held = NumSubch > 1 ? 1 : 0;
-      longint visit = longint'(SliceMaxCycles) + 200 + 8 + VisitMargin;
+      int unsigned release_timeout = short_deficit ? 500 : 200;
+      longint visit = longint'(SliceMaxCycles) + release_timeout + 8 + VisitMargin;
       order_check = 1'b1;
       measure_grant_wait = 1'b1;
       early_end_percent = 20;
       overrun_percent = 0;
+      if (short_deficit) begin
+        glb_next.quantum_unit = 16;
+        for (int s = 0; s < NumSubch; s++) page_next[s].release_timeout = TimeoutWidth'(release_timeout);
+        release_latency_min = 200;
+        release_latency_max = 480;
+        order_check = 1'b0;
+      end
       grant_bound = longint'(NumSubch - 1) * visit;
       if (grant_bound == 0) grant_bound = visit;
       run(4);
@@ -1305,7 +1317,8 @@ module coc_sched_tb;
       "clamp": bench.test_clamp();
       "budget": bench.test_budget();
       "limits": bench.test_limits();
-      "held_update": bench.test_held_update();
+      "held_update": bench.test_held_update(1'b0);
+      "held_short": bench.test_held_update(1'b1);
       default: fail(0, $sformatf("unknown test %s", test_name));
     endcase
     finish_test();
