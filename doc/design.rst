@@ -210,7 +210,8 @@ fairness rule. Every enabled page ``s`` must satisfy
 * ``(R - q_s) * (q_s + 2*e_s) + q_s * (E - e_s) <= 13,107 * q_s``,
 
 with ``q_j = weight_j * quantum_unit`` and ``e_j = slice_min +
-release_timeout_j + 80``. The rule also assumes that ``slice_min`` covers the
+release_timeout_j + 80``. In ``R`` a clamped quantum counts at its slice
+maximum, because that is what its page takes each round. The rule also assumes that ``slice_min`` covers the
 costliest code step, commit group or table entry of the tables (firmware owns
 the tables, so this part is not checked) and that no budget runs out, because
 a budget deliberately caps a share below the weight's share. It counts every

@@ -167,7 +167,7 @@ assertions, never assumed.
      - k = 2
 
 The unbounded proofs of the budget and grant properties were undecided after
-about ten minutes each and are not claimed. Isolation beyond the handshake
+25 minutes each with abc pdr and are not claimed. Isolation beyond the handshake
 unit depends on timing and is covered by the top-level isolation tests. Each
 proof was shown to fail on a copy of the RTL with one planted fault, except
 the step limit inside the PI datapath, whose fault needs a deeper trace than

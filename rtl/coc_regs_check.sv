@@ -71,10 +71,10 @@ module coc_regs_check
   localparam int unsigned QuantumWidth = 20;
   localparam int unsigned TermWidth = 14;
   localparam int unsigned SumWidth = 17;
-  localparam int unsigned RoundWidth = 24;
+  localparam int unsigned RoundWidth = 17;
   localparam int unsigned SmallWidth = 13;
   localparam int unsigned FactorWidth = 15;
-  localparam int unsigned LhsWidth = 41;
+  localparam int unsigned LhsWidth = 34;
   localparam int unsigned IndexWidth = (NumSubch > 1) ? $clog2(NumSubch) : 1;
 
   typedef logic [IndexWidth-1:0] index_t;
@@ -99,6 +99,7 @@ module coc_regs_check
   typedef struct packed {
     logic enable;
     logic [QuantumWidth-1:0] quantum;
+    logic [SliceWidth-1:0] share;
     logic [TermWidth-1:0] threshold;
     logic [TermWidth-1:0] visit;
     logic [TermWidth-1:0] swing;
@@ -183,8 +184,17 @@ module coc_regs_check
     end
   end
 
-  // Term stage, per page
+  // Term stage, per page. A page's share of the round is its quantum clamped
+  // at its slice maximum, as the scheduler clamps it.
+  logic [NumSubch-1:0][QuantumWidth-1:0] quantum;
   term_t [NumSubch-1:0] term_q;
+
+  always_comb begin
+    for (int s = 0; s < NumSubch; s++) begin
+      quantum[s] = page_src_q[s].weight * glb_src_q.quantum_unit;
+    end
+  end
+
   logic engine_term_q;
   logic check_term_q;
 
@@ -196,7 +206,9 @@ module coc_regs_check
     end else begin
       for (int s = 0; s < NumSubch; s++) begin
         term_q[s].enable <= page_src_q[s].enable;
-        term_q[s].quantum <= page_src_q[s].weight * glb_src_q.quantum_unit;
+        term_q[s].quantum <= quantum[s];
+        term_q[s].share <= (quantum[s] > QuantumWidth'(page_src_q[s].slice_max)) ?
+                           page_src_q[s].slice_max : SliceWidth'(quantum[s]);
         term_q[s].threshold <= TermWidth'(page_src_q[s].ack_timeout) +
                                TermWidth'(glb_src_q.slice_min) +
                                TermWidth'(glb_src_q.release_allowance);
@@ -233,7 +245,7 @@ module coc_regs_check
         if (term_q[s].visit < visit_min) begin
           visit_min = term_q[s].visit;
         end
-        round     = round + RoundWidth'(term_q[s].quantum) + RoundWidth'(HandoffGap);
+        round     = round + RoundWidth'(term_q[s].share) + RoundWidth'(HandoffGap);
         swing_sum = swing_sum + SumWidth'(term_q[s].swing);
       end
     end
@@ -304,9 +316,8 @@ module coc_regs_check
   logic quantum_large;
 
   assign page_term = sum_term_q[index_q];
-  assign quantum_large = page_term.quantum > QuantumWidth'(SliceMaxCycles);
-  assign quantum_small = quantum_large ? SmallWidth'(SliceMaxCycles) :
-                                         SmallWidth'(page_term.quantum);
+  assign quantum_large = page_term.quantum > QuantumWidth'(page_term.share);
+  assign quantum_small = page_term.share;
 
   logic [RoundWidth-1:0] others_q;
   logic [FactorWidth-1:0] factor_q;

@@ -109,7 +109,7 @@ module coc_regs_check_tb;
       q[j] = longint'(p[j].weight) * g.quantum_unit;
       e[j] = longint'(g.slice_min) + p[j].release_timeout + 80;
       if (p[j].enable) begin
-        round += q[j] + 8;
+        round += (q[j] > p[j].slice_max ? p[j].slice_max : q[j]) + 8;
         swings += e[j];
       end
     end

@@ -933,7 +933,7 @@ module coc_sched_tb;
       for (int s = 0; s < NumSubch; s++) begin
         q[s] = longint'(weights[s]) * glb_next.quantum_unit;
         e[s] = longint'(glb_next.slice_min) + page_next[s].release_timeout + SwingMargin;
-        round += q[s] + 8;
+        round += (q[s] > page_next[s].slice_max ? page_next[s].slice_max : q[s]) + 8;
         swings += e[s];
       end
       for (int s = 0; s < NumSubch; s++) begin
