@@ -36,7 +36,8 @@ the others. One clock, the 333 MHz DFI clock.
 
 - The full top level with every unit: APB register pages, step and
   mode-register tables over APB, shadow readback, scheduler with job queues,
-  deficit round robin and budget windows, both DFI handshakes with timeouts,
+  deficit round robin, budget windows and setting rules checked on every
+  register write, both DFI handshakes with timeouts,
   fencing, crossed grants and recovery, the table-driven sequencer, the
   640-bit compare, the streaming eye search with wrap handling, the tracking
   loop with write drift, and the delay port with its shadow RAM.
