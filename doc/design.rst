@@ -478,22 +478,34 @@ restarts when the record clears.
    * - proportional and integral gains (``TRACK_GAIN``)
      - unsigned Q4.4, 16 is 1.0
    * - integrator ``I``
-     - ``I = clamp(I + ki*D)`` in 24 signed bits
+     - ``I = clamp(I + ki*D)`` in 24 signed bits, kept at its old value when the move is limited
    * - output ``u``
      - ``kp*D + I`` in units of 2^-18 step, so at a gain of 1.0 one step takes 16,384 net late counts
+   * - dead band (``TRACK_CTRL``)
+     - whole steps, compared with the exact ``|u|``
    * - move
-     - ``|u| / 2^18`` rounded half away from zero, no move at or below the dead band, limited to the step limit and to ``2^(CodeWidth-1) - 1``
+     - none while ``|u|`` is at or below the dead band, otherwise ``|u| / 2^18`` rounded half away from zero and at least one step, limited to the step limit and to ``2^(CodeWidth-1) - 1``
    * - write-drift gain (``WR_DRIFT_GAIN``)
      - signed Q8.8
    * - write-drift state per rank and nibble
      - 16-bit baseline count, 10-bit signed applied correction
 
+A move is limited when the rounded ``|u|`` exceeds the step limit. The
+integrator then keeps its old value, because a loop that can only move one
+step per update would otherwise wind up while it pulls in a large offset and
+overshoot by several steps once it gets there. The dead band is compared with
+the exact ``|u|`` rather than the rounded one, so at a dead band of one step a
+move starts once ``|u|`` passes 1.0 rather than 1.5. For example, with
+``kp`` 16, ``ki`` 2 and ``D`` = 20,000, ``kp*D + I`` with ``I`` = 0 is 1.22
+steps, which moves one step at a dead band of 1 and nothing at a dead band of 2.
+
 No intermediate value reaches 2^31, so the loop matches a double-precision
-model with the same clamp and rounding exactly. Against an unclamped
+model with the same clamp, rounding and hold exactly. Against an unclamped
 real-valued loop the differences are the integrator clamp at 32 steps and
-the rounding of ``u`` to whole steps (at most half a step). While a move of a
-nibble is pending, its PI update is skipped, so neither the integrator nor
-the move changes. Disabling tracking or a fence clears the integrators and
+the rounding of ``u`` to whole steps, which is at most half a step except
+that at a dead band of 0 any ``|u|`` below half a step moves one step. While a
+move of a nibble is pending, its PI update is skipped, so neither the
+integrator nor the move changes. Disabling tracking or a fence clears the integrators and
 pending moves, and enabling tracking starts a fresh interval. A dirty record only holds them.
 
 Write drift keeps, per rank and nibble, a baseline count and the correction
@@ -516,6 +528,45 @@ one cycle the last batch ends within
 ``NumSubch*(4*NumNibbles*NumRanks + NumRanks + 5) + 1`` cycles (697 at the
 default build, 1,353 at the maximum). Each cycle in which the PHY holds
 ``dly_ready_i`` low adds one. The PHY-update type must cover this bound.
+
+The step limit is applied again when each write is issued to the delay port,
+against the page's step limit in the issue cycle, because firmware can lower
+it while moves are pending. A move computed as +3 under a step limit of 3
+therefore lands as +1 when the limit is 1 by the time it is issued. The
+issued move is what joins a write-drift applied correction, and a read DQS
+move keeps the issued value for its later ranks. A limit lowered in the
+middle of a batch can therefore leave the ranks of a nibble apart by the
+difference until the nibble is next committed.
+
+The NumPy model of the loop (``dv/unit/pi_model.py``) replays a sequence file
+written by a testbench and checks every read DQS move in it. It runs as
+``python3 dv/unit/pi_model.py FILE`` and exits with 0 when every move matches.
+Another script can import it and call ``check(path)`` or ``check_lines(lines)``,
+which return the list of mismatches and a dictionary of figures, or drive the
+``Loop`` class itself. The file holds one event a line, in cycle order, with
+decimal fields separated by spaces:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Line
+     - Meaning
+   * - ``B subch nibbles ranks code_width``
+     - the build, first line
+   * - ``C cycle s r n field``
+     - commit of a field (``dly_field_e`` value), read DQS drops the pending move
+   * - ``F cycle s``
+     - tracking of subchannel ``s`` disabled or fenced, integrators and pending moves cleared
+   * - ``E cycle s kp ki dead_band step D0 ... D(n-1)``
+     - interval expiry with the page settings in force and the sum ``D`` of every nibble
+   * - ``M cycle s r n field move step``
+     - a tracking write that landed, with the step limit in force when it was issued
+   * - ``Z cycle``
+     - end of the sequence, last line
+
+The testbench that writes the file takes ``D`` from its own count of the
+phase-detector inputs over the interval, so a mismatch in the sums shows up as
+a move that the model does not predict.
 
 Delay port and shadow
 ---------------------
