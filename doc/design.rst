@@ -478,7 +478,7 @@ restarts when the record clears.
    * - proportional and integral gains (``TRACK_GAIN``)
      - unsigned Q4.4, 16 is 1.0
    * - integrator ``I``
-     - ``I = clamp(I + ki*D)`` in 24 signed bits, kept at its old value when the move is limited
+     - ``I + ki*D`` in 24 signed bits, kept at its old value when the move is limited
    * - output ``u``
      - ``kp*D + I`` in units of 2^-18 step, so at a gain of 1.0 one step takes 16,384 net late counts
    * - dead band (``TRACK_CTRL``)
@@ -490,20 +490,25 @@ restarts when the record clears.
    * - write-drift state per rank and nibble
      - 16-bit baseline count, 10-bit signed applied correction
 
-A move is limited when the rounded ``|u|`` exceeds the step limit. The
-integrator then keeps its old value, because a loop that can only move one
-step per update would otherwise wind up while it pulls in a large offset and
-overshoot by several steps once it gets there. The dead band is compared with
-the exact ``|u|`` rather than the rounded one, so at a dead band of one step a
-move starts once ``|u|`` passes 1.0 rather than 1.5. For example, with
-``kp`` 16, ``ki`` 2 and ``D`` = 20,000, ``kp*D + I`` with ``I`` = 0 is 1.22
-steps, which moves one step at a dead band of 1 and nothing at a dead band of 2.
+A move is limited when ``|u|`` is past the dead band and its rounded value
+exceeds the step limit. The integrator then keeps its old value, because a
+loop that can only move one step per update would otherwise wind up while it
+pulls in a large offset and overshoot by several steps once it gets there.
+Every value the integrator takes lies between its old value and a ``u`` of at
+most 15.5 steps (the larger of the dead band and the step limit plus half a
+step), so it stays below 16 steps (2^22) and needs no clamp.
+
+The dead band is compared with the exact ``|u|`` rather than the rounded one,
+so at a dead band of one step a move starts once ``|u|`` passes 1.0 rather
+than 1.5. For example, with ``kp`` 16, ``ki`` 2, ``I`` at 0 and ``D`` of
+20,000, the new ``I`` is 40,000 and ``u`` is 360,000, or 1.37 steps. That
+moves one step at a dead band of 1 and nothing at a dead band of 2.
 
 No intermediate value reaches 2^31, so the loop matches a double-precision
-model with the same clamp, rounding and hold exactly. Against an unclamped
-real-valued loop the differences are the integrator clamp at 32 steps and
-the rounding of ``u`` to whole steps, which is at most half a step except
-that at a dead band of 0 any ``|u|`` below half a step moves one step. While a
+model with the same rounding and hold exactly. Against the real-valued output
+the only difference is the rounding of ``u`` to whole steps, which is at most
+half a step, except that at a dead band of 0 any ``|u|`` below half a step
+moves one step. While a
 move of a nibble is pending, its PI update is skipped, so neither the
 integrator nor the move changes. Disabling tracking or a fence clears the integrators and
 pending moves, and enabling tracking starts a fresh interval. A dirty record only holds them.

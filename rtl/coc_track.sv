@@ -75,6 +75,8 @@ module coc_track
   localparam int unsigned SlotsPerRank = 2 * NumNibbles;
   localparam int unsigned SlotSel = $clog2(SlotsPerRank);
   localparam int unsigned MaxOutstanding = 4;
+  localparam int unsigned MoveMax = (((1 << (CodeWidth - 1)) - 1) < ((1 << StepWidth) - 1)) ?
+                                    ((1 << (CodeWidth - 1)) - 1) : ((1 << StepWidth) - 1);
   localparam int unsigned OutstandingWidth = $clog2(MaxOutstanding + 1);
 
   typedef logic signed [DiffWidth-1:0] diff_t;
@@ -95,6 +97,14 @@ module coc_track
   logic [NumSubch-1:0] counting;
   logic [NumSubch-1:0] expire;
   logic [NumSubch-1:0] stream_done;
+
+  // Write issued to the delay port
+  dly_req_t req_next;
+  move_t issue_move;
+  logic [StepWidth-1:0] issue_limit;
+  logic [NibbleSel-1:0] issue_nibble;
+  logic issue_rd;
+  logic issue_wr;
 
   logic event_commit;
   logic event_commit_rd_dqs;
@@ -357,6 +367,11 @@ module coc_track
     end else begin
       for (int unsigned s = 0; s < NumSubch; s++) begin
         for (int unsigned n = 0; n < NumNibbles; n++) begin
+          // Later ranks of the nibble carry the move as issued
+          if (issue_rd && req_next.write.subch == subch_id_t'(s) && issue_nibble == NibbleSel'(n)) begin
+            pend_move_q[s][n] <= $unsigned(issue_move);
+          end
+
           if (integ_we[s][n]) begin
             integ_q[s][n] <= pi_out_integ;
             if (pi_out_move != '0) begin
@@ -409,6 +424,11 @@ module coc_track
     .osc_data_i   (osc_data_i),
     .event_valid_i(dly_event_valid_i),
     .event_i      (dly_event_i),
+    .issue_valid_i(issue_wr),
+    .issue_subch_i(req_next.write.subch),
+    .issue_rank_i (req_next.write.rank),
+    .issue_nibble_i(req_next.write.nibble),
+    .issue_move_i (issue_move),
     .pend_valid_o (wr_pend_valid),
     .pend_move_o  (wr_pend_move)
   );
@@ -512,7 +532,6 @@ module coc_track
   logic accepted;
   logic drain_win;
   logic last_rank;
-  dly_req_t req_next;
 
   assign drain_win = upd_win_i[drain_subch_q];
   assign accepted = dly_valid_o & dly_ready_i;
@@ -538,33 +557,49 @@ module coc_track
     end
   end
 
+  // Firmware can lower the step limit while a move waits, so each write is
+  // limited again by the step in force in the cycle it is issued.
   // At CodeWidth 4 the move's top bit is dropped, and the step clamp keeps it
   // equal to the bit below.
   // verilator lint_off UNUSEDSIGNAL
   always_comb begin
-    logic [MoveWidth-1:0] move;
-    logic [NibbleSel-1:0] nibble;
+    move_t pending;
+    logic [MoveWidth-1:0] magnitude;
+    logic [StepWidth-1:0] step;
     req_next = '0;
     if (32'(slot) < NumNibbles) begin
-      nibble = NibbleSel'(slot);
-      move = pend_move_q[drain_subch_q][nibble];
+      issue_nibble = NibbleSel'(slot);
+      pending = $signed(pend_move_q[drain_subch_q][issue_nibble]);
       req_next.write.field = DLY_RD_DQS;
     end else begin
-      nibble = NibbleSel'(32'(slot) - NumNibbles);
-      move = wr_pend_move[drain_subch_q][drain_rank_q][nibble];
+      issue_nibble = NibbleSel'(32'(slot) - NumNibbles);
+      pending = $signed(wr_pend_move[drain_subch_q][drain_rank_q][issue_nibble]);
       req_next.write.field = DLY_WR_DQS;
     end
+
+    step = page_cfg_i[drain_subch_q].track_step;
+    issue_limit = (32'(step) > MoveMax) ? StepWidth'(MoveMax) : step;
+    magnitude = pending[MoveWidth-1] ? $unsigned(-pending) : $unsigned(pending);
+    if (magnitude > MoveWidth'(issue_limit)) begin
+      issue_move = pending[MoveWidth-1] ? -$signed(MoveWidth'(issue_limit)) :
+          $signed(MoveWidth'(issue_limit));
+    end else begin
+      issue_move = pending;
+    end
+
     req_next.op = DLY_OP_DELTA;
     req_next.write.subch = subch_id_t'(drain_subch_q);
     req_next.write.rank = rank_id_t'(drain_rank_q);
-    req_next.write.nibble = nibble_id_t'(nibble);
+    req_next.write.nibble = nibble_id_t'(issue_nibble);
     req_next.write.bit_sel = '0;
     // Two's complement in CodeWidth bits, upper code bits zero
-    req_next.write.code[CodeWidth-1:0] = $unsigned(CodeWidth'($signed(move)));
+    req_next.write.code[CodeWidth-1:0] = $unsigned(CodeWidth'(issue_move));
   end
   // verilator lint_on UNUSEDSIGNAL
 
   assign req_load = (drain_state_q == DRAIN_ISSUE) & drain_win & slot_valid & req_free;
+  assign issue_rd = req_load & req_next.write.field == DLY_RD_DQS;
+  assign issue_wr = req_load & req_next.write.field == DLY_WR_DQS;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -651,6 +686,24 @@ module coc_track
   // Assertions
   logic outstanding_ok;
   logic event_in_range;
+  logic offered_q;
+  logic [StepWidth-1:0] offered_limit_q;
+  logic [CodeWidth-1:0] offered_code;
+  logic [CodeWidth-1:0] offered_mag;
+
+  // Step in force when the offered write was issued
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offered_q <= 1'b0;
+      offered_limit_q <= '0;
+    end else if (req_load) begin
+      offered_q <= 1'b1;
+      offered_limit_q <= issue_limit;
+    end
+  end
+
+  assign offered_code = dly_req_o.write.code[CodeWidth-1:0];
+  assign offered_mag = offered_code[CodeWidth-1] ? -offered_code : offered_code;
 
   assign outstanding_ok = outstanding_q < OutstandingWidth'(MaxOutstanding) &&
                           !(outstanding_q == '0 && dly_done_i && !accepted);
@@ -661,6 +714,7 @@ module coc_track
 
   `COC_ASSERT(delta_in_window_a, dly_valid_o |-> upd_win_i[dly_req_o.write.subch[SubchSel-1:0]])
   `COC_ASSERT(delta_only_a, dly_valid_o |-> dly_req_o.op == DLY_OP_DELTA)
+  `COC_ASSERT(issue_step_a, dly_valid_o |-> offered_q && 32'(offered_mag) <= 32'(offered_limit_q))
   `COC_ASSERT(req_held_a, dly_valid_o && !dly_ready_i |=> req_valid_q)
   `COC_ASSERT(req_stable_a, dly_valid_o && !dly_ready_i |=> $stable(dly_req_o))
   `COC_ASSERT(outstanding_range_a, outstanding_ok)

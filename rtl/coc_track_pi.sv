@@ -1,10 +1,11 @@
 // Shared PI datapath of read DQS tracking
 //
 // One nibble enters per cycle with its interval error and integrator. We
-// multiply in the first stage, update and clamp the integrator in the second,
-// add the output in the third, and in the fourth round it to whole code steps
-// and apply the dead band and the step limit. A kill removes in-flight results that a commit or a
-// fence has made stale.
+// multiply in the first stage, update the integrator in the second,
+// add the output in the third, and in the fourth apply the dead band, round
+// to whole code steps and apply the step limit. A move cut by the step limit
+// hands back the old integrator. A kill removes in-flight results that a
+// commit or a fence has made stale.
 
 `include "coc_assert.svh"
 
@@ -58,8 +59,9 @@ module coc_track_pi
   localparam int unsigned MoveMax = (((1 << (CodeWidth - 1)) - 1) < ((1 << StepWidth) - 1)) ?
                                     ((1 << (CodeWidth - 1)) - 1) : ((1 << StepWidth) - 1);
 
-  localparam logic signed [IntegWidth-1:0] IntegMax = {1'b0, {(IntegWidth - 1) {1'b1}}};
-  localparam logic signed [IntegWidth-1:0] IntegMin = -IntegMax;
+  // A written integrator lies between the old one and an output at most 15.5
+  // steps away from zero, so it stays within 16 steps
+  localparam int unsigned IntegBound = 16 << FracBits;
 
   typedef logic signed [ProductWidth-1:0] product_t;
   typedef logic signed [SumWidth-1:0] sum_t;
@@ -108,28 +110,15 @@ module coc_track_pi
     end
   end
 
-  // Stage 2, integrator with saturation
+  // Stage 2, integrator at full width until the move decides whether it is kept
   logic int_valid_q;
   subch_id_t int_subch_q;
   nibble_id_t int_nibble_q;
   product_t int_prop_q;
-  logic signed [IntegWidth-1:0] int_integ_q;
+  sum_t int_integ_q;
+  logic signed [IntegWidth-1:0] int_old_q;
   logic [StepWidth-1:0] int_dead_band_q;
   logic [StepWidth-1:0] int_step_q;
-
-  sum_t integ_sum;
-  logic signed [IntegWidth-1:0] integ_next;
-
-  always_comb begin
-    integ_sum = sum_t'(mul_integ_q) + sum_t'(mul_incr_q);
-    if (integ_sum > sum_t'(IntegMax)) begin
-      integ_next = IntegMax;
-    end else if (integ_sum < sum_t'(IntegMin)) begin
-      integ_next = IntegMin;
-    end else begin
-      integ_next = IntegWidth'(integ_sum);
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -145,7 +134,8 @@ module coc_track_pi
       int_subch_q <= mul_subch_q;
       int_nibble_q <= mul_nibble_q;
       int_prop_q <= mul_prop_q;
-      int_integ_q <= integ_next;
+      int_integ_q <= sum_t'(mul_integ_q) + sum_t'(mul_incr_q);
+      int_old_q <= mul_integ_q;
       int_dead_band_q <= mul_dead_band_q;
       int_step_q <= mul_step_q;
     end
@@ -156,7 +146,8 @@ module coc_track_pi
   subch_id_t sum_subch_q;
   nibble_id_t sum_nibble_q;
   sum_t sum_q;
-  logic signed [IntegWidth-1:0] sum_integ_q;
+  sum_t sum_integ_q;
+  logic signed [IntegWidth-1:0] sum_old_q;
   logic [StepWidth-1:0] sum_dead_band_q;
   logic [StepWidth-1:0] sum_step_q;
 
@@ -173,35 +164,41 @@ module coc_track_pi
     if (int_valid_q) begin
       sum_subch_q <= int_subch_q;
       sum_nibble_q <= int_nibble_q;
-      sum_q <= sum_t'(int_prop_q) + sum_t'(int_integ_q);
+      sum_q <= sum_t'(int_prop_q) + int_integ_q;
       sum_integ_q <= int_integ_q;
+      sum_old_q <= int_old_q;
       sum_dead_band_q <= int_dead_band_q;
       sum_step_q <= int_step_q;
     end
   end
 
-  // Stage 4, round to steps, dead band and step limit
+  // Stage 4, dead band, round to steps and step limit
   logic negative;
+  sum_t magnitude;
   sum_t rounded;
   logic [MagWidth-1:0] out_mag;
   logic [StepWidth-1:0] step_limit;
+  logic beyond;
+  logic limited;
   logic [StepWidth-1:0] move_mag;
   logic signed [MoveWidth-1:0] move;
 
   always_comb begin
-    // Half away from zero in one add: |u| + half is ~u + half + 1 for negative u
     negative = sum_q < 0;
-    if (negative) begin
-      rounded = ~sum_q + sum_t'((1 << (FracBits - 1)) + 1);
-    end else begin
-      rounded = sum_q + sum_t'(1 << (FracBits - 1));
-    end
+    magnitude = negative ? -sum_q : sum_q;
+    rounded = magnitude + sum_t'(1 << (FracBits - 1));
     out_mag = MagWidth'($unsigned(rounded) >> FracBits);
+    if (out_mag == '0) begin
+      out_mag = MagWidth'(1);
+    end
 
+    // The dead band sees the exact output, the move its rounded value
     step_limit = (32'(sum_step_q) > MoveMax) ? StepWidth'(MoveMax) : sum_step_q;
-    if (out_mag <= MagWidth'(sum_dead_band_q)) begin
+    beyond = magnitude > (sum_t'(sum_dead_band_q) << FracBits);
+    limited = beyond & (out_mag > MagWidth'(step_limit));
+    if (!beyond) begin
       move_mag = '0;
-    end else if (out_mag > MagWidth'(step_limit)) begin
+    end else if (limited) begin
       move_mag = step_limit;
     end else begin
       move_mag = StepWidth'(out_mag);
@@ -222,13 +219,14 @@ module coc_track_pi
     if (sum_valid_q) begin
       out_subch_o  <= sum_subch_q;
       out_nibble_o <= sum_nibble_q;
-      out_integ_o  <= sum_integ_q;
+      out_integ_o  <= limited ? sum_old_q : IntegWidth'(sum_integ_q);
       out_move_o   <= move;
     end
   end
 
   `COC_ASSERT_INIT(move_width_a, MoveWidth >= StepWidth + 1)
   `COC_ASSERT_INIT(frac_bits_a, FracBits >= 1 && FracBits < SumWidth)
+  `COC_ASSERT_INIT(integ_width_a, IntegWidth >= FracBits + 5)
 
   logic move_in_range;
 
@@ -240,7 +238,8 @@ module coc_track_pi
 
   `COC_ASSERT(move_step_a, out_valid_o |-> move_in_range)
   `COC_ASSERT(move_limit_a, sum_valid_q |-> move_mag <= sum_step_q)
-  `COC_ASSERT(integ_range_a, int_valid_q |-> int_integ_q >= IntegMin)
+  `COC_ASSERT(integ_range_a, sum_valid_q && !limited |-> sum_integ_q < sum_t'(IntegBound) &&
+                                                      sum_integ_q > -sum_t'(IntegBound))
   `COC_ASSERT_KNOWN(out_valid_known_a, out_valid_o)
 
 endmodule

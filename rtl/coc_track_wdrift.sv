@@ -5,7 +5,8 @@
 // corrections. Any other count runs, one nibble a cycle, through gain times the
 // change from the baseline, less the correction already applied, then the dead
 // band and step limit, and becomes a pending write DQS move. A move that lands
-// is added to the applied correction, so the same drift is never applied twice.
+// is added to the applied correction as it was issued, so the same drift is
+// never applied twice.
 
 `include "coc_assert.svh"
 
@@ -34,6 +35,13 @@ module coc_track_wdrift
 
   input  logic event_valid_i,
   input  dly_event_t event_i,
+
+  // Move as issued to the delay port, after the issue-time step limit
+  input  logic issue_valid_i,
+  input  subch_id_t issue_subch_i,
+  input  rank_id_t issue_rank_i,
+  input  nibble_id_t issue_nibble_i,
+  input  logic signed [MoveWidth-1:0] issue_move_i,
 
   output logic [NumSubch-1:0][NumRanks-1:0][NumNibbles-1:0] pend_valid_o,
   output logic [NumSubch-1:0][NumRanks-1:0][NumNibbles-1:0][MoveWidth-1:0] pend_move_o
@@ -333,6 +341,11 @@ module coc_track_wdrift
       for (int unsigned s = 0; s < NumSubch; s++) begin
         for (int unsigned r = 0; r < NumRanks; r++) begin
           for (int unsigned n = 0; n < NumNibbles; n++) begin
+            if (issue_valid_i && issue_subch_i == subch_id_t'(s) &&
+                issue_rank_i == rank_id_t'(r) && issue_nibble_i == nibble_id_t'(n)) begin
+              pend_move_q[s][r][n] <= $unsigned(issue_move_i);
+            end
+
             // New measurement replaces the pending move
             if (result_valid && want_tag_q.subch == subch_id_t'(s) &&
                 want_tag_q.rank == rank_id_t'(r) && want_nibble_q == NibbleSel'(n)) begin

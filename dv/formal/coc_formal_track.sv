@@ -1,4 +1,4 @@
-// Formal wrapper of coc_track: every tracking move within the page's step limit
+// Formal wrapper of coc_track: every tracking move within the page's step limit when issued
 
 module coc_formal_track
   import coc_pkg::*;
@@ -84,17 +84,11 @@ module coc_formal_track
     end
   end
 
-  // Pages are programmed before tracking starts and then held
+  // Page writes can come in any cycle
   page_cfg_t [NumSubch-1:0] page_cfg_q;
 
   always_ff @(posedge clk_i) begin
     page_cfg_q <= page_cfg_i;
-  end
-
-  always_comb begin
-    if (!first_q) begin
-      assume (page_cfg_i == page_cfg_q);
-    end
   end
 
   // The delay unit reports events only for subchannels, ranks and nibbles of
@@ -107,7 +101,7 @@ module coc_formal_track
                              32'(osc_tag_i.rank) < NumRanks));
   end
 
-  // Move carried by the write, and the page's limit
+  // Move carried by the write, and its page's limit in the cycle before
   logic signed [CodeWidth-1:0] move;
   logic [CodeWidth-1:0] move_mag;
   logic [3:0] step;
@@ -122,17 +116,36 @@ module coc_formal_track
     step = '0;
     for (int s = 0; s < NumSubch; s++) begin
       if (dly_req.write.subch == subch_id_t'(s)) begin
-        step = page_cfg_i[s].track_step;
+        step = page_cfg_q[s].track_step;
       end
     end
   end
 
   assign limit = (32'(step) > CodeMoveMax) ? 4'(CodeMoveMax) : step;
 
-  // Every tracking write is a delta within the step limit of its own page
+  // A write is issued in the cycle before it is first offered and then held
+  // while the port is not ready, so its limit is the page's step in that
+  // cycle, kept for as long as the write waits.
+  logic held_q;
+  logic [3:0] held_limit_q;
+  logic [3:0] issue_limit;
+
+  assign issue_limit = held_q ? held_limit_q : limit;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      held_q <= 1'b0;
+      held_limit_q <= '0;
+    end else begin
+      held_q <= dly_valid && !dly_ready_i;
+      held_limit_q <= issue_limit;
+    end
+  end
+
+  // Every tracking write is a delta within the step limit in force at its issue
   always_comb begin
     assert (!dly_valid || (subch_ok && dly_req.op == DLY_OP_DELTA &&
-                           32'(move_mag) <= 32'(limit) &&
+                           32'(move_mag) <= 32'(issue_limit) &&
                            (32'(dly_req.write.code) >> CodeWidth) == 0));
   end
 

@@ -10,9 +10,8 @@ module coc_track_tb;
 
   localparam int NumCodes = 1 << CodeWidth;
   localparam int MoveMax = (1 << (CodeWidth - 1)) - 1;
-  localparam longint IntegMax = 64'sd8388607;
-  localparam longint IntegMin = -64'sd8388608;
   localparam longint HalfStep = 64'sd131072;
+  localparam longint IntegBound = 64'sd4194304;
   localparam int MaxMismatchPrints = 20;
 
   // Assumptions where the specification is open
@@ -159,6 +158,7 @@ module coc_track_tb;
   int fix_late[NumSubch][NumNibbles];
   int fix_early[NumSubch][NumNibbles];
   bit quiet[NumSubch];
+  bit dirty_counts[NumSubch];
   bit refuse[NumSubch];
   bit hold_grants = 1'b0;
   bit manual_grant = 1'b0;
@@ -181,6 +181,7 @@ module coc_track_tb;
     dly_req_t req;
     longint land_cycle;
     int low;
+    int limit;
   } flight_t;
 
   flight_t flight[$];
@@ -241,7 +242,8 @@ module coc_track_tb;
   int expiries = 0;
   int held_in_dead_band = 0;
   int limited = 0;
-  int clamped = 0;
+  int integ_held = 0;
+  int largest_integ = 0;
   int skipped_pending = 0;
   int drops_seen = 0;
   int rd_moves_of[NumSubch][NumNibbles];
@@ -274,29 +276,37 @@ module coc_track_tb;
     return negative ? -int'(m) : int'(m);
   endfunction
 
+  function automatic int step_limit(int s);
+    int step = int'(page_cfg[s].track_step);
+    return (step > MoveMax) ? MoveMax : step;
+  endfunction
+
+  // The dead band sees the exact output. A move cut by the step limit keeps
+  // the old integrator.
   function automatic int pi_update(int s, int n, longint d);
     longint kp = longint'(page_cfg[s].track_kp);
     longint ki = longint'(page_cfg[s].track_ki);
     longint i = integ[s][n] + ki * d;
-    longint u;
-    longint rounded;
-    int move;
-    if (i > IntegMax) begin
-      i = IntegMax;
-      clamped++;
+    longint u = kp * d + i;
+    longint magnitude = (u < 0) ? -u : u;
+    longint rounded = (magnitude + HalfStep) >>> 18;
+    int limit = step_limit(s);
+    if (rounded == 0) rounded = 1;
+    if (magnitude <= (longint'(page_cfg[s].track_dead_band) <<< 18)) begin
+      integ[s][n] = i;
+      if (magnitude > 0) held_in_dead_band++;
+      return 0;
     end
-    if (i < IntegMin) begin
-      i = IntegMin;
-      clamped++;
+    if (rounded > longint'(limit)) begin
+      limited++;
+      if (i != integ[s][n]) integ_held++;
+      return (u < 0) ? -limit : limit;
     end
     integ[s][n] = i;
-    u = kp * d + i;
-    rounded = ((u < 0 ? -u : u) + HalfStep) >>> 18;
-    move = shape_move(rounded, u < 0, s);
-    if (move == 0 && rounded > 0) held_in_dead_band++;
-    if (rounded > longint'(page_cfg[s].track_step) && rounded > page_cfg[s].track_dead_band)
-      limited++;
-    return move;
+    if ((i < 0 ? -i : i) > longint'(largest_integ)) largest_integ = int'(i < 0 ? -i : i);
+    if (i >= IntegBound || i <= -IntegBound)
+      fail($sformatf("subchannel %0d nibble %0d integrator %0d past 16 steps", s, n, i));
+    return (u < 0) ? -int'(rounded) : int'(rounded);
   endfunction
 
   function automatic void restart(int s);
@@ -327,7 +337,7 @@ module coc_track_tb;
   endfunction
 
   function automatic bit loop_active(int s);
-    return page_cfg[s].track_enable && !fenced[s] && !mstr_busy[s];
+    return page_cfg[s].track_enable && !fenced[s] && !mstr_busy[s] && !dirty[s];
   endfunction
 
   function automatic void expire(int s);
@@ -452,6 +462,8 @@ module coc_track_tb;
         restart(s);
       end
       was_enabled[s] = enabled;
+      // A dirty record takes no counts and restarts the interval when it clears
+      if (enabled && dirty[s]) restart(s);
       if (!loop_active(s)) continue;
       if (gap_left[s] > 0) begin
         gap_left[s]--;
@@ -479,6 +491,17 @@ module coc_track_tb;
   endfunction
 
   logic [NumSubch-1:0] want_before = '0;
+
+  // Step limits seen at the last edge, and the limit of the offered write
+  int limit_before[NumSubch];
+  bit offer_held = 1'b0;
+  int offer_limit = 0;
+
+  function automatic int limit_move(int move, int limit);
+    if (move > limit) return limit;
+    if (move < -limit) return -limit;
+    return move;
+  endfunction
 
   task automatic check_outputs();
     if (debug)
@@ -511,6 +534,13 @@ module coc_track_tb;
       end
     end
 
+    // A write is issued in the cycle before it is first offered, and it keeps
+    // the limit of that cycle while the port holds it
+    if (dly_valid && !offer_held && int'(dly_req.write.subch) < NumSubch)
+      offer_limit = limit_before[int'(dly_req.write.subch)];
+    offer_held = dly_valid && !dly_ready;
+    for (int s = 0; s < NumSubch; s++) limit_before[s] = step_limit(s);
+
     if (dly_valid && dly_ready) begin
       dly_req_t req = dly_req;
       int s = int'(req.write.subch);
@@ -527,9 +557,9 @@ module coc_track_tb;
           fail($sformatf("tracking write with op %0d, not a delta", int'(req.op)));
         if (!upd_win[s] || win_state[s] != WIN_OPEN)
           fail($sformatf("subchannel %0d tracking write outside its update window", s));
-        if (move == 0 || move > int'(page_cfg[s].track_step) || -move > int'(page_cfg[s].track_step))
-          fail($sformatf("subchannel %0d move %0d outside 1 to the step limit %0d", s, move,
-                         page_cfg[s].track_step));
+        if (move == 0 || move > offer_limit || -move > offer_limit)
+          fail($sformatf("subchannel %0d move %0d outside 1 to the step limit %0d at its issue", s,
+                         move, offer_limit));
         if (win_seq[s] < last_write_seq)
           fail($sformatf("subchannel %0d writes after a later-granted window (grant order)", s));
         last_write_seq = win_seq[s];
@@ -554,9 +584,10 @@ module coc_track_tb;
           if (pend_rd[s][n] == 0 || !pend_rd_rank[s][n][r])
             fail($sformatf("subchannel %0d rank %0d nibble %0d unexpected read DQS move %0d", s, r,
                            n, move));
-          else if (move != pend_rd[s][n])
+          else if (move != limit_move(pend_rd[s][n], offer_limit))
             fail($sformatf("subchannel %0d rank %0d nibble %0d read DQS move %0d, expected %0d", s,
-                           r, n, move, pend_rd[s][n]));
+                           r, n, move, limit_move(pend_rd[s][n], offer_limit)));
+          else pend_rd[s][n] = move;
           if (win_had_rd[s][n] && r == 0)
             fail($sformatf("subchannel %0d nibble %0d two read DQS moves in one window", s, n));
           win_had_rd[s][n] = 1'b1;
@@ -566,9 +597,10 @@ module coc_track_tb;
           if (pend_wr[s][r][n] == 0)
             fail($sformatf("subchannel %0d rank %0d nibble %0d unexpected write DQS move %0d", s, r,
                            n, move));
-          else if (move != pend_wr[s][r][n])
+          else if (move != limit_move(pend_wr[s][r][n], offer_limit))
             fail($sformatf("subchannel %0d rank %0d nibble %0d write DQS move %0d, expected %0d", s,
-                           r, n, move, pend_wr[s][r][n]));
+                           r, n, move, limit_move(pend_wr[s][r][n], offer_limit)));
+          else pend_wr[s][r][n] = move;
           if (win_had_wr[s][r][n])
             fail($sformatf("subchannel %0d rank %0d nibble %0d two write DQS moves in one window",
                            s, r, n));
@@ -578,7 +610,8 @@ module coc_track_tb;
         end else begin
           fail($sformatf("tracking write to field %0d", int'(req.write.field)));
         end
-        flight.push_back('{req: req, land_cycle: cycle + LandLatency - 1, low: 0});
+        flight.push_back('{req: req, land_cycle: cycle + LandLatency - 1, low: 0,
+                           limit: offer_limit});
       end
     end
   endtask
@@ -692,8 +725,8 @@ module coc_track_tb;
           shadow_rd[s][r][n] = (shadow_rd[s][r][n] + move + NumCodes) % NumCodes;
         else shadow_wr[s][r][n] = (shadow_wr[s][r][n] + move + NumCodes) % NumCodes;
         if (log_fd != 0)
-          $fdisplay(log_fd, "M %0d %0d %0d %0d %0d %0d", cycle, s, r, n, int'(req.write.field),
-                    move);
+          $fdisplay(log_fd, "M %0d %0d %0d %0d %0d %0d %0d", cycle, s, r, n, int'(req.write.field),
+                    move, flight[0].limit);
         void'(flight.pop_front());
       end else begin
         flight[0].low++;
@@ -718,6 +751,7 @@ module coc_track_tb;
   function automatic bit in_guard(int s);
     int count = interval_count[s];
     if (quiet[s] || gap_left[s] > 0) return 1'b1;
+    if (dirty_counts[s] && dirty[s]) return 1'b0;
     if (count < Guard || interval_len(s) - count <= Guard) return 1'b1;
     if (win_state[s] != WIN_IDLE) return 1'b1;
     if (cycle - win_closed[s] < Guard) return 1'b1;
@@ -959,8 +993,8 @@ module coc_track_tb;
 
   task automatic finish_test();
     if (first_failure == "" && expiries == 0) first_failure = "no interval expired, nothing checked";
-    $display("figures: %0d expiries, %0d read DQS and %0d write DQS moves, %0d held in the dead band, %0d limited, %0d clamped, %0d skipped while pending, %0d drops, %0d cycles",
-             expiries, moves_rd, moves_wr, held_in_dead_band, limited, clamped, skipped_pending,
+    $display("figures: %0d expiries, %0d read DQS and %0d write DQS moves, %0d held in the dead band, %0d limited, %0d integrator holds, largest integrator %0d, %0d skipped while pending, %0d drops, %0d cycles",
+             expiries, moves_rd, moves_wr, held_in_dead_band, limited, integ_held, largest_integ, skipped_pending,
              drops_seen, cycle);
     if (first_failure == "") begin
       $display("TEST PASSED: %s seed=%0d", test_name, seed);
@@ -989,6 +1023,7 @@ module coc_track_tb;
       pd_mode[s] = PD_FIXED;
       set_fixed_all(s, 0);
       quiet[s] = 1'b0;
+      dirty_counts[s] = 1'b0;
       refuse[s] = 1'b0;
       plant_rate[s] = 0.0;
       last_expiry[s] = -1;
@@ -1090,7 +1125,7 @@ module coc_track_tb;
     if (moves_rd == 0) fail("no move was made");
     if (held_in_dead_band == 0) fail("no update fell inside the dead band");
     if (limited == 0) fail("no update reached the step limit");
-    if (clamped == 0) fail("the integrator never reached its clamp");
+    if (integ_held == 0) fail("no integrator was held by the step limit");
   endtask
 
   // R2: nothing accumulates while busy, and landings and job ends drop counts
@@ -1355,25 +1390,32 @@ module coc_track_tb;
     if (snapshot != 0) fail("subchannel 3 moved after a fence in mid-batch");
     ready_mode = 0;
 
-    // H4: fenced and dirty, recovered while still dirty
+    // H4: fenced and dirty, recovered while still dirty. Counts driven while
+    // the record is dirty are dropped, and tracking starts afresh after the cleanup.
     commit_all(4, DLY_RD_DQS, 64);
     dirty[4] = 1'b1;
     fence_edge(4, 1'b1);
     wait_cycles(1000);
     fence_edge(4, 1'b0);
-    wait_count(4, Guard + 4);
+    dirty_counts[4] = 1'b1;
     set_fixed(4, 6, 15);
-    wait_expiry(4);
+    wait_cycles(2 * 2048 + 500);
     set_fixed(4, 6, 0);
-    wait_cycles(1000);
+    dirty_counts[4] = 1'b0;
     if (rd_moves_of[4][6] != 0) fail("subchannel 4 moved before its cleanup window");
     busy_on(4);
     wait_cycles(200);
     dirty[4] = 1'b0;
     wait_cycles(200);
     busy_off(4);
+    wait_cycles(2 * 2048 + 500);
+    if (rd_moves_of[4][6] != 0) fail("subchannel 4 moved on counts taken while dirty");
+    wait_count(4, Guard + 4);
+    set_fixed(4, 6, 15);
+    wait_expiry(4);
+    set_fixed(4, 6, 0);
     wait_cycles(1000);
-    if (rd_moves_of[4][6] != NumRanks) fail("subchannel 4 move did not land after its cleanup");
+    if (rd_moves_of[4][6] != NumRanks) fail("subchannel 4 did not track again after its cleanup");
     drain(20_000);
   endtask
 
@@ -1559,6 +1601,86 @@ module coc_track_tb;
     drain(20_000);
   endtask
 
+  function automatic void expect_shift(int s, dly_field_e field, int shift);
+    for (int r = 0; r < NumRanks; r++)
+    for (int n = 0; n < NumNibbles; n++) begin
+      int code = (field == DLY_RD_DQS) ? shadow_rd[s][r][n] : shadow_wr[s][r][n];
+      if (code - 64 != shift)
+        fail($sformatf("subchannel %0d rank %0d nibble %0d field %0d moved %0d, expected %0d", s,
+                       r, n, int'(field), code - 64, shift));
+    end
+  endfunction
+
+  // Step limit lowered while moves wait: every write is limited by the step
+  // in force when it is issued, and write drift applies only what was issued
+  task automatic test_step_lower();
+    int count[NumNibbles];
+    int lowered[4] = '{2, 1, 6, 1};
+    cycle_budget = 200_000;
+    ready_mode = 2;
+    for (int s = 0; s < 4; s++) begin
+      set_gains(s, 64, 0, 0, 6, 2048);
+      commit_all(s, DLY_RD_DQS, 64);
+      commit_all(s, DLY_WR_DQS, 64);
+      for (int r = 0; r < NumRanks; r++) begin
+        for (int n = 0; n < NumNibbles; n++) count[n] = 2000 + 30 * n;
+        send_count(s, r, 1'b1, count);
+      end
+    end
+
+    // Read DQS moves of 6 and write DQS moves of 5 wait behind refused windows
+    for (int s = 0; s < 4; s++) refuse[s] = 1'b1;
+    for (int s = 0; s < 4; s++) begin
+      wait_count(s, Guard + 4);
+      set_fixed_all(s, (s % 2 == 0) ? 15 : -15);
+    end
+    for (int s = 0; s < 4; s++) begin
+      wait_expiry(s);
+      set_fixed_all(s, 0);
+    end
+    for (int s = 0; s < 4; s++)
+    for (int r = 0; r < NumRanks; r++) begin
+      for (int n = 0; n < NumNibbles; n++) count[n] = 2005 + 30 * n;
+      send_count(s, r, 1'b0, count);
+    end
+    wait_cycles(100);
+    for (int s = 0; s < 4; s++)
+      for (int n = 0; n < NumNibbles; n++)
+        if (pend_rd[s][n] != ((s % 2 == 0) ? 6 : -6) || pend_wr[s][0][n] != 5)
+          fail($sformatf("bench: subchannel %0d nibble %0d has no full move waiting", s, n));
+
+    // Lowered before the windows return, or in the middle of a batch
+    for (int s = 0; s < 3; s++) page_cfg[s].track_step = 4'(lowered[s]);
+    for (int s = 0; s < 3; s++) refuse[s] = 1'b0;
+    wait_cycles(3000);
+    refuse[3] = 1'b0;
+    while (!(win_state[3] == WIN_OPEN && win_writes[3] >= 3)) @(negedge clk);
+    page_cfg[3].track_step = 4'(lowered[3]);
+    wait_cycles(3000);
+    expect_shift(0, DLY_RD_DQS, 2);
+    expect_shift(0, DLY_WR_DQS, 2);
+    expect_shift(1, DLY_RD_DQS, -1);
+    expect_shift(1, DLY_WR_DQS, 1);
+    expect_shift(2, DLY_RD_DQS, 6);
+    expect_shift(2, DLY_WR_DQS, 5);
+    for (int n = 0; n < NumNibbles; n++)
+      if (shadow_rd[3][NumRanks-1][n] - 64 != -1 || shadow_wr[3][NumRanks-1][n] - 64 != 1)
+        fail($sformatf("subchannel 3 nibble %0d last rank moved %0d and %0d after its step fell to 1",
+                       n, shadow_rd[3][NumRanks-1][n] - 64, shadow_wr[3][NumRanks-1][n] - 64));
+
+    // The same drift again: subchannel 0 still owes 3 steps, two at a time
+    for (int round = 1; round <= 2; round++) begin
+      for (int r = 0; r < NumRanks; r++) begin
+        for (int n = 0; n < NumNibbles; n++) count[n] = 2005 + 30 * n;
+        send_count(0, r, 1'b0, count);
+      end
+      end_job(0);
+      wait_cycles(3000);
+      expect_shift(0, DLY_WR_DQS, (round == 1) ? 4 : 5);
+    end
+    drain(20_000);
+  endtask
+
   initial begin
     void'($value$plusargs("test=%s", test_name));
     void'($value$plusargs("seed=%d", seed));
@@ -1581,6 +1703,7 @@ module coc_track_tb;
       "fence_dirty": test_fence_dirty();
       "write_drift": test_write_drift();
       "batch": test_batch();
+      "step_lower": test_step_lower();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

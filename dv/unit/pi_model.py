@@ -1,120 +1,170 @@
 #!/usr/bin/env python3
-"""Floating-point model of the tracking PI loop, checked against a testbench log."""
+"""Floating-point model of the tracking PI loop, checked against a sequence file."""
 
 import sys
 
 import numpy as np
 
 STEP = 2.0**18
-INTEG_MAX = 2.0**23 - 1
-INTEG_MIN = -(2.0**23)
+INTEG_BOUND = 16 * STEP
 RD_DQS = 1
-WR_DQS = 4
+
+
+def step_limit(step, move_max):
+    return min(step, move_max)
 
 
 def shape(u, dead_band, step, move_max):
-    magnitude = np.floor(abs(u) / STEP + 0.5)
-    if magnitude <= dead_band:
-        return 0
-    return int(np.sign(u) * min(magnitude, step, move_max))
+    """Move for output u (in 2^-18 steps) and whether the step limit cut it."""
+    magnitude = abs(u)
+    if magnitude <= dead_band * STEP:
+        return 0, False
+    rounded = max(np.floor(magnitude / STEP + 0.5), 1.0)
+    limit = step_limit(step, move_max)
+    if rounded > limit:
+        return int(np.sign(u) * limit), True
+    return int(np.sign(u) * rounded), False
 
 
-def check(path):
-    errors = []
-    with open(path) as handle:
-        lines = [line.split() for line in handle if line.strip()]
+def limit_move(move, limit):
+    return int(max(-limit, min(limit, move)))
+
+
+class Loop:
+    """The loop of one build: integrators, pending read DQS moves and committed ranks."""
+
+    def __init__(self, subch, nibbles, ranks, code_width):
+        self.nibbles = nibbles
+        self.move_max = 2 ** (code_width - 1) - 1
+        self.integ = np.zeros((subch, nibbles))
+        self.pending = np.zeros((subch, nibbles), dtype=int)
+        self.pending_ranks = np.zeros((subch, nibbles, ranks), dtype=bool)
+        self.pending_since = np.zeros((subch, nibbles), dtype=np.int64)
+        self.committed = np.zeros((subch, ranks, nibbles), dtype=bool)
+        self.figures = {"updates": 0, "moves": 0, "bound_checks": 0, "worst_rounding": 0.0,
+                        "holds": 0, "largest_integrator": 0.0}
+
+    def commit(self, s, r, n, field):
+        if field == RD_DQS:
+            self.committed[s, r, n] = True
+            self.pending[s, n] = 0
+            self.pending_ranks[s, n, :] = False
+
+    def clear(self, s):
+        self.integ[s, :] = 0.0
+        self.pending[s, :] = 0
+        self.pending_ranks[s, :, :] = False
+
+    def expire(self, cycle, s, kp, ki, dead_band, step, counts):
+        """One interval expiry. Returns the mismatches against the stated error bound."""
+        errors = []
+        for n in range(self.nibbles):
+            if self.pending[s, n] != 0:
+                continue
+            d = float(counts[n])
+            integ = self.integ[s, n] + ki * d
+            u = kp * d + integ
+            move, limited = shape(u, dead_band, step, self.move_max)
+            self.figures["updates"] += 1
+            if limited:
+                self.figures["holds"] += 1
+            else:
+                self.integ[s, n] = integ
+                self.figures["largest_integrator"] = max(self.figures["largest_integrator"],
+                                                         abs(integ) / STEP)
+                if abs(integ) >= INTEG_BOUND:
+                    errors.append(f"cycle {cycle} subchannel {s} nibble {n}: integrator "
+                                  f"{integ / STEP:.3f} steps, past the 16-step bound")
+
+            # Bound against the real-valued output: rounding to whole steps only
+            exact = u / STEP
+            if move != 0 and not limited:
+                error = abs(abs(move) - abs(exact))
+                self.figures["bound_checks"] += 1
+                self.figures["worst_rounding"] = max(self.figures["worst_rounding"], error)
+                if error > 0.5 and not (abs(move) == 1 and dead_band == 0):
+                    errors.append(f"cycle {cycle} subchannel {s} nibble {n}: move {move} is "
+                                  f"{error:.3f} steps from the real-valued output")
+            if move == 0 and abs(exact) > dead_band and step_limit(step, self.move_max) > 0:
+                errors.append(f"cycle {cycle} subchannel {s} nibble {n}: no move with the "
+                              f"output at {exact:.3f} steps")
+
+            if move != 0 and self.committed[s, :, n].any():
+                self.pending[s, n] = move
+                self.pending_ranks[s, n, :] = self.committed[s, :, n]
+                self.pending_since[s, n] = cycle
+        return errors
+
+    def land(self, cycle, s, r, n, move, limit):
+        """A read DQS write that landed, issued under the given step limit."""
+        self.figures["moves"] += 1
+        if self.pending[s, n] == 0 or not self.pending_ranks[s, n, r]:
+            return [f"cycle {cycle} subchannel {s} rank {r} nibble {n}: move {move} not predicted"]
+        errors = []
+        expected = limit_move(self.pending[s, n], step_limit(limit, self.move_max))
+        if move != expected:
+            errors.append(f"cycle {cycle} subchannel {s} rank {r} nibble {n}: move {move}, "
+                          f"model {expected}")
+        self.pending[s, n] = move
+        self.pending_ranks[s, n, r] = False
+        if not self.pending_ranks[s, n].any():
+            self.pending[s, n] = 0
+        return errors
+
+    def unlanded(self):
+        return [f"subchannel {s} nibble {n}: model move {self.pending[s, n]} from cycle "
+                f"{self.pending_since[s, n]} never landed" for s, n in zip(*np.nonzero(self.pending))]
+
+
+def check_lines(lines):
+    """Replays a sequence given as lists of fields. Returns (mismatches, figures)."""
     if not lines or lines[0][0] != "B":
-        return ["log has no build line"], {}
+        return ["sequence has no build line"], {}
     subch, nibbles, ranks, code_width = (int(v) for v in lines[0][1:5])
-    move_max = 2 ** (code_width - 1) - 1
-
-    # Fixed-point loop in doubles, and the unclamped real-valued loop beside it
-    integ = np.zeros((subch, nibbles))
-    ideal = np.zeros((subch, nibbles))
-    ideal_valid = np.ones((subch, nibbles), dtype=bool)
-    pending = np.zeros((subch, nibbles), dtype=int)
-    pending_ranks = np.zeros((subch, nibbles, ranks), dtype=bool)
-    pending_since = np.zeros((subch, nibbles), dtype=np.int64)
-    committed = np.zeros((subch, ranks, nibbles), dtype=bool)
-    figures = {"updates": 0, "moves": 0, "bound_checks": 0, "worst_rounding": 0.0}
+    loop = Loop(subch, nibbles, ranks, code_width)
+    errors = []
     end = None
 
     for fields in lines[1:]:
         kind = fields[0]
         if kind == "C":
-            cycle, s, r, n, field = (int(v) for v in fields[1:6])
-            if field == RD_DQS:
-                committed[s, r, n] = True
-                pending[s, n] = 0
-                pending_ranks[s, n, :] = False
+            _, s, r, n, field = (int(v) for v in fields[1:6])
+            loop.commit(s, r, n, field)
         elif kind == "F":
-            s = int(fields[2])
-            integ[s, :] = 0.0
-            ideal[s, :] = 0.0
-            ideal_valid[s, :] = True
-            pending[s, :] = 0
-            pending_ranks[s, :, :] = False
+            loop.clear(int(fields[2]))
         elif kind == "E":
             cycle, s, kp, ki, dead_band, step = (int(v) for v in fields[1:7])
-            counts = np.array([float(v) for v in fields[7:7 + nibbles]])
-            for n in range(nibbles):
-                if pending[s, n] != 0:
-                    continue
-                d = counts[n]
-                integ[s, n] = min(max(integ[s, n] + ki * d, INTEG_MIN), INTEG_MAX)
-                ideal[s, n] += ki * d
-                if ideal[s, n] != integ[s, n]:
-                    ideal_valid[s, n] = False
-                u = kp * d + integ[s, n]
-                move = shape(u, dead_band, step, move_max)
-                figures["updates"] += 1
-
-                # Bound against the real-valued loop: rounding to whole steps only
-                if ideal_valid[s, n]:
-                    exact = (kp * d + ideal[s, n]) / STEP
-                    rounded = np.floor(abs(exact) + 0.5)
-                    error = abs(abs(exact) - rounded)
-                    figures["bound_checks"] += 1
-                    figures["worst_rounding"] = max(figures["worst_rounding"], error)
-                    if error > 0.5:
-                        errors.append(f"cycle {cycle} subchannel {s} nibble {n}: rounding error {error:.3f} steps")
-                    if move != 0 and abs(move) < step and abs(abs(move) - abs(exact)) > 0.5:
-                        errors.append(f"cycle {cycle} subchannel {s} nibble {n}: move {move} is {abs(move) - abs(exact):.3f} steps from the ideal loop")
-                    if move == 0 and abs(exact) >= dead_band + 0.5:
-                        errors.append(f"cycle {cycle} subchannel {s} nibble {n}: no move with the ideal loop at {exact:.3f} steps")
-
-                if move != 0 and committed[s, :, n].any():
-                    pending[s, n] = move
-                    pending_ranks[s, n, :] = committed[s, :, n]
-                    pending_since[s, n] = cycle
+            counts = [int(v) for v in fields[7:7 + nibbles]]
+            if len(counts) != nibbles:
+                errors.append(f"cycle {cycle}: expiry line with {len(counts)} sums")
+                continue
+            errors += loop.expire(cycle, s, kp, ki, dead_band, step, counts)
         elif kind == "M":
-            cycle, s, r, n, field, move = (int(v) for v in fields[1:7])
-            figures["moves"] += 1
-            if field != RD_DQS:
-                continue
-            if pending[s, n] == 0 or not pending_ranks[s, n, r]:
-                errors.append(f"cycle {cycle} subchannel {s} rank {r} nibble {n}: move {move} not predicted")
-                continue
-            if move != pending[s, n]:
-                errors.append(f"cycle {cycle} subchannel {s} rank {r} nibble {n}: move {move}, model {pending[s, n]}")
-            pending_ranks[s, n, r] = False
-            if not pending_ranks[s, n].any():
-                pending[s, n] = 0
+            cycle, s, r, n, field, move, limit = (int(v) for v in fields[1:8])
+            if field == RD_DQS:
+                errors += loop.land(cycle, s, r, n, move, limit)
         elif kind == "Z":
             end = int(fields[1])
+        else:
+            errors.append(f"unknown line kind {kind}")
 
     if end is None:
-        errors.append("log ends without its closing line")
-    for s, n in zip(*np.nonzero(pending)):
-        errors.append(f"subchannel {s} nibble {n}: model move {pending[s, n]} from cycle {pending_since[s, n]} never landed")
-    if figures["updates"] == 0:
-        errors.append("no update in the log")
-    return errors, figures
+        errors.append("sequence ends without its closing line")
+    errors += loop.unlanded()
+    if loop.figures["updates"] == 0:
+        errors.append("no update in the sequence")
+    return errors, loop.figures
+
+
+def check(path):
+    with open(path) as handle:
+        lines = [line.split() for line in handle if line.strip()]
+    return check_lines(lines)
 
 
 def main():
     if len(sys.argv) != 2:
-        print("usage: pi_model.py <log>")
+        print("usage: pi_model.py <sequence file>")
         return 2
     try:
         errors, figures = check(sys.argv[1])
@@ -124,8 +174,9 @@ def main():
         print(f"pi_model mismatch: {line}")
     if figures:
         print(f"pi_model: {figures['updates']} updates, {figures['moves']} moves, "
+              f"{figures['holds']} integrator holds at the step limit, "
               f"{figures['bound_checks']} bound checks, worst rounding {figures['worst_rounding']:.3f} steps "
-              f"(bound 0.5 step, integrator clamp at 32 steps)")
+              f"(bound 0.5 step), largest integrator {figures['largest_integrator']:.2f} steps (bound 16)")
     if errors:
         print(f"pi_model FAILED: {len(errors)} mismatches")
         return 1

@@ -58,7 +58,7 @@ See the known issues below for what is not built or not yet shown by a test.
 | largest wait of an active job for the engine | 40,000 cycles | 6,788 top level; 14,835 in the scheduler unit test | `make test` |
 | fence after a stuck acknowledge | 2,048 cycles | 2,000 (the programmed timeout) on every handshake | `make test` |
 | tracking updates lost by the other seven subchannels | under 1% | none lost in the isolation tests | `make test` |
-| tracked read DQS distance from the true phase after lock | 2 steps | 1.96 and 2.01 steps (two seeds, tracking unit test) | `make test` |
+| tracked read DQS distance from the true phase after lock | 2 steps | 1.25 and 1.22 steps (two seeds, tracking unit test), locked within 30,319 cycles | `make test` |
 | the four invariants at the proof build | proved | window and ownership proved by induction, step limit proved unbounded, budget and grant bound checked to 48 and 88 cycles only | `make formal` |
 | setup slack at 333 MHz, slow corner, after synthesis | 0 ps or more | +754 ps (176,031 cells, 26,411 um2 with 8 RAM macros) | `make synth` |
 
@@ -108,9 +108,6 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   commits coarse before fine, so a job failing between the two stages leaves
   a mismatched pair. A window lost between the write DQS and write DQ commit
   walks of write leveling leaves the pair split until the next leveling job.
-- `track_pi_numpy_s2`: the tracked read DQS code ends 2.01 steps from the true
-  phase after lock, against the two-step target, at the default gains, dead
-  band and interval. Seed 1 gives 1.96 steps.
 - `track_fence_dirty_s1` and `_s2` fail because the testbench model still
   counts phase-detector samples while a subchannel is dirty, which the
   specification now excludes.
@@ -118,9 +115,9 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   PHY-update window held open by port backpressure, because the engine waits
   for that candidate instead of passing over it (found by the bounded grant
   check with the batch drain left free).
-- A change of the tracking step limit while a move is pending is applied when
-  the move was computed, not when it lands. The step-limit proof assumes
-  constant page settings.
+- A tracking step limit lowered in the middle of a batch limits only the
+  writes issued after it, so the read DQS codes of a nibble's ranks can end up
+  apart by the difference until the nibble is next committed.
 - The budget per window and the grant bound are checked only by bounded model
   checking (48 and 88 cycles at small register values). Their unbounded proofs
   are undecided.
