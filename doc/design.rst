@@ -457,7 +457,9 @@ moves no field that has not been committed since reset.
 A commit of a tracked field restarts the subchannel's interval and drops its
 partial counts in the commit cycle, and also drops a PI result for that field
 still in the datapath. Without this a move computed from counts taken before
-the commit can land after it.
+the commit can land after it. A read DQS commit drops the nibble's pending
+move for the committed rank only, because the other ranks still hold the code
+that the move was computed against.
 
 The loop works in exact integer arithmetic. Each nibble sums ``D``, the late
 count less the early count of every valid phase-detector cycle, in a 21-bit
@@ -559,7 +561,7 @@ decimal fields separated by spaces:
    * - ``B subch nibbles ranks code_width``
      - the build, first line
    * - ``C cycle s r n field``
-     - commit of a field (``dly_field_e`` value), read DQS drops the pending move
+     - commit of a field (``dly_field_e`` value), read DQS drops the pending move of that rank
    * - ``F cycle s``
      - tracking of subchannel ``s`` disabled or fenced, integrators and pending moves cleared
    * - ``E cycle s kp ki dead_band step D0 ... D(n-1)``

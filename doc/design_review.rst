@@ -197,3 +197,60 @@ Second review
        no new one rises until its PHY-master request has risen.
      - top-level ``upd_refused_long`` (a retrain's first slice is not delayed
        by the refused update requests), passes
+
+Code review findings
+--------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run, status
+   * - TR1
+     - A read DQS move of +3 is computed under a step limit of 3 and waits
+       behind refused update windows. Firmware lowers the step limit to 1,
+       and the move still lands as +3, against the step-limit invariant. The
+       step proof missed it because it held the page settings constant.
+     - medium
+     - Every tracking write is limited again by the page's step limit in the
+       cycle it is issued to the delay port. A write-drift applied correction
+       takes the move as issued, and later ranks of a read DQS move carry the
+       issued value. The proof lets page writes come in any cycle.
+     - tracking unit test ``step_lower`` and the unbounded step proof in
+       ``make formal``, pass. The proof fails at step 10 on a copy without
+       the limit at issue
+   * - TR2
+     - DQS ramping one step per 20,000 cycles with one step of jitter, at the
+       default gains, dead band and interval. The integrator winds up while
+       the one-step limit slows the pull-in and overshoots once locked, and a
+       dead band compared with the rounded output waits for 1.5 steps. The
+       tracked code ends 2.01 steps from the true center.
+     - medium
+     - The integrator keeps its old value when the step limit cuts the move,
+       and the dead band is compared with the exact output. The integrator
+       stays below 16 steps, so its clamp is gone.
+     - tracking unit test ``pi_numpy`` against the NumPy model, 1.25 and 1.22
+       steps on its two seeds, passes
+   * - TR3
+     - The tracking testbench's model counted phase-detector samples while a
+       subchannel's dirty record was set, which the specification excludes,
+       so ``fence_dirty`` predicted moves that the unit rightly never made.
+     - low
+     - The model takes no counts while dirty and restarts the interval when
+       the record clears. The test now drives counts while dirty and checks
+       that none of them moves a code after the cleanup.
+     - tracking unit test ``fence_dirty``, passes
+   * - TR4
+     - A move waits for both ranks of a nibble and a retrain commits read DQS
+       of rank 0 only. The unit dropped rank 0's move and kept rank 1's, but
+       the testbench model and the NumPy model dropped both, and the
+       specification did not say which.
+     - low
+     - A read DQS commit drops the pending move of the committed rank only,
+       because the other ranks still hold the code the move was computed
+       against. The specification and both models now say so.
+     - tracking unit test ``retrain_wins`` (subchannel 3), passes

@@ -96,8 +96,8 @@ are named in the known-issues list beside it, with their reasons.
      - class queues, fairness at equal and unequal weights, quantum clamp, budgets, slice limits, cleanup grants
      - in regression
    * - tracking unit tests
-     - the loop against a NumPy model, step limit and dead band, holds, retrain wins, refused windows, fence and dirty, write drift, batches
-     - in regression, four of them known issues
+     - the loop against a NumPy model, step limit and dead band, the step limit lowered while moves wait, holds, retrain wins, refused windows, fence and dirty, write drift, batches
+     - in regression
    * - ``budget_straddle``
      - slices crossing budget-window boundaries while the budget limits them, slow acknowledges, occupancy per window, eligibility margin, grant wait
      - in regression

@@ -32,8 +32,8 @@ module coc_track_tb;
   // bench drives zero net counts for Guard cycles on both sides of each one.
   //
   // A read DQS move is written only to the ranks whose read DQS has been
-  // committed since reset, and a read DQS commit of any rank drops the
-  // nibble's pending read DQS move. A write DQ commit does not restart the
+  // committed since reset, and a read DQS commit of a rank drops the nibble's
+  // pending read DQS move for that rank only. A write DQ commit does not restart the
   // interval. Fence and disable clear integrators, pending moves and counts and
   // keep committed flags, baselines and applied corrections. An oscillator
   // count is its low byte then its high byte, taken when the high byte comes,
@@ -423,8 +423,8 @@ module coc_track_tb;
         case (dly_event.field)
           DLY_RD_DQS: begin
             committed_rd[s][r][n] = 1'b1;
-            pend_rd[s][n] = 0;
-            for (int q = 0; q < NumRanks; q++) pend_rd_rank[s][n][q] = 1'b0;
+            pend_rd_rank[s][n][r] = 1'b0;
+            if (pend_rd_rank[s][n] == '0) pend_rd[s][n] = 0;
             restart(s);
           end
           DLY_WR_DQS, DLY_WR_DQ: begin
@@ -1248,6 +1248,32 @@ module coc_track_tb;
       fail($sformatf("subchannel 2 nibble 3: %0d writes after the commit, expected one per rank",
                      rd_moves_of[2][3]));
     drain(20_000);
+
+    // Subchannel 3: a commit of one rank drops the pending move of that rank only
+    if (NumRanks > 1) begin
+      set_gains(3, 16, 0, 0, 15, 2048);
+      commit_all(3, DLY_RD_DQS, 64);
+      refuse[3] = 1'b1;
+      wait_count(3, Guard + 4);
+      set_fixed(3, 1, 12);
+      wait_expiry(3);
+      set_fixed(3, 1, 0);
+      wait_cycles(300);
+      if (pend_rd[3][1] != 1) fail("bench: no pending move of one step on subchannel 3");
+      quiet[3] = 1'b1;
+      quiesce();
+      wait_cycles(Guard);
+      commit(3, 0, 1, DLY_RD_DQS, 64);
+      wait_cycles(Guard);
+      quiet[3] = 1'b0;
+      hold_grants = 1'b0;
+      refuse[3] = 1'b0;
+      wait_cycles(3000);
+      if (shadow_rd[3][0][1] != 64 || shadow_rd[3][1][1] != 65)
+        fail($sformatf("subchannel 3 nibble 1: rank 0 at %0d and rank 1 at %0d, expected 64 and 65",
+                       shadow_rd[3][0][1], shadow_rd[3][1][1]));
+      drain(20_000);
+    end
   endtask
 
   // Long refusal: moves held, no windup, one step per window to catch up

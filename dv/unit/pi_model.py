@@ -47,8 +47,9 @@ class Loop:
     def commit(self, s, r, n, field):
         if field == RD_DQS:
             self.committed[s, r, n] = True
-            self.pending[s, n] = 0
-            self.pending_ranks[s, n, :] = False
+            self.pending_ranks[s, n, r] = False
+            if not self.pending_ranks[s, n].any():
+                self.pending[s, n] = 0
 
     def clear(self, s):
         self.integ[s, :] = 0.0

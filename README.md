@@ -108,9 +108,6 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   commits coarse before fine, so a job failing between the two stages leaves
   a mismatched pair. A window lost between the write DQS and write DQ commit
   walks of write leveling leaves the pair split until the next leveling job.
-- `track_fence_dirty_s1` and `_s2` fail because the testbench model still
-  counts phase-detector samples while a subchannel is dirty, which the
-  specification now excludes.
 - The grant bound can be exceeded when the scheduler's candidate has a
   PHY-update window held open by port backpressure, because the engine waits
   for that candidate instead of passing over it (found by the bounded grant
