@@ -486,7 +486,7 @@ restarts when the record clears.
    * - dead band (``TRACK_CTRL``)
      - whole steps, compared with the exact ``|u|``
    * - move
-     - none while ``|u|`` is at or below the dead band, otherwise ``|u| / 2^18`` rounded half away from zero and at least one step, limited to the step limit and to ``2^(CodeWidth-1) - 1``
+     - none while ``|u|`` is at or below the dead band, otherwise ``|u| / 2^18`` rounded half away from zero, limited to the step limit and to ``2^(CodeWidth-1) - 1``
    * - write-drift gain (``WR_DRIFT_GAIN``)
      - signed Q8.8
    * - write-drift state per rank and nibble
@@ -502,15 +502,15 @@ step), so it stays below 16 steps (2^22) and needs no clamp.
 
 The dead band is compared with the exact ``|u|`` rather than the rounded one,
 so at a dead band of one step a move starts once ``|u|`` passes 1.0 rather
-than 1.5. For example, with ``kp`` 16, ``ki`` 2, ``I`` at 0 and ``D`` of
+than 1.5. At a dead band of 0 a move still needs ``|u|`` of half a step, which
+rounds to one. For example, with ``kp`` 16, ``ki`` 2, ``I`` at 0 and ``D`` of
 20,000, the new ``I`` is 40,000 and ``u`` is 360,000, or 1.37 steps. That
 moves one step at a dead band of 1 and nothing at a dead band of 2.
 
 No intermediate value reaches 2^31, so the loop matches a double-precision
 model with the same rounding and hold exactly. Against the real-valued output
 the only difference is the rounding of ``u`` to whole steps, which is at most
-half a step, except that at a dead band of 0 any ``|u|`` below half a step
-moves one step. While a
+half a step. While a
 move of a nibble is pending, its PI update is skipped, so neither the
 integrator nor the move changes. Disabling tracking or a fence clears the integrators and
 pending moves, and enabling tracking starts a fresh interval. A dirty record only holds them.

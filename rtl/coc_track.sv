@@ -415,22 +415,22 @@ module coc_track
     .StepWidth (StepWidth),
     .MoveWidth (MoveWidth)
   ) u_wdrift (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .page_cfg_i   (page_cfg_i),
-    .enabled_i    (enabled),
-    .osc_valid_i  (osc_valid_i),
-    .osc_tag_i    (osc_tag_i),
-    .osc_data_i   (osc_data_i),
-    .event_valid_i(dly_event_valid_i),
-    .event_i      (dly_event_i),
-    .issue_valid_i(issue_wr),
-    .issue_subch_i(req_next.write.subch),
-    .issue_rank_i (req_next.write.rank),
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .page_cfg_i    (page_cfg_i),
+    .enabled_i     (enabled),
+    .osc_valid_i   (osc_valid_i),
+    .osc_tag_i     (osc_tag_i),
+    .osc_data_i    (osc_data_i),
+    .event_valid_i (dly_event_valid_i),
+    .event_i       (dly_event_i),
+    .issue_valid_i (issue_wr),
+    .issue_subch_i (req_next.write.subch),
+    .issue_rank_i  (req_next.write.rank),
     .issue_nibble_i(req_next.write.nibble),
-    .issue_move_i (issue_move),
-    .pend_valid_o (wr_pend_valid),
-    .pend_move_o  (wr_pend_move)
+    .issue_move_i  (issue_move),
+    .pend_valid_o  (wr_pend_valid),
+    .pend_move_o   (wr_pend_move)
   );
 
   // Update requests

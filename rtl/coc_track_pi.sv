@@ -174,8 +174,9 @@ module coc_track_pi
 
   // Stage 4, dead band, round to steps and step limit
   logic negative;
-  sum_t magnitude;
+  sum_t base;
   sum_t rounded;
+  logic [MagWidth-1:0] base_steps;
   logic [MagWidth-1:0] out_mag;
   logic [StepWidth-1:0] step_limit;
   logic beyond;
@@ -183,18 +184,23 @@ module coc_track_pi
   logic [StepWidth-1:0] move_mag;
   logic signed [MoveWidth-1:0] move;
 
+  // A negative u is taken as ~u, which is |u| - 1, so neither the rounding nor
+  // the dead band needs a negation in front of it. Half away from zero is then
+  // ~u + half + 1, and |u| past the dead band is ~u at or above it.
   always_comb begin
     negative = sum_q < 0;
-    magnitude = negative ? -sum_q : sum_q;
-    rounded = magnitude + sum_t'(1 << (FracBits - 1));
+    base = negative ? ~sum_q : sum_q;
+    rounded = base + sum_t'((1 << (FracBits - 1)) + (negative ? 1 : 0));
     out_mag = MagWidth'($unsigned(rounded) >> FracBits);
-    if (out_mag == '0) begin
-      out_mag = MagWidth'(1);
-    end
 
-    // The dead band sees the exact output, the move its rounded value
     step_limit = (32'(sum_step_q) > MoveMax) ? StepWidth'(MoveMax) : sum_step_q;
-    beyond = magnitude > (sum_t'(sum_dead_band_q) << FracBits);
+    base_steps = MagWidth'($unsigned(base) >> FracBits);
+    if (negative) begin
+      beyond = base_steps >= MagWidth'(sum_dead_band_q);
+    end else begin
+      beyond = base_steps > MagWidth'(sum_dead_band_q) ||
+               (base_steps == MagWidth'(sum_dead_band_q) && base[FracBits-1:0] != '0);
+    end
     limited = beyond & (out_mag > MagWidth'(step_limit));
     if (!beyond) begin
       move_mag = '0;
@@ -238,8 +244,9 @@ module coc_track_pi
 
   `COC_ASSERT(move_step_a, out_valid_o |-> move_in_range)
   `COC_ASSERT(move_limit_a, sum_valid_q |-> move_mag <= sum_step_q)
-  `COC_ASSERT(integ_range_a, sum_valid_q && !limited |-> sum_integ_q < sum_t'(IntegBound) &&
-                                                      sum_integ_q > -sum_t'(IntegBound))
+  `COC_ASSERT(
+      integ_range_a,
+      sum_valid_q && !limited |-> sum_integ_q < sum_t'(IntegBound) && sum_integ_q > -sum_t'(IntegBound))
   `COC_ASSERT_KNOWN(out_valid_known_a, out_valid_o)
 
 endmodule

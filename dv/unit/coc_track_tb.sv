@@ -291,7 +291,6 @@ module coc_track_tb;
     longint magnitude = (u < 0) ? -u : u;
     longint rounded = (magnitude + HalfStep) >>> 18;
     int limit = step_limit(s);
-    if (rounded == 0) rounded = 1;
     if (magnitude <= (longint'(page_cfg[s].track_dead_band) <<< 18)) begin
       integ[s][n] = i;
       if (magnitude > 0) held_in_dead_band++;

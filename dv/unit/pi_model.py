@@ -19,7 +19,7 @@ def shape(u, dead_band, step, move_max):
     magnitude = abs(u)
     if magnitude <= dead_band * STEP:
         return 0, False
-    rounded = max(np.floor(magnitude / STEP + 0.5), 1.0)
+    rounded = np.floor(magnitude / STEP + 0.5)
     limit = step_limit(step, move_max)
     if rounded > limit:
         return int(np.sign(u) * limit), True
@@ -83,10 +83,10 @@ class Loop:
                 error = abs(abs(move) - abs(exact))
                 self.figures["bound_checks"] += 1
                 self.figures["worst_rounding"] = max(self.figures["worst_rounding"], error)
-                if error > 0.5 and not (abs(move) == 1 and dead_band == 0):
+                if error > 0.5:
                     errors.append(f"cycle {cycle} subchannel {s} nibble {n}: move {move} is "
                                   f"{error:.3f} steps from the real-valued output")
-            if move == 0 and abs(exact) > dead_band and step_limit(step, self.move_max) > 0:
+            if move == 0 and abs(exact) > max(dead_band, 0.5) and step_limit(step, self.move_max) > 0:
                 errors.append(f"cycle {cycle} subchannel {s} nibble {n}: no move with the "
                               f"output at {exact:.3f} steps")
 
