@@ -510,10 +510,20 @@ moves one step at a dead band of 1 and nothing at a dead band of 2.
 No intermediate value reaches 2^31, so the loop matches a double-precision
 model with the same rounding and hold exactly. Against the real-valued output
 the only difference is the rounding of ``u`` to whole steps, which is at most
-half a step. While a
-move of a nibble is pending, its PI update is skipped, so neither the
-integrator nor the move changes. Disabling tracking or a fence clears the integrators and
+half a step. While a move of a nibble is pending, its PI update is skipped, so
+neither the integrator nor the move changes. Disabling tracking or a fence clears the integrators and
 pending moves, and enabling tracking starts a fresh interval. A dirty record only holds them.
+
+The tracking target (within two steps of the true center after lock, with
+DQS ramping one step every 20,000 cycles plus one step of jitter) holds at the
+register defaults: ``kp`` 16, ``ki`` 2, dead band 1, step limit 1 and an
+interval of 4,096 cycles. These defaults assume a phase detector that gives 4
+net late counts per cycle for each step of error, so that ``kp`` at 1.0 moves
+the whole error in one update. A detector with a different count rate needs
+``kp`` and ``ki`` scaled by the inverse ratio, and the interval must stay well
+below 20,000 cycles so that one step per update can follow the ramp. The unit
+test ``pi_numpy`` measures the worst distance and the lock time in
+``make test``.
 
 Write drift keeps, per rank and nibble, a baseline count and the correction
 already applied. A baseline count (read in a write kind's epilogue) stores
