@@ -490,7 +490,7 @@ restarts when the record clears.
    * - write-drift gain (``WR_DRIFT_GAIN``)
      - signed Q8.8
    * - write-drift state per rank and nibble
-     - 16-bit baseline count, 10-bit signed applied correction
+     - 16-bit baseline count and 10-bit signed applied correction, one word of the write-drift RAM
 
 A move is limited when ``|u|`` is past the dead band and its rounded value
 exceeds the step limit. The integrator then keeps its old value, because a
@@ -532,6 +532,18 @@ measured count gives ``wanted = round(gain * (count - baseline) / 256)``,
 clamped to 511, and the move is ``wanted - applied`` through the same dead
 band and step limit. It is added to the applied correction when it lands.
 Counts read before the rank's first baseline are ignored.
+
+The baseline and applied correction live in a 1R1W RAM, one word per
+subchannel, rank and nibble, which each count streams through one nibble a
+cycle. A baseline count writes its words. A measured count reads them, and the
+read also writes the word back with any landed move added, because a landing
+arrives one write a cycle from the delay port and cannot wait for the read
+port. A flag per word marks a landed move not yet added, and a word holds at
+most one, because the next move of that word needs a read first. Another flag
+per word marks an applied correction of zero, which a baseline count or a
+write commit sets for the whole rank in one cycle without touching the RAM.
+Counts come from MRRs, so the next count of any rank arrives after the stream
+of the last one has ended.
 
 A subchannel with pending moves raises its own PHY-update request. Requests of
 different subchannels are independent. A batch is at most
@@ -727,11 +739,16 @@ RAMs
      - 1-port
      - 256 (32 per kind)
      - one table per training kind
+   * - write-drift state
+     - 1R1W
+     - ``NumSubch*NumRanks*NumNibbles``
+     - baseline count and applied correction of each rank and nibble
 
 The mode-register table, the sequencer context and the PI state are flops.
 Arrays over 4,096 bits map to the ASAP7 fakeram and fakeregfile macros in
 synthesis. After reset each RAM owner clears its RAM in an initialization
-sweep. APB accesses stretch and the engine cannot be enabled until every sweep
+sweep, except the write-drift state, whose words are never read before a
+baseline count has written them. APB accesses stretch and the engine cannot be enabled until every sweep
 is done.
 
 Reset

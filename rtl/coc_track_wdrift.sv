@@ -1,12 +1,14 @@
 // Write DQS drift moves from DQS interval-oscillator counts
 //
 // A write-drift job reads each rank's oscillator counts by MRR, low byte then
-// high byte. A count tagged as baseline is stored and zeroes the rank's applied
-// corrections. Any other count runs, one nibble a cycle, through gain times the
-// change from the baseline, less the correction already applied, then the dead
-// band and step limit, and becomes a pending write DQS move. A move that lands
-// is added to the applied correction as it was issued, so the same drift is
-// never applied twice.
+// high byte. A count tagged as baseline is written, one nibble a cycle, into
+// the state RAM and zeroes the rank's applied corrections. Any other count
+// streams its nibbles out of the RAM through gain times the change from the
+// baseline, less the correction already applied, then the dead band and step
+// limit, and becomes a pending write DQS move. A move that lands is added to
+// the applied correction as it was issued, so the same drift is never applied
+// twice. The add is deferred to the next read of that word, because a landing
+// cannot wait for the read port.
 
 `include "coc_assert.svh"
 
@@ -57,6 +59,8 @@ module coc_track_wdrift
   localparam int unsigned SubchSel = (NumSubch > 1) ? $clog2(NumSubch) : 1;
   localparam int unsigned RankSel = (NumRanks > 1) ? $clog2(NumRanks) : 1;
   localparam int unsigned NibbleSel = (NumNibbles > 1) ? $clog2(NumNibbles) : 1;
+  localparam int unsigned Depth = NumSubch * NumRanks * NumNibbles;
+  localparam int unsigned AddrWidth = $clog2(Depth);
 
   localparam int unsigned MoveMax = (((1 << (CodeWidth - 1)) - 1) < ((1 << StepWidth) - 1)) ?
                                     ((1 << (CodeWidth - 1)) - 1) : ((1 << StepWidth) - 1);
@@ -73,14 +77,26 @@ module coc_track_wdrift
     rank_id_t  rank;
   } rank_tag_t;
 
+  // Baseline and applied correction of one rank and nibble
+  typedef struct packed {
+    logic [CountWidth-1:0] baseline;
+    applied_t applied;
+  } state_word_t;
+
   function automatic logic same_rank(input rank_tag_t a, input rank_tag_t b);
     return a.subch == b.subch && a.rank == b.rank;
   endfunction
 
-  // Per rank and nibble state
-  logic [NumSubch-1:0][NumRanks-1:0][NumNibbles-1:0][CountWidth-1:0] baseline_q;
+  function automatic logic [AddrWidth-1:0] state_addr(input rank_tag_t tag,
+                                                      input logic [NibbleSel-1:0] nibble);
+    return AddrWidth'((32'(tag.subch) * NumRanks + 32'(tag.rank)) * NumNibbles + 32'(nibble));
+  endfunction
+
+  // Per rank and nibble flags. A fresh word has an applied correction of zero
+  // whatever the RAM holds, and a landed word still owes its pending move.
   logic [NumSubch-1:0][NumRanks-1:0] base_valid_q;
-  applied_t [NumSubch-1:0][NumRanks-1:0][NumNibbles-1:0] applied_q;
+  logic [NumSubch-1:0][NumRanks-1:0][NumNibbles-1:0] fresh_q;
+  logic [NumSubch-1:0][NumRanks-1:0][NumNibbles-1:0] landed_q;
   logic [NumSubch-1:0][NumRanks-1:0][NumNibbles-1:0] committed_q;
   logic [NumSubch-1:0][NumRanks-1:0][NumNibbles-1:0] pend_valid_q;
   logic [NumSubch-1:0][NumRanks-1:0][NumNibbles-1:0][MoveWidth-1:0] pend_move_q;
@@ -137,41 +153,45 @@ module coc_track_wdrift
     end
   end
 
-  // Measurement stream, one nibble a cycle
+  // Count stream, one nibble a cycle: a baseline writes its words, a
+  // measurement reads them
   logic stream_active_q;
+  logic stream_base_q;
   rank_tag_t stream_tag_q;
   logic [NibbleSel-1:0] stream_nibble_q;
   logic [NumNibbles-1:0][CountWidth-1:0] stream_count_q;
+  logic base_start;
+  logic measure_start;
   logic stream_start;
   logic stream_change;
   logic stream_kill;
   logic stream_last;
+  logic stream_read;
 
   logic [SubchSel-1:0] stream_subch;
-  logic [RankSel-1:0] stream_rank;
   logic [CountWidth-1:0] stream_count;
-  logic [CountWidth-1:0] stream_baseline;
-  applied_t stream_applied;
 
   assign stream_subch = stream_tag_q.subch[SubchSel-1:0];
-  assign stream_rank = stream_tag_q.rank[RankSel-1:0];
   assign stream_count = stream_count_q[stream_nibble_q];
-  assign stream_baseline = baseline_q[stream_subch][stream_rank][stream_nibble_q];
-  assign stream_applied = applied_q[stream_subch][stream_rank][stream_nibble_q];
 
-  assign stream_start = count_valid & ~osc_tag_i.baseline &
-                        base_valid_q[osc_tag_i.subch[SubchSel-1:0]][osc_tag_i.rank[RankSel-1:0]] &
-                        enabled_i[osc_tag_i.subch[SubchSel-1:0]];
+  assign base_start = count_valid & osc_tag_i.baseline;
+  assign measure_start = count_valid & ~osc_tag_i.baseline &
+                         base_valid_q[osc_tag_i.subch[SubchSel-1:0]][osc_tag_i.rank[RankSel-1:0]] &
+                         enabled_i[osc_tag_i.subch[SubchSel-1:0]];
+  assign stream_start = base_start | measure_start;
   assign stream_change = rank_change & same_rank(event_tag, stream_tag_q);
-  assign stream_kill = stream_change | ~enabled_i[stream_subch];
+  assign stream_kill = ~stream_base_q & (stream_change | ~enabled_i[stream_subch]);
   assign stream_last = stream_nibble_q == NibbleSel'(NumNibbles - 1);
+  assign stream_read = stream_active_q & ~stream_base_q & ~stream_kill;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stream_active_q <= 1'b0;
+      stream_base_q   <= 1'b0;
       stream_nibble_q <= '0;
     end else if (stream_start) begin
       stream_active_q <= 1'b1;
+      stream_base_q   <= base_start;
       stream_nibble_q <= '0;
     end else if (stream_active_q) begin
       stream_active_q <= ~stream_last & ~stream_kill;
@@ -186,6 +206,91 @@ module coc_track_wdrift
     end
   end
 
+  // Word read, with the landed move folded into the applied correction
+  logic read_valid_q;
+  rank_tag_t read_tag_q;
+  logic [NibbleSel-1:0] read_nibble_q;
+  logic [CountWidth-1:0] read_count_q;
+  logic read_kill;
+  state_word_t read_word;
+  applied_t read_applied;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_valid_q <= 1'b0;
+    end else begin
+      read_valid_q <= stream_read;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stream_read) begin
+      read_tag_q <= stream_tag_q;
+      read_nibble_q <= stream_nibble_q;
+      read_count_q <= stream_count;
+    end
+  end
+
+  assign read_kill = (rank_change & same_rank(
+      event_tag, read_tag_q
+  )) | ~enabled_i[read_tag_q.subch[SubchSel-1:0]];
+
+  always_comb begin
+    logic [SubchSel-1:0] subch;
+    logic [RankSel-1:0] rank;
+    logic signed [AppliedWidth:0] sum;
+    applied_t stored;
+    move_t owed;
+    subch = read_tag_q.subch[SubchSel-1:0];
+    rank = read_tag_q.rank[RankSel-1:0];
+    stored = fresh_q[subch][rank][read_nibble_q] ? '0 : read_word.applied;
+    owed = landed_q[subch][rank][read_nibble_q] ? $signed(pend_move_q[subch][rank][read_nibble_q]) :
+        '0;
+    sum = (AppliedWidth + 1)'(stored) + (AppliedWidth + 1)'(owed);
+    if (sum > (AppliedWidth + 1)'(AppliedMax)) begin
+      read_applied = AppliedMax;
+    end else if (sum < (AppliedWidth + 1)'(AppliedMin)) begin
+      read_applied = AppliedMin;
+    end else begin
+      read_applied = AppliedWidth'(sum);
+    end
+  end
+
+  // State RAM. The baseline stream and the write-back of a read never meet,
+  // because counts come from MRRs more than a stream apart.
+  logic ram_we;
+  logic [AddrWidth-1:0] ram_waddr;
+  state_word_t ram_wdata;
+  logic fold;
+
+  assign fold = read_valid_q & ~read_kill;
+
+  always_comb begin
+    if (stream_active_q && stream_base_q) begin
+      ram_we = 1'b1;
+      ram_waddr = state_addr(stream_tag_q, stream_nibble_q);
+      ram_wdata = '{baseline: stream_count, applied: '0};
+    end else begin
+      ram_we = fold;
+      ram_waddr = state_addr(read_tag_q, read_nibble_q);
+      ram_wdata = '{baseline: read_word.baseline, applied: read_applied};
+    end
+  end
+
+  coc_ram_1r1w #(
+    .Depth(Depth),
+    .Width($bits(state_word_t))
+  ) u_ram (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .re_i   (stream_read),
+    .raddr_i(state_addr(stream_tag_q, stream_nibble_q)),
+    .rdata_o(read_word),
+    .we_i   (ram_we),
+    .waddr_i(ram_waddr),
+    .wdata_i(ram_wdata)
+  );
+
   // Change from the baseline
   logic sub_valid_q;
   rank_tag_t sub_tag_q;
@@ -197,16 +302,16 @@ module coc_track_wdrift
     if (!rst_ni) begin
       sub_valid_q <= 1'b0;
     end else begin
-      sub_valid_q <= stream_active_q & ~stream_kill;
+      sub_valid_q <= fold;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (stream_active_q) begin
-      sub_tag_q <= stream_tag_q;
-      sub_nibble_q <= stream_nibble_q;
-      sub_diff_q <= $signed({1'b0, stream_count}) - $signed({1'b0, stream_baseline});
-      sub_applied_q <= stream_applied;
+    if (read_valid_q) begin
+      sub_tag_q <= read_tag_q;
+      sub_nibble_q <= read_nibble_q;
+      sub_diff_q <= $signed({1'b0, read_count_q}) - $signed({1'b0, read_word.baseline});
+      sub_applied_q <= read_applied;
     end
   end
 
@@ -307,33 +412,12 @@ module coc_track_wdrift
       event_tag, want_tag_q
   )) & enabled_i[want_tag_q.subch[SubchSel-1:0]];
 
-  // Applied correction after the landing move
-  logic signed [AppliedWidth:0] land_sum;
-  applied_t land_applied;
-
-  always_comb begin
-    logic [ SubchSel-1:0] subch;
-    logic [  RankSel-1:0] rank;
-    logic [NibbleSel-1:0] nibble;
-    subch = event_i.subch[SubchSel-1:0];
-    rank = event_i.rank[RankSel-1:0];
-    nibble = event_i.nibble[NibbleSel-1:0];
-    land_sum = (AppliedWidth + 1)'(applied_q[subch][rank][nibble]) +
-        (AppliedWidth + 1)'($signed(pend_move_q[subch][rank][nibble]));
-    if (land_sum > (AppliedWidth + 1)'(AppliedMax)) begin
-      land_applied = AppliedMax;
-    end else if (land_sum < (AppliedWidth + 1)'(AppliedMin)) begin
-      land_applied = AppliedMin;
-    end else begin
-      land_applied = AppliedWidth'(land_sum);
-    end
-  end
-
   // State update
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       base_valid_q <= '0;
-      applied_q <= '0;
+      fresh_q <= '1;
+      landed_q <= '0;
       committed_q <= '0;
       pend_valid_q <= '0;
       pend_move_q <= '0;
@@ -341,6 +425,13 @@ module coc_track_wdrift
       for (int unsigned s = 0; s < NumSubch; s++) begin
         for (int unsigned r = 0; r < NumRanks; r++) begin
           for (int unsigned n = 0; n < NumNibbles; n++) begin
+            // The read folded the owed move into the RAM
+            if (fold && read_tag_q.subch == subch_id_t'(s) && read_tag_q.rank == rank_id_t'(r) &&
+                read_nibble_q == NibbleSel'(n)) begin
+              fresh_q[s][r][n]  <= 1'b0;
+              landed_q[s][r][n] <= 1'b0;
+            end
+
             if (issue_valid_i && issue_subch_i == subch_id_t'(s) &&
                 issue_rank_i == rank_id_t'(r) && issue_nibble_i == nibble_id_t'(n)) begin
               pend_move_q[s][r][n] <= $unsigned(issue_move_i);
@@ -353,12 +444,12 @@ module coc_track_wdrift
               pend_move_q[s][r][n]  <= $unsigned(move);
             end
 
-            // Landed move joins the applied correction
+            // Landed move is owed to the applied correction
             if (land_valid && event_i.subch == subch_id_t'(s) &&
                 event_i.rank == rank_id_t'(r) && event_i.nibble == nibble_id_t'(n) &&
                 pend_valid_q[s][r][n]) begin
               pend_valid_q[s][r][n] <= 1'b0;
-              applied_q[s][r][n] <= land_applied;
+              landed_q[s][r][n] <= 1'b1;
             end
 
             if (commit_wr_dqs && event_i.subch == subch_id_t'(s) &&
@@ -369,13 +460,15 @@ module coc_track_wdrift
             // A write commit restarts the rank from zero correction
             if (commit_write && event_i.subch == subch_id_t'(s) &&
                 event_i.rank == rank_id_t'(r)) begin
-              applied_q[s][r][n] <= '0;
+              fresh_q[s][r][n] <= 1'b1;
+              landed_q[s][r][n] <= 1'b0;
               pend_valid_q[s][r][n] <= 1'b0;
             end
 
-            if (count_valid && osc_tag_i.baseline && osc_tag_i.subch == subch_id_t'(s) &&
+            if (base_start && osc_tag_i.subch == subch_id_t'(s) &&
                 osc_tag_i.rank == rank_id_t'(r)) begin
-              applied_q[s][r][n] <= '0;
+              fresh_q[s][r][n] <= 1'b1;
+              landed_q[s][r][n] <= 1'b0;
               pend_valid_q[s][r][n] <= 1'b0;
             end
 
@@ -384,21 +477,9 @@ module coc_track_wdrift
             end
           end
 
-          if (count_valid && osc_tag_i.baseline && osc_tag_i.subch == subch_id_t'(s) &&
-              osc_tag_i.rank == rank_id_t'(r)) begin
+          if (base_start && osc_tag_i.subch == subch_id_t'(s) && osc_tag_i.rank == rank_id_t'(r)) begin
             base_valid_q[s][r] <= 1'b1;
           end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned s = 0; s < NumSubch; s++) begin
-      for (int unsigned r = 0; r < NumRanks; r++) begin
-        if (count_valid && osc_tag_i.baseline && osc_tag_i.subch == subch_id_t'(s) &&
-            osc_tag_i.rank == rank_id_t'(r)) begin
-          baseline_q[s][r] <= count;
         end
       end
     end
@@ -408,11 +489,21 @@ module coc_track_wdrift
   assign pend_move_o  = pend_move_q;
 
   logic osc_in_range;
+  logic land_pending;
+  logic land_owed;
+
+  // A word owes at most one landed move, because a new move needs a read first
+  assign land_pending = pend_valid_q[event_i.subch[SubchSel-1:0]][event_i.rank[RankSel-1:0]]
+                                    [event_i.nibble[NibbleSel-1:0]];
+  assign land_owed = landed_q[event_i.subch[SubchSel-1:0]][event_i.rank[RankSel-1:0]]
+                             [event_i.nibble[NibbleSel-1:0]];
 
   assign osc_in_range = 32'(osc_tag_i.subch) < NumSubch && 32'(osc_tag_i.rank) < NumRanks;
 
   // Oscillator bytes come from MRRs many cycles apart
   `COC_ASSERT(osc_spacing_a, stream_active_q |-> !(osc_valid_i && osc_tag_i.high_byte))
+  `COC_ASSERT(ram_ports_a, !(stream_active_q && stream_base_q && fold))
+  `COC_ASSERT(owed_once_a, land_valid && land_pending |-> !land_owed)
   `COC_ASSERT(osc_tag_range_a, osc_valid_i |-> osc_in_range)
   `COC_ASSERT(move_limit_a, want_valid_q |-> move_mag <= step)
 

@@ -132,8 +132,10 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   their lines were rewritten, and three new rows were drawn in their place.
 - The coverage target is not built, and `make pnr` is not built, so reset
   recovery and removal, wire delay and the gate-level test are not yet run.
-- The tracking unit is the largest unit after synthesis (84,564 of about
-  176,000 cells), mostly write-drift state and accumulators held in flops.
+- The tracking unit was the largest unit after synthesis (84,564 of about
+  176,000 cells, `make synth` before its write-drift state moved into a RAM).
+  `make synth` has not been run since, and the per-nibble accumulators,
+  snapshots and integrators are still flops.
 - The second review's cases S1 (write leveling moves write DQ with DQS) and
   S3 (no tracking offset on DQ sweeps) are in the design, but their directed
   top-level tests are not written yet.
