@@ -1531,6 +1531,18 @@ module coc_track_tb;
     for (int n = 0; n < NumNibbles; n++)
       if (wr_moves_of[2][0][n] != 0)
         fail($sformatf("subchannel 2 nibble %0d moved after its pending move was dropped", n));
+
+    // A write commit with no baseline after it zeroes the applied corrections,
+    // so the next drift job moves by the whole drift again
+    for (int n = 0; n < NumNibbles; n++) wr_moves_of[1][0][n] = 0;
+    quiesce();
+    for (int n = 0; n < NumNibbles; n++) commit(1, 0, n, DLY_WR_DQ, shadow_wr[1][0][n]);
+    hold_grants = 1'b0;
+    drift_round(1, 0, scale[1], 0);
+    wait_cycles(400);
+    for (int n = 0; n < NumNibbles; n++)
+      if (drift_of(1, 0, n) != 0 && wr_moves_of[1][0][n] == 0)
+        fail($sformatf("subchannel 1 nibble %0d did not move again after a write commit", n));
     drain(10_000);
   endtask
 
