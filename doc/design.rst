@@ -624,7 +624,9 @@ moves no field that has not been committed since reset.
 A commit of a tracked field restarts the subchannel's interval and drops its
 partial counts in the commit cycle, and also drops a PI result for that field
 still in the datapath. Without this a move computed from counts taken before
-the commit can land after it.
+the commit can land after it. A read DQS commit drops the nibble's pending
+move for the committed rank only, because the other ranks still hold the code
+that the move was computed against.
 
 The loop works in exact integer arithmetic. Each nibble sums ``D``, the late
 count less the early count of every valid phase-detector cycle, in a 21-bit
@@ -645,23 +647,50 @@ restarts when the record clears.
    * - proportional and integral gains (``TRACK_GAIN``)
      - unsigned Q4.4, 16 is 1.0
    * - integrator ``I``
-     - ``I = clamp(I + ki*D)`` in 24 signed bits
+     - ``I + ki*D`` in 24 signed bits, kept at its old value when the move is limited
    * - output ``u``
      - ``kp*D + I`` in units of 2^-18 step, so at a gain of 1.0 one step takes 16,384 net late counts
+   * - dead band (``TRACK_CTRL``)
+     - whole steps, compared with the exact ``|u|``
    * - move
-     - ``|u| / 2^18`` rounded half away from zero, no move at or below the dead band, limited to the step limit and to ``2^(CodeWidth-1) - 1``
+     - none while ``|u|`` is at or below the dead band, otherwise ``|u| / 2^18`` rounded half away from zero, limited to the step limit and to ``2^(CodeWidth-1) - 1``
    * - write-drift gain (``WR_DRIFT_GAIN``)
      - signed Q8.8
    * - write-drift state per rank and nibble
-     - 16-bit baseline count, 10-bit signed applied correction
+     - 16-bit baseline count and 10-bit signed applied correction, one word of the write-drift RAM
+
+A move is limited when ``|u|`` is past the dead band and its rounded value
+exceeds the step limit. The integrator then keeps its old value, because a
+loop that can only move one step per update would otherwise wind up while it
+pulls in a large offset and overshoot by several steps once it gets there.
+Every value the integrator takes lies between its old value and a ``u`` of at
+most 15.5 steps (the larger of the dead band and the step limit plus half a
+step), so it stays below 16 steps (2^22) and needs no clamp.
+
+The dead band is compared with the exact ``|u|`` rather than the rounded one,
+so at a dead band of one step a move starts once ``|u|`` passes 1.0 rather
+than 1.5. At a dead band of 0 a move still needs ``|u|`` of half a step, which
+rounds to one. For example, with ``kp`` 16, ``ki`` 2, ``I`` at 0 and ``D`` of
+20,000, the new ``I`` is 40,000 and ``u`` is 360,000, or 1.37 steps. That
+moves one step at a dead band of 1 and nothing at a dead band of 2.
 
 No intermediate value reaches 2^31, so the loop matches a double-precision
-model with the same clamp and rounding exactly. Against an unclamped
-real-valued loop the differences are the integrator clamp at 32 steps and
-the rounding of ``u`` to whole steps (at most half a step). While a move of a
-nibble is pending, its PI update is skipped, so neither the integrator nor
-the move changes. Disabling tracking or a fence clears the integrators and
+model with the same rounding and hold exactly. Against the real-valued output
+the only difference is the rounding of ``u`` to whole steps, which is at most
+half a step. While a move of a nibble is pending, its PI update is skipped, so
+neither the integrator nor the move changes. Disabling tracking or a fence clears the integrators and
 pending moves, and enabling tracking starts a fresh interval. A dirty record only holds them.
+
+The tracking target (within two steps of the true center after lock, with
+DQS ramping one step every 20,000 cycles plus one step of jitter) holds at the
+register defaults: ``kp`` 16, ``ki`` 2, dead band 1, step limit 1 and an
+interval of 4,096 cycles. These defaults assume a phase detector that gives 4
+net late counts per cycle for each step of error, so that ``kp`` at 1.0 moves
+the whole error in one update. A detector with a different count rate needs
+``kp`` and ``ki`` scaled by the inverse ratio, and the interval must stay well
+below 20,000 cycles so that one step per update can follow the ramp. The unit
+test ``pi_numpy`` measures the worst distance and the lock time in
+``make test``.
 
 Write drift keeps, per rank and nibble, a baseline count and the correction
 already applied. A baseline count (read in a write kind's epilogue) stores
@@ -670,6 +699,18 @@ measured count gives ``wanted = round(gain * (count - baseline) / 256)``,
 clamped to 511, and the move is ``wanted - applied`` through the same dead
 band and step limit. It is added to the applied correction when it lands.
 Counts read before the rank's first baseline are ignored.
+
+The baseline and applied correction live in a 1R1W RAM, one word per
+subchannel, rank and nibble, which each count streams through one nibble a
+cycle. A baseline count writes its words. A measured count reads them, and the
+read also writes the word back with any landed move added, because a landing
+arrives one write a cycle from the delay port and cannot wait for the read
+port. A flag per word marks a landed move not yet added, and a word holds at
+most one, because the next move of that word needs a read first. Another flag
+per word marks an applied correction of zero, which a baseline count or a
+write commit sets for the whole rank in one cycle without touching the RAM.
+Counts come from MRRs, so the next count of any rank arrives after the stream
+of the last one has ended.
 
 A subchannel with pending moves raises its own PHY-update request. Requests of
 different subchannels are independent. A batch is at most
@@ -683,6 +724,45 @@ one cycle the last batch ends within
 ``NumSubch*(4*NumNibbles*NumRanks + NumRanks + 5) + 1`` cycles (697 at the
 default build, 1,353 at the maximum). Each cycle in which the PHY holds
 ``dly_ready_i`` low adds one. The PHY-update type must cover this bound.
+
+The step limit is applied again when each write is issued to the delay port,
+against the page's step limit in the issue cycle, because firmware can lower
+it while moves are pending. A move computed as +3 under a step limit of 3
+therefore lands as +1 when the limit is 1 by the time it is issued. The
+issued move is what joins a write-drift applied correction, and a read DQS
+move keeps the issued value for its later ranks. A limit lowered in the
+middle of a batch can therefore leave the ranks of a nibble apart by the
+difference until the nibble is next committed.
+
+The NumPy model of the loop (``dv/unit/pi_model.py``) replays a sequence file
+written by a testbench and checks every read DQS move in it. It runs as
+``python3 dv/unit/pi_model.py FILE`` and exits with 0 when every move matches.
+Another script can import it and call ``check(path)`` or ``check_lines(lines)``,
+which return the list of mismatches and a dictionary of figures, or drive the
+``Loop`` class itself. The file holds one event a line, in cycle order, with
+decimal fields separated by spaces:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Line
+     - Meaning
+   * - ``B subch nibbles ranks code_width``
+     - the build, first line
+   * - ``C cycle s r n field``
+     - commit of a field (``dly_field_e`` value), read DQS drops the pending move of that rank
+   * - ``F cycle s``
+     - tracking of subchannel ``s`` disabled or fenced, integrators and pending moves cleared
+   * - ``E cycle s kp ki dead_band step D0 ... D(n-1)``
+     - interval expiry with the page settings in force and the sum ``D`` of every nibble
+   * - ``M cycle s r n field move step``
+     - a tracking write that landed, with the step limit in force when it was issued
+   * - ``Z cycle``
+     - end of the sequence, last line
+
+The testbench that writes the file takes ``D`` from its own count of the
+phase-detector inputs over the interval, so a mismatch in the sums shows up as
+a move that the model does not predict.
 
 Delay port and shadow
 ---------------------
@@ -826,11 +906,16 @@ RAMs
      - 1-port
      - 256 (32 per kind)
      - one table per training kind
+   * - write-drift state
+     - 1R1W
+     - ``NumSubch*NumRanks*NumNibbles``
+     - baseline count and applied correction of each rank and nibble
 
 The mode-register table, the sequencer context and the PI state are flops.
 Arrays over 4,096 bits map to the ASAP7 fakeram and fakeregfile macros in
 synthesis. After reset each RAM owner clears its RAM in an initialization
-sweep. APB accesses stretch and the engine cannot be enabled until every sweep
+sweep, except the write-drift state, whose words are never read before a
+baseline count has written them. APB accesses stretch and the engine cannot be enabled until every sweep
 is done.
 
 Reset

@@ -102,8 +102,8 @@ are named in the known-issues list beside it, with their reasons.
      - random and directed writes against the grant, no-progress and fairness rules written from the specification, verdict timing, the fairness flag after each write
      - in regression
    * - tracking unit tests
-     - the loop against a NumPy model, step limit and dead band, holds, retrain wins, refused windows, fence and dirty, write drift, batches
-     - in regression, four of them known issues
+     - the loop against a NumPy model, step limit and dead band, the step limit lowered while moves wait, holds, retrain wins, refused windows, fence and dirty, write drift, batches
+     - in regression
    * - ``budget_straddle``
      - slices crossing budget-window boundaries while the budget limits them, slow acknowledges, occupancy per window, eligibility margin, grant wait
      - in regression
@@ -152,7 +152,7 @@ assertions, never assumed.
      - k-induction, and abc pdr on the units
      - k = 4, unbounded on the units
    * - every tracking move within the page's step limit
-     - ``coc_track``, page settings held constant
+     - ``coc_track``, page writes in any cycle, each write against the step in force at its issue
      - abc pdr
      - unbounded
    * - at most one PHY-master request, commands only to the owner while its request and acknowledge are high
@@ -177,7 +177,8 @@ The unbounded proofs of the budget and grant properties were undecided after
 unit depends on timing and is covered by the top-level isolation tests. Each
 proof was shown to fail on a copy of the RTL with one planted fault, except
 the step limit inside the PI datapath, whose fault needs a deeper trace than
-the engines reached.
+the engines reached. With the limit at issue removed, the step-limit proof
+fails at step 10 with the page's step lowered while a move waits.
 
 Coverage
 --------

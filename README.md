@@ -62,8 +62,8 @@ See the known issues below for what is not built or not yet shown by a test.
 | largest wait of an active job for the engine, budget left | 40,000 cycles | 3,994 top level (`top_fairness_top_s1`); 4,414 in the scheduler unit test with one update window held open for 150,000 cycles (`sched_held_update_s1`), 9,420 with random slice limits, fences and readiness (`sched_limits_s1`) | `make test` |
 | fence after a stuck acknowledge | 2,048 cycles | 2,000 (the programmed timeout) on every handshake | `make test` |
 | tracking updates lost by the other seven subchannels | under 1% | none lost in the isolation tests | `make test` |
-| tracked read DQS distance from the true phase after lock | 2 steps | 1.96 and 2.01 steps (two seeds, tracking unit test) | `make test` |
-| the four invariants at the proof build | proved | window and ownership proved by induction, step limit proved unbounded, budget and grant bound checked to 48 and 88 cycles only, the grant bound with the tracking batch drain left free | `make formal` |
+| tracked read DQS distance from the true phase after lock | 2 steps | 1.25 and 1.22 steps (two seeds, tracking unit test), locked within 30,319 cycles | `make test` |
+| the four invariants at the proof build | proved | window and ownership proved by induction, step limit proved unbounded, budget and grant bound checked to 48 and 88 cycles only | `make formal` |
 | setup slack at 333 MHz, slow corner, after synthesis | 0 ps or more | +754 ps (176,031 cells, 26,411 um2 with 8 RAM macros) | `make synth` |
 
 `make synth` runs the OpenROAD flow's synthesis step on the default build and
@@ -112,15 +112,9 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   commits coarse before fine, so a job failing between the two stages leaves
   a mismatched pair. A window lost between the write DQS and write DQ commit
   walks of write leveling leaves the pair split until the next leveling job.
-- `track_pi_numpy_s2`: the tracked read DQS code ends 2.01 steps from the true
-  phase after lock, against the two-step target, at the default gains, dead
-  band and interval. Seed 1 gives 1.96 steps.
-- `track_fence_dirty_s1` and `_s2` fail because the testbench model still
-  counts phase-detector samples while a subchannel is dirty, which the
-  specification now excludes.
-- A change of the tracking step limit while a move is pending is applied when
-  the move was computed, not when it lands. The step-limit proof assumes
-  constant page settings.
+- A tracking step limit lowered in the middle of a batch limits only the
+  writes issued after it, so the read DQS codes of a nibble's ranks can end up
+  apart by the difference until the nibble is next committed.
 - The budget per window and the grant bound are checked only by bounded model
   checking (48 and 88 cycles at small register values). Their unbounded proofs
   are undecided: abc pdr ran 25 minutes on each without a result, and no
@@ -153,8 +147,10 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   their lines were rewritten, and three new rows were drawn in their place.
 - The coverage target is not built, and `make pnr` is not built, so reset
   recovery and removal, wire delay and the gate-level test are not yet run.
-- The tracking unit is the largest unit after synthesis (84,564 of about
-  176,000 cells), mostly write-drift state and accumulators held in flops.
+- The tracking unit was the largest unit after synthesis (84,564 of about
+  176,000 cells, `make synth` before its write-drift state moved into a RAM).
+  `make synth` has not been run since, and the per-nibble accumulators,
+  snapshots and integrators are still flops.
 - The second review's cases S1 (write leveling moves write DQ with DQS) and
   S3 (no tracking offset on DQ sweeps) are in the design, but their directed
   top-level tests are not written yet.
