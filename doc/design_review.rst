@@ -41,8 +41,8 @@ First review
      - No accumulation from the PHY-master request rise to the acknowledge
        fall. The interval restarts with its counts dropped when a move lands
        or a job ends.
-     - tracking unit test ``hold_windows``, passes. A top-level retrain with
-       phase-detector activity inside its windows is planned
+     - tracking unit test ``hold_windows`` and top-level ``track_window_pd``
+       (a retrain with phase-detector activity inside its windows), pass
    * - R3
      - Write drift of 3 steps with a step limit of 1. Moving write DQS does
        not change the DRAM's oscillator count, so every drift job moves
@@ -53,8 +53,8 @@ First review
        write DQ commit zeroes the correction, drops pending write moves and
        reads a new baseline.
      - tracking unit test ``write_drift`` (converges in 3 updates, then a write
-       commit and drift counts move nothing), passes. The top-level version
-       is planned
+       commit and drift counts move nothing) and top-level
+       ``track_write_drift``, pass
    * - R4
      - Hysteresis 4, 7-bit codes, an eye passing at codes 110 to 127 and 0 to
        2. The three passes from zero never open a run, and the center comes
@@ -111,8 +111,8 @@ First review
        window finishes restore and epilogue first. Otherwise the first
        window after recovery runs a cleanup. After reset every record is
        dirty.
-     - top-level ``recover_with_job`` and ``recover_no_job``, pass. Reset
-       mid-slice is planned
+     - top-level ``recover_with_job``, ``recover_no_job`` and
+       ``reset_mid_slice``, pass
    * - R10
      - A PHY-update request is withdrawn at its timeout T and the controller
        acknowledges at T+1. The acknowledge rises with no request, and a

@@ -4,6 +4,13 @@ package coc_plant_pkg;
   import coc_pkg::*;
   import coc_tb_pkg::*;
 
+  typedef enum int {
+    PD_FOLLOW,
+    PD_LATE,
+    PD_EARLY,
+    PD_BALANCED
+  } pd_force_e;
+
   class plant_model;
     int unsigned subch;
     int unsigned num_ranks;
@@ -36,6 +43,19 @@ package coc_plant_pkg;
     int unsigned pd_live_pct = 100;
     int unsigned pd_late_min = 12;
     int unsigned pd_late_max = 15;
+
+    // Directed phase-detector output. A force replaces the model's counts, balanced
+    // counts net to zero, and window counts are driven inside PHY-master windows
+    // where the block must ignore them. The jitter moves the phase the detector
+    // sees by up to pd_jitter steps either way, drawn every cycle per nibble.
+    int unsigned pd_jitter = 0;
+    pd_force_e pd_force = PD_FOLLOW;
+    bit pd_balanced = 1'b0;
+    bit pd_in_window = 1'b0;
+    pd_force_e pd_window_force = PD_LATE;
+
+    // Net count (late less early) per nibble of the last cycle driven, zero when invalid
+    int pd_net[MaxNibbles];
 
     rng_stream rng;
 
@@ -89,6 +109,7 @@ package coc_plant_pkg;
         eye_jitter[r][d] = 1'b1;
       end
       foreach (commands[k]) commands[k] = 0;
+      foreach (pd_net[n]) pd_net[n] = 0;
       foreach (drift_sign[n]) begin
         drift_sign[n] = 1;
         drift_offset[n] = 0;
@@ -155,15 +176,53 @@ package coc_plant_pkg;
                        phy_code(0, nibble, 0, DLY_RD_DQS), num_codes);
     endfunction
 
+    // Read DQS error with the jitter of this cycle
+    function int jittered_error(int unsigned nibble);
+      int jitter;
+      jitter = int'(rng.range(0, 2 * pd_jitter)) - int'(pd_jitter);
+      return circ_diff(pd_target[nibble] + drift(nibble) + jitter,
+                       phy_code(0, nibble, 0, DLY_RD_DQS), num_codes);
+    endfunction
+
+    // Forced counts of one cycle
+    function void pd_forced(pd_force_e force_kind, output bit valid,
+                            output logic [MaxNibbles-1:0][3:0] early,
+                            output logic [MaxNibbles-1:0][3:0] late);
+      valid = 1'b1;
+      early = '0;
+      late = '0;
+      for (int n = 0; n < num_nibbles; n++) begin
+        case (force_kind)
+          PD_LATE: late[n] = 4'd15;
+          PD_EARLY: early[n] = 4'd15;
+          default: begin
+            early[n] = 4'(rng.range(0, 7));
+            late[n] = early[n];
+          end
+        endcase
+      end
+      note_net(valid, early, late);
+    endfunction
+
+    function void note_net(bit valid, logic [MaxNibbles-1:0][3:0] early,
+                           logic [MaxNibbles-1:0][3:0] late);
+      for (int n = 0; n < MaxNibbles; n++)
+        pd_net[n] = (valid && n < num_nibbles) ? int'(late[n]) - int'(early[n]) : 0;
+    endfunction
+
     // Early and late counts of one cycle of live reads on rank 0
     function void pd_sample(output bit valid, output logic [MaxNibbles-1:0][3:0] early,
                             output logic [MaxNibbles-1:0][3:0] late);
+      if (pd_balanced || pd_force != PD_FOLLOW) begin
+        pd_forced(pd_balanced ? PD_BALANCED : pd_force, valid, early, late);
+        return;
+      end
       valid = rng.percent(pd_live_pct);
       early = '0;
       late = '0;
       for (int n = 0; n < num_nibbles; n++) begin
         int error;
-        error = pd_model ? dqs_error(n) : 0;
+        error = !pd_model ? 0 : (pd_jitter != 0) ? jittered_error(n) : dqs_error(n);
         if (error > 0) begin
           late[n] = 4'(rng.range(pd_late_min, pd_late_max));
           early[n] = 4'(rng.range(0, 1));
@@ -175,6 +234,7 @@ package coc_plant_pkg;
           late[n] = 4'(rng.range(0, 7));
         end
       end
+      note_net(valid, early, late);
     endfunction
 
     function int memory_key(cmd_t cmd);
@@ -358,7 +418,18 @@ module coc_plant
         pd_early_o[n] <= early[n];
         pd_late_o[n] <= late[n];
       end
+    end else if (model != null && model.pd_in_window) begin
+      bit valid;
+      logic [MaxNibbles-1:0][3:0] early;
+      logic [MaxNibbles-1:0][3:0] late;
+      model.pd_forced(model.pd_window_force, valid, early, late);
+      pd_valid_o <= valid;
+      for (int n = 0; n < NumNibbles; n++) begin
+        pd_early_o[n] <= early[n];
+        pd_late_o[n] <= late[n];
+      end
     end else begin
+      if (model != null) model.note_net(1'b0, '0, '0);
       pd_valid_o <= 1'b0;
       pd_early_o <= '0;
       pd_late_o <= '0;

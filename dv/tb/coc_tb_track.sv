@@ -11,15 +11,1294 @@ package coc_tb_track_pkg;
   import coc_tb_slices_pkg::*;
   import coc_tb_train_pkg::*;
 
+  // Readings of the specification where it leaves a choice open.
+  //
+  // The interval counts every cycle outside the ignored span of a PHY-master window,
+  // from the request rise to the cycle after the acknowledge falls, and restarts at each
+  // tracking write seen at the port and at a tracking enable. The block may place these
+  // restarts and the expiry a few cycles away from the port event, so the plant drives
+  // counts that net to zero for LoopGuard cycles around each of them and the sums stay
+  // exact. A nibble has locked once the read DQS of every rank is within one step of the
+  // true phase, and its distance after lock is the worst over its ranks.
+  localparam int unsigned LoopGuard = 16;
+  localparam int unsigned RampPeriod = 20000;
+  localparam int unsigned RampCycles = 280000;
+  localparam int unsigned RampOffset = 3;
+  localparam int unsigned LockBound = 100000;
+  localparam int unsigned AccuracyTarget = 2;
+  localparam int unsigned RefusedCycles = 160000;
+  localparam int unsigned DriftSteps = 3;
+
+  // Shadow slots checked after a reset: read DQ bit 0, read DQS, write DQS
+  localparam int unsigned ResetSlots[3] = '{0, 8, 11};
+
   class tb_track_tests extends tb_train_tests;
+    // loop log for the NumPy model
+    int loop_fd;
+    string loop_path;
+    string loop_script;
+    longint loop_cycle;
+    bit loop_on[MaxSubch];
+    bit loop_guard[MaxSubch];
+    int unsigned loop_interval[MaxSubch];
+    int unsigned loop_counted[MaxSubch];
+    int loop_sums[MaxSubch][MaxNibbles];
+    int unsigned loop_kp[MaxSubch];
+    int unsigned loop_ki[MaxSubch];
+    int unsigned loop_dead_band[MaxSubch];
+    int unsigned loop_step[MaxSubch];
+    int unsigned loop_expiries;
+    longint quiet_until[MaxSubch];
+    longint update_end[MaxSubch];
+    bit mstr_ack_h1[MaxSubch];
+    bit mstr_ack_h2[MaxSubch];
+
+    // tracking writes seen at the port
+    int unsigned rd_dqs_landed[MaxSubch];
+    int first_move[MaxSubch][MaxRanks][MaxNibbles];
+    bit record_first_move;
+
+    // accuracy under the ramp
+    bit accuracy_on;
+    longint accuracy_start;
+    longint lock_at[MaxSubch][MaxNibbles];
+    int worst_distance;
+    string worst_where;
+
+    // moves per update window, and write DQS moves in landing order
+    bit moved_in_window[MaxSubch][MaxRanks][MaxNibbles][2];
+    bit update_req_q[MaxSubch];
+    bit update_granted[MaxSubch];
+    longint update_rise[MaxSubch];
+    string move_error;
+    int wr_moves[MaxSubch][MaxRanks][MaxNibbles][$];
+
+    // window counts of the subchannel under test, and the flip of its counts
+    int unsigned window_pd_cycles;
+    bit flip_at_window;
+    bit flipped;
+
     function new(virtual coc_tb_if bus, apb_driver driver, rd_center_model model,
                  int unsigned subchs, int unsigned nibbles, int unsigned ranks,
                  int unsigned width);
       super.new(bus, driver, model, subchs, nibbles, ranks, width);
+      loop_fd = 0;
+      loop_cycle = 0;
+      loop_expiries = 0;
+      loop_script = "dv/tb/track_model.py";
+      void'($value$plusargs("track_model=%s", loop_script));
+      accuracy_on = 1'b0;
+      record_first_move = 1'b0;
+      flip_at_window = 1'b0;
+      reset_error = "";
+      move_error = "";
+      reset_cycles_seen = 0;
+      clear_loop();
     endfunction
+
+    function void clear_loop();
+      for (int s = 0; s < MaxSubch; s++) begin
+        loop_on[s] = 1'b0;
+        loop_guard[s] = 1'b0;
+        loop_counted[s] = 0;
+        quiet_until[s] = -1;
+        update_end[s] = -1000000;
+        mstr_ack_h1[s] = 1'b0;
+        mstr_ack_h2[s] = 1'b0;
+        rd_dqs_landed[s] = 0;
+        update_req_q[s] = 1'b0;
+        foreach (moved_in_window[, r, n, f]) moved_in_window[s][r][n][f] = 1'b0;
+        for (int r = 0; r < MaxRanks; r++)
+          for (int n = 0; n < MaxNibbles; n++) wr_moves[s][r][n].delete();
+        for (int n = 0; n < MaxNibbles; n++) loop_sums[s][n] = 0;
+        for (int r = 0; r < MaxRanks; r++)
+          for (int n = 0; n < MaxNibbles; n++) first_move[s][r][n] = 0;
+      end
+      window_pd_cycles = 0;
+      flipped = 1'b0;
+    endfunction
+
+    // Per cycle: landings, interval sums and expiries, guards, accuracy
+    function void loop_sample(int unsigned s);
+      bit write_here;
+      bit excluded;
+      write_here = vif.dly_valid && vif.dly_ready && vif.dly_write.subch == s &&
+                   vif.phyupd_req[s] && vif.phyupd_ack[s];
+      excluded = vif.phymstr_req[s] || vif.phymstr_ack[s] || mstr_ack_h1[s] || mstr_ack_h2[s];
+
+      if (write_here) begin
+        int move;
+        int unsigned rank;
+        int unsigned nibble;
+        rank = vif.dly_write.rank;
+        nibble = vif.dly_write.nibble;
+        move = circ_diff(int'(vif.dly_write.code),
+                         plants[s].phy_code(rank, nibble, 0, vif.dly_write.field), num_codes);
+        if (moved_in_window[s][rank][nibble][vif.dly_write.field == DLY_WR_DQS] &&
+            move_error == "")
+          move_error = $sformatf("cycle %0d: subch %0d rank %0d nibble %0d field %s moved twice in one update window",
+                                   loop_cycle, s, rank, nibble, vif.dly_write.field.name());
+        moved_in_window[s][rank][nibble][vif.dly_write.field == DLY_WR_DQS] = 1'b1;
+        if (vif.dly_write.field == DLY_WR_DQS) wr_moves[s][rank][nibble].push_back(move);
+        if (vif.dly_write.field == DLY_RD_DQS) rd_dqs_landed[s]++;
+        if (record_first_move && first_move[s][rank][nibble] == 0 &&
+            vif.dly_write.field == DLY_RD_DQS)
+          first_move[s][rank][nibble] = move;
+        if (loop_on[s]) begin
+          $fdisplay(loop_fd, "M %0d %0d %0d %0d %0d %0d", loop_cycle, s, rank, nibble,
+                    int'(vif.dly_write.field), move);
+          loop_counted[s] = 0;
+          for (int n = 0; n < num_nibbles; n++) loop_sums[s][n] = 0;
+        end
+      end
+
+      if (loop_on[s] && !excluded) begin
+        loop_counted[s]++;
+        for (int n = 0; n < num_nibbles; n++) loop_sums[s][n] += plants[s].pd_net[n];
+        if (loop_counted[s] >= loop_interval[s]) begin
+          string counts;
+          counts = "";
+          for (int n = 0; n < num_nibbles; n++) counts = {counts, $sformatf(" %0d", loop_sums[s][n])};
+          $fdisplay(loop_fd, "E %0d %0d %0d %0d %0d %0d%s", loop_cycle, s, loop_kp[s], loop_ki[s],
+                    loop_dead_band[s], loop_step[s], counts);
+          loop_expiries++;
+          loop_counted[s] = 0;
+          for (int n = 0; n < num_nibbles; n++) loop_sums[s][n] = 0;
+        end
+      end
+
+      if (vif.phyupd_req[s] && !update_req_q[s]) begin
+        foreach (moved_in_window[, r, n, f]) moved_in_window[s][r][n][f] = 1'b0;
+        update_rise[s] = loop_cycle;
+        update_granted[s] = 1'b0;
+      end
+      if (vif.phyupd_req[s] && vif.phyupd_ack[s]) update_granted[s] = 1'b1;
+      if (!vif.phyupd_req[s] && update_req_q[s] && update_granted[s] && loop_on[s])
+        $fdisplay(loop_fd, "W %0d %0d %0d", update_rise[s], loop_cycle, s);
+      update_req_q[s] = vif.phyupd_req[s];
+      if (vif.phyupd_req[s] || vif.phyupd_ack[s]) update_end[s] = loop_cycle;
+      if (loop_guard[s])
+        plants[s].pd_balanced = quiet_until[s] > loop_cycle ||
+                                loop_cycle - update_end[s] <= LoopGuard ||
+                                (loop_on[s] && (loop_counted[s] + LoopGuard >= loop_interval[s] ||
+                                                loop_counted[s] < LoopGuard));
+      if ((vif.phymstr_req[s] || vif.phymstr_ack[s]) && plants[s].pd_in_window)
+        window_pd_cycles++;
+      mstr_ack_h2[s] = mstr_ack_h1[s];
+      mstr_ack_h1[s] = vif.phymstr_ack[s];
+    endfunction
+
+    // Distance of every committed read DQS from the true phase, lock per nibble
+    function void accuracy_sample();
+      for (int s = 0; s < num_subch; s++) begin
+        for (int n = 0; n < num_nibbles; n++) begin
+          int truth;
+          int worst;
+          truth = plants[s].pd_target[n] + plants[s].drift(n);
+          worst = 0;
+          for (int r = 0; r < num_ranks; r++) begin
+            int distance;
+            distance = circ_dist(plants[s].phy_code(r, n, 0, DLY_RD_DQS), truth, num_codes);
+            if (distance > worst) worst = distance;
+          end
+          if (lock_at[s][n] < 0 && worst <= 1) lock_at[s][n] = loop_cycle;
+          if (lock_at[s][n] >= 0 && worst > worst_distance) begin
+            worst_distance = worst;
+            worst_where = $sformatf("subch %0d nibble %0d at cycle %0d", s, n,
+                                    loop_cycle - accuracy_start);
+          end
+        end
+      end
+    endfunction
+
+    // Every output low and every field zero while the reset is asserted
+    int unsigned reset_cycles_seen;
+    string reset_error;
+
+    function void reset_sample();
+      reset_cycles_seen++;
+      if (reset_error != "") return;
+      if (vif.phymstr_req != '0 || vif.phyupd_req != '0 || vif.phymstr_type != '0 ||
+          vif.phymstr_cs_state != '0 || vif.cmd_valid || vif.dly_valid || vif.fenced != '0 ||
+          vif.busy != '0 || vif.trained != '0 || vif.tracking != '0 || vif.irq != '0 ||
+          apb.vif.pready || apb.vif.pslverr || apb.vif.prdata != '0)
+        reset_error = $sformatf("cycle %0d, reset cycle %0d: output not low in reset (requests %b %b, valids %b %b, pready %b, prdata 0x%08h, status %b %b %b %b, irq %b)",
+                                loop_cycle, reset_cycles_seen, vif.phymstr_req, vif.phyupd_req,
+                                vif.cmd_valid, vif.dly_valid, apb.vif.pready, apb.vif.prdata,
+                                vif.fenced, vif.busy, vif.trained, vif.tracking, vif.irq);
+    endfunction
+
+    // Reset held for some cycles. The block leaves it at the second rising edge after the
+    // release and samples its inputs first at the third, the first cycle after reset.
+    task pulse_reset(int unsigned cycles);
+      reset_cycles_seen = 0;
+      vif.rst_n <= 1'b0;
+      #1;
+      reset_sample();
+      ticks(cycles);
+      vif.rst_n <= 1'b1;
+      for (int s = 0; s < MaxSubch; s++) jobs_expected[s] = 0;
+      if (reset_error != "") tb_fail(reset_error);
+    endtask
+
+    task loop_watch();
+      forever begin
+        @(posedge vif.clk);
+        #1;
+        loop_cycle++;
+        if (!vif.rst_n) begin
+          reset_sample();
+          continue;
+        end
+        for (int s = 0; s < num_subch; s++) begin
+          if (flip_at_window && s == focus && vif.phymstr_req[s] && !flipped) begin
+            plants[s].pd_force = PD_EARLY;
+            flipped = 1'b1;
+          end
+          loop_sample(s);
+        end
+        if (accuracy_on && loop_cycle % 4 == 0) accuracy_sample();
+        if (move_error != "") tb_fail(move_error);
+      end
+    endtask
+
+    // Log file and the model run
+    function void loop_open(string name);
+      loop_path = $sformatf("%s/%s_s%0d.loop", log_dir(), name, test_seed);
+      loop_fd = $fopen(loop_path, "w");
+      if (loop_fd == 0) tb_fail($sformatf("cannot open %s", loop_path));
+      $fdisplay(loop_fd, "B %0d %0d %0d %0d", num_subch, num_nibbles, num_ranks, code_width);
+    endfunction
+
+    function string log_dir();
+      string dir;
+      dir = ".";
+      void'($value$plusargs("log_dir=%s", dir));
+      return dir;
+    endfunction
+
+    task loop_close_and_check();
+      int status;
+      $fdisplay(loop_fd, "Z %0d", loop_cycle);
+      $fclose(loop_fd);
+      loop_fd = 0;
+      for (int s = 0; s < num_subch; s++) loop_on[s] = 1'b0;
+      $display("loop log %s: %0d expiries", loop_path, loop_expiries);
+      status = $system($sformatf("python3 %s %s", loop_script, loop_path));
+      if (status != 0)
+        tb_fail($sformatf("NumPy loop model disagrees with the moves, exit status %0d", status));
+    endtask
+
+    // Loop settings of a page as read back, and the start of its model
+    task loop_start(int unsigned s);
+      logic [31:0] gain;
+      logic [31:0] control;
+      read_field(s, PageTrackGain, gain);
+      read_field(s, PageTrackCtrl, control);
+      loop_kp[s] = gain[7:0];
+      loop_ki[s] = gain[15:8];
+      loop_dead_band[s] = control[3:0];
+      loop_step[s] = control[7:4];
+      loop_interval[s] = (control[31:16] < TrackIntervalMin) ? TrackIntervalMin : control[31:16];
+      for (int r = 0; r < num_ranks; r++)
+        for (int n = 0; n < num_nibbles; n++)
+          $fdisplay(loop_fd, "C %0d %0d %0d %0d %0d", loop_cycle, s, r, n, int'(DLY_RD_DQS));
+      $display("subch %0d loop: kp %0d ki %0d dead band %0d step %0d interval %0d", s, loop_kp[s],
+               loop_ki[s], loop_dead_band[s], loop_step[s], loop_interval[s]);
+    endtask
+
+    // Tracking on for the pages, with the interval model started at the enable
+    task tracking_on(logic [MaxSubch-1:0] pages, bit logged);
+      if (!logged) begin
+        for (int s = 0; s < num_subch; s++)
+          if (pages[s]) apb.write(page_addr(s, PageCtrl), 32'h3);
+        return;
+      end
+      for (int s = 0; s < num_subch; s++) begin
+        if (!pages[s]) continue;
+        loop_guard[s] = 1'b1;
+        quiet_until[s] = loop_cycle + 1000000;
+        plants[s].pd_balanced = 1'b1;
+      end
+      ticks(4);
+      for (int s = 0; s < num_subch; s++) begin
+        if (!pages[s]) continue;
+        if (logged) loop_start(s);
+        apb.write(page_addr(s, PageCtrl), 32'h3);
+        quiet_until[s] = loop_cycle + LoopGuard;
+        loop_counted[s] = 0;
+        for (int n = 0; n < num_nibbles; n++) loop_sums[s][n] = 0;
+        loop_on[s] = logged;
+      end
+    endtask
+
+    // Eyes and phase-detector targets shared by each nibble, read DQS committed on every
+    // rank, tracking still off
+    task track_bring_up(logic [MaxSubch-1:0] pages);
+      for (int s = 0; s < num_subch; s++) begin
+        if (!pages[s]) continue;
+        make_dqs_eyes(s);
+        plants[s].drift_period = 0;
+      end
+      program_tables(DLY_RD_DQS);
+      apb.write(GlbQuantum, (200 + 256 + 64 + 3) / 4);
+      for (int s = 0; s < num_subch; s++) begin
+        apb.write(page_addr(s, PageSliceMax), 32'd4096);
+        apb.write(page_addr(s, PageDataTimeout), 32'd128);
+        apb.write(page_addr(s, PageCtrl), pages[s] ? 32'h1 : 32'h0);
+      end
+      apb.write(GlbCtrl, 32'h1);
+      wait_clean(pages, 60000);
+      for (int s = 0; s < num_subch; s++)
+        if (pages[s]) submit(s, MaxRanks'((1 << num_ranks) - 1));
+      wait_jobs(pages, 1, BringUpCycles);
+      for (int s = 0; s < num_subch; s++) begin
+        if (!pages[s]) continue;
+        for (int r = 0; r < num_ranks; r++)
+          for (int n = 0; n < num_nibbles; n++) begin
+            logic [31:0] data;
+            apb.read(shadow_addr(s, r, n, 8), data);
+            if (!data[8]) tb_fail($sformatf("subch %0d rank %0d nibble %0d read DQS not committed",
+                                            s, r, n));
+          end
+      end
+    endtask
+
+    // The read-centering table sweeps read DQ from now on
+    task sweep_read_dq();
+      write_step(KIND_RD_CENTER, 4, step_sweep(DLY_RD_DQ, 1'b0, 1'b0, setup.hyst, setup.threshold,
+                                               setup.bursts, setup.burst_gap, setup.settle,
+                                               setup.pattern));
+    endtask
+
+    task set_loop(int unsigned s, int unsigned kp, int unsigned ki, int unsigned dead_band,
+                  int unsigned step, int unsigned interval);
+      apb.write(page_addr(s, PageTrackGain), {16'h0, 8'(ki), 8'(kp)});
+      apb.write(page_addr(s, PageTrackCtrl), {16'(interval), 8'h00, 4'(step), 4'(dead_band)});
+    endtask
+
+    function int truth_of(int unsigned s, int unsigned n);
+      return plants[s].pd_target[n] + plants[s].drift(n);
+    endfunction
+
+    function int read_dqs(int unsigned s, int unsigned r, int unsigned n);
+      return plants[s].phy_code(r, n, 0, DLY_RD_DQS);
+    endfunction
+
+    // Tracking accuracy: ramp of one step per RampPeriod with one step of jitter on every
+    // nibble of every subchannel, default loop registers, moves against the NumPy model
+    task test_track_ramp();
+      logic [MaxSubch-1:0] pages;
+      longint latest_lock;
+      string late_nibble;
+      monitor.cycle_budget = 2 * BringUpCycles + RampCycles + 100000;
+      choose_addresses();
+      set_backpressure(90, 90);
+      focus = 0;
+      pages = MaxSubch'((1 << num_subch) - 1);
+      start_run(0);
+      track_bring_up(pages);
+
+      // phase ramp, jitter and a step of RampOffset that tracking must pull in
+      for (int s = 0; s < num_subch; s++) begin
+        plants[s].drift_period = RampPeriod;
+        plants[s].drift_origin = plants[s].cycle;
+        for (int n = 0; n < num_nibbles; n++) begin
+          plants[s].drift_offset[n] = plants[s].rng.range(0, RampPeriod - 1);
+          plants[s].pd_target[n] += plants[s].rng.percent(50) ? int'(RampOffset) :
+                                    -int'(RampOffset);
+        end
+        plants[s].pd_jitter = 1;
+      end
+      loop_open("track_ramp");
+      tracking_on(pages, 1'b1);
+      step_limit = loop_step[0];
+
+      accuracy_start = loop_cycle;
+      worst_distance = 0;
+      worst_where = "";
+      for (int s = 0; s < MaxSubch; s++)
+        for (int n = 0; n < MaxNibbles; n++) lock_at[s][n] = -1;
+      accuracy_on = 1'b1;
+      ticks(RampCycles);
+      accuracy_on = 1'b0;
+
+      // quiet counts let the last moves land before the log closes
+      for (int s = 0; s < num_subch; s++) plants[s].pd_force = PD_BALANCED;
+      ticks(3 * loop_interval[0] + 2000);
+      loop_close_and_check();
+
+      latest_lock = 0;
+      late_nibble = "";
+      for (int s = 0; s < num_subch; s++)
+        for (int n = 0; n < num_nibbles; n++) begin
+          if (lock_at[s][n] < 0) tb_fail($sformatf("subch %0d nibble %0d never locked", s, n));
+          if (lock_at[s][n] - accuracy_start > latest_lock) begin
+            latest_lock = lock_at[s][n] - accuracy_start;
+            late_nibble = $sformatf("subch %0d nibble %0d", s, n);
+          end
+        end
+      $display("tracking accuracy: worst_distance_steps=%0d target_steps=%0d lock_cycles=%0d ramp_steps=%0d subchannels=%0d nibbles=%0d ranks=%0d cycles=%0d",
+               worst_distance, AccuracyTarget, latest_lock, RampCycles / RampPeriod, num_subch,
+               num_nibbles, num_ranks, RampCycles);
+      $display("worst distance at %s, latest lock on %s", worst_where, late_nibble);
+      if (latest_lock > LockBound)
+        tb_fail($sformatf("lock took %0d cycles on %s, bound %0d", latest_lock, late_nibble,
+                          LockBound));
+      if (worst_distance > int'(AccuracyTarget))
+        tb_fail($sformatf("tracked read DQS %0d steps from the true phase after lock, %s",
+                          worst_distance, worst_where));
+      for (int s = 0; s < num_subch; s++)
+        if (vif.fenced[s]) tb_fail($sformatf("subch %0d fenced", s));
+    endtask
+
+    // R2: counts driven inside the windows of a read deskew retrain move nothing
+    task test_track_window_pd();
+      int unsigned victim;
+      int codes_before[MaxRanks][MaxNibbles];
+      int unsigned rises;
+      longint start;
+      monitor.cycle_budget = BringUpCycles + 400000;
+      choose_addresses();
+      set_backpressure(90, 90);
+      victim = pick_victim();
+      focus = victim;
+      start_run(0);
+      track_bring_up(MaxSubch'(1 << victim));
+      sweep_read_dq();
+      apb.write(page_addr(victim, PageSliceMax), 32'd1024);
+
+      // the most sensitive loop: any window count that leaks in moves read DQS
+      set_loop(victim, 255, 255, 0, 15, TrackIntervalMin);
+      step_limit = 15;
+      plants[victim].pd_force = PD_BALANCED;
+      plants[victim].pd_in_window = 1'b1;
+      plants[victim].pd_window_force = urange(0, 1) ? PD_LATE : PD_EARLY;
+      tracking_on(MaxSubch'(1 << victim), 1'b0);
+      for (int r = 0; r < num_ranks; r++)
+        for (int n = 0; n < num_nibbles; n++) codes_before[r][n] = read_dqs(victim, r, n);
+
+      rises = mstr_rise_count[victim];
+      submit(victim, MaxRanks'((1 << num_ranks) - 1));
+      wait_jobs(MaxSubch'(1 << victim), 2, 400000);
+      ticks(4 * TrackIntervalMin + 2000);
+      $display("retrain in %0d windows, %0d window cycles with %s counts, %0d read DQS tracking writes",
+               mstr_rise_count[victim] - rises, window_pd_cycles,
+               plants[victim].pd_window_force.name(), rd_dqs_landed[victim]);
+      if (mstr_rise_count[victim] - rises < 3)
+        tb_fail("retrain ran in fewer than three windows");
+      if (window_pd_cycles < 1000) tb_fail("too few window cycles with counts");
+      if (rd_dqs_landed[victim] != 0)
+        tb_fail($sformatf("%0d read DQS tracking writes from counts taken inside windows",
+                          rd_dqs_landed[victim]));
+      for (int r = 0; r < num_ranks; r++)
+        for (int n = 0; n < num_nibbles; n++)
+          if (read_dqs(victim, r, n) != codes_before[r][n])
+            tb_fail($sformatf("rank %0d nibble %0d read DQS moved from %0d to %0d", r, n,
+                              codes_before[r][n], read_dqs(victim, r, n)));
+
+      // the same counts outside the windows do move it
+      plants[victim].pd_force = plants[victim].pd_window_force;
+      start = loop_cycle;
+      while (rd_dqs_landed[victim] == 0) begin
+        tick();
+        if (loop_cycle - start > 20000) tb_fail("live counts outside the windows moved nothing");
+      end
+      $display("control: first read DQS tracking write %0d cycles after the live counts began",
+               loop_cycle - start);
+      plants[victim].pd_force = PD_BALANCED;
+      ticks(2000);
+    endtask
+
+    // A move pending while a read DQS retrain commits is dropped, so the retrain result wins
+    task test_track_retrain_wins();
+      int unsigned victim;
+      logic [31:0] data;
+      int committed_code[MaxRanks][MaxNibbles];
+      int unsigned withdrawn_before;
+      int unsigned stale;
+      longint start;
+      monitor.cycle_budget = BringUpCycles + 500000;
+      choose_addresses();
+      set_backpressure(90, 90);
+      victim = pick_victim();
+      focus = victim;
+      start_run(0);
+      track_bring_up(MaxSubch'(1 << victim));
+      apb.write(page_addr(victim, PageSliceMax), 32'd1024);
+
+      // late counts with windows refused leave a +1 move pending on every nibble
+      set_loop(victim, 255, 0, 0, 1, TrackIntervalMin);
+      step_limit = 1;
+      upd_mc[victim].mode = MC_STICK_LOW;
+      upd_mc[victim].clear_counts();
+      tracking_on(MaxSubch'(1 << victim), 1'b0);
+      plants[victim].pd_force = PD_LATE;
+      start = loop_cycle;
+      while (upd_mc[victim].withdrawn == 0) begin
+        tick();
+        if (loop_cycle - start > 20000) tb_fail("no PHY-update request for the pending moves");
+      end
+      withdrawn_before = upd_mc[victim].withdrawn;
+
+      // the retrain; the counts turn early from its first window on
+      flipped = 1'b0;
+      flip_at_window = 1'b1;
+      submit(victim, MaxRanks'((1 << num_ranks) - 1));
+      wait_jobs(MaxSubch'(1 << victim), 2, 400000);
+      flip_at_window = 1'b0;
+      if (!flipped) tb_fail("no window of the retrain seen");
+      for (int r = 0; r < num_ranks; r++)
+        for (int n = 0; n < num_nibbles; n++) begin
+          int truth;
+          apb.read(shadow_addr(victim, r, n, 8), data);
+          committed_code[r][n] = data[7:0];
+          truth = truth_of(victim, n);
+          if (read_dqs(victim, r, n) != int'(data[7:0]))
+            tb_fail($sformatf("rank %0d nibble %0d: PHY read DQS %0d, shadow %0d after the retrain",
+                              r, n, read_dqs(victim, r, n), data[7:0]));
+          if (circ_dist(int'(data[7:0]), truth, num_codes) > 1)
+            tb_fail($sformatf("rank %0d nibble %0d: retrain committed %0d, true center %0d", r, n,
+                              data[7:0], truth));
+        end
+
+      // fresh early counts give -1 moves, which land once windows are granted again
+      ticks(4 * TrackIntervalMin + 200);
+      record_first_move = 1'b1;
+      upd_mc[victim].mode = MC_GOOD;
+      start = loop_cycle;
+      while (rd_dqs_landed[victim] < num_ranks * num_nibbles) begin
+        tick();
+        if (loop_cycle - start > 20000) tb_fail("moves after the retrain did not land");
+      end
+      plants[victim].pd_force = PD_BALANCED;
+      record_first_move = 1'b0;
+      stale = 0;
+      for (int r = 0; r < num_ranks; r++)
+        for (int n = 0; n < num_nibbles; n++)
+          if (first_move[victim][r][n] != -1) begin
+            stale++;
+            $display("  rank %0d nibble %0d: first move after the retrain %0d from %0d", r, n,
+                     first_move[victim][r][n], committed_code[r][n]);
+          end
+      $display("%0d update requests refused before the retrain, %0d during and after it, %0d first moves not from the fresh counts",
+               withdrawn_before, upd_mc[victim].withdrawn - withdrawn_before, stale);
+      if (stale != 0)
+        tb_fail($sformatf("%0d nibble moves computed before the retrain landed after its commit",
+                          stale));
+      ticks(1000);
+    endtask
+
+    // Windows refused for a long stretch: moves held, no windup, one step per window after
+    task test_track_refused();
+      int unsigned victim;
+      logic [MaxSubch-1:0] page;
+      int lag_at_regrant;
+      int worst_after;
+      int unsigned catch_windows;
+      int unsigned windows_before;
+      int unsigned writes_refused;
+      longint regrant;
+      longint caught_up;
+      int unsigned refused_cycles;
+      refused_cycles = RefusedCycles;
+      void'($value$plusargs("refused_cycles=%d", refused_cycles));
+      monitor.cycle_budget = BringUpCycles + refused_cycles + 300000;
+      choose_addresses();
+      set_backpressure(90, 90);
+      victim = pick_victim();
+      focus = victim;
+      page = MaxSubch'(1 << victim);
+      start_run(0);
+      track_bring_up(page);
+
+      // the ramp of the accuracy target, every nibble the same way, default loop registers
+      plants[victim].drift_period = RampPeriod;
+      plants[victim].drift_origin = plants[victim].cycle;
+      for (int n = 0; n < num_nibbles; n++) begin
+        plants[victim].drift_sign[n] = 1;
+        plants[victim].drift_offset[n] = plants[victim].rng.range(0, RampPeriod - 1);
+      end
+      loop_open("track_refused");
+      tracking_on(page, 1'b1);
+      step_limit = loop_step[victim];
+      ticks(40000);
+
+      upd_mc[victim].mode = MC_STICK_LOW;
+      ticks(64);
+      writes_refused = rd_dqs_landed[victim];
+      ticks(refused_cycles);
+      lag_at_regrant = 0;
+      for (int n = 0; n < num_nibbles; n++)
+        if (circ_diff(truth_of(victim, n), read_dqs(victim, 0, n), num_codes) > lag_at_regrant)
+          lag_at_regrant = circ_diff(truth_of(victim, n), read_dqs(victim, 0, n), num_codes);
+      if (rd_dqs_landed[victim] != writes_refused)
+        tb_fail($sformatf("%0d tracking writes while every window was refused",
+                          rd_dqs_landed[victim] - writes_refused));
+      if (lag_at_regrant < 5) tb_fail($sformatf("lag of %0d steps only", lag_at_regrant));
+
+      // granted again: one step per window until caught up, then within the target
+      upd_mc[victim].mode = MC_GOOD;
+      regrant = loop_cycle;
+      windows_before = monitor.upd_windows[victim];
+      caught_up = -1;
+      worst_after = 0;
+      while (loop_cycle - regrant < 120000) begin
+        int lag;
+        tick();
+        lag = 0;
+        for (int n = 0; n < num_nibbles; n++) begin
+          int error;
+          error = circ_diff(truth_of(victim, n), read_dqs(victim, 0, n), num_codes);
+          if (error < 0) error = -error;
+          if (error > lag) lag = error;
+        end
+        if (caught_up < 0 && lag <= 1) begin
+          caught_up = loop_cycle;
+          catch_windows = monitor.upd_windows[victim] - windows_before;
+        end
+        if (caught_up >= 0 && lag > worst_after) worst_after = lag;
+      end
+      plants[victim].pd_force = PD_BALANCED;
+      ticks(4000);
+      loop_close_and_check();
+      $display("refused: lag_steps=%0d catch_up_windows=%0d catch_up_cycles=%0d worst_after_steps=%0d",
+               lag_at_regrant, catch_windows, caught_up - regrant, worst_after);
+      if (caught_up < 0) tb_fail("never caught up after the windows came back");
+      if (catch_windows < lag_at_regrant - 1)
+        tb_fail($sformatf("caught up %0d steps in %0d windows, more than one step per window",
+                          lag_at_regrant, catch_windows));
+      if (worst_after > int'(AccuracyTarget))
+        tb_fail($sformatf("%0d steps off after catching up: windup", worst_after));
+    endtask
+
+    // A fence stops tracking, and recovery with its cleanup starts it fresh
+    task test_track_fence();
+      int unsigned victim;
+      logic [MaxSubch-1:0] page;
+      logic [31:0] data;
+      int unsigned landed;
+      int unsigned windows;
+      int unsigned rises;
+      longint start;
+      longint fence_at;
+      monitor.cycle_budget = BringUpCycles + 400000;
+      choose_addresses();
+      set_backpressure(90, 90);
+      victim = pick_victim();
+      focus = victim;
+      page = MaxSubch'(1 << victim);
+      start_run(0);
+      track_bring_up(page);
+      apb.write(page_addr(victim, PageSliceMax), 32'd1024);
+      apb.write(page_addr(victim, PageRecoverTime), 32'd64);
+
+      // late counts wind the integrator up to its clamp
+      set_loop(victim, 255, 255, 0, 15, TrackIntervalMin);
+      step_limit = 15;
+      plants[victim].pd_force = PD_LATE;
+      loop_open("track_fence");
+      tracking_on(page, 1'b1);
+      ticks(6000);
+      if (rd_dqs_landed[victim] == 0) tb_fail("no tracking moves before the fence");
+
+      // a read deskew retrain loses its window in its second slice
+      sweep_read_dq();
+      rises = mstr_rise_count[victim];
+      submit(victim, MaxRanks'(1));
+      start = loop_cycle;
+      while (mstr_rise_count[victim] < rises + 2 || !vif.phymstr_ack[victim]) begin
+        tick();
+        if (loop_cycle - start > 100000) tb_fail("no second window of the retrain");
+      end
+      ticks(urange(100, 300));
+      fences.predict(victim, ERR_MSTR_ACK_DROP, REF_MSTR_ACK_DROP, 0);
+      mstr_mc[victim].drop_now = 1'b1;
+      while (!vif.fenced[victim]) begin
+        tick();
+        if (loop_cycle - start > 200000) tb_fail("no fence after the acknowledge fell");
+      end
+      fence_at = loop_cycle;
+      $fdisplay(loop_fd, "F %0d %0d", loop_cycle, victim);
+      loop_on[victim] = 1'b0;
+      check_fence(victim, ERR_MSTR_ACK_DROP);
+
+      // fenced: nothing moves, whatever the counts say
+      landed = rd_dqs_landed[victim];
+      windows = monitor.upd_windows[victim];
+      ticks(4000);
+      if (monitor.upd_windows[victim] != windows)
+        tb_fail($sformatf("%0d PHY-update requests while fenced", monitor.upd_windows[victim] - windows));
+      if (rd_dqs_landed[victim] != landed)
+        tb_fail($sformatf("%0d tracking writes while fenced", rd_dqs_landed[victim] - landed));
+
+      // recovery: balanced counts now, so a kept integrator would still move read DQS
+      plants[victim].pd_force = PD_BALANCED;
+      rises = mstr_rise_count[victim];
+      apb.write(page_addr(victim, PageCtrl), 32'h103);
+      start = loop_cycle;
+      while (vif.fenced[victim] || mstr_rise_count[victim] == rises || vif.phymstr_req[victim] ||
+             vif.phymstr_ack[victim]) begin
+        tick();
+        if (loop_cycle - start > 60000) tb_fail("no cleanup window after the recovery");
+      end
+      read_field(victim, PageStatus, data);
+      if (data[StDirty] || data[StFenced])
+        tb_fail($sformatf("status 0x%08h after the cleanup window", data));
+      loop_counted[victim] = 0;
+      for (int n = 0; n < num_nibbles; n++) loop_sums[victim][n] = 0;
+      quiet_until[victim] = loop_cycle + LoopGuard;
+      loop_on[victim] = 1'b1;
+      landed = rd_dqs_landed[victim];
+      ticks(12 * TrackIntervalMin);
+      $display("fence at cycle %0d, cleanup done %0d cycles later, %0d read DQS writes over %0d quiet cycles after it",
+               fence_at, loop_cycle - fence_at, rd_dqs_landed[victim] - landed,
+               12 * TrackIntervalMin);
+      if (rd_dqs_landed[victim] != landed)
+        tb_fail($sformatf("%0d read DQS writes after recovery with balanced counts: state kept across the fence",
+                          rd_dqs_landed[victim] - landed));
+
+      // and tracking works again
+      plants[victim].pd_force = PD_EARLY;
+      ticks(3000);
+      if (rd_dqs_landed[victim] == landed) tb_fail("no tracking after the recovery");
+      plants[victim].pd_force = PD_BALANCED;
+      ticks(3 * TrackIntervalMin + 1000);
+      loop_close_and_check();
+    endtask
+
+
+    // APB transfer driven pin by pin, so that a reset can cut it: before the access phase
+    // (cut_cycles negative) or that many cycles into it. A reset_len of zero cuts nothing.
+    // The access is held until pready, and the cycles from the release are counted.
+    task raw_access(bit write, logic [15:0] addr, logic [31:0] wdata, int cut_cycles,
+                    int unsigned reset_len, output logic [31:0] rdata, output bit error,
+                    output int unsigned after_release);
+      int unsigned waited;
+      apb.vif.psel <= 1'b1;
+      apb.vif.penable <= 1'b0;
+      apb.vif.pwrite <= write;
+      apb.vif.paddr <= addr;
+      apb.vif.pwdata <= wdata;
+      apb.vif.pstrb <= write ? 4'hF : 4'h0;
+      if (reset_len != 0 && cut_cycles < 0) pulse_reset(reset_len);
+      tick();
+      apb.vif.penable <= 1'b1;
+      if (apb.vif.pready)
+        tb_fail($sformatf("APB access to 0x%04h ready in its first access cycle", addr));
+      if (reset_len != 0 && cut_cycles >= 0) begin
+        ticks(cut_cycles);
+        if (apb.vif.pready) tb_fail("access completed before the reset could cut it");
+        pulse_reset(reset_len);
+      end
+      after_release = 0;
+      waited = 0;
+      while (!apb.vif.pready) begin
+        tick();
+        after_release++;
+        if (++waited > 20000) tb_fail($sformatf("APB access to 0x%04h never completed", addr));
+      end
+      rdata = apb.vif.prdata;
+      error = apb.vif.pslverr;
+      tick();
+      apb.vif.psel <= 1'b0;
+      apb.vif.penable <= 1'b0;
+      apb.vif.pwrite <= 1'b0;
+    endtask
+
+    // Longest initialization sweep, and the cycles an access may take past the release.
+    // The release takes two edges, the sweep starts in the first cycle after reset and
+    // init_done follows its end within three cycles. We allow the stretched access four
+    // more cycles to see init_done and complete.
+    function int unsigned init_bound();
+      int unsigned words;
+      words = num_subch * num_ranks * num_nibbles;
+      if (words < 256) words = 256;
+      return 3 + words + 3 + 4;
+    endfunction
+
+    // What firmware sees after a reset: reset values, dirty pages, cleared tables and shadow
+    task check_after_reset(string when);
+      apb.check(GlbCtrl, 32'h1, 32'h0, {"global CTRL ", when});
+      for (int s = 0; s < num_subch; s++) begin
+        apb.check(page_addr(s, PageStatus), 32'h0000_3F7F, 32'h10,
+                  $sformatf("subch %0d STATUS %s", s, when));
+        apb.check(page_addr(s, PageCtrl), 32'h3, 32'h0, $sformatf("subch %0d CTRL %s", s, when));
+        apb.check(page_addr(s, PageWeight), 32'hFF, 32'd4, $sformatf("subch %0d WEIGHT %s", s, when));
+        apb.check(page_addr(s, PageError), 32'h3_FFFF, 32'h0, $sformatf("subch %0d ERROR %s", s, when));
+        apb.check(page_addr(s, PageErrorInfo), 32'h3_F7FF, 32'h0,
+                  $sformatf("subch %0d ERROR_INFO %s", s, when));
+        apb.check(page_addr(s, PageIrqStatus), 32'hF, 32'h0,
+                  $sformatf("subch %0d IRQ_STATUS %s", s, when));
+        apb.check(page_addr(s, PageFenceCount), 32'hFFFF, 32'h0,
+                  $sformatf("subch %0d FENCE_COUNT %s", s, when));
+        apb.check(page_addr(s, PageUpdateCount), 32'hFFFF, 32'h0,
+                  $sformatf("subch %0d UPDATE_COUNT %s", s, when));
+        apb.check(page_addr(s, PageJobCount), 32'hFFFF, 32'h0,
+                  $sformatf("subch %0d JOB_COUNT %s", s, when));
+      end
+      for (int i = 0; i < 32; i++)
+        apb.check(mr_addr(i), 32'hFFFF, 32'h0, $sformatf("MR table entry %0d %s", i, when));
+      for (int e = 0; e < 9; e++) begin
+        apb.check(step_addr(KIND_RD_CENTER, e), 32'hFFFF_FFFF, 32'h0,
+                  $sformatf("step entry %0d low %s", e, when));
+        apb.check(step_addr(KIND_RD_CENTER, e) + 16'd4, 32'hFFFF_FFFF, 32'h0,
+                  $sformatf("step entry %0d high %s", e, when));
+      end
+      for (int r = 0; r < num_ranks; r++)
+        for (int n = 0; n < num_nibbles; n++)
+          foreach (ResetSlots[i])
+            apb.check(shadow_addr(focus, r, n, ResetSlots[i]), 32'h1FF, 32'h0,
+                      $sformatf("shadow rank %0d nibble %0d slot %0d %s", r, n, ResetSlots[i],
+                                when));
+    endtask
+
+    // Firmware programs the tables and pages again and enables the engine; the first window
+    // of every enabled page runs only exit entries
+    task restart_after_reset(logic [MaxSubch-1:0] pages, dly_field_e field, bit tracking);
+      program_tables(field);
+      for (int s = 0; s < num_subch; s++) begin
+        apb.write(page_addr(s, PageSliceMax), 32'd1024);
+        apb.write(page_addr(s, PageDataTimeout), 32'd128);
+        apb.write(page_addr(s, PageCtrl), !pages[s] ? 32'h0 : tracking ? 32'h3 : 32'h1);
+      end
+      apb.write(GlbCtrl, 32'h1);
+      wait_first_windows(pages, 60000);
+      for (int s = 0; s < num_subch; s++)
+        if (pages[s] && cleanup_issue(s) != "") tb_fail(cleanup_issue(s));
+    endtask
+
+    // Tracking moves nothing before a commit since reset, then tracks after one
+    task tracking_after_reset(int unsigned subch);
+      int unsigned windows;
+      longint start;
+      for (int s = 0; s < num_subch; s++) plants[s].pd_force = PD_LATE;
+      windows = monitor.upd_windows[subch];
+      ticks(8 * TrackIntervalMin + 4000);
+      if (rd_dqs_landed[subch] != 0 || monitor.upd_windows[subch] != windows)
+        tb_fail($sformatf("subch %0d: %0d tracking writes and %0d update requests before any commit since reset",
+                          subch, rd_dqs_landed[subch], monitor.upd_windows[subch] - windows));
+      tlm.job_begin(subch);
+      submit(subch, MaxRanks'(1));
+      wait_jobs(MaxSubch'(1 << subch), 1, 200000);
+      start = loop_cycle;
+      while (rd_dqs_landed[subch] == 0) begin
+        tick();
+        if (loop_cycle - start > 40000) tb_fail("no tracking after the first commit since reset");
+      end
+      for (int s = 0; s < num_subch; s++) plants[s].pd_force = PD_BALANCED;
+      $display("subch %0d: first tracking write %0d cycles after its first job since reset",
+               subch, loop_cycle - start);
+    endtask
+
+    // Reset alone, with an APB setup phase inside it and one in the first cycle after it
+    task test_reset_alone();
+      logic [MaxSubch-1:0] pages;
+      logic [31:0] data;
+      bit error;
+      int unsigned after;
+      int unsigned victim;
+      monitor.cycle_budget = BringUpCycles + 400000;
+      choose_addresses();
+      set_backpressure(90, 90);
+      victim = pick_victim();
+      focus = victim;
+      pages = MaxSubch'((1 << num_subch) - 1);
+      start_run(0);
+      track_bring_up(pages);
+      for (int s = 0; s < num_subch; s++) plants[s].pd_force = PD_BALANCED;
+      tracking_on(pages, 1'b0);
+      ticks(2000);
+
+      // first cycle after reset
+      pulse_reset(urange(4, 12));
+      ticks(2);
+      raw_access(1'b0, GlbId, 32'h0, 0, 0, data, error, after);
+      if (reset_cycles_seen < 4) tb_fail($sformatf("reset seen for %0d cycles", reset_cycles_seen));
+      $display("reset alone: %0d reset cycles, ID read set up in the first cycle after reset completed %0d cycles later (bound %0d)",
+               reset_cycles_seen, after + 2, init_bound());
+      if (error || data != 32'h434F_4331)
+        tb_fail($sformatf("ID 0x%08h, pslverr %0d, in the first cycle after reset", data, error));
+      if (after + 2 > init_bound())
+        tb_fail($sformatf("first access after reset took %0d cycles, bound %0d", after + 2,
+                          init_bound()));
+      apb.check(GlbStatus, 32'h1, 32'h1, "init_done after the first access");
+
+      // setup phase inside the reset
+      raw_access(1'b0, page_addr(victim, PageStatus), 32'h0, -1, urange(4, 12), data, error, after);
+      $display("reset alone: STATUS read set up inside the reset completed %0d cycles after the release",
+               after);
+      if (error || data[13:0] != 14'h10)
+        tb_fail($sformatf("STATUS 0x%08h, pslverr %0d, set up inside the reset", data, error));
+      if (after > init_bound())
+        tb_fail($sformatf("access set up in reset took %0d cycles after it, bound %0d", after,
+                          init_bound()));
+      check_after_reset("after a reset alone");
+      if (vif.fenced != '0) tb_fail($sformatf("fenced %b after a reset alone", vif.fenced));
+      restart_after_reset(pages, DLY_RD_DQS, 1'b1);
+      tracking_after_reset(victim);
+    endtask
+
+    // R9 on reset: a reset mid-slice leaves scratch codes in the PHY, the first window
+    // runs only exit entries, and the retrain leaves the PHY on committed codes
+    task test_reset_mid_slice();
+      logic [MaxSubch-1:0] pages;
+      logic [31:0] data;
+      int scratch_code[MaxBits];
+      int unsigned scratch;
+      int unsigned victim;
+      int unsigned rises;
+      longint start;
+      monitor.cycle_budget = BringUpCycles + 500000;
+      choose_addresses();
+      set_backpressure(90, 90);
+      victim = pick_victim();
+      focus = victim;
+      pages = MaxSubch'(1 << victim);
+      start_run(0);
+      track_bring_up(pages);
+      sweep_read_dq();
+      apb.write(page_addr(victim, PageSliceMax), 32'd1024);
+      rises = mstr_rise_count[victim];
+      submit(victim, MaxRanks'(1));
+      start = loop_cycle;
+      while (mstr_rise_count[victim] < rises + 2 || !vif.phymstr_ack[victim] ||
+             !(vif.dly_valid && vif.dly_write.subch == victim)) begin
+        tick();
+        if (loop_cycle - start > 100000) tb_fail("no delay write in a second window");
+      end
+      ticks(urange(20, 200));
+      if (!vif.phymstr_ack[victim]) tb_fail("window closed before the reset");
+
+      // held past the release timeout, so the controller drops its acknowledge in time
+      pulse_reset(210);
+      for (int d = 0; d < num_bits; d++)
+        scratch_code[d] = plants[victim].phy_code(0, d / BitsPerNibble, d % BitsPerNibble,
+                                                  DLY_RD_DQ);
+      ticks(3);
+      if (vif.phymstr_ack[victim]) tb_fail("acknowledge still high after a long reset");
+      scratch = 0;
+      for (int d = 0; d < num_bits; d++) if (scratch_code[d] != 0) scratch++;
+      $display("reset mid-slice: %0d read DQ codes of rank 0 hold scratch values, training mode %0d",
+               scratch, plants[victim].in_training(0));
+      check_after_reset("after a reset mid-slice");
+      if (vif.fenced != '0) tb_fail($sformatf("fenced %b after a reset mid-slice", vif.fenced));
+
+      restart_after_reset(pages, DLY_RD_DQ, 1'b0);
+      $display("first window after reset: %0d commands, %0d delay writes",
+               monitor.first_window_cmds[victim].size(), monitor.first_window_writes[victim]);
+      if (plants[victim].in_training(0)) tb_fail("rank 0 still in read training mode");
+      for (int b = 0; b < 32; b++)
+        if (plants[victim].bank_open[0][b]) tb_fail($sformatf("bank %0d of rank 0 open", b));
+
+      // the retrain firmware runs before traffic leaves every code committed
+      tlm.job_begin(victim);
+      submit(victim, MaxRanks'(1));
+      wait_jobs(pages, 1, 200000);
+      check_commits(victim, 0, '0);
+      report_misses("read centering after a reset mid-slice");
+      $display("every read DQ code of rank 0 in the PHY equals its committed shadow code");
+    endtask
+
+    // Reset in the middle of a tracking batch
+    task test_reset_mid_batch();
+      logic [MaxSubch-1:0] pages;
+      int unsigned victim;
+      int unsigned landed;
+      longint start;
+      monitor.cycle_budget = BringUpCycles + 400000;
+      choose_addresses();
+      set_backpressure(90, 60);
+      victim = pick_victim();
+      focus = victim;
+      pages = MaxSubch'(1 << victim);
+      start_run(0);
+      track_bring_up(pages);
+      set_loop(victim, 255, 0, 0, 1, TrackIntervalMin);
+      step_limit = 1;
+      tracking_on(pages, 1'b0);
+      plants[victim].pd_force = PD_LATE;
+      start = loop_cycle;
+      while (!(vif.phyupd_req[victim] && vif.phyupd_ack[victim] && rd_dqs_landed[victim] > 0 &&
+               vif.dly_valid && vif.dly_write.subch == victim)) begin
+        tick();
+        if (loop_cycle - start > 20000) tb_fail("no tracking batch");
+      end
+      landed = rd_dqs_landed[victim];
+      pulse_reset(210);
+      ticks(3);
+      $display("reset mid-batch after %0d tracking writes", landed);
+      if (vif.phyupd_ack[victim]) tb_fail("update acknowledge still high after a long reset");
+      check_after_reset("after a reset mid-batch");
+      if (vif.fenced != '0) tb_fail($sformatf("fenced %b after a reset mid-batch", vif.fenced));
+      rd_dqs_landed[victim] = 0;
+      restart_after_reset(pages, DLY_RD_DQS, 1'b1);
+      tracking_after_reset(victim);
+    endtask
+
+    // An acknowledge still high in the first cycle after reset is unexpected: fenced, and
+    // recovered with the recover bit once the controller has dropped it
+    task ack_across_reset(bit update);
+      logic [MaxSubch-1:0] pages;
+      logic [31:0] data;
+      int unsigned victim;
+      longint start;
+      longint released;
+      mc_cfg controller;
+      choose_addresses();
+      set_backpressure(90, 90);
+      victim = pick_victim();
+      focus = victim;
+      pages = MaxSubch'((1 << num_subch) - 1);
+      start_run(0);
+      track_bring_up(MaxSubch'(1 << victim));
+      controller = update ? upd_mc[victim] : mstr_mc[victim];
+      if (update) begin
+        set_loop(victim, 255, 0, 0, 1, TrackIntervalMin);
+        step_limit = 1;
+        tracking_on(MaxSubch'(1 << victim), 1'b0);
+        plants[victim].pd_force = PD_LATE;
+      end else begin
+        sweep_read_dq();
+        submit(victim, MaxRanks'(1));
+      end
+      start = loop_cycle;
+      while (!(update ? vif.phyupd_ack[victim] : vif.phymstr_ack[victim])) begin
+        tick();
+        if (loop_cycle - start > 40000) tb_fail("no window to cut");
+      end
+      ticks(4);
+      controller.release_min = 60;
+      controller.release_max = 60;
+      pulse_reset(8);
+      released = loop_cycle;
+      fences.predict(victim, ERR_ACK_UNEXPECTED, REF_MSTR_RISE, 0);
+      fences.ref_cycle[victim] = now + 3;
+      fences.deadline[victim] = now + 3 + FenceFlagLatency;
+      ticks(3);
+      if (!(update ? vif.phyupd_ack[victim] : vif.phymstr_ack[victim]))
+        tb_fail("acknowledge already low in the first cycle after reset");
+      while (!vif.fenced[victim]) begin
+        tick();
+        if (loop_cycle - released > 100) tb_fail("no fence for the acknowledge across reset");
+      end
+      $display("%s acknowledge high across the reset: fenced flag seen %0d cycles after the release (first cycle after reset ends at 3)",
+               update ? "PHY-update" : "PHY-master", loop_cycle - released);
+      wait_init_done();
+      check_fence(victim, ERR_ACK_UNEXPECTED);
+      for (int s = 0; s < num_subch; s++)
+        if (s != victim && vif.fenced[s]) tb_fail($sformatf("bystander subch %0d fenced", s));
+      controller.release_min = 1;
+      controller.release_max = 8;
+
+      // recovery by firmware, then the cleanup window
+      program_tables(DLY_RD_DQS);
+      apb.write(page_addr(victim, PageCtrl), 32'h101);
+      apb.write(GlbCtrl, 32'h1);
+      start = loop_cycle;
+      while (vif.fenced[victim]) begin
+        tick();
+        if (loop_cycle - start > 4000) tb_fail("fence not cleared after the recover bit");
+      end
+      wait_first_windows(MaxSubch'(1 << victim), 60000);
+      if (cleanup_issue(victim) != "") tb_fail(cleanup_issue(victim));
+      read_field(victim, PageStatus, data);
+      if (data[StDirty] || data[StFenced])
+        tb_fail($sformatf("status 0x%08h after the recovery", data));
+    endtask
+
+    // Resets cutting APB transfers
+    task test_reset_mid_apb();
+      logic [31:0] data;
+      bit error;
+      int unsigned after;
+      monitor.cycle_budget = 200000;
+      choose_addresses();
+      set_backpressure(90, 90);
+      focus = pick_victim();
+      start_run(0);
+      apb.write(page_addr(focus, PageWeight), 32'd5);
+
+      // a register write cut in its access phase is applied once, after the reset
+      raw_access(1'b1, page_addr(focus, PageWeight), 32'd9, 0, urange(4, 12), data, error, after);
+      $display("WEIGHT write cut by a reset completed %0d cycles after the release, pslverr %0d",
+               after, error);
+      if (error) tb_fail("pslverr on a write held across the reset");
+      if (after > init_bound())
+        tb_fail($sformatf("held write completed %0d cycles after the release, bound %0d", after,
+                          init_bound()));
+      apb.check(page_addr(focus, PageWeight), 32'hFF, 32'd9, "WEIGHT after a write held across reset");
+      apb.check(page_addr(focus, PageStatus), 32'h3F7F, 32'h10, "STATUS after the reset");
+
+      // a shadow readback cut while it waits returns the state after the reset
+      raw_access(1'b0, shadow_addr(focus, 0, 0, 8), 32'h0, 1, urange(4, 12), data, error, after);
+      $display("shadow readback cut by a reset completed %0d cycles after the release, data 0x%03h",
+               after, data[8:0]);
+      if (error || data[8:0] != 9'h0)
+        tb_fail($sformatf("shadow readback 0x%03h pslverr %0d after the reset", data[8:0], error));
+
+      // a write set up inside the reset
+      raw_access(1'b1, page_addr(focus, PageWeight), 32'd3, -1, urange(4, 12), data, error, after);
+      if (error) tb_fail("pslverr on a write set up inside the reset");
+      apb.check(page_addr(focus, PageWeight), 32'hFF, 32'd3, "WEIGHT written from inside the reset");
+
+      // a table write cut by the reset
+      raw_access(1'b1, mr_addr(3), 32'h0000_1234, 0, urange(4, 12), data, error, after);
+      if (error) tb_fail("pslverr on a table write held across the reset");
+      apb.check(mr_addr(3), 32'hFFFF, 32'h1234, "MR entry written across the reset");
+      check_quiet_pages("after the APB resets");
+      if (vif.fenced != '0) tb_fail($sformatf("fenced %b after the APB resets", vif.fenced));
+    endtask
+
+
+    // R3: a fixed write drift of DriftSteps converges in as many updates and stays; a write
+    // retrain that reads a fresh baseline leaves later drift jobs nothing to move. The plant
+    // has no write eye yet, so every write DQS code passes and the write-centering sweep
+    // commits the whole-circle center, code 0, which is all this test needs of it.
+    task program_write_tables();
+      int unsigned entry;
+      program_drift_table();
+      entry = 0;
+      write_step(KIND_WR_CENTER, entry++, step_cmd(CMD_ACT, 1'b0, setup.bank, setup.row,
+                                                   setup.trcd));
+      write_step(KIND_WR_CENTER, entry++, step_sweep(DLY_WR_DQS, 1'b0, 1'b1, setup.hyst,
+                                                     setup.threshold, setup.bursts,
+                                                     setup.burst_gap, setup.settle,
+                                                     setup.pattern));
+      write_step(KIND_WR_CENTER, entry++, step_epilogue());
+      write_step(KIND_WR_CENTER, entry++, step_cmd(CMD_PRE, 1'b1, 0, 0, setup.trp));
+      write_step(KIND_WR_CENTER, entry++, step_mrr(osc_low_index, MRR_TO_OSC_LOW, setup.tmrd));
+      write_step(KIND_WR_CENTER, entry++, step_mrr(osc_high_index, MRR_TO_OSC_HIGH, setup.tmrd));
+      write_step(KIND_WR_CENTER, entry++, step_end());
+    endtask
+
+    task set_osc_count(int unsigned subch, int unsigned count);
+      for (int r = 0; r < num_ranks; r++) begin
+        plants[subch].mr[r][osc_low_addr] = count[7:0];
+        plants[subch].mr[r][osc_high_addr] = count[15:8];
+      end
+    endtask
+
+    task run_kind_job(int unsigned subch, train_kind_e kind, int unsigned done);
+      apb.write(page_addr(subch, PageJobInitial),
+                {20'h0, 4'((1 << num_ranks) - 1), 1'b0, 7'(1 << kind)});
+      wait_jobs(MaxSubch'(1 << subch), done, 300000);
+    endtask
+
+    // Write DQS moves per rank and nibble since the last call, each one checked
+    function string take_wr_moves(int unsigned subch, int expected, output int unsigned total);
+      string issue;
+      issue = "";
+      total = 0;
+      for (int r = 0; r < num_ranks; r++)
+        for (int n = 0; n < num_nibbles; n++) begin
+          int count;
+          count = wr_moves[subch][r][n].size();
+          total += count;
+          if (issue == "" && expected == 0 && count != 0)
+            issue = $sformatf("rank %0d nibble %0d: %0d write DQS moves, expected none", r, n, count);
+          if (issue == "" && expected != 0 && (count != 1 || wr_moves[subch][r][n][0] != expected))
+            issue = $sformatf("rank %0d nibble %0d: %0d write DQS moves (first %0d), expected one of %0d",
+                              r, n, count, count != 0 ? wr_moves[subch][r][n][0] : 0, expected);
+          wr_moves[subch][r][n].delete();
+        end
+      return issue;
+    endfunction
+
+    task test_track_write_drift();
+      int unsigned victim;
+      int unsigned baseline;
+      int unsigned jobs;
+      int unsigned total;
+      int sign;
+      string issue;
+      logic [31:0] data;
+      monitor.cycle_budget = BringUpCycles + 900000;
+      choose_addresses();
+      set_backpressure(90, 90);
+      victim = pick_victim();
+      focus = victim;
+      start_run(0);
+      track_bring_up(MaxSubch'(1 << victim));
+      program_write_tables();
+      apb.write(page_addr(victim, PageSliceMax), 32'd2048);
+      plants[victim].pd_force = PD_BALANCED;
+      set_loop(victim, 16, 0, 0, 1, 1024);
+      step_limit = 1;
+      sign = urange(0, 1) ? 1 : -1;
+      baseline = urange(1000, 60000);
+      set_osc_count(victim, baseline);
+
+      // write centering commits write DQS and reads the baseline
+      jobs = 1;
+      run_kind_job(victim, KIND_WR_CENTER, ++jobs);
+      for (int r = 0; r < num_ranks; r++)
+        for (int n = 0; n < num_nibbles; n++) begin
+          apb.read(shadow_addr(victim, r, n, 11), data);
+          if (!data[8]) tb_fail($sformatf("rank %0d nibble %0d write DQS not committed", r, n));
+        end
+      tracking_on(MaxSubch'(1 << victim), 1'b0);
+      set_osc_count(victim, baseline + sign * int'(DriftSteps));
+      $display("write drift: baseline %0d, count %0d, gain 1.0, step limit 1", baseline,
+               baseline + sign * int'(DriftSteps));
+      void'(take_wr_moves(victim, 0, total));
+
+      // one step per drift job until the correction is complete, then nothing
+      for (int k = 0; k < DriftSteps + 2; k++) begin
+        run_kind_job(victim, KIND_WR_DRIFT, ++jobs);
+        ticks(3000);
+        issue = take_wr_moves(victim, (k < DriftSteps) ? sign : 0, total);
+        $display("drift job %0d: %0d write DQS moves", k + 1, total);
+        if (issue != "") tb_fail($sformatf("drift job %0d: %s", k + 1, issue));
+      end
+
+      // a write retrain, then drift jobs at the same count move nothing
+      run_kind_job(victim, KIND_WR_CENTER, ++jobs);
+      void'(take_wr_moves(victim, 0, total));
+      for (int k = 0; k < 2; k++) begin
+        run_kind_job(victim, KIND_WR_DRIFT, ++jobs);
+        ticks(3000);
+        issue = take_wr_moves(victim, 0, total);
+        $display("drift job %0d after the write retrain: %0d write DQS moves", k + 1, total);
+        if (issue != "") tb_fail($sformatf("drift job %0d after the write retrain: %s", k + 1, issue));
+      end
+      if (rd_dqs_landed[victim] != 0)
+        tb_fail($sformatf("%0d read DQS moves with balanced counts", rd_dqs_landed[victim]));
+    endtask
 
     task run(string name);
       case (name)
+        "track_ramp", "track_window_pd", "track_retrain_wins", "track_refused",
+        "track_fence", "reset_alone", "reset_mid_slice", "reset_mid_batch", "reset_mid_apb",
+        "reset_mstr_ack", "reset_upd_ack", "track_write_drift": begin
+          fork
+            monitor.run();
+            observer();
+            loop_watch();
+          join_none
+          case (name)
+            "track_ramp": test_track_ramp();
+            "track_window_pd": test_track_window_pd();
+            "track_retrain_wins": test_track_retrain_wins();
+            "track_refused": test_track_refused();
+            "track_fence": test_track_fence();
+            "track_write_drift": test_track_write_drift();
+            "reset_alone": test_reset_alone();
+            "reset_mid_slice": test_reset_mid_slice();
+            "reset_mid_batch": test_reset_mid_batch();
+            "reset_mid_apb": test_reset_mid_apb();
+            "reset_mstr_ack": begin
+              monitor.cycle_budget = BringUpCycles + 200000;
+              ack_across_reset(1'b0);
+            end
+            default: begin
+              monitor.cycle_budget = BringUpCycles + 200000;
+              ack_across_reset(1'b1);
+            end
+          endcase
+          if (fences.error != "") tb_fail(fences.error);
+          if (observe_error != "") tb_fail(observe_error);
+        end
         default: super.run(name);
       endcase
     endtask
