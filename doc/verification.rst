@@ -137,8 +137,8 @@ are named in the known-issues list beside it, with their reasons.
    * - ``reset_alone``, ``reset_mid_slice``, ``reset_mid_batch``, ``reset_mid_apb``
      - outputs low in reset, state after reset, an APB access set up in the reset and in the first cycle after it, a reset cutting a slice (R9, the first window runs only exit entries and the retrain leaves the PHY on committed codes), a tracking batch and APB transfers, tracking idle until a commit since reset
      - in regression
-   * - ``reset_mstr_ack``, ``reset_upd_ack``
-     - an acknowledge still high in the first cycle after reset fences its subchannel only, and the recover bit brings it back through a cleanup window
+   * - ``reset_mstr_ack``, ``reset_upd_ack``, ``reset_mstr_ack_rise``, ``reset_upd_ack_rise``
+     - an acknowledge held across the reset, or rising in the first cycle after it, fences its subchannel only, and the recover bit brings it back through a cleanup window
      - in regression
 
 Tracking loop at the top level

@@ -28,6 +28,7 @@ package coc_tb_track_pkg;
   localparam int unsigned AccuracyTarget = 2;
   localparam int unsigned RefusedCycles = 160000;
   localparam int unsigned DriftSteps = 3;
+  localparam int unsigned AckResetCycles = 8;
 
   // Shadow slots checked after a reset: read DQ bit 0, read DQS, write DQS
   localparam int unsigned ResetSlots[3] = '{0, 8, 11};
@@ -1038,12 +1039,15 @@ package coc_tb_track_pkg;
 
     // An acknowledge still high in the first cycle after reset is unexpected: fenced, and
     // recovered with the recover bit once the controller has dropped it
-    task ack_across_reset(bit update);
+    // With rising set, the controller leaves the request waiting, the reset withdraws it,
+    // and the acknowledge rises late, in the first cycle after reset
+    task ack_across_reset(bit update, bit rising);
       logic [MaxSubch-1:0] pages;
       logic [31:0] data;
       int unsigned victim;
       longint start;
       longint released;
+      string how;
       mc_cfg controller;
       choose_addresses();
       set_backpressure(90, 90);
@@ -1053,6 +1057,11 @@ package coc_tb_track_pkg;
       start_run(0);
       track_bring_up(MaxSubch'(1 << victim));
       controller = update ? upd_mc[victim] : mstr_mc[victim];
+      if (rising) begin
+        controller.mode = MC_LATE;
+        controller.late_delay = AckResetCycles + 2;
+        controller.late_hold = 4;
+      end
       if (update) begin
         set_loop(victim, 255, 0, 0, 1, TrackIntervalMin);
         step_limit = 1;
@@ -1063,14 +1072,16 @@ package coc_tb_track_pkg;
         submit(victim, MaxRanks'(1));
       end
       start = loop_cycle;
-      while (!(update ? vif.phyupd_ack[victim] : vif.phymstr_ack[victim])) begin
+      while (!(rising ? (update ? vif.phyupd_req[victim] : vif.phymstr_req[victim]) :
+                        (update ? vif.phyupd_ack[victim] : vif.phymstr_ack[victim]))) begin
         tick();
         if (loop_cycle - start > 40000) tb_fail("no window to cut");
       end
       ticks(4);
       controller.release_min = 60;
       controller.release_max = 60;
-      pulse_reset(8);
+      pulse_reset(AckResetCycles);
+      if (rising) controller.mode = MC_GOOD;
       released = loop_cycle;
       fences.predict(victim, ERR_ACK_UNEXPECTED, REF_MSTR_RISE, 0);
       fences.ref_cycle[victim] = now + 3;
@@ -1082,8 +1093,9 @@ package coc_tb_track_pkg;
         tick();
         if (loop_cycle - released > 100) tb_fail("no fence for the acknowledge across reset");
       end
-      $display("%s acknowledge high across the reset: fenced flag seen %0d cycles after the release (first cycle after reset ends at 3)",
-               update ? "PHY-update" : "PHY-master", loop_cycle - released);
+      how = rising ? "rising in the first cycle after reset" : "high across the reset";
+      $display("%s acknowledge %s: fenced flag seen %0d cycles after the release (first cycle after reset ends at 3)",
+               update ? "PHY-update" : "PHY-master", how, loop_cycle - released);
       wait_init_done();
       check_fence(victim, ERR_ACK_UNEXPECTED);
       for (int s = 0; s < num_subch; s++)
@@ -1270,7 +1282,8 @@ package coc_tb_track_pkg;
       case (name)
         "track_ramp", "track_window_pd", "track_retrain_wins", "track_refused",
         "track_fence", "reset_alone", "reset_mid_slice", "reset_mid_batch", "reset_mid_apb",
-        "reset_mstr_ack", "reset_upd_ack", "track_write_drift": begin
+        "reset_mstr_ack", "reset_upd_ack", "reset_mstr_ack_rise", "reset_upd_ack_rise",
+        "track_write_drift": begin
           fork
             monitor.run();
             observer();
@@ -1287,13 +1300,10 @@ package coc_tb_track_pkg;
             "reset_mid_slice": test_reset_mid_slice();
             "reset_mid_batch": test_reset_mid_batch();
             "reset_mid_apb": test_reset_mid_apb();
-            "reset_mstr_ack": begin
-              monitor.cycle_budget = BringUpCycles + 200000;
-              ack_across_reset(1'b0);
-            end
             default: begin
               monitor.cycle_budget = BringUpCycles + 200000;
-              ack_across_reset(1'b1);
+              ack_across_reset(name == "reset_upd_ack" || name == "reset_upd_ack_rise",
+                               name == "reset_mstr_ack_rise" || name == "reset_upd_ack_rise");
             end
           endcase
           if (fences.error != "") tb_fail(fences.error);

@@ -142,6 +142,11 @@ package coc_tlm_pkg;
       end
     endfunction
 
+    // Reads cut by a reset return their data while the block ignores it
+    function void drop_in_flight();
+      foreach (in_flight[s]) in_flight[s].delete();
+    endfunction
+
     // Centre of one bit, or the reason it cannot be predicted
     function eye_t predict(int unsigned subch, int unsigned rank, int unsigned dq,
                            output string issue);
@@ -406,6 +411,7 @@ module coc_tlm
 );
 
   always @(posedge clk_i) begin
+    if (!rst_ni && tlm_model != null) tlm_model.drop_in_flight();
     if (rst_ni && tlm_model != null) begin
       if (dly_valid_i && dly_ready_i) tlm_model.on_write(dly_write_i);
       if (cmd_valid_i && cmd_ready_i) tlm_model.on_command(cmd_i);
