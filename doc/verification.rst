@@ -25,9 +25,6 @@ Environment
    * - plant model
      - ``dv/tb``
      - PHY delay codes from the delay port, DRAM mode registers from MRW, per-bit read eyes, read latency, MRR data, phase-detector counts from read DQS drift and jitter, or forced, also inside PHY-master windows
-   * - tracking loop model
-     - ``dv/tb``
-     - ``track_model.py``, the loop of the design specification in NumPy floating point, fed the interval sums and moves that a top-level test logs, checks every move and the half-step rounding bound
    * - controller model
      - ``dv/tb``
      - acknowledges PHY-master and PHY-update requests with programmable latency
@@ -117,7 +114,7 @@ are named in the known-issues list beside it, with their reasons.
      - write leveling with a dead nibble, read gate one cycle off, write centering, read and write Vref 2D, empty eye, R1 drift through a 2D job
      - planned, needs the plant's write eyes, leveling feedback, gate samples and 2D eyes
    * - ``track_ramp``
-     - read DQS phase ramping one step every 20,000 cycles with one step of jitter on every nibble of eight subchannels, default loop registers, 280,000 cycles: lock time and worst distance from the true phase after lock (target two steps), every move against the loop model
+     - read DQS phase ramping one step every 20,000 cycles with one step of jitter on every nibble of eight subchannels, default loop registers, a step of 3 to pull in, 280,000 cycles: lock time and worst distance from the true phase after lock (target two steps), every move against the loop model
      - in regression
    * - ``track_window_pd``
      - R2: a read deskew retrain with phase-detector counts driven only inside its PHY-master windows moves no read DQS, and the same counts outside the windows do
@@ -126,8 +123,8 @@ are named in the known-issues list beside it, with their reasons.
      - a move pending while a read DQS retrain commits is dropped, so the first move after it comes from counts taken after the commit
      - in regression
    * - ``track_refused``
-     - update windows refused for 160,000 cycles under the ramp: no write while refused, then one step per window, at most one move per nibble and window, within two steps after catching up, every move against the loop model
-     - in regression, the 400,000-cycle run a known issue
+     - update windows refused for 160,000 and 400,000 cycles under the ramp: no write while refused, then one step per window, at most one move per nibble and window, within two steps after catching up, every move against the loop model
+     - in regression, both known issues
    * - ``track_fence``
      - a fence during a retrain stops tracking, and after recovery and its cleanup the loop starts from a cleared integrator
      - in regression
@@ -151,14 +148,12 @@ tracking write seen at the delay port and at a tracking enable, and expires
 after ``max(track_interval, 256)`` counted cycles. The block may place these
 events a few cycles away from the port, so the plant drives counts that net
 to zero for 16 cycles around each of them and during every PHY-update window.
-The sums of each interval, the moves seen at the port and the granted
-windows go to a log in the run's log folder, and ``track_model.py`` replays
-them. Every move must equal the floating-point loop's move with the same
-clamp and rounding, every move pending when a window was requested must land
-in it, and where neither the dead band nor a limit shapes a move it must lie
-within half a step of the unclamped real-valued loop. At the default
-registers every move is shaped by the dead band or the step limit, so the
-half-step bound is exercised in ``track_fence`` only.
+The sums of each interval and the moves seen at the port go to a sequence
+file in the run's log folder, in the format of the NumPy loop model of the
+tracking unit tests, and the test runs that model on it as the unit test
+does. Every read DQS move must be the one the model predicts. The plant of
+``track_ramp`` and ``track_refused`` gives 4 net late counts per cycle for
+each step of jittered error, within 14 either way.
 
 Formal proofs
 -------------

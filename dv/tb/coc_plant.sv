@@ -54,6 +54,10 @@ package coc_plant_pkg;
     bit pd_in_window = 1'b0;
     pd_force_e pd_window_force = PD_LATE;
 
+    // A nonzero pd_gain makes the detector linear: late less early is pd_gain counts for
+    // each step of jittered error, within +-14
+    int unsigned pd_gain = 0;
+
     // Net count (late less early) per nibble of the last cycle driven, zero when invalid
     int pd_net[MaxNibbles];
 
@@ -222,8 +226,20 @@ package coc_plant_pkg;
       late = '0;
       for (int n = 0; n < num_nibbles; n++) begin
         int error;
+        int net;
         error = !pd_model ? 0 : (pd_jitter != 0) ? jittered_error(n) : dqs_error(n);
-        if (error > 0) begin
+        if (pd_gain != 0) begin
+          net = int'(pd_gain) * error;
+          if (net > 14) net = 14;
+          if (net < -14) net = -14;
+          if (net >= 0) begin
+            late[n] = 4'(7 + (net + 1) / 2);
+            early[n] = 4'(int'(late[n]) - net);
+          end else begin
+            early[n] = 4'(7 + (1 - net) / 2);
+            late[n] = 4'(int'(early[n]) + net);
+          end
+        end else if (error > 0) begin
           late[n] = 4'(rng.range(pd_late_min, pd_late_max));
           early[n] = 4'(rng.range(0, 1));
         end else if (error < 0) begin

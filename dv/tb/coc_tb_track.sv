@@ -24,6 +24,7 @@ package coc_tb_track_pkg;
   localparam int unsigned RampPeriod = 20000;
   localparam int unsigned RampCycles = 280000;
   localparam int unsigned RampOffset = 3;
+  localparam int unsigned RampDetectorGain = 4;
   localparam int unsigned LockBound = 100000;
   localparam int unsigned AccuracyTarget = 2;
   localparam int unsigned RefusedCycles = 160000;
@@ -34,7 +35,7 @@ package coc_tb_track_pkg;
   localparam int unsigned ResetSlots[3] = '{0, 8, 11};
 
   class tb_track_tests extends tb_train_tests;
-    // loop log for the NumPy model
+    // loop log in the sequence-file format of the NumPy loop model
     int loop_fd;
     string loop_path;
     string loop_script;
@@ -69,8 +70,6 @@ package coc_tb_track_pkg;
     // moves per update window, and write DQS moves in landing order
     bit moved_in_window[MaxSubch][MaxRanks][MaxNibbles][2];
     bit update_req_q[MaxSubch];
-    bit update_granted[MaxSubch];
-    longint update_rise[MaxSubch];
     string move_error;
     int wr_moves[MaxSubch][MaxRanks][MaxNibbles][$];
 
@@ -86,8 +85,8 @@ package coc_tb_track_pkg;
       loop_fd = 0;
       loop_cycle = 0;
       loop_expiries = 0;
-      loop_script = "dv/tb/track_model.py";
-      void'($value$plusargs("track_model=%s", loop_script));
+      loop_script = "dv/unit/pi_model.py";
+      void'($value$plusargs("pi_model=%s", loop_script));
       accuracy_on = 1'b0;
       record_first_move = 1'b0;
       flip_at_window = 1'b0;
@@ -146,8 +145,8 @@ package coc_tb_track_pkg;
             vif.dly_write.field == DLY_RD_DQS)
           first_move[s][rank][nibble] = move;
         if (loop_on[s]) begin
-          $fdisplay(loop_fd, "M %0d %0d %0d %0d %0d %0d", loop_cycle, s, rank, nibble,
-                    int'(vif.dly_write.field), move);
+          $fdisplay(loop_fd, "M %0d %0d %0d %0d %0d %0d %0d", loop_cycle, s, rank, nibble,
+                    int'(vif.dly_write.field), move, loop_step[s]);
           loop_counted[s] = 0;
           for (int n = 0; n < num_nibbles; n++) loop_sums[s][n] = 0;
         end
@@ -168,14 +167,8 @@ package coc_tb_track_pkg;
         end
       end
 
-      if (vif.phyupd_req[s] && !update_req_q[s]) begin
+      if (vif.phyupd_req[s] && !update_req_q[s])
         foreach (moved_in_window[, r, n, f]) moved_in_window[s][r][n][f] = 1'b0;
-        update_rise[s] = loop_cycle;
-        update_granted[s] = 1'b0;
-      end
-      if (vif.phyupd_req[s] && vif.phyupd_ack[s]) update_granted[s] = 1'b1;
-      if (!vif.phyupd_req[s] && update_req_q[s] && update_granted[s] && loop_on[s])
-        $fdisplay(loop_fd, "W %0d %0d %0d", update_rise[s], loop_cycle, s);
       update_req_q[s] = vif.phyupd_req[s];
       if (vif.phyupd_req[s] || vif.phyupd_ack[s]) update_end[s] = loop_cycle;
       if (loop_guard[s])
@@ -265,7 +258,8 @@ package coc_tb_track_pkg;
 
     // Log file and the model run
     function void loop_open(string name);
-      loop_path = $sformatf("%s/%s_s%0d.loop", log_dir(), name, test_seed);
+      loop_path = $sformatf("%s/%s_%0dx%0dx%0dx%0d_s%0d.loop", log_dir(), name, num_subch,
+                            num_nibbles, num_ranks, code_width, test_seed);
       loop_fd = $fopen(loop_path, "w");
       if (loop_fd == 0) tb_fail($sformatf("cannot open %s", loop_path));
       $fdisplay(loop_fd, "B %0d %0d %0d %0d", num_subch, num_nibbles, num_ranks, code_width);
@@ -390,8 +384,11 @@ package coc_tb_track_pkg;
     // nibble of every subchannel, default loop registers, moves against the NumPy model
     task test_track_ramp();
       logic [MaxSubch-1:0] pages;
+      int unsigned ramp_gain;
       longint latest_lock;
       string late_nibble;
+      ramp_gain = RampDetectorGain;
+      void'($value$plusargs("pd_gain=%d", ramp_gain));
       monitor.cycle_budget = 2 * BringUpCycles + RampCycles + 100000;
       choose_addresses();
       set_backpressure(90, 90);
@@ -410,6 +407,7 @@ package coc_tb_track_pkg;
                                     -int'(RampOffset);
         end
         plants[s].pd_jitter = 1;
+        plants[s].pd_gain = ramp_gain;
       end
       loop_open("track_ramp");
       tracking_on(pages, 1'b1);
@@ -616,6 +614,7 @@ package coc_tb_track_pkg;
       // the ramp of the accuracy target, every nibble the same way, default loop registers
       plants[victim].drift_period = RampPeriod;
       plants[victim].drift_origin = plants[victim].cycle;
+      plants[victim].pd_gain = RampDetectorGain;
       for (int n = 0; n < num_nibbles; n++) begin
         plants[victim].drift_sign[n] = 1;
         plants[victim].drift_offset[n] = plants[victim].rng.range(0, RampPeriod - 1);
@@ -694,7 +693,7 @@ package coc_tb_track_pkg;
       apb.write(page_addr(victim, PageSliceMax), 32'd1024);
       apb.write(page_addr(victim, PageRecoverTime), 32'd64);
 
-      // late counts wind the integrator up to its clamp
+      // late counts build the integrator up
       set_loop(victim, 255, 255, 0, 15, TrackIntervalMin);
       step_limit = 15;
       plants[victim].pd_force = PD_LATE;
@@ -854,7 +853,7 @@ package coc_tb_track_pkg;
                                 when));
     endtask
 
-    // Firmware programs the tables and pages again and enables the engine; the first window
+    // Firmware programs the tables and pages again and enables the engine. The first window
     // of every enabled page runs only exit entries
     task restart_after_reset(logic [MaxSubch-1:0] pages, dly_field_e field, bit tracking);
       program_tables(field);
@@ -1163,7 +1162,7 @@ package coc_tb_track_pkg;
     endtask
 
 
-    // R3: a fixed write drift of DriftSteps converges in as many updates and stays; a write
+    // R3: a fixed write drift of DriftSteps converges in as many updates and stays. A write
     // retrain that reads a fresh baseline leaves later drift jobs nothing to move. The plant
     // has no write eye yet, so every write DQS code passes and the write-centering sweep
     // commits the whole-circle center, code 0, which is all this test needs of it.

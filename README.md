@@ -58,7 +58,7 @@ See the known issues below for what is not built or not yet shown by a test.
 | largest wait of an active job for the engine | 40,000 cycles | 6,788 top level; 14,835 in the scheduler unit test | `make test` |
 | fence after a stuck acknowledge | 2,048 cycles | 2,000 (the programmed timeout) on every handshake | `make test` |
 | tracking updates lost by the other seven subchannels | under 1% | none lost in the isolation tests | `make test` |
-| tracked read DQS distance from the true phase after lock | 2 steps | 2 steps at the top level (`track_ramp`, seeds 1 and 2, eight subchannels, default loop registers, lock within 12,580 cycles); 1.96 and 2.01 steps in the tracking unit test | `make test` |
+| tracked read DQS distance from the true phase after lock | 2 steps | 2 steps at the top level (`track_ramp`, seeds 1 and 2, eight subchannels, default loop registers, a detector of 4 net counts per cycle and step, lock within 12,580 cycles); 1.96 and 2.01 steps in the tracking unit test | `make test` |
 | the four invariants at the proof build | proved | window and ownership proved by induction, step limit proved unbounded, budget and grant bound checked to 48 and 88 cycles only | `make formal` |
 | setup slack at 333 MHz, slow corner, after synthesis | 0 ps or more | +754 ps (176,031 cells, 26,411 um2 with 8 RAM macros) | `make synth` |
 
@@ -143,10 +143,10 @@ missed target or a weakness found by a probe, a proof or by reasoning.
 - The second review's cases S1 (write leveling moves write DQ with DQS) and
   S3 (no tracking offset on DQ sweeps) are in the design, but their directed
   top-level tests are not written yet.
-- `top_track_refused_long_s1`: after 400,000 cycles of refused PHY-update
-  windows under the one-step-per-20,000-cycles ramp, at the default loop
-  registers, read DQS catches up 21 steps at one step per window, but the
-  integrator keeps integrating while the move is held at the step limit, and
-  read DQS then overshoots to 3 steps from the true phase against the
-  two-step target. The loop model of the specification makes the same moves,
-  so the loop itself needs an anti-windup rule. The 160,000-cycle run passes.
+- `top_track_refused_s1` and `top_track_refused_long_s1`: after 160,000 or
+  400,000 cycles of refused PHY-update windows under the one-step-per-20,000-
+  cycles ramp, at the default loop registers, read DQS catches up 9 or 21
+  steps at one step per window, but the integrator keeps integrating while the
+  step limit cuts the move, and read DQS then overshoots to 3 steps from the
+  true phase against the two-step target. The NumPy loop model makes the same
+  moves, so the loop itself needs the integrator held while a move is limited.
