@@ -122,6 +122,9 @@ are named in the known-issues list beside it, with their reasons.
    * - ``track_retrain_wins``
      - a move pending while a read DQS retrain commits is dropped, so the first move after it comes from counts taken after the commit
      - in regression
+   * - ``track_retrain_drift``
+     - a read DQS retrain of one of four retraining subchannels under a ramp of one step every 2,000 cycles, with tracking moves landing between its slices, commits within two steps of the true phase
+     - in regression
    * - ``track_refused``
      - update windows refused for 160,000 and 400,000 cycles under the ramp: no write while refused, then one step per window, at most one move per nibble and window, within two steps after catching up, every move against the loop model
      - in regression, both known issues

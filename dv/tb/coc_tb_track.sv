@@ -30,6 +30,7 @@ package coc_tb_track_pkg;
   localparam int unsigned RefusedCycles = 160000;
   localparam int unsigned DriftSteps = 3;
   localparam int unsigned AckResetCycles = 8;
+  localparam int unsigned RetrainDriftPeriod = 2000;
 
   // Shadow slots checked after a reset: read DQ bit 0, read DQS, write DQS
   localparam int unsigned ResetSlots[3] = '{0, 8, 11};
@@ -72,6 +73,12 @@ package coc_tb_track_pkg;
     bit update_req_q[MaxSubch];
     string move_error;
     int wr_moves[MaxSubch][MaxRanks][MaxNibbles][$];
+
+    // last sequencer read DQS write of the subchannel under test, with the true phase then,
+    // and tracking writes landed while it had a job
+    int sequencer_code[MaxRanks][MaxNibbles];
+    int sequencer_truth[MaxRanks][MaxNibbles];
+    int unsigned landed_in_job;
 
     // window counts of the subchannel under test, and the flip of its counts
     int unsigned window_pd_cycles;
@@ -151,6 +158,15 @@ package coc_tb_track_pkg;
           for (int n = 0; n < num_nibbles; n++) loop_sums[s][n] = 0;
         end
       end
+
+      if (s == focus && vif.dly_valid && vif.dly_ready && vif.dly_write.subch == s &&
+          vif.phymstr_req[s] && vif.phymstr_ack[s] && vif.dly_write.field == DLY_RD_DQS) begin
+        sequencer_code[vif.dly_write.rank][vif.dly_write.nibble] = vif.dly_write.code;
+        sequencer_truth[vif.dly_write.rank][vif.dly_write.nibble] =
+            (truth_of(s, vif.dly_write.nibble) % int'(num_codes) + int'(num_codes)) %
+            int'(num_codes);
+      end
+      if (s == focus && write_here && vif.busy[s]) landed_in_job++;
 
       if (loop_on[s] && !excluded) begin
         loop_counted[s]++;
@@ -1277,12 +1293,79 @@ package coc_tb_track_pkg;
         tb_fail($sformatf("%0d read DQS moves with balanced counts", rd_dqs_landed[victim]));
     endtask
 
+
+    // Tracking moves land between the slices of a read DQS retrain under a fast ramp, and
+    // the commit is the center measured in the tracked frame. We allow it two steps from
+    // the true phase: one for training and one for the drift within the last code steps.
+    task test_track_retrain_drift();
+      logic [MaxSubch-1:0] pages;
+      logic [31:0] data;
+      int unsigned victim;
+      int unsigned count;
+      int worst;
+      int drift_start;
+      longint start;
+      string where;
+      monitor.cycle_budget = BringUpCycles + 600000;
+      choose_addresses();
+      set_backpressure(90, 90);
+      count = (num_subch < 4) ? num_subch : 4;
+      pages = MaxSubch'((1 << count) - 1);
+      victim = pick_victim() % count;
+      focus = victim;
+      start_run(0);
+      track_bring_up(pages);
+      for (int s = 0; s < count; s++) begin
+        apb.write(page_addr(s, PageSliceMax), 32'd1024);
+        plants[s].pd_force = (s == victim) ? PD_FOLLOW : PD_BALANCED;
+      end
+      plants[victim].drift_period = RetrainDriftPeriod;
+      plants[victim].drift_origin = plants[victim].cycle;
+      plants[victim].pd_gain = RampDetectorGain;
+      for (int n = 0; n < num_nibbles; n++) begin
+        plants[victim].drift_sign[n] = plants[victim].rng.percent(50) ? 1 : -1;
+        plants[victim].drift_offset[n] = plants[victim].rng.range(0, RetrainDriftPeriod - 1);
+      end
+      set_loop(victim, 16, 2, 0, 1, TrackIntervalMin);
+      step_limit = 1;
+      tracking_on(MaxSubch'(1 << victim), 1'b0);
+      ticks(20000);
+
+      landed_in_job = 0;
+      foreach (sequencer_code[r, n]) sequencer_code[r][n] = -1;
+      start = loop_cycle;
+      drift_start = plants[victim].drift(0);
+      for (int s = 0; s < count; s++) submit(s, MaxRanks'((1 << num_ranks) - 1));
+      wait_jobs(pages, 2, 500000);
+      $display("retrain jobs done after %0d cycles, nibble 0 drifted %0d steps meanwhile",
+               loop_cycle - start, plants[victim].drift(0) - drift_start);
+      worst = 0;
+      where = "";
+      for (int r = 0; r < num_ranks; r++)
+        for (int n = 0; n < num_nibbles; n++) begin
+          int distance;
+          apb.read(shadow_addr(victim, r, n, 8), data);
+          if (!data[8] || sequencer_code[r][n] < 0)
+            tb_fail($sformatf("rank %0d nibble %0d read DQS not committed by the retrain", r, n));
+          distance = circ_dist(sequencer_code[r][n], sequencer_truth[r][n], num_codes);
+          if (distance > worst) begin
+            worst = distance;
+            where = $sformatf("rank %0d nibble %0d committed %0d, true phase %0d", r, n,
+                              sequencer_code[r][n], sequencer_truth[r][n]);
+          end
+        end
+      $display("retrain under drift: %0d tracking writes landed during the job, worst commit %0d steps from the true phase (%s)",
+               landed_in_job, worst, where);
+      if (landed_in_job == 0) tb_fail("no tracking write landed during the retrain");
+      if (worst > 2) tb_fail($sformatf("retrain commit %0d steps from the true phase: %s", worst, where));
+    endtask
+
     task run(string name);
       case (name)
         "track_ramp", "track_window_pd", "track_retrain_wins", "track_refused",
         "track_fence", "reset_alone", "reset_mid_slice", "reset_mid_batch", "reset_mid_apb",
         "reset_mstr_ack", "reset_upd_ack", "reset_mstr_ack_rise", "reset_upd_ack_rise",
-        "track_write_drift": begin
+        "track_write_drift", "track_retrain_drift": begin
           fork
             monitor.run();
             observer();
@@ -1295,6 +1378,7 @@ package coc_tb_track_pkg;
             "track_refused": test_track_refused();
             "track_fence": test_track_fence();
             "track_write_drift": test_track_write_drift();
+            "track_retrain_drift": test_track_retrain_drift();
             "reset_alone": test_reset_alone();
             "reset_mid_slice": test_reset_mid_slice();
             "reset_mid_batch": test_reset_mid_batch();
