@@ -661,19 +661,30 @@ package coc_tb_track_pkg;
       worst_after = 0;
       while (loop_cycle - regrant < 120000) begin
         int lag;
+        int lag_nibble;
         tick();
         lag = 0;
         for (int n = 0; n < num_nibbles; n++) begin
           int error;
           error = circ_diff(truth_of(victim, n), read_dqs(victim, 0, n), num_codes);
           if (error < 0) error = -error;
-          if (error > lag) lag = error;
+          if (error > lag) begin
+            lag = error;
+            lag_nibble = n;
+          end
         end
         if (caught_up < 0 && lag <= 1) begin
           caught_up = loop_cycle;
           catch_windows = monitor.upd_windows[victim] - windows_before;
         end
-        if (caught_up >= 0 && lag > worst_after) worst_after = lag;
+        if (caught_up >= 0 && lag > worst_after) begin
+          worst_after = lag;
+          worst_where = $sformatf("cycle %0d (%0d after the regrant), nibble %0d read DQS %0d, true phase %0d",
+                                  monitor.cycle, loop_cycle - regrant, lag_nibble,
+                                  read_dqs(victim, 0, lag_nibble),
+                                  (truth_of(victim, lag_nibble) % int'(num_codes) +
+                                   int'(num_codes)) % int'(num_codes));
+        end
       end
       plants[victim].pd_force = PD_BALANCED;
       ticks(4000);
@@ -685,7 +696,8 @@ package coc_tb_track_pkg;
         tb_fail($sformatf("caught up %0d steps in %0d windows, more than one step per window",
                           lag_at_regrant, catch_windows));
       if (worst_after > int'(AccuracyTarget))
-        tb_fail($sformatf("%0d steps off after catching up: windup", worst_after));
+        tb_fail($sformatf("%0d steps off after catching up: windup, at %s", worst_after,
+                          worst_where));
     endtask
 
     // A fence stops tracking, and recovery with its cleanup starts it fresh
