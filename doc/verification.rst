@@ -135,7 +135,7 @@ are named in the known-issues list beside it, with their reasons.
      - R3: a fixed 3-step write drift moves write DQS one step per drift job three times and then never, and after a write retrain drift jobs move nothing
      - in regression
    * - ``reset_alone``, ``reset_mid_slice``, ``reset_mid_batch``, ``reset_mid_apb``
-     - outputs low in reset, state after reset, an APB access set up in the reset and in the first cycle after it, a reset cutting a slice (R9, the first window runs only exit entries and the retrain leaves the PHY on committed codes), a tracking batch and APB transfers, tracking idle until a commit since reset
+     - outputs low in reset, state after reset, an APB access set up in the reset and in the first cycle after it, a reset inside the initialization sweep, a reset cutting a slice (R9, the first window runs only exit entries and the retrain leaves the PHY on committed codes), a tracking batch and APB transfers, tracking idle until a commit since reset
      - in regression
    * - ``reset_mstr_ack``, ``reset_upd_ack``, ``reset_mstr_ack_rise``, ``reset_upd_ack_rise``
      - an acknowledge held across the reset, or rising in the first cycle after it, fences its subchannel only, and the recover bit brings it back through a cleanup window

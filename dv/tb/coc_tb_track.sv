@@ -961,6 +961,18 @@ package coc_tb_track_pkg;
       if (after > init_bound())
         tb_fail($sformatf("access set up in reset took %0d cycles after it, bound %0d", after,
                           init_bound()));
+      // a second reset in the middle of the initialization sweep
+      pulse_reset(urange(4, 12));
+      ticks(urange(50, 200));
+      pulse_reset(urange(4, 12));
+      raw_access(1'b0, GlbStatus, 32'h0, 0, 0, data, error, after);
+      $display("reset alone: a reset inside the initialization sweep, the next access completed %0d cycles after its release",
+               after);
+      if (error || !data[0]) tb_fail($sformatf("STATUS 0x%08h pslverr %0d after a reset inside the sweep",
+                                               data, error));
+      if (after > init_bound())
+        tb_fail($sformatf("access after a reset inside the sweep took %0d cycles, bound %0d", after,
+                          init_bound()));
       check_after_reset("after a reset alone");
       if (vif.fenced != '0) tb_fail($sformatf("fenced %b after a reset alone", vif.fenced));
       restart_after_reset(pages, DLY_RD_DQS, 1'b1);
