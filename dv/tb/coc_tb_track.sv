@@ -1081,7 +1081,6 @@ package coc_tb_track_pkg;
     // With rising set, the controller leaves the request waiting, the reset withdraws it,
     // and the acknowledge rises late, in the first cycle after reset
     task ack_across_reset(bit update, bit rising);
-      logic [MaxSubch-1:0] pages;
       logic [31:0] data;
       int unsigned victim;
       longint start;
@@ -1092,7 +1091,6 @@ package coc_tb_track_pkg;
       set_backpressure(90, 90);
       victim = pick_victim();
       focus = victim;
-      pages = MaxSubch'((1 << num_subch) - 1);
       start_run(0);
       track_bring_up(MaxSubch'(1 << victim));
       controller = update ? upd_mc[victim] : mstr_mc[victim];
