@@ -544,6 +544,7 @@ package coc_tb_slices_pkg;
       grant_bound = longint'(num_subch - 1) *
                     (slice_max + ack_timeout + release_timeout + response_window + 64);
       start_run(0);
+      grant_check_start();
       for (int s = 0; s < num_subch; s++) begin
         mstr_mc[s].ack_min = 250;
         mstr_mc[s].ack_max = 350;
@@ -565,6 +566,7 @@ package coc_tb_slices_pkg;
       end
       apb.write(GlbCtrl, 32'h1);
       wait_clean(pages, 80000);
+      grant_check.active = 1'b1;
 
       // continuous retraining, each job resubmitted as it ends
       for (int s = 0; s < MaxSubch; s++) begin
@@ -596,6 +598,7 @@ package coc_tb_slices_pkg;
       end
       budget_on = 1'b0;
       record_end = charged.size();
+      grant_check.report("budget");
 
       // charges per subchannel as prefix sums
       prefix = new[record_end + 1];

@@ -19,8 +19,7 @@ package coc_tb_tests_pkg;
   localparam int unsigned FairExtra = 32768;
   localparam int unsigned WaitBound = 40000;
 
-  // "Within 5%" is read as the share of engine cycles being within 0.05 of the weight's
-  // share, which is how the specification's fairness condition derives its 13,107 cycles.
+  // Each share of engine cycles within 5% of its weight's share, relative to that share
   localparam real FairTolerance = 0.05;
 
   typedef enum int {
@@ -74,6 +73,8 @@ package coc_tb_tests_pkg;
     real worst_share_error;
     longint worst_share_cycle;
     int unsigned worst_share_subch;
+    real worst_rel_error[MaxSubch];
+    longint worst_rel_cycle[MaxSubch];
     bit job_active[MaxSubch];
     longint wait_start[MaxSubch];
     longint largest_wait;
@@ -100,6 +101,9 @@ package coc_tb_tests_pkg;
     // codes committed by an earlier job, per subchannel, rank and DQ
     int unsigned old_code[MaxSubch][MaxRanks][MaxBits];
 
+    // grants against the transaction-level model, when a test starts one
+    grant_model grant_check;
+
     // tracking steps
     int unsigned step_limit;
     int unsigned step_violations;
@@ -111,6 +115,7 @@ package coc_tb_tests_pkg;
       super.new(bus, driver, model, subchs, nibbles, ranks, width);
       fences = new(subchs);
       record = null;
+      grant_check = null;
       now = 0;
       focus = 0;
       fair_on = 1'b0;
@@ -256,8 +261,12 @@ package coc_tb_tests_pkg;
         if (total != 0) begin
           for (int s = 0; s < num_subch; s++) begin
             real error;
-            error = real'(share_cycles[s]) / real'(total) - fair_share(s);
+            error = (real'(share_cycles[s]) / real'(total) - fair_share(s)) / fair_share(s);
             if (error < 0) error = -error;
+            if (error > worst_rel_error[s]) begin
+              worst_rel_error[s] = error;
+              worst_rel_cycle[s] = now;
+            end
             if (error > worst_share_error) begin
               worst_share_error = error;
               worst_share_cycle = now;
@@ -293,6 +302,11 @@ package coc_tb_tests_pkg;
       if (vif.phyupd_ack[focus] && !upd_ack_q[focus]) upd_ack_rise_cycle = now;
       if (vif.phymstr_ack[focus] || vif.phyupd_ack[focus]) last_ack_high = now;
       if (fair_on) observe_sharing();
+      if (grant_check != null) begin
+        grant_check.sample(now, vif.rst_n, vif.phymstr_req, vif.phymstr_ack, vif.phyupd_req,
+                           vif.phyupd_ack, vif.fenced, vif.irq);
+        if (grant_check.error != "") tb_fail(grant_check.error);
+      end
       for (int s = 0; s < num_subch; s++) begin
         mstr_req_q[s] = vif.phymstr_req[s];
         mstr_ack_q[s] = vif.phymstr_ack[s];
@@ -972,6 +986,7 @@ package coc_tb_tests_pkg;
       set_backpressure(90, 90);
       focus = 0;
       start_run(0);
+      grant_check_start();
       for (int s = 0; s < num_subch; s++) make_plain_eyes(s);
       program_tables(DLY_RD_DQ);
       for (int s = 0; s < MaxSubch; s++) fair_weight[s] = (weighted && s % 4 == 0) ? 2 : 1;
@@ -985,6 +1000,7 @@ package coc_tb_tests_pkg;
       end
       apb.write(GlbCtrl, 32'h1);
       wait_clean(MaxSubch'((1 << num_subch) - 1), 60000);
+      grant_check.active = 1'b1;
 
       occupancy = new[FairWindow];
       fair_head = 0;
@@ -992,6 +1008,8 @@ package coc_tb_tests_pkg;
       worst_share_error = 0.0;
       largest_wait = 0;
       for (int s = 0; s < MaxSubch; s++) begin
+        worst_rel_error[s] = 0.0;
+        worst_rel_cycle[s] = -1;
         share_cycles[s] = 0;
         job_active[s] = 1'b0;
         wait_start[s] = -1;
@@ -1032,20 +1050,43 @@ package coc_tb_tests_pkg;
         ticks(32);
       end
       fair_on = 1'b0;
+      report_fairness(start);
+    endtask
+
+    // Model of grants, fed the APB writes at the falling edge, where a completing
+    // access still shows pready
+    task grant_check_start();
+      grant_check = new(num_subch);
+      grant_check.reset_release = run_origin;
+      grant_check.trace = $test$plusargs("grant_trace");
+      fork
+        forever begin
+          @(negedge apb.vif.clk);
+          grant_check.on_apb(apb.vif.psel, apb.vif.penable, apb.vif.pwrite, apb.vif.paddr,
+                             apb.vif.pwdata, apb.vif.pstrb, apb.vif.pready, apb.vif.pslverr);
+        end
+      join_none
+    endtask
+
+    // Shares relative to each weight's share, waits and grants, one line per figure
+    task report_fairness(longint start);
+      logic [31:0] data;
       $display("shares measured over %0d cycles (%0d windows of %0d cycles, one a cycle)",
                now - start, FairExtra + 1, FairWindow);
       for (int s = 0; s < num_subch; s++) begin
         read_field(s, PageJobCount, data);
-        $display("subch %0d: %0d jobs done, engine cycles in the last window %0d", s,
-                 data[15:0], share_cycles[s]);
+        $display("FAIR_SHARE subch=%0d weight=%0d target=%0.4f worst_rel_error=%0.4f window_end=%0d jobs=%0d last_window_cycles=%0d",
+                 s, fair_weight[s], fair_share(s), worst_rel_error[s],
+                 worst_rel_cycle[s] - start, data[15:0], share_cycles[s]);
       end
-      $display("worst share error %0.4f (subch %0d, window ending at cycle %0d), tolerance %0.2f",
+      $display("FAIR_WORST rel_error=%0.4f subch=%0d window_end=%0d tolerance=%0.2f",
                worst_share_error, worst_share_subch, worst_share_cycle - start, FairTolerance);
-      $display("largest active-job wait %0d cycles (subch %0d), bound %0d", largest_wait,
-               largest_wait_subch, WaitBound);
+      $display("JOB_WAIT largest=%0d subch=%0d bound=%0d", largest_wait, largest_wait_subch,
+               WaitBound);
+      if (grant_check != null) grant_check.report("fairness");
       if (worst_share_error > FairTolerance)
-        tb_fail($sformatf("share of subch %0d off its weight's share by %0.4f", worst_share_subch,
-                          worst_share_error));
+        tb_fail($sformatf("share of subch %0d off its weight's share by %0.4f of that share",
+                          worst_share_subch, worst_share_error));
       if (largest_wait > WaitBound)
         tb_fail($sformatf("subch %0d job waited %0d cycles for the engine", largest_wait_subch,
                           largest_wait));

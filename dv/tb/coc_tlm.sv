@@ -376,6 +376,419 @@ package coc_tlm_pkg;
     endfunction
   endclass
 
+
+  // Grants of the engine predicted from the Scheduling section's round robin, deficits,
+  // budgets and eligibility. Settings and submits are taken from the APB writes that
+  // complete without pslverr, job ends from the job-done interrupt, charges from the
+  // DFI pins. Readings where the specification leaves a choice open:
+  //  - A visit credits the quantum before the deficit is tested, so a new job (deficit 0)
+  //    is granted at its first visit and a pass needs deficit plus quantum not positive.
+  //  - The candidate may be chosen at any cycle between the previous grant and this
+  //    one, so a subchannel whose eligibility or readiness changed in that time may be
+  //    granted or passed over. Every other choice is exact.
+  //  - Budget windows start at the release of reset, which the synchronizer delays by a
+  //    few cycles. Each of BudgetPhases origins is kept, and a limit is checked against
+  //    the largest one.
+  //  - While a subchannel has no job its deficit stays 0, so release tails charged after
+  //    the job end are not taken from the next job.
+  //  - Readiness is an open PHY-update window (request and acknowledge high).
+  localparam int unsigned BudgetPhases = 4;
+  localparam int unsigned DeficitOverrun = 64;
+
+  class grant_model;
+    int unsigned num_subch;
+    bit active;
+    bit trace;
+
+    // settings as written at the APB
+    bit engine_enable;
+    int unsigned quantum_unit;
+    int unsigned budget_window;
+    int unsigned slice_min;
+    int unsigned release_allow;
+    bit page_enable[MaxSubch];
+    int unsigned weight[MaxSubch];
+    int unsigned budget[MaxSubch];
+    int unsigned slice_max[MaxSubch];
+    int unsigned ack_timeout[MaxSubch];
+    int unsigned release_timeout[MaxSubch];
+    bit irq_job_only[MaxSubch];
+
+    // queues, deficits and budgets
+    int unsigned outstanding[MaxSubch];
+    longint deficit[MaxSubch];
+    longint used[MaxSubch][BudgetPhases];
+    longint used_window[MaxSubch][BudgetPhases];
+    longint reset_release;
+
+    // decision window since the previous grant: 0 seen low, 1 seen high
+    bit [1:0] wait_seen[MaxSubch];
+    bit [1:0] ready_seen[MaxSubch];
+    int rr_last;
+    int owner;
+    bit first_grant;
+
+    // slice under way
+    longint rise_cycle[MaxSubch];
+    longint limit_high[MaxSubch];
+    bit req_q[MaxSubch];
+    bit ack_q[MaxSubch];
+    bit irq_q[MaxSubch];
+    bit fenced_q[MaxSubch];
+
+    // APB write in flight
+    bit apb_busy;
+
+    // figures
+    int unsigned grants;
+    int unsigned exact;
+    int unsigned open_choices;
+    int unsigned substitutes;
+    int unsigned limit_checks;
+    longint worst_limit_margin;
+    int unsigned slices_of[MaxSubch];
+    string error;
+
+    function new(int unsigned subchs);
+      num_subch = subchs;
+      trace = 1'b0;
+      active = 1'b0;
+      reset_release = 0;
+      engine_enable = 1'b0;
+      quantum_unit = 256;
+      budget_window = 65536;
+      slice_min = 256;
+      release_allow = 64;
+      for (int s = 0; s < MaxSubch; s++) begin
+        page_enable[s] = 1'b0;
+        weight[s] = 4;
+        budget[s] = 65536;
+        slice_max[s] = 4096;
+        ack_timeout[s] = 200;
+        release_timeout[s] = 200;
+        irq_job_only[s] = 1'b0;
+        req_q[s] = 1'b0;
+        ack_q[s] = 1'b0;
+        irq_q[s] = 1'b0;
+        fenced_q[s] = 1'b0;
+      end
+      apb_busy = 1'b0;
+      start();
+    endfunction
+
+    // Fresh state at a reset; the settings return to their reset values
+    function void on_reset(longint cycle);
+      engine_enable = 1'b0;
+      quantum_unit = 256;
+      budget_window = 65536;
+      slice_min = 256;
+      release_allow = 64;
+      for (int s = 0; s < MaxSubch; s++) begin
+        page_enable[s] = 1'b0;
+        weight[s] = 4;
+        budget[s] = 65536;
+        slice_max[s] = 4096;
+        ack_timeout[s] = 200;
+        release_timeout[s] = 200;
+        irq_job_only[s] = 1'b0;
+      end
+      reset_release = cycle;
+      start();
+    endfunction
+
+    function void start();
+      for (int s = 0; s < MaxSubch; s++) begin
+        outstanding[s] = 0;
+        deficit[s] = 0;
+        rise_cycle[s] = -1;
+        limit_high[s] = 0;
+        slices_of[s] = 0;
+        for (int p = 0; p < BudgetPhases; p++) begin
+          used[s][p] = 0;
+          used_window[s][p] = -1;
+        end
+        wait_seen[s] = 2'b00;
+        ready_seen[s] = 2'b00;
+      end
+      rr_last = -1;
+      owner = -1;
+      first_grant = 1'b1;
+      grants = 0;
+      exact = 0;
+      open_choices = 0;
+      substitutes = 0;
+      limit_checks = 0;
+      worst_limit_margin = 1 << 30;
+      error = "";
+    endfunction
+
+    function void complain(string what);
+      if (error == "") error = what;
+    endfunction
+
+    function int unsigned clamp(int unsigned value, int unsigned limit);
+      return (value > limit) ? limit : value;
+    endfunction
+
+    function longint quantum(int unsigned s);
+      longint q;
+      q = longint'(weight[s]) * quantum_unit;
+      return (q > slice_max[s]) ? slice_max[s] : q;
+    endfunction
+
+    function longint deficit_cap(int unsigned s);
+      return quantum(s) + release_timeout[s] + DeficitOverrun;
+    endfunction
+
+    function longint window_of(longint cycle, int unsigned phase);
+      longint t;
+      t = cycle - reset_release - phase;
+      if (budget_window == 0 || t < 0) return -1;
+      return t / budget_window;
+    endfunction
+
+    function longint budget_left(int unsigned s, int unsigned phase, longint cycle);
+      longint spent;
+      spent = (used_window[s][phase] == window_of(cycle, phase)) ? used[s][phase] : 0;
+      return longint'(budget[s]) - spent;
+    endfunction
+
+    // Budget rule of eligibility: 0 fails at every origin, 1 holds at every one, 2 depends
+    function int budget_state(int unsigned s, longint cycle);
+      bit ok_seen;
+      bit bad_seen;
+      ok_seen = 1'b0;
+      bad_seen = 1'b0;
+      for (int p = 0; p < BudgetPhases; p++) begin
+        if (budget_left(s, p, cycle) >= longint'(release_allow) + ack_timeout[s] + slice_min)
+          ok_seen = 1'b1;
+        else bad_seen = 1'b1;
+      end
+      return ok_seen && bad_seen ? 2 : int'(ok_seen);
+    endfunction
+
+    // Eligible apart from readiness
+    function int waiting(int unsigned s, longint cycle, bit fenced);
+      if (!engine_enable || !page_enable[s] || weight[s] == 0 || fenced || outstanding[s] == 0)
+        return 0;
+      return budget_state(s, cycle);
+    endfunction
+
+    function bit sure(bit [1:0] seen);
+      return seen == 2'b10;
+    endfunction
+
+    function bit maybe(bit [1:0] seen);
+      return seen[1];
+    endfunction
+
+    // APB writes that complete without an error
+    function void on_apb(logic psel, logic penable, logic pwrite, logic [15:0] paddr,
+                         logic [31:0] pwdata, logic [3:0] pstrb, logic pready, logic pslverr);
+      int unsigned s;
+      logic [7:0] offset;
+      if (!(psel && penable && pready && pwrite) || pslverr || pstrb != 4'hF) return;
+      if (paddr[15:8] == 8'h00) begin
+        case (paddr[7:0])
+          8'h08: engine_enable = pwdata[0];
+          8'h10: quantum_unit = pwdata[11:0];
+          8'h14: budget_window = pwdata[19:0];
+          8'h18: slice_min = pwdata[11:0];
+          8'h1C: release_allow = pwdata[9:0];
+          default: ;
+        endcase
+        return;
+      end
+      if (paddr[15:12] != 4'h1 || paddr[11:8] >= num_subch) return;
+      s = paddr[11:8];
+      offset = paddr[7:0];
+      case (offset)
+        8'h00: page_enable[s] = pwdata[0];
+        8'h04, 8'h08, 8'h0C: begin
+          // a fenced page takes no submits
+          if (!fenced_q[s]) outstanding[s]++;
+        end
+        8'h10: weight[s] = pwdata[7:0];
+        8'h14: budget[s] = pwdata[19:0];
+        8'h18: slice_max[s] = clamp(pwdata[12:0], SliceMaxCycles);
+        8'h1C: begin
+          ack_timeout[s] = clamp(pwdata[11:0], 2000);
+          release_timeout[s] = clamp(pwdata[27:16], 2000);
+          if (ack_timeout[s] == 0) ack_timeout[s] = 1;
+          if (release_timeout[s] == 0) release_timeout[s] = 1;
+        end
+        8'h4C: irq_job_only[s] = pwdata[3:0] == 4'h2;
+        default: ;
+      endcase
+    endfunction
+
+    // First subchannel in round-robin order after `from` that can be chosen, with the
+    // ones before it that might be; returns the set as a mask
+    function logic [MaxSubch-1:0] scan(int from, bit need_ready, output bit found);
+      logic [MaxSubch-1:0] mask;
+      mask = '0;
+      found = 1'b0;
+      for (int k = 1; k <= num_subch; k++) begin
+        int s;
+        bit yes;
+        bit may;
+        s = (from + k) % num_subch;
+        yes = sure(wait_seen[s]) && (!need_ready || sure(ready_seen[s]));
+        may = maybe(wait_seen[s]) && (!need_ready || maybe(ready_seen[s]));
+        if (yes) begin
+          mask[s] = 1'b1;
+          found = 1'b1;
+          break;
+        end
+        if (may) mask[s] = 1'b1;
+      end
+      return mask;
+    endfunction
+
+    function void on_grant(int unsigned j, longint cycle);
+      logic [MaxSubch-1:0] candidates;
+      logic [MaxSubch-1:0] allowed;
+      logic [MaxSubch-1:0] substitute_set;
+      bit found;
+      bit sub_found;
+      bit as_candidate;
+      longint limit;
+      longint budget_term;
+
+      grants++;
+      slices_of[j]++;
+      if (!maybe(wait_seen[j]))
+        complain($sformatf("cycle %0d: subch %0d granted while not eligible (job %0d, fenced %0d, enabled %0d/%0d, budget %0d)",
+                           cycle, j, outstanding[j], fenced_q[j], engine_enable, page_enable[j],
+                           budget_state(j, cycle)));
+
+      // candidate in round-robin order, or the first ready one after the old owner when
+      // the candidate cannot raise its request
+      if (first_grant || rr_last < 0) begin
+        allowed = MaxSubch'((1 << num_subch) - 1);
+        candidates = allowed;
+      end else begin
+        candidates = scan(rr_last, 1'b0, found);
+        allowed = '0;
+        for (int s = 0; s < num_subch; s++) begin
+          if (!candidates[s]) continue;
+          if (maybe(ready_seen[s])) allowed[s] = 1'b1;
+          if (ready_seen[s][0]) begin
+            substitute_set = scan((owner < 0) ? rr_last : owner, 1'b1, sub_found);
+            allowed |= substitute_set;
+          end
+        end
+      end
+      as_candidate = candidates[j] && maybe(ready_seen[j]);
+      if (!allowed[j])
+        complain($sformatf("cycle %0d: subch %0d granted, the model allows %b (last turn %0d, old owner %0d)",
+                           cycle, j, allowed, rr_last, owner));
+      if ($countones(allowed) == 1) exact++;
+      else open_choices++;
+      if (!as_candidate) substitutes++;
+      if (as_candidate) rr_last = j;
+      owner = j;
+      first_grant = 1'b0;
+
+      // credit, then the limit against every budget origin
+      deficit[j] += quantum(j);
+      if (deficit[j] > deficit_cap(j)) deficit[j] = deficit_cap(j);
+      limit = 0;
+      for (int p = 0; p < BudgetPhases; p++) begin
+        longint term;
+        term = budget_left(j, p, cycle) - release_allow;
+        if (term > limit) limit = term;
+      end
+      budget_term = limit;
+      limit = slice_max[j];
+      if (deficit[j] < limit) limit = deficit[j];
+      if (budget_term < limit) limit = budget_term;
+      limit_high[j] = limit;
+      if (trace)
+        $display("grant model: cycle %0d grant %0d limit %0d deficit %0d allowed %b%s", cycle,
+                 j, limit, deficit[j], allowed, as_candidate ? "" : " substitute");
+
+      // a new decision window opens
+      for (int s = 0; s < MaxSubch; s++) begin
+        wait_seen[s] = 2'b00;
+        ready_seen[s] = 2'b00;
+      end
+    endfunction
+
+    function void sample(longint cycle, logic rst_n, logic [MaxSubch-1:0] mstr_req,
+                         logic [MaxSubch-1:0] mstr_ack, logic [MaxSubch-1:0] upd_req,
+                         logic [MaxSubch-1:0] upd_ack, logic [MaxSubch-1:0] fenced,
+                         logic [MaxSubch-1:0] irq);
+      if (!rst_n) begin
+        on_reset(cycle + 1);
+        return;
+      end
+
+      // job ends and fences
+      for (int s = 0; s < num_subch; s++) begin
+        if (irq_job_only[s] && irq[s] && !irq_q[s] && outstanding[s] > 0) outstanding[s]--;
+        if (fenced[s] && !fenced_q[s]) outstanding[s] = 0;
+        irq_q[s] = irq[s];
+        fenced_q[s] = fenced[s];
+      end
+
+      // a rise is the grant of the cycle before, judged on what was seen up to then
+      for (int s = 0; s < num_subch; s++)
+        if (active && mstr_req[s] && !req_q[s]) begin
+          rise_cycle[s] = cycle;
+          on_grant(s, cycle - 1);
+        end
+
+      // charges to deficits and budget windows
+      for (int s = 0; s < num_subch; s++) begin
+        if (mstr_req[s] || mstr_ack[s]) begin
+          if (outstanding[s] > 0) deficit[s]--;
+          for (int p = 0; p < BudgetPhases; p++) begin
+            longint w;
+            w = window_of(cycle, p);
+            if (w != used_window[s][p]) begin
+              used_window[s][p] = w;
+              used[s][p] = 0;
+            end
+            used[s][p]++;
+          end
+        end
+        if (outstanding[s] == 0) deficit[s] = 0;
+
+        // the request stays high at most the slice limit
+        if (!mstr_req[s] && req_q[s] && active && rise_cycle[s] >= 0) begin
+          longint margin;
+          margin = limit_high[s] - (cycle - rise_cycle[s]);
+          limit_checks++;
+          if (margin < worst_limit_margin) worst_limit_margin = margin;
+          if (margin < 0)
+            complain($sformatf("cycle %0d: subch %0d request high %0d cycles from its rise at %0d, model limit %0d",
+                               cycle, s, cycle - rise_cycle[s], rise_cycle[s], limit_high[s]));
+          rise_cycle[s] = -1;
+        end
+        req_q[s] = mstr_req[s];
+        ack_q[s] = mstr_ack[s];
+      end
+
+      // eligibility and readiness seen in this decision window
+      for (int s = 0; s < num_subch; s++) begin
+        int state;
+        bit ready;
+        state = waiting(s, cycle, fenced[s]);
+        if (state == 2) wait_seen[s] = 2'b11;
+        else wait_seen[s][state] = 1'b1;
+        ready = !(upd_req[s] && upd_ack[s]);
+        ready_seen[s][ready] = 1'b1;
+      end
+    endfunction
+
+    function void report(string what);
+      $display("GRANT_MODEL %s grants=%0d exact=%0d open=%0d substitutes=%0d limit_checks=%0d worst_limit_margin=%0d",
+               what, grants, exact, open_choices, substitutes, limit_checks,
+               (limit_checks == 0) ? 0 : worst_limit_margin);
+    endfunction
+  endclass
+
 endpackage
 
 module coc_tlm
