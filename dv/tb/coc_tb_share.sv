@@ -12,15 +12,508 @@ package coc_tb_share_pkg;
   import coc_tb_train_pkg::*;
   import coc_tb_track_pkg::*;
 
+  // Readings of the specification made here. A different candidate's request rises two
+  // cycles after the old acknowledge falls, so a handoff to a subchannel that has been
+  // waiting (with no update request of its own) takes exactly that. When the candidate
+  // cannot raise its request, the one granted instead is announced from the next cycle,
+  // so such a handoff takes one cycle more. Which handoff is which is known only when a
+  // subchannel with a job has its update window open at the fall, and only then is the
+  // longer figure allowed. A job counts as waiting from its submit, or from the fall of
+  // its own acknowledge, to its next request rise.
+  localparam int unsigned HandoffCycles = 2;
+  localparam int unsigned SubstituteHandoffCycles = 3;
+  localparam int unsigned HoldCycles = 24000;
+  localparam int unsigned DriftWait = 600;
+
+  // Settings that the Scheduling section's rules read
+  typedef struct {
+    bit engine_enable;
+    int unsigned quantum_unit;
+    int unsigned slice_min;
+    int unsigned release_allow;
+    bit enable[MaxSubch];
+    int unsigned weight[MaxSubch];
+    int unsigned slice_max[MaxSubch];
+    int unsigned ack_timeout[MaxSubch];
+    int unsigned release_timeout[MaxSubch];
+    int unsigned response_window[MaxSubch];
+  } share_settings_t;
+
+  localparam longint WaitTarget = 40000;
+  localparam longint FairSlack = 13107;
+
+  // Grant rule: for every enabled page, one visit of every other enabled page
+  function automatic longint grant_bound_of(share_settings_t cfg, int unsigned subch,
+                                            int unsigned subchs);
+    longint bound;
+    bound = 0;
+    for (int j = 0; j < subchs; j++)
+      if (cfg.enable[j] && j != subch)
+        bound += longint'(cfg.slice_max[j]) + cfg.release_timeout[j] + cfg.response_window[j] +
+                 64;
+    return bound;
+  endfunction
+
+  function automatic string grant_rule_issue(share_settings_t cfg, int unsigned subchs);
+    for (int s = 0; s < subchs; s++)
+      if (cfg.enable[s] && grant_bound_of(cfg, s, subchs) > WaitTarget)
+        return $sformatf("grant bound of subch %0d is %0d cycles", s,
+                         grant_bound_of(cfg, s, subchs));
+    return "";
+  endfunction
+
+  // No-progress rule: quantum and slice maximum cover acknowledge, minimum slice and allowance
+  function automatic string progress_rule_issue(share_settings_t cfg, int unsigned subchs);
+    for (int s = 0; s < subchs; s++) begin
+      longint needed;
+      longint quantum;
+      if (!cfg.enable[s]) continue;
+      needed = longint'(cfg.ack_timeout[s]) + cfg.slice_min + cfg.release_allow;
+      quantum = longint'(cfg.weight[s]) * cfg.quantum_unit;
+      if (quantum < needed || cfg.slice_max[s] < needed)
+        return $sformatf("subch %0d quantum %0d and slice maximum %0d against %0d", s, quantum,
+                         cfg.slice_max[s], needed);
+    end
+    return "";
+  endfunction
+
+  function automatic longint swing_of(share_settings_t cfg, int unsigned s);
+    return longint'(cfg.slice_min) + cfg.release_timeout[s] + 80;
+  endfunction
+
+  // Fairness rule, page by page; the flag of a page is set when it fails
+  function automatic bit fairness_unmet(share_settings_t cfg, int unsigned s, int unsigned subchs);
+    longint round;
+    longint swings;
+    longint quantum;
+    if (!cfg.enable[s]) return 1'b0;
+    round = 0;
+    swings = 0;
+    for (int j = 0; j < subchs; j++)
+      if (cfg.enable[j]) begin
+        round += longint'(cfg.weight[j]) * cfg.quantum_unit + 8;
+        swings += swing_of(cfg, j);
+      end
+    quantum = longint'(cfg.weight[s]) * cfg.quantum_unit;
+    if (quantum + swing_of(cfg, s) > cfg.slice_max[s]) return 1'b1;
+    return (round - quantum) * (quantum + 2 * swing_of(cfg, s)) +
+           quantum * (swings - swing_of(cfg, s)) > FairSlack * quantum;
+  endfunction
+
   class tb_share_tests extends tb_track_tests;
+    // waits and handoffs seen at the pins
+    bit share_watch_on;
+    longint share_wait_from[MaxSubch];
+    longint share_largest_wait[MaxSubch];
+    longint share_ack_fall;
+    bit share_fall_sub;
+    int unsigned share_last_owner;
+    longint share_worst_handoff;
+    int unsigned share_handoffs;
+    longint share_worst_sub_handoff;
+    int unsigned share_sub_handoffs;
+    bit share_req_q[MaxSubch];
+    bit share_ack_q[MaxSubch];
+    int unsigned share_rises[MaxSubch];
+    logic [MaxSubch-1:0] share_skip;
+    bit share_trace;
+    bit [1:0] share_upd_q[MaxSubch];
+
     function new(virtual coc_tb_if bus, apb_driver driver, rd_center_model model,
                  int unsigned subchs, int unsigned nibbles, int unsigned ranks,
                  int unsigned width);
       super.new(bus, driver, model, subchs, nibbles, ranks, width);
+      share_watch_on = 1'b0;
+      share_trace = $test$plusargs("share_trace");
     endfunction
 
+    function void share_clear();
+      for (int s = 0; s < MaxSubch; s++) begin
+        share_wait_from[s] = -1;
+        share_largest_wait[s] = 0;
+        share_req_q[s] = vif.phymstr_req[s];
+        share_ack_q[s] = vif.phymstr_ack[s];
+        share_rises[s] = 0;
+      end
+      share_ack_fall = -1;
+      share_last_owner = 0;
+      share_worst_handoff = 0;
+      share_handoffs = 0;
+      share_worst_sub_handoff = 0;
+      share_sub_handoffs = 0;
+    endfunction
+
+    // Job waits and handoff gaps, from the model's count of jobs in hand
+    function void share_sample();
+      bit others_waiting;
+      others_waiting = 1'b0;
+      for (int s = 0; s < num_subch; s++) begin
+        bit req;
+        bit ack;
+        req = vif.phymstr_req[s];
+        ack = vif.phymstr_ack[s];
+        if (req && !share_req_q[s]) begin
+          share_rises[s]++;
+          if (share_wait_from[s] >= 0 && !share_skip[s] &&
+              now - share_wait_from[s] > share_largest_wait[s])
+            share_largest_wait[s] = now - share_wait_from[s];
+          share_wait_from[s] = -1;
+          if (share_ack_fall >= 0 && s != share_last_owner) begin
+            if (share_fall_sub) begin
+              share_sub_handoffs++;
+              if (now - share_ack_fall > share_worst_sub_handoff)
+                share_worst_sub_handoff = now - share_ack_fall;
+            end else begin
+              share_handoffs++;
+              if (now - share_ack_fall > HandoffCycles)
+                $display("handoff at cycle %0d to subch %0d after %0d cycles", now, s,
+                         now - share_ack_fall);
+              if (now - share_ack_fall > share_worst_handoff)
+                share_worst_handoff = now - share_ack_fall;
+            end
+          end
+          share_ack_fall = -1;
+          share_last_owner = s;
+        end
+        if (grant_check.outstanding[s] == 0) share_wait_from[s] = -1;
+        else if (!req && !ack && share_wait_from[s] < 0) share_wait_from[s] = now;
+        if (!ack && share_ack_q[s] && !req) begin
+          // a handoff counts only when someone else has been waiting since before the fall
+          share_ack_fall = -1;
+          share_fall_sub = 1'b0;
+          for (int k = 0; k < num_subch; k++) begin
+            if (k != s && !share_skip[k] && share_wait_from[k] >= 0 &&
+                now - share_wait_from[k] > 8)
+              share_ack_fall = now;
+            if (grant_check.outstanding[k] > 0 && vif.phyupd_req[k] && vif.phyupd_ack[k])
+              share_fall_sub = 1'b1;
+          end
+        end
+        if (share_trace && (req != share_req_q[s] || ack != share_ack_q[s] ||
+                            vif.phyupd_req[s] != share_upd_q[s][0] ||
+                            vif.phyupd_ack[s] != share_upd_q[s][1]))
+          $display("pins: cycle %0d subch %0d mstr %b%b upd %b%b irq %b", now, s, req, ack,
+                   vif.phyupd_req[s], vif.phyupd_ack[s], vif.irq[s]);
+        share_upd_q[s] = {vif.phyupd_ack[s], vif.phyupd_req[s]};
+        share_req_q[s] = req;
+        share_ack_q[s] = ack;
+      end
+    endfunction
+
+    // Runs after the observer, so that the grant model has judged a rise first
+    task share_watch();
+      forever begin
+        @(posedge vif.clk);
+        #2;
+        if (share_watch_on && vif.rst_n) share_sample();
+      end
+    endtask
+
+    task submit_kind(int unsigned subch, train_kind_e kind, logic [MaxRanks-1:0] ranks);
+      apb.write(page_addr(subch, PageJobInitial), {20'h0, ranks, 1'b0, 7'(1 << kind)});
+    endtask
+
+    // Write-drift table with a long wait and no delay write: start, wait, read, stop
+    task program_quiet_drift_table(int unsigned wait_cycles);
+      int unsigned free_index[$];
+      int unsigned entry;
+      for (int i = 24; i < 32; i++) if (i != setup.exit_index) free_index.push_back(i);
+      apb.write(mr_addr(free_index[0]), {16'h0, 8'h01, 8'd251});
+      apb.write(mr_addr(free_index[1]), {16'h0, 8'h00, 8'd252});
+      apb.write(mr_addr(free_index[2]), {16'h0, 8'h00, 8'd251});
+      entry = 0;
+      write_step(KIND_WR_DRIFT, entry++, step_mrw(free_index[0], setup.tmrd));
+      write_step(KIND_WR_DRIFT, entry++, step_wait(wait_cycles));
+      write_step(KIND_WR_DRIFT, entry++, step_mrr(free_index[1], MRR_TO_NONE, setup.tmrd));
+      write_step(KIND_WR_DRIFT, entry++, step_epilogue());
+      write_step(KIND_WR_DRIFT, entry++, step_mrw(free_index[2], setup.tmrd));
+      write_step(KIND_WR_DRIFT, entry++, step_end());
+    endtask
+
+    // Resubmit every finished job of the pages in `pages` for `cycles` cycles
+    task keep_busy(logic [MaxSubch-1:0] pages, train_kind_e kind, longint cycles);
+      logic [31:0] data;
+      longint stop;
+      stop = now + cycles;
+      while (now < stop) begin
+        apb.read(GlbIrqSummary, data);
+        for (int s = 0; s < num_subch; s++)
+          if (data[s] && pages[s]) begin
+            apb.write(page_addr(s, PageIrqStatus), 32'h2);
+            submit_kind(s, kind, MaxRanks'(1));
+          end
+        if (vif.fenced != '0) tb_fail($sformatf("fenced %b", vif.fenced));
+        ticks(16);
+      end
+    endtask
+
+    // The candidate's PHY-update window held open by delay-port backpressure while the
+    // others keep the engine busy with jobs that write no delay
+    task test_grant_upd_held();
+      logic [MaxSubch-1:0] pages;
+      logic [MaxSubch-1:0] others;
+      int unsigned victim;
+      longint grant_bound;
+      longint start;
+      longint held_from;
+      longint ready_at;
+      longint victim_rise;
+      int unsigned slice_max;
+
+      monitor.cycle_budget = 600000;
+      choose_addresses();
+      set_backpressure(100, 100);
+      victim = pick_victim();
+      focus = victim;
+      pages = MaxSubch'((1 << num_subch) - 1);
+      others = pages & ~(MaxSubch'(1) << victim);
+      if (num_subch < 3) tb_fail("the test needs at least three subchannels");
+      slice_max = 2048;
+      start_run(0);
+      grant_check_start();
+
+      // read DQS trained on the victim, so that its tracking can move; the others
+      // run write-drift jobs with no delay write
+      make_dqs_eyes(victim);
+      program_tables(DLY_RD_DQS);
+      program_quiet_drift_table(DriftWait);
+      for (int s = 0; s < num_subch; s++) begin
+        apb.write(page_addr(s, PageSliceMax), slice_max);
+        apb.write(page_addr(s, PageDataTimeout), 32'd128);
+        apb.write(page_addr(s, PageIrqEnable), 32'h2);
+        apb.write(page_addr(s, PageTrackGain), {16'h0, 8'd0, 8'd64});
+        apb.write(page_addr(s, PageTrackCtrl), {16'd256, 8'h00, 4'd1, 4'd0});
+        apb.write(page_addr(s, PageCtrl), (s == victim) ? 32'h3 : 32'h1);
+      end
+      grant_bound = longint'(num_subch - 1) * (slice_max + 200 + 8 + 64);
+      apb.write(GlbCtrl, 32'h1);
+      wait_clean(pages, 60000);
+      grant_check.active = 1'b1;
+      submit(victim, MaxRanks'((1 << num_ranks) - 1));
+      wait_jobs(MaxSubch'(1 << victim), 1, 300000);
+      apb.write(page_addr(victim, PageIrqStatus), 32'h2);
+
+      // the victim's phase detector aims far off, so every interval asks for a move
+      plants[victim].drift_period = 0;
+      for (int n = 0; n < num_nibbles; n++)
+        plants[victim].pd_target[n] = plants[victim].phy_code(0, n, 0, DLY_RD_DQS) + 40;
+
+      // the others keep the engine busy
+      share_skip = '0;
+      share_skip[victim] = 1'b1;
+      share_clear();
+      share_watch_on = 1'b1;
+      for (int s = 0; s < num_subch; s++) if (others[s]) submit_kind(s, KIND_WR_DRIFT, 1);
+      keep_busy(others, KIND_WR_DRIFT, 8000);
+
+      // hold the port as soon as a victim window opens, then give it a job
+      start = now;
+      while (!(vif.phyupd_req[victim] && vif.phyupd_ack[victim])) begin
+        tick();
+        if (now - start > 20000) tb_fail("no PHY-update window of the victim in 20000 cycles");
+      end
+      dly_ready_force = 1;
+      held_from = now;
+      submit(victim, MaxRanks'(1));
+      share_clear();
+      keep_busy(others, KIND_WR_DRIFT, HoldCycles);
+      if (!(vif.phyupd_req[victim] && vif.phyupd_ack[victim]))
+        tb_fail("the victim's update window closed while the port was held");
+      if (share_rises[victim] != 0) tb_fail("victim granted while its update window was open");
+      for (int s = 0; s < num_subch; s++)
+        if (others[s] && share_rises[s] < 3)
+          tb_fail($sformatf("subch %0d granted %0d times in %0d cycles with the victim's window held",
+                            s, share_rises[s], HoldCycles));
+      $display("HELD victim=%0d held_cycles=%0d substitutes=%0d worst_handoff=%0d handoffs=%0d worst_substitute_handoff=%0d substitute_handoffs=%0d",
+               victim, now - held_from, grant_check.substitutes, share_worst_handoff,
+               share_handoffs, share_worst_sub_handoff, share_sub_handoffs);
+
+      // release: the victim's batch drains and its turn comes at the next free engine
+      dly_ready_force = 0;
+      start = now;
+      while (vif.phyupd_req[victim] || vif.phyupd_ack[victim]) begin
+        tick();
+        if (now - start > 2000) tb_fail("victim's update window still open 2000 cycles after the release");
+      end
+      ready_at = now;
+      while (!vif.phymstr_req[victim]) begin
+        tick();
+        if (now - ready_at > grant_bound)
+          tb_fail($sformatf("victim not granted %0d cycles after its window closed, bound %0d",
+                            now - ready_at, grant_bound));
+        if (vif.fenced != '0) tb_fail($sformatf("fenced %b", vif.fenced));
+      end
+      victim_rise = now;
+      ticks(2000);
+
+      $display("GRANT_HELD victim_wait=%0d bound=%0d worst_other_wait=%0d worst_handoff=%0d handoff_bound=%0d worst_substitute_handoff=%0d substitute_handoff_bound=%0d",
+               victim_rise - ready_at, grant_bound, largest_other_wait(), share_worst_handoff,
+               HandoffCycles, share_worst_sub_handoff, SubstituteHandoffCycles);
+      grant_check.report("held");
+      if (largest_other_wait() > grant_bound)
+        tb_fail($sformatf("a subchannel with budget left waited %0d cycles, bound %0d",
+                          largest_other_wait(), grant_bound));
+      if (share_worst_handoff > HandoffCycles)
+        tb_fail($sformatf("the engine stayed free %0d cycles with a subchannel waiting",
+                          share_worst_handoff));
+      if (share_worst_sub_handoff > SubstituteHandoffCycles)
+        tb_fail($sformatf("a handoff past the held candidate took %0d cycles, expected %0d",
+                          share_worst_sub_handoff, SubstituteHandoffCycles));
+      if (grant_check.substitutes == 0)
+        tb_fail("no grant passed over the held candidate");
+      if (vif.fenced != '0) tb_fail($sformatf("fenced %b", vif.fenced));
+      share_watch_on = 1'b0;
+    endtask
+
+    function longint largest_other_wait();
+      longint worst;
+      worst = 0;
+      for (int s = 0; s < num_subch; s++)
+        if (!share_skip[s] && share_largest_wait[s] > worst) worst = share_largest_wait[s];
+      return worst;
+    endfunction
+
+    // Eight subchannels retraining without a break at the given weights and quantum
+    // unit, every share against its weight's share over sliding 262,144-cycle windows
+    task test_share(string label, int unsigned weights[MaxSubch], int unsigned unit);
+      share_settings_t cfg;
+      logic [31:0] data;
+      longint start;
+      longint end_cycle;
+      tb_tests base;
+      // the fairness observer's job flags, hidden here by the budget test's own
+      base = this;
+      monitor.cycle_budget = 60000 + 200000 + FairWindow + FairExtra + 200000;
+      choose_addresses();
+      set_backpressure(100, 90);
+      focus = 0;
+      start_run(0);
+      grant_check_start();
+      for (int s = 0; s < num_subch; s++) make_plain_eyes(s);
+      program_tables(DLY_RD_DQ);
+
+      // the minimum slice covers a code step at this data timeout
+      cfg.engine_enable = 1'b1;
+      cfg.quantum_unit = unit;
+      cfg.slice_min = 128;
+      cfg.release_allow = 64;
+      for (int s = 0; s < MaxSubch; s++) begin
+        cfg.enable[s] = s < num_subch;
+        cfg.weight[s] = weights[s];
+        cfg.slice_max[s] = 4096;
+        cfg.ack_timeout[s] = 200;
+        cfg.release_timeout[s] = 200;
+        cfg.response_window[s] = 8;
+        fair_weight[s] = weights[s];
+      end
+      for (int s = 0; s < num_subch; s++)
+        if (fairness_unmet(cfg, s, num_subch))
+          tb_fail($sformatf("%s: subch %0d settings outside the fairness rule", label, s));
+      apb.write(GlbQuantum, unit);
+      apb.write(GlbSliceMin, cfg.slice_min);
+      apb.write(GlbReleaseAllow, cfg.release_allow);
+      for (int s = 0; s < num_subch; s++) begin
+        apb.write(page_addr(s, PageWeight), weights[s]);
+        apb.write(page_addr(s, PageSliceMax), 32'd4096);
+        apb.write(page_addr(s, PageMstrTimeout), {4'h0, 12'd200, 4'h0, 12'd200});
+        apb.write(page_addr(s, PageDataTimeout), 32'd24);
+        apb.write(page_addr(s, PageIrqEnable), 32'h2);
+        apb.write(page_addr(s, PageCtrl), 32'h1);
+      end
+      apb.write(GlbCtrl, 32'h1);
+      wait_clean(MaxSubch'((1 << num_subch) - 1), 60000);
+      grant_check.active = 1'b1;
+
+      occupancy = new[FairWindow];
+      fair_head = 0;
+      fair_samples = 0;
+      worst_share_error = 0.0;
+      largest_wait = 0;
+      for (int s = 0; s < MaxSubch; s++) begin
+        worst_rel_error[s] = 0.0;
+        worst_rel_cycle[s] = -1;
+        share_cycles[s] = 0;
+        base.job_active[s] = 1'b0;
+        base.wait_start[s] = -1;
+      end
+      for (int s = 0; s < num_subch; s++) begin
+        submit(s, MaxRanks'(1));
+        base.job_active[s] = 1'b1;
+        base.wait_start[s] = now;
+      end
+
+      // shares count once every subchannel has had a slice
+      start = now;
+      while (1) begin
+        bit all_started;
+        all_started = 1'b1;
+        for (int s = 0; s < num_subch; s++) if (mstr_rise_count[s] == 0) all_started = 1'b0;
+        if (all_started) break;
+        tick();
+        if (now - start > 100000) tb_fail("not every subchannel got a slice");
+      end
+      fair_on = 1'b1;
+      start = now;
+      end_cycle = now + FairWindow + FairExtra;
+      while (now < end_cycle) begin
+        apb.read(GlbIrqSummary, data);
+        for (int s = 0; s < num_subch; s++) begin
+          if (data[s]) begin
+            base.job_active[s] = 1'b0;
+            apb.write(page_addr(s, PageIrqStatus), 32'h2);
+            submit(s, MaxRanks'(1));
+            base.job_active[s] = 1'b1;
+            base.wait_start[s] = now;
+          end
+        end
+        if (vif.fenced != '0) tb_fail($sformatf("fenced %b", vif.fenced));
+        ticks(32);
+      end
+      fair_on = 1'b0;
+      $display("FAIR_RUN %s unit=%0d slice_min=%0d", label, unit, cfg.slice_min);
+      report_fairness(start);
+    endtask
+
     task run(string name);
+      int unsigned weights[MaxSubch];
       case (name)
+        "share_equal", "share_unequal", "share_spread": begin
+          fork
+            monitor.run();
+            observer();
+          join_none
+          case (name)
+            // the longest round the fairness rule accepts at equal weights
+            "share_equal": begin
+              foreach (weights[s]) weights[s] = 4;
+              test_share(name, weights, 156);
+            end
+            // three weight levels, each share inside the rule
+            "share_unequal": begin
+              foreach (weights[s]) weights[s] = (s % 4 == 0) ? 7 : ((s % 2 == 0) ? 6 : 5);
+              test_share(name, weights, 79);
+            end
+            // the widest spread the fairness rule accepts at these settings
+            default: begin
+              foreach (weights[s]) weights[s] = (s == 0) ? 16 : 7;
+              test_share(name, weights, 56);
+            end
+          endcase
+          if (fences.error != "") tb_fail(fences.error);
+          if (observe_error != "") tb_fail(observe_error);
+        end
+        "grant_upd_held": begin
+          fork
+            monitor.run();
+            observer();
+            share_watch();
+          join_none
+          case (name)
+            default: test_grant_upd_held();
+          endcase
+          if (fences.error != "") tb_fail(fences.error);
+          if (observe_error != "") tb_fail(observe_error);
+        end
         default: super.run(name);
       endcase
     endtask

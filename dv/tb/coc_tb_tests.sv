@@ -973,9 +973,10 @@ package coc_tb_tests_pkg;
       $display("write held %0d cycles with ready low, dropped with the window", held);
     endtask
 
-    // All eight retraining at once, at equal weights or at weights 2,1,1,1,2,1,1,1.
-    // The unequal set keeps every quantum above the enable check's minimum and
-    // the round of quanta and handshakes under 13,107 cycles.
+    // All eight retraining at once, at equal weights or at weights 2,1,1,1,1,1,1,1.
+    // Both runs meet the fairness rule: quantum unit 128 (equal) or 400 (the widest
+    // unequal set of its form), a minimum slice of 128 and a data timeout that keeps a
+    // code step within that minimum.
     task test_fairness(bit weighted = 1'b0);
       logic [31:0] data;
       longint start;
@@ -983,16 +984,19 @@ package coc_tb_tests_pkg;
       longint wall_start;
       monitor.cycle_budget = 60000 + 200000 + FairWindow + FairExtra + 200000;
       choose_addresses();
-      set_backpressure(90, 90);
+      // the short data timeout needs every read command taken at once
+      set_backpressure(100, 90);
       focus = 0;
       start_run(0);
       grant_check_start();
       for (int s = 0; s < num_subch; s++) make_plain_eyes(s);
       program_tables(DLY_RD_DQ);
-      for (int s = 0; s < MaxSubch; s++) fair_weight[s] = (weighted && s % 4 == 0) ? 2 : 1;
-      if (weighted) begin
-        apb.write(GlbQuantum, 32'd600);
-        for (int s = 0; s < num_subch; s++) apb.write(page_addr(s, PageWeight), fair_weight[s]);
+      for (int s = 0; s < MaxSubch; s++) fair_weight[s] = weighted ? ((s == 0) ? 2 : 1) : 4;
+      apb.write(GlbQuantum, weighted ? 32'd400 : 32'd128);
+      apb.write(GlbSliceMin, 32'd128);
+      for (int s = 0; s < num_subch; s++) begin
+        apb.write(page_addr(s, PageWeight), fair_weight[s]);
+        apb.write(page_addr(s, PageDataTimeout), 32'd24);
       end
       for (int s = 0; s < num_subch; s++) begin
         apb.write(page_addr(s, PageIrqEnable), 32'h2);

@@ -392,8 +392,10 @@ package coc_tlm_pkg;
   //  - While a subchannel has no job its deficit stays 0, so release tails charged after
   //    the job end are not taken from the next job.
   //  - Readiness is an open PHY-update window (request and acknowledge high).
+  //  - A grant that passes over a candidate unable to raise its request is counted as a
+  //    substitute; the pointer moves past whoever is granted.
   localparam int unsigned BudgetPhases = 4;
-  localparam int unsigned DeficitOverrun = 64;
+  localparam int unsigned DeficitSwing = 80;
 
   class grant_model;
     int unsigned num_subch;
@@ -444,6 +446,7 @@ package coc_tlm_pkg;
     int unsigned exact;
     int unsigned open_choices;
     int unsigned substitutes;
+    bit last_substitute;
     int unsigned limit_checks;
     longint worst_limit_margin;
     int unsigned slices_of[MaxSubch];
@@ -536,8 +539,9 @@ package coc_tlm_pkg;
       return (q > slice_max[s]) ? slice_max[s] : q;
     endfunction
 
+    // one quantum plus the deficit swing of the page
     function longint deficit_cap(int unsigned s);
-      return quantum(s) + release_timeout[s] + DeficitOverrun;
+      return quantum(s) + slice_min + release_timeout[s] + DeficitSwing;
     endfunction
 
     function longint window_of(longint cycle, int unsigned phase);
@@ -648,9 +652,7 @@ package coc_tlm_pkg;
     function void on_grant(int unsigned j, longint cycle);
       logic [MaxSubch-1:0] candidates;
       logic [MaxSubch-1:0] allowed;
-      logic [MaxSubch-1:0] substitute_set;
       bit found;
-      bit sub_found;
       bit as_candidate;
       longint limit;
       longint budget_term;
@@ -662,31 +664,24 @@ package coc_tlm_pkg;
                            cycle, j, outstanding[j], fenced_q[j], engine_enable, page_enable[j],
                            budget_state(j, cycle)));
 
-      // candidate in round-robin order, or the first ready one after the old owner when
-      // the candidate cannot raise its request
+      // the first eligible subchannel at or after the pointer that can raise its request;
+      // a candidate that cannot is passed over and loses its turn
       if (first_grant || rr_last < 0) begin
         allowed = MaxSubch'((1 << num_subch) - 1);
         candidates = allowed;
       end else begin
+        allowed = scan(rr_last, 1'b1, found);
         candidates = scan(rr_last, 1'b0, found);
-        allowed = '0;
-        for (int s = 0; s < num_subch; s++) begin
-          if (!candidates[s]) continue;
-          if (maybe(ready_seen[s])) allowed[s] = 1'b1;
-          if (ready_seen[s][0]) begin
-            substitute_set = scan((owner < 0) ? rr_last : owner, 1'b1, sub_found);
-            allowed |= substitute_set;
-          end
-        end
       end
-      as_candidate = candidates[j] && maybe(ready_seen[j]);
+      as_candidate = candidates[j] && !ready_seen[j][0];
       if (!allowed[j])
-        complain($sformatf("cycle %0d: subch %0d granted, the model allows %b (last turn %0d, old owner %0d)",
+        complain($sformatf("cycle %0d: subch %0d granted, the model allows %b (pointer after %0d, old owner %0d)",
                            cycle, j, allowed, rr_last, owner));
       if ($countones(allowed) == 1) exact++;
       else open_choices++;
       if (!as_candidate) substitutes++;
-      if (as_candidate) rr_last = j;
+      last_substitute = !as_candidate;
+      rr_last = j;
       owner = j;
       first_grant = 1'b0;
 
