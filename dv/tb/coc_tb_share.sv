@@ -117,6 +117,12 @@ package coc_tb_share_pkg;
     int unsigned share_rises[MaxSubch];
     logic [MaxSubch-1:0] share_skip;
     bit share_trace;
+    longint share_rise_at[MaxSubch];
+    longint share_fall_at[MaxSubch];
+    longint ack_latency_min;
+    longint ack_latency_max;
+    longint release_latency_min;
+    longint release_latency_max;
     bit [1:0] share_upd_q[MaxSubch];
 
     function new(virtual coc_tb_if bus, apb_driver driver, rd_center_model model,
@@ -134,8 +140,14 @@ package coc_tb_share_pkg;
         share_req_q[s] = vif.phymstr_req[s];
         share_ack_q[s] = vif.phymstr_ack[s];
         share_rises[s] = 0;
+        share_rise_at[s] = -1;
+        share_fall_at[s] = -1;
       end
       share_ack_fall = -1;
+      ack_latency_min = 1 << 30;
+      ack_latency_max = -1;
+      release_latency_min = 1 << 30;
+      release_latency_max = -1;
       share_last_owner = 0;
       share_worst_handoff = 0;
       share_handoffs = 0;
@@ -152,6 +164,19 @@ package coc_tb_share_pkg;
         bit ack;
         req = vif.phymstr_req[s];
         ack = vif.phymstr_ack[s];
+        // controller latencies: acknowledge rise after the request rise, fall after its fall
+        if (req && !share_req_q[s]) share_rise_at[s] = now;
+        if (!req && share_req_q[s]) share_fall_at[s] = now;
+        if (ack && !share_ack_q[s] && req && share_rise_at[s] >= 0) begin
+          if (now - share_rise_at[s] < ack_latency_min) ack_latency_min = now - share_rise_at[s];
+          if (now - share_rise_at[s] > ack_latency_max) ack_latency_max = now - share_rise_at[s];
+        end
+        if (!ack && share_ack_q[s] && !req && share_fall_at[s] >= 0) begin
+          if (now - share_fall_at[s] < release_latency_min)
+            release_latency_min = now - share_fall_at[s];
+          if (now - share_fall_at[s] > release_latency_max)
+            release_latency_max = now - share_fall_at[s];
+        end
         if (req && !share_req_q[s]) begin
           share_rises[s]++;
           if (share_wait_from[s] >= 0 && !share_skip[s] &&
@@ -474,9 +499,146 @@ package coc_tb_share_pkg;
       report_fairness(start);
     endtask
 
+    // Every active job's wait for the engine at the worst settings the grant rule
+    // accepts, with every controller acknowledging one cycle before its timeout and
+    // releasing one cycle before the release timeout
+    task test_wait_worst();
+      share_settings_t cfg;
+      logic [MaxSubch-1:0] pages;
+      logic [31:0] data;
+      longint start;
+      longint worst;
+      int unsigned worst_subch;
+      int unsigned timeout;
+      int unsigned slice_max;
+      int unsigned jobs_before[MaxSubch];
+      int unsigned jobs_done[MaxSubch];
+
+      monitor.cycle_budget = 500000;
+      choose_addresses();
+      set_backpressure(100, 100);
+      focus = 0;
+      pages = MaxSubch'((1 << num_subch) - 1);
+      timeout = 2000;
+      start_run(0);
+      grant_check_start();
+
+      // the largest slice maximum that keeps every grant bound within the wait target
+      cfg.engine_enable = 1'b1;
+      cfg.quantum_unit = 0;
+      cfg.slice_min = 256;
+      cfg.release_allow = 64;
+      for (int s = 0; s < MaxSubch; s++) begin
+        cfg.enable[s] = s < num_subch;
+        cfg.weight[s] = 1;
+        cfg.ack_timeout[s] = timeout;
+        cfg.release_timeout[s] = timeout;
+        cfg.response_window[s] = 8;
+      end
+      slice_max = SliceMaxCycles;
+      if (num_subch > 1)
+        slice_max = int'(WaitTarget / (num_subch - 1)) - timeout - 8 - 64;
+      if (slice_max > SliceMaxCycles) slice_max = SliceMaxCycles;
+      cfg.quantum_unit = slice_max;
+      for (int s = 0; s < MaxSubch; s++) cfg.slice_max[s] = slice_max;
+      if (grant_rule_issue(cfg, num_subch) != "" || progress_rule_issue(cfg, num_subch) != "")
+        tb_fail($sformatf("settings outside the rules: %s%s", grant_rule_issue(cfg, num_subch),
+                          progress_rule_issue(cfg, num_subch)));
+
+      // controllers at the edge of both timeouts
+      for (int s = 0; s < num_subch; s++) begin
+        make_plain_eyes(s);
+        mstr_mc[s].mode = MC_DELAY;
+        mstr_mc[s].delay_cycles = timeout - 2;
+        mstr_mc[s].release_min = timeout - 2;
+        mstr_mc[s].release_max = timeout - 2;
+      end
+      program_tables(DLY_RD_DQ);
+      apb.write(GlbQuantum, cfg.quantum_unit);
+      apb.write(GlbSliceMin, cfg.slice_min);
+      apb.write(GlbReleaseAllow, cfg.release_allow);
+      for (int s = 0; s < num_subch; s++) begin
+        apb.write(page_addr(s, PageWeight), 32'd1);
+        apb.write(page_addr(s, PageSliceMax), slice_max);
+        apb.write(page_addr(s, PageMstrTimeout), {4'h0, 12'(timeout), 4'h0, 12'(timeout)});
+        apb.write(page_addr(s, PageDataTimeout), 32'd128);
+        apb.write(page_addr(s, PageIrqEnable), 32'h2);
+        apb.write(page_addr(s, PageCtrl), 32'h1);
+      end
+      apb.write(GlbCtrl, 32'h1);
+      apb.check(GlbCtrl, 32'h1, 32'h1, "engine enable at the worst accepted settings");
+      wait_clean(pages, 200000);
+      grant_check.active = 1'b1;
+      grant_check.defer = 1'b1;
+      for (int s = 0; s < num_subch; s++) jobs_before[s] = 0;
+
+      share_skip = '0;
+      share_clear();
+      share_watch_on = 1'b1;
+      for (int s = 0; s < num_subch; s++) submit(s, MaxRanks'(1));
+
+      // six wait targets of continuous retraining; the controller's answer is timed once
+      start = now;
+      while (now - start < 6 * WaitTarget) begin
+        apb.read(GlbIrqSummary, data);
+        for (int s = 0; s < num_subch; s++)
+          if (data[s]) begin
+            apb.write(page_addr(s, PageIrqStatus), 32'h2);
+            submit(s, MaxRanks'(1));
+          end
+        if (vif.fenced != '0) tb_fail($sformatf("fenced %b", vif.fenced));
+        ticks(16);
+      end
+      share_watch_on = 1'b0;
+
+      worst = 0;
+      worst_subch = 0;
+      for (int s = 0; s < num_subch; s++) begin
+        read_field(s, PageJobCount, data);
+        jobs_done[s] = data[15:0] - jobs_before[s];
+        $display("JOB_WAIT_SUBCH subch=%0d largest=%0d slices=%0d jobs_done=%0d", s,
+                 share_largest_wait[s], share_rises[s], jobs_done[s]);
+        if (share_largest_wait[s] > worst) begin
+          worst = share_largest_wait[s];
+          worst_subch = s;
+        end
+      end
+      $display("JOB_WAIT_WORST largest=%0d subch=%0d bound=%0d slice_max=%0d ack_latency=%0d..%0d release_latency=%0d..%0d grant_bound=%0d",
+               worst, worst_subch, WaitTarget, slice_max, ack_latency_min, ack_latency_max,
+               release_latency_min, release_latency_max, grant_bound_of(cfg, 0, num_subch));
+      grant_check.report("wait");
+      // the acknowledge comes in the last cycle before the request would time out, and
+      // falls in the last cycle before the release timeout would fence
+      if (ack_latency_min != timeout - 1 || ack_latency_max != timeout - 1 ||
+          release_latency_min != timeout - 1 || release_latency_max != timeout - 1)
+        tb_fail($sformatf("controller answered after %0d..%0d and released after %0d..%0d cycles, intended %0d",
+                          ack_latency_min, ack_latency_max, release_latency_min,
+                          release_latency_max, timeout - 1));
+      for (int s = 0; s < num_subch; s++)
+        if (share_rises[s] < 4) tb_fail($sformatf("subch %0d had %0d slices", s, share_rises[s]));
+      if (worst > WaitTarget)
+        tb_fail($sformatf("subch %0d job waited %0d cycles for the engine", worst_subch, worst));
+      for (int s = 0; s < num_subch; s++)
+        if (jobs_done[s] == 0)
+          tb_fail($sformatf("subch %0d finished no job in %0d cycles", s, 6 * WaitTarget));
+      if (grant_check.deferred != 0)
+        tb_fail($sformatf("%0d disagreements with the grant model, first: %s",
+                          grant_check.deferred, grant_check.first_deferred));
+    endtask
+
     task run(string name);
       int unsigned weights[MaxSubch];
       case (name)
+        "wait_worst": begin
+          fork
+            monitor.run();
+            observer();
+            share_watch();
+          join_none
+          test_wait_worst();
+          if (fences.error != "") tb_fail(fences.error);
+          if (observe_error != "") tb_fail(observe_error);
+        end
         "share_equal", "share_unequal", "share_spread": begin
           fork
             monitor.run();

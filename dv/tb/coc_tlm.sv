@@ -389,8 +389,9 @@ package coc_tlm_pkg;
   //  - Budget windows start at the release of reset, which the synchronizer delays by a
   //    few cycles. Each of BudgetPhases origins is kept, and a limit is checked against
   //    the largest one.
-  //  - While a subchannel has no job its deficit stays 0, so release tails charged after
-  //    the job end are not taken from the next job.
+  //  - While a subchannel has no job its deficit stays 0, and a window is charged to the
+  //    deficit only while the job it was opened for is in hand, so the release tail of a
+  //    cleanup window or of a finished job is not taken from a job submitted meanwhile.
   //  - Readiness is an open PHY-update window (request and acknowledge high).
   //  - A grant that passes over a candidate unable to raise its request is counted as a
   //    substitute; the pointer moves past whoever is granted.
@@ -401,6 +402,12 @@ package coc_tlm_pkg;
     int unsigned num_subch;
     bit active;
     bit trace;
+
+    // with defer set, a disagreement is recorded and the run goes on
+    bit defer;
+    int unsigned limit_overruns;
+    int unsigned deferred;
+    string first_deferred;
 
     // settings as written at the APB
     bit engine_enable;
@@ -435,6 +442,7 @@ package coc_tlm_pkg;
     longint limit_high[MaxSubch];
     bit req_q[MaxSubch];
     bit ack_q[MaxSubch];
+    bit window_for_job[MaxSubch];
     bit irq_q[MaxSubch];
     bit fenced_q[MaxSubch];
 
@@ -456,6 +464,7 @@ package coc_tlm_pkg;
       num_subch = subchs;
       trace = 1'b0;
       active = 1'b0;
+      defer = 1'b0;
       reset_release = 0;
       engine_enable = 1'b0;
       quantum_unit = 256;
@@ -472,6 +481,7 @@ package coc_tlm_pkg;
         irq_job_only[s] = 1'b0;
         req_q[s] = 1'b0;
         ack_q[s] = 1'b0;
+        window_for_job[s] = 1'b0;
         irq_q[s] = 1'b0;
         fenced_q[s] = 1'b0;
       end
@@ -521,12 +531,20 @@ package coc_tlm_pkg;
       open_choices = 0;
       substitutes = 0;
       limit_checks = 0;
+      limit_overruns = 0;
+      deferred = 0;
+      first_deferred = "";
       worst_limit_margin = 1 << 30;
       error = "";
     endfunction
 
     function void complain(string what);
-      if (error == "") error = what;
+      if (defer) begin
+        deferred++;
+        if (first_deferred == "") first_deferred = what;
+      end else if (error == "") begin
+        error = what;
+      end
     endfunction
 
     function int unsigned clamp(int unsigned value, int unsigned limit);
@@ -721,23 +739,31 @@ package coc_tlm_pkg;
 
       // job ends and fences
       for (int s = 0; s < num_subch; s++) begin
-        if (irq_job_only[s] && irq[s] && !irq_q[s] && outstanding[s] > 0) outstanding[s]--;
-        if (fenced[s] && !fenced_q[s]) outstanding[s] = 0;
+        if (irq_job_only[s] && irq[s] && !irq_q[s] && outstanding[s] > 0) begin
+          outstanding[s]--;
+          window_for_job[s] = 1'b0;
+        end
+        if (fenced[s] && !fenced_q[s]) begin
+          outstanding[s] = 0;
+          window_for_job[s] = 1'b0;
+        end
         irq_q[s] = irq[s];
         fenced_q[s] = fenced[s];
       end
 
       // a rise is the grant of the cycle before, judged on what was seen up to then
-      for (int s = 0; s < num_subch; s++)
+      for (int s = 0; s < num_subch; s++) begin
+        if (mstr_req[s] && !req_q[s]) window_for_job[s] = outstanding[s] > 0;
         if (active && mstr_req[s] && !req_q[s]) begin
           rise_cycle[s] = cycle;
           on_grant(s, cycle - 1);
         end
+      end
 
       // charges to deficits and budget windows
       for (int s = 0; s < num_subch; s++) begin
         if (mstr_req[s] || mstr_ack[s]) begin
-          if (outstanding[s] > 0) deficit[s]--;
+          if (outstanding[s] > 0 && window_for_job[s]) deficit[s]--;
           for (int p = 0; p < BudgetPhases; p++) begin
             longint w;
             w = window_of(cycle, p);
@@ -756,9 +782,11 @@ package coc_tlm_pkg;
           margin = limit_high[s] - (cycle - rise_cycle[s]);
           limit_checks++;
           if (margin < worst_limit_margin) worst_limit_margin = margin;
-          if (margin < 0)
+          if (margin < 0) begin
+            limit_overruns++;
             complain($sformatf("cycle %0d: subch %0d request high %0d cycles from its rise at %0d, model limit %0d",
                                cycle, s, cycle - rise_cycle[s], rise_cycle[s], limit_high[s]));
+          end
           rise_cycle[s] = -1;
         end
         req_q[s] = mstr_req[s];
@@ -778,9 +806,10 @@ package coc_tlm_pkg;
     endfunction
 
     function void report(string what);
-      $display("GRANT_MODEL %s grants=%0d exact=%0d open=%0d substitutes=%0d limit_checks=%0d worst_limit_margin=%0d",
+      $display("GRANT_MODEL %s grants=%0d exact=%0d open=%0d substitutes=%0d limit_checks=%0d worst_limit_margin=%0d limit_overruns=%0d disagreements=%0d",
                what, grants, exact, open_choices, substitutes, limit_checks,
-               (limit_checks == 0) ? 0 : worst_limit_margin);
+               (limit_checks == 0) ? 0 : worst_limit_margin, limit_overruns, deferred);
+      if (first_deferred != "") $display("GRANT_MODEL first disagreement: %s", first_deferred);
     endfunction
   endclass
 
