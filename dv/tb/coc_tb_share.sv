@@ -40,6 +40,7 @@ package coc_tb_share_pkg;
   } share_settings_t;
 
   localparam longint WaitTarget = 40000;
+  localparam int unsigned StFairnessUnmet = 7;
   localparam longint FairSlack = 13107;
 
   // Grant rule: for every enabled page, one visit of every other enabled page
@@ -130,6 +131,8 @@ package coc_tb_share_pkg;
                  int unsigned width);
       super.new(bus, driver, model, subchs, nibbles, ranks, width);
       share_watch_on = 1'b0;
+      apb_watch_on = 1'b0;
+      apb_waits = 0;
       share_trace = $test$plusargs("share_trace");
     endfunction
 
@@ -626,9 +629,413 @@ package coc_tb_share_pkg;
                           grant_check.deferred, grant_check.first_deferred));
     endtask
 
+    // Registers read by the setting rules, with their clamps and read masks
+    function automatic logic [31:0] rules_reg_value(share_settings_t cfg, int kind,
+                                                    int unsigned subch);
+      case (kind)
+        0: return {31'h0, cfg.engine_enable};
+        1: return 32'(cfg.quantum_unit);
+        2: return 32'(cfg.slice_min);
+        3: return 32'(cfg.release_allow);
+        4: return {31'h0, cfg.enable[subch]};
+        5: return 32'(cfg.weight[subch]);
+        6: return 32'(cfg.slice_max[subch]);
+        7: return {4'h0, 12'(cfg.release_timeout[subch]), 4'h0, 12'(cfg.ack_timeout[subch])};
+        default: return {8'(cfg.response_window[subch]), 8'd32, 4'h0, 12'd200};
+      endcase
+    endfunction
+
+    function automatic logic [15:0] rules_reg_addr(int kind, int unsigned subch);
+      case (kind)
+        0: return GlbCtrl;
+        1: return GlbQuantum;
+        2: return GlbSliceMin;
+        3: return GlbReleaseAllow;
+        4: return page_addr(subch, PageCtrl);
+        5: return page_addr(subch, PageWeight);
+        6: return page_addr(subch, PageSliceMax);
+        7: return page_addr(subch, PageMstrTimeout);
+        default: return page_addr(subch, PageUpdTimeout);
+      endcase
+    endfunction
+
+    function automatic logic [31:0] rules_reg_mask(int kind);
+      case (kind)
+        0, 4: return 32'h0000_0001;
+        1, 2: return 32'h0000_0FFF;
+        3: return 32'h0000_03FF;
+        5: return 32'h0000_00FF;
+        6: return 32'h0000_1FFF;
+        7: return 32'h0FFF_0FFF;
+        default: return 32'hFF00_0000;
+      endcase
+    endfunction
+
+    // One write of a register kind: the settings after it, clamps applied
+    function automatic share_settings_t rules_apply(share_settings_t cfg, int kind,
+                                                    int unsigned subch, logic [31:0] data);
+      share_settings_t next;
+      next = cfg;
+      case (kind)
+        0: next.engine_enable = data[0];
+        1: next.quantum_unit = data[11:0];
+        2: next.slice_min = data[11:0];
+        3: next.release_allow = data[9:0];
+        4: next.enable[subch] = data[0];
+        5: next.weight[subch] = data[7:0];
+        6: next.slice_max[subch] = (data[12:0] > SliceMaxCycles) ? SliceMaxCycles : data[12:0];
+        7: begin
+          next.ack_timeout[subch] = (data[11:0] > 2000) ? 2000 : data[11:0];
+          next.release_timeout[subch] = (data[27:16] > 2000) ? 2000 : data[27:16];
+        end
+        default: next.response_window[subch] = data[31:24];
+      endcase
+      return next;
+    endfunction
+
+    // A value for one register kind, drawn near the edges of both rules
+    function automatic logic [31:0] rules_draw(share_settings_t cfg, int kind, int unsigned subch);
+      int unsigned needed;
+      needed = cfg.ack_timeout[subch] + cfg.slice_min + cfg.release_allow;
+      case (kind)
+        0: return 32'(urange(0, 3) != 0);
+        1: return 32'(urange(0, 1) ? (needed + 3) / 4 - urange(0, 1) : urange(60, 1200));
+        2: return 32'(urange(0, 1) ? urange(64, 300) : urange(300, 2000));
+        3: return 32'(urange(16, 400));
+        4: return 32'(urange(0, 3) != 0);
+        5: return 32'(urange(0, 4) == 0 ? urange(0, 1) : urange(2, 12));
+        6: return 32'(urange(0, 2) == 0 ? needed - urange(0, 1) : urange(2500, 5000));
+        7: return {4'h0, 12'(urange(100, 2300)), 4'h0, 12'(urange(100, 2300))};
+        default: return {8'(urange(0, 255)), 8'd32, 4'h0, 12'd200};
+      endcase
+    endfunction
+
+    function automatic string kind_name(int kind);
+      case (kind)
+        0: return "CTRL";
+        1: return "QUANTUM";
+        2: return "SLICE_MIN";
+        3: return "RELEASE_ALLOW";
+        4: return "page CTRL";
+        5: return "WEIGHT";
+        6: return "SLICE_MAX";
+        7: return "MSTR_TIMEOUT";
+        default: return "UPD_TIMEOUT";
+      endcase
+    endfunction
+
+    // A checked write against the rules: refused with pslverr and nothing changed
+    // exactly when the engine is left enabled with a rule broken
+    // After a wrong answer the settings follow what the design did, so that one fault
+    // is reported once and the run goes on
+    task rules_write(ref share_settings_t cfg, input int kind, input int unsigned subch,
+                     input logic [31:0] data, input string label, ref int unsigned refused,
+                     ref int unsigned accepted, ref string issue);
+      share_settings_t next;
+      logic [31:0] unused;
+      logic [31:0] back;
+      bit error;
+      bit expect_refuse;
+      string why;
+      next = rules_apply(cfg, kind, subch, data);
+      why = grant_rule_issue(next, num_subch);
+      if (progress_rule_issue(next, num_subch) != "")
+        why = (why == "") ? progress_rule_issue(next, num_subch) :
+                            {why, ", ", progress_rule_issue(next, num_subch)};
+      expect_refuse = next.engine_enable && why != "";
+      apb.access(1'b1, rules_reg_addr(kind, subch), data, 4'hF, unused, error);
+      if (error != expect_refuse) begin
+        rule_misses++;
+        if (rule_misses <= 10)
+          $display("RULES_MISS %s: %s write 0x%08h to subch %0d %s, expected %s (%s)", label,
+                   kind_name(kind), data, subch, error ? "refused" : "accepted",
+                   expect_refuse ? "a refusal" : "no refusal", (why == "") ? "rules met" : why);
+        if (issue == "")
+          issue = $sformatf("%s: %s write 0x%08h to subch %0d %s, expected %s (%s)", label,
+                            kind_name(kind), data, subch, error ? "refused" : "accepted",
+                            expect_refuse ? "a refusal" : "no refusal",
+                            (why == "") ? "rules met" : why);
+      end
+      if (!error) cfg = next;
+      if (expect_refuse) refused++;
+      else accepted++;
+      apb.read(rules_reg_addr(kind, subch), back);
+      if ((back & rules_reg_mask(kind)) != (rules_reg_value(cfg, kind, subch) & rules_reg_mask(kind)) &&
+          issue == "")
+        issue = $sformatf("%s: %s of subch %0d reads 0x%08h after a write of 0x%08h, expected 0x%08h",
+                          label, kind_name(kind), subch, back, data,
+                          rules_reg_value(cfg, kind, subch) & rules_reg_mask(kind));
+    endtask
+
+    // Every page's fairness flag against the rule, once the flag has had time to follow
+    task rules_flags(share_settings_t cfg, string label, ref int unsigned flags_set,
+                     ref string issue);
+      logic [31:0] data;
+      ticks(2 * num_subch + 6);
+      for (int s = 0; s < num_subch; s++) begin
+        bit expected;
+        expected = fairness_unmet(cfg, s, num_subch);
+        read_field(s, PageStatus, data);
+        if (data[StFairnessUnmet]) flags_set++;
+        if (data[StFairnessUnmet] != expected) begin
+          flag_misses++;
+          if (issue == "")
+            issue = $sformatf("%s: subch %0d STATUS.fairness_unmet %0d, the fairness rule says %0d",
+                              label, s, data[StFairnessUnmet], expected);
+        end
+      end
+    endtask
+
+    int unsigned rule_misses;
+    int unsigned flag_misses;
+
+    task test_setting_rules();
+      share_settings_t cfg;
+      string issue;
+      int unsigned refused;
+      int unsigned accepted;
+      int unsigned flags_set;
+      int unsigned steps;
+      int unsigned last;
+      monitor.cycle_budget = 2000000;
+      choose_addresses();
+      set_backpressure(100, 100);
+      focus = 0;
+      start_run(0);
+      issue = "";
+      refused = 0;
+      accepted = 0;
+      flags_set = 0;
+      rule_misses = 0;
+      flag_misses = 0;
+      last = num_subch - 1;
+
+      // known settings with the engine off, where nothing is refused
+      cfg.engine_enable = 1'b0;
+      cfg.quantum_unit = 128;
+      cfg.slice_min = 128;
+      cfg.release_allow = 64;
+      for (int s = 0; s < MaxSubch; s++) begin
+        cfg.enable[s] = 1'b0;
+        cfg.weight[s] = 4;
+        cfg.slice_max[s] = 4096;
+        cfg.ack_timeout[s] = 200;
+        cfg.release_timeout[s] = 200;
+        cfg.response_window[s] = 8;
+      end
+      for (int k = 1; k <= 3; k++)
+        rules_write(cfg, k, 0, rules_reg_value(cfg, k, 0), "setup", refused, accepted, issue);
+      for (int s = 0; s < num_subch; s++) begin
+        cfg.enable[s] = 1'b1;
+        for (int k = 4; k <= 8; k++)
+          rules_write(cfg, k, s, rules_reg_value(cfg, k, s), "setup", refused, accepted, issue);
+      end
+      rules_flags(cfg, "defaults", flags_set, issue);
+
+      // directed: no-progress rule at the enable, one page at a time
+      rules_write(cfg, 5, last, 0, "weight 0", refused, accepted, issue);
+      rules_write(cfg, 0, 0, 1, "enable with weight 0", refused, accepted, issue);
+      rules_write(cfg, 5, last, 4, "weight back", refused, accepted, issue);
+      rules_write(cfg, 6, 0, 200 + 128 + 64 - 1, "slice maximum one short", refused, accepted,
+                  issue);
+      rules_write(cfg, 0, 0, 1, "enable with a short slice maximum", refused, accepted, issue);
+      rules_write(cfg, 4, 0, 0, "page off", refused, accepted, issue);
+      rules_write(cfg, 0, 0, 1, "enable with the short page off", refused, accepted, issue);
+      rules_write(cfg, 4, 0, 1, "short page on while enabled", refused, accepted, issue);
+      rules_write(cfg, 0, 0, 0, "engine off", refused, accepted, issue);
+      rules_write(cfg, 6, 0, 200 + 128 + 64, "slice maximum at the sum", refused, accepted,
+                  issue);
+      rules_write(cfg, 4, 0, 1, "page on", refused, accepted, issue);
+      rules_write(cfg, 0, 0, 1, "enable at the sum", refused, accepted, issue);
+
+      // directed: grant rule while enabled, release timeouts raised one page at a time
+      rules_write(cfg, 6, 0, 4096, "slice maximum back", refused, accepted, issue);
+      for (int s = 0; s < num_subch; s++)
+        rules_write(cfg, 7, s, {4'h0, 12'd2000, 4'h0, 12'd200}, "release timeout 2000",
+                    refused, accepted, issue);
+      rules_write(cfg, 8, 0, {8'd255, 8'd32, 4'h0, 12'd200}, "response window 255", refused,
+                  accepted, issue);
+      rules_write(cfg, 4, last, 0, "a page off", refused, accepted, issue);
+      rules_write(cfg, 7, last, {4'h0, 12'd2000, 4'h0, 12'd200}, "release timeout 2000",
+                  refused, accepted, issue);
+      rules_write(cfg, 4, last, 1, "the page back on", refused, accepted, issue);
+      rules_write(cfg, 0, 0, 0, "engine off", refused, accepted, issue);
+      rules_write(cfg, 4, last, 1, "the page back on, engine off", refused, accepted, issue);
+      rules_write(cfg, 0, 0, 1, "enable past the grant bound", refused, accepted, issue);
+      rules_flags(cfg, "long timeouts", flags_set, issue);
+
+      // random writes near both edges, the engine mostly enabled
+      for (steps = 0; steps < 400; steps++) begin
+        int kind;
+        int unsigned subch;
+        kind = int'(urange(0, 8));
+        subch = urange(0, num_subch - 1);
+        if (kind == 0 && urange(0, 1) == 0) kind = 6;
+        rules_write(cfg, kind, subch, rules_draw(cfg, kind, subch),
+                    $sformatf("random write %0d", steps), refused, accepted, issue);
+        if (steps % 8 == 7) rules_flags(cfg, $sformatf("after random write %0d", steps),
+                                        flags_set, issue);
+      end
+
+      $display("RULES writes=%0d expected_refused=%0d expected_accepted=%0d wrong_answers=%0d fairness_flags_set=%0d wrong_flags=%0d",
+               refused + accepted, refused, accepted, rule_misses, flags_set, flag_misses);
+      if (issue != "") tb_fail(issue);
+      if (refused < 20 || accepted < 20)
+        tb_fail($sformatf("only %0d refused and %0d accepted writes", refused, accepted));
+      if (flags_set == 0) tb_fail("no fairness flag seen set");
+    endtask
+
+    // Wait states of every APB access, seen at the falling edge where they are stable
+    bit apb_watch_on;
+    int unsigned apb_waits;
+    int unsigned table_reads;
+    int unsigned table_writes;
+    int unsigned table_delayed;
+    int unsigned table_worst;
+    int unsigned table_read_min;
+    int unsigned table_hist[12];
+
+    task apb_watch();
+      forever begin
+        @(negedge apb.vif.clk);
+        if (!(apb_watch_on && apb.vif.psel && apb.vif.penable)) begin
+          apb_waits = 0;
+          continue;
+        end
+        if (!apb.vif.pready) begin
+          apb_waits++;
+          continue;
+        end
+        if (apb.vif.paddr[15:11] == 5'b00100) begin
+          if (apb.vif.pwrite) table_writes++;
+          else begin
+            table_reads++;
+            if (apb_waits < table_read_min) table_read_min = apb_waits;
+          end
+          if (apb_waits > 2) table_delayed++;
+          if (apb_waits > table_worst) table_worst = apb_waits;
+          table_hist[(apb_waits > 11) ? 11 : apb_waits]++;
+        end
+        apb_waits = 0;
+      end
+    endtask
+
+    // Step-table reads and writes back to back while the sequencer walks a long table
+    // in short slices on every subchannel
+    task test_table_apb_wait();
+      logic [31:0] data;
+      longint stop;
+      int unsigned entry;
+      int unsigned bound;
+      monitor.cycle_budget = 400000;
+      choose_addresses();
+      set_backpressure(100, 100);
+      focus = 0;
+      bound = 10;
+      start_run(0);
+      for (int s = 0; s < num_subch; s++) make_plain_eyes(s);
+
+      // a prologue of waits read one entry a cycle, then the usual sweep
+      for (int kind = 0; kind < NumKinds; kind++) write_step(kind, 0, step_end());
+      entry = 0;
+      apb.write(mr_addr(setup.rtm_index), {16'h0, 8'h01, rtm_address});
+      apb.write(mr_addr(setup.exit_index), {16'h0, 8'h00, rtm_address});
+      write_step(KIND_RD_CENTER, entry++, step_mrw(setup.rtm_index, 0));
+      for (int i = 0; i < 20; i++) write_step(KIND_RD_CENTER, entry++, step_wait(0));
+      write_step(KIND_RD_CENTER, entry++, step_cmd(CMD_ACT, 1'b0, setup.bank, setup.row,
+                                                   setup.trcd));
+      write_step(KIND_RD_CENTER, entry++, step_sweep(DLY_RD_DQ, 1'b0, 1'b0, setup.hyst,
+                                                     setup.threshold, setup.bursts,
+                                                     setup.burst_gap, setup.settle,
+                                                     setup.pattern));
+      write_step(KIND_RD_CENTER, entry++, step_epilogue());
+      for (int i = 0; i < 4; i++) write_step(KIND_RD_CENTER, entry++, step_wait(0));
+      write_step(KIND_RD_CENTER, entry++, step_cmd(CMD_PRE, 1'b1, 0, 0, setup.trp));
+      write_step(KIND_RD_CENTER, entry++, step_mrw(setup.exit_index, 0));
+      write_step(KIND_RD_CENTER, entry++, step_end());
+
+      // short slices, so that table walks come often
+      apb.write(GlbQuantum, 32'd128);
+      apb.write(GlbSliceMin, 32'd128);
+      for (int s = 0; s < num_subch; s++) begin
+        apb.write(page_addr(s, PageWeight), 32'd4);
+        apb.write(page_addr(s, PageSliceMax), 32'd600);
+        apb.write(page_addr(s, PageDataTimeout), 32'd24);
+        apb.write(page_addr(s, PageIrqEnable), 32'h2);
+        apb.write(page_addr(s, PageCtrl), 32'h1);
+      end
+      apb.write(GlbCtrl, 32'h1);
+      wait_clean(MaxSubch'((1 << num_subch) - 1), 60000);
+      for (int s = 0; s < num_subch; s++) submit(s, MaxRanks'(1));
+
+      table_reads = 0;
+      table_writes = 0;
+      table_delayed = 0;
+      table_worst = 0;
+      table_read_min = 1 << 30;
+      foreach (table_hist[i]) table_hist[i] = 0;
+      apb_watch_on = 1'b1;
+      stop = now + 60000;
+      while (now < stop) begin
+        logic [31:0] unused;
+        bit error;
+        int unsigned kind;
+        kind = urange(0, 9) == 0 ? urange(0, 7) : KIND_RD_CENTER;
+        apb.access(1'b0, step_addr(kind, urange(0, 31)) + 16'(4 * urange(0, 1)), 32'h0, 4'h0,
+                   unused, error);
+        if (error) tb_fail("pslverr on a step-table read");
+        // a write is refused while the engine is busy, and waits all the same
+        if (urange(0, 15) == 0)
+          apb.access(1'b1, step_addr(KIND_WR_DRIFT, 31), 32'h0, 4'hF, unused, error);
+        if (urange(0, 63) == 0) begin
+          apb.read(GlbIrqSummary, data);
+          for (int s = 0; s < num_subch; s++)
+            if (data[s]) begin
+              apb.write(page_addr(s, PageIrqStatus), 32'h2);
+              submit(s, MaxRanks'(1));
+            end
+        end
+        if (vif.fenced != '0) tb_fail($sformatf("fenced %b", vif.fenced));
+      end
+      apb_watch_on = 1'b0;
+
+      $display("TABLE_WAIT reads=%0d writes=%0d delayed=%0d worst=%0d bound=%0d read_min=%0d",
+               table_reads, table_writes, table_delayed, table_worst, bound, table_read_min);
+      $display("TABLE_WAIT_HIST %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", table_hist[0],
+               table_hist[1], table_hist[2], table_hist[3], table_hist[4], table_hist[5],
+               table_hist[6], table_hist[7], table_hist[8], table_hist[9], table_hist[10],
+               table_hist[11]);
+      if (table_worst > bound)
+        tb_fail($sformatf("a step-table access took %0d wait states, bound %0d", table_worst,
+                          bound));
+      if (table_read_min < 2)
+        tb_fail($sformatf("a step-table read took %0d wait states, at least 2 expected",
+                          table_read_min));
+      if (table_delayed == 0) tb_fail("no step-table access waited for the sequencer");
+    endtask
+
     task run(string name);
       int unsigned weights[MaxSubch];
       case (name)
+        "table_apb_wait": begin
+          fork
+            monitor.run();
+            observer();
+            apb_watch();
+          join_none
+          test_table_apb_wait();
+          if (fences.error != "") tb_fail(fences.error);
+          if (observe_error != "") tb_fail(observe_error);
+        end
+        "setting_rules": begin
+          fork
+            monitor.run();
+            observer();
+          join_none
+          test_setting_rules();
+          if (fences.error != "") tb_fail(fences.error);
+          if (observe_error != "") tb_fail(observe_error);
+        end
         "wait_worst": begin
           fork
             monitor.run();
