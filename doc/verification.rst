@@ -30,7 +30,7 @@ Environment
      - acknowledges PHY-master and PHY-update requests with programmable latency
    * - transaction-level model
      - ``dv/tb``
-     - recomputes each code step's pass vector from the returned data and predicts every committed center
+     - recomputes each code step's pass vector from the returned data and predicts every committed center, and predicts each grant of the engine and its slice limit from the round robin, deficits, budgets and eligibility
    * - top-port assertions
      - ``dv/tb``
      - ownership, window and stability rules of the interface specification, in every top-level test
@@ -81,8 +81,23 @@ are named in the known-issues list beside it, with their reasons.
      - update windows refused for a long stretch, moves held and caught up, retrain slices not delayed
      - in regression
    * - ``fairness_top``, ``fairness_weighted``
-     - eight subchannels retraining at equal weights and at weights 2,1,1,1,2,1,1,1, share per sliding 262,144-cycle window, largest active-job wait
+     - eight subchannels retraining at equal weights and at weights 2,1,1,1,1,1,1,1, each share within 5% of its weight's share (relative to that share) over every sliding 262,144-cycle window, largest active-job wait, every grant against the model
      - in regression
+   * - ``share_equal``, ``share_unequal``, ``share_spread``
+     - the same at the longest round the fairness rule accepts at equal weights, at weights 7,5,6,5,7,5,6,5 and at the widest spread it accepts (16 and seven times 7), worst relative error per subchannel
+     - in regression
+   * - ``wait_worst``
+     - every active job's wait for the engine at the worst settings the grant rule accepts, with every acknowledge one cycle before its timeout
+     - in regression, known issue
+   * - ``grant_upd_held``
+     - the candidate's PHY-update window held open by delay-port backpressure: the others granted within the grant bound, handoffs past the candidate, the candidate granted after its window closes
+     - in regression, known issue
+   * - ``setting_rules``
+     - engine enable and writes while enabled against the grant and no-progress rules (``pslverr`` and nothing changed exactly when a rule breaks), ``STATUS.fairness_unmet`` against the fairness rule, directed and random writes near both edges
+     - in regression, known issue
+   * - ``table_apb_wait``
+     - step-table reads and refused writes back to back while the sequencer walks a long table in short slices, wait states against the interface bound
+     - in regression, known issue
    * - ``enable_refused``
      - engine enable refused while a quantum is too short for a useful slice
      - in regression

@@ -54,8 +54,8 @@ See the known issues below for what is not built or not yet shown by a test.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | trained read centers within one step of the plant's true center | 99% | 100% (0 misses in 80 centers per default run, 160 at the maximum build, 91 of them wrapped eyes in `rd_center_wrap`) | `make test` |
-| worst share error over sliding 262,144-cycle windows, eight subchannels | 0.05 of the window | 0.0076 top level at equal weights, 0.0101 at weights 2,1,1,1,2,1,1,1; 0.020 in the scheduler unit test at weights 64:1 (8.0% relative to that share) | `make test` |
-| largest wait of an active job for the engine | 40,000 cycles | 6,788 top level; 14,835 in the scheduler unit test | `make test` |
+| worst share error over sliding 262,144-cycle windows, eight subchannels, relative to each weight's share | 5% | top level: 2.3% at equal weights (`fairness_top`), 1.6% at the longest round the fairness rule accepts (`share_equal`), 3.8% at weights 2,1,1,1,1,1,1,1 (`fairness_weighted`), 2.0% at weights 7,5,6,5,7,5,6,5 (`share_unequal`), 3.1% at the widest accepted spread 16,7,7,7,7,7,7,7 (`share_spread`); 8.0% in the scheduler unit test at weights 64:1, settings outside the fairness rule | `make test` |
+| largest wait of an active job for the engine | 40,000 cycles | 4,542 top level at the longest accepted equal round; 56,128 at the worst settings the grant rule accepts, with acknowledges one cycle before each timeout (`wait_worst`, a known issue); 14,835 in the scheduler unit test | `make test` |
 | fence after a stuck acknowledge | 2,048 cycles | 2,000 (the programmed timeout) on every handshake | `make test` |
 | tracking updates lost by the other seven subchannels | under 1% | none lost in the isolation tests | `make test` |
 | tracked read DQS distance from the true phase after lock | 2 steps | 1.96 and 2.01 steps (two seeds, tracking unit test) | `make test` |
@@ -127,9 +127,24 @@ missed target or a weakness found by a probe, a proof or by reasoning.
 - The scheduler unit test still measures fairness against 0.05 of the window
   (8.0% relative to the share at weights 64:1). The top-level tests measure it
   relative to each share, only at settings that meet the fairness rule.
-- An APB step-table access waits for as long as the sequencer reads the table
-  in consecutive cycles. Changing weights, quanta or timeouts while the engine
-  is enabled is not checked against the no-progress rule.
+- `top_table_apb_wait_s1`: an APB step-table access waits for as long as the
+  sequencer reads the table in consecutive cycles, up to 34 wait states against
+  the ten the interface specification allows.
+- `top_setting_rules_s1` and `_s2`: the register block refuses only an engine
+  enable whose quantum is short. Writes that break the grant rule or the
+  no-progress rule while the engine is enabled are accepted, and
+  `STATUS.fairness_unmet` is never set.
+- `top_wait_worst_s1`: at the worst settings the grant rule accepts (slice
+  maximum 3,642, both PHY-master timeouts 2,000, every acknowledge one cycle
+  before its timeout) each visit charges about 4,000 cycles of acknowledge wait
+  and release against a quantum of 3,642. The deficit then limits slices below
+  the acknowledge latency, slices end just after the acknowledge, no job makes
+  progress, and a subchannel passed over for lack of deficit waits 56,128
+  cycles against 40,000. The slice also stays up 9 cycles past its limit.
+- `top_grant_upd_held_s1` and `_s3`: when the candidate cannot raise its
+  request because its PHY-update window is held open, the scheduler gives it
+  its turn back at the next free engine instead of moving the pointer past the
+  subchannel granted, and the handoff past it takes 6 cycles against 3.
 - Mutants: of the 30 rows, 17 are killed by their tests and run in CI
   (`make mutants-ci`). M06, M19, M21, M23, M26 and M27 survive their top-level
   tests, and M01, M08, M22, M28 and M30 survive the tracking unit tests, so
