@@ -24,6 +24,7 @@ VL_SIM_FLAGS := --binary --timing --assert -O2 -Wno-fatal --x-assign unique --x-
   --build-jobs $(JOBS) -CFLAGS -O1
 
 .PHONY: all lint lint-verilator lint-slang test benches elab formal synth model mutants mutants-ci format clean
+.PHONY: coverage
 .PHONY: lint-verilator-% lint-slang-% elab-%
 
 all: lint test elab
@@ -128,6 +129,11 @@ mutants: | $(BUILD)
 
 mutants-ci: | $(BUILD)
 	python3 dv/mutants/run.py --ci --build $(BUILD)/mutants --parallel 4
+
+# Line and branch coverage of the RTL over dv/coverage/coverage.list, outside CI
+
+coverage: | $(BUILD)
+	VL_FLAGS="$(VL_SIM_FLAGS)" JOBS=$(JOBS) dv/coverage/run.sh $(BUILD)/coverage
 
 # Verible formatting of the RTL, in place
 

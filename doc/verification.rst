@@ -185,10 +185,28 @@ proof was shown to fail on a copy of the RTL with one planted fault, except
 the step limit inside the PI datapath, whose fault needs a deeper trace than
 the engines reached.
 
+Coverage
+--------
+
+``make coverage`` builds the top-level bench and the eye, compare, scheduler
+and tracking unit benches of the default build with Verilator line coverage,
+each in its own build folder, runs the first seed of every default-build test
+of the regression list (``dv/coverage/coverage.list``), merges
+the data with ``verilator_coverage`` and reports the RTL's line and branch
+coverage per file and in total against 90%. Verilator counts a line point per
+statement block and a branch point per arm of an ``if`` or a conditional
+operator. A failing test stops before it writes its data, so tests on the
+known-issues list are left out and named in the output. Exclusions live in
+``dv/coverage/exclusions.txt``, one rule a line with its reason, and there are
+none today. The target fails when a build, a test's data, the merge or a
+report section is missing. A figure below 90% is printed as such and does
+not fail the target. It runs outside CI.
+
 Cover points
 ------------
 
-The coverage target counts these points as well as lines and branches.
+The coverage target is meant to count these points as well as lines and
+branches. ``make coverage`` does not count them yet.
 
 .. list-table::
    :header-rows: 1

@@ -1,0 +1,104 @@
+#!/usr/bin/env python3
+"""Line and branch coverage of the RTL from merged Verilator coverage data."""
+import fnmatch
+import os
+import sys
+
+TARGET = 90.0
+
+
+def points(path):
+    """Coverage points of a Verilator data file, one per source place and kind."""
+    found = {}
+    with open(path) as data:
+        for line in data:
+            if not line.startswith("C '"):
+                continue
+            key, count = line[3:].rstrip("\n").rsplit("' ", 1)
+            fields = dict(item.split("\x02", 1) for item in key.split("\x01") if item)
+            place = (fields["f"], int(fields["l"]), fields.get("n", ""), fields["t"],
+                     fields.get("o", ""))
+            found[place] = found.get(place, 0) + int(count)
+    return found
+
+
+def exclusions(path):
+    """Rules of the form: file pattern, line or line range or *, reason."""
+    rules = []
+    with open(path) as text:
+        for line in text:
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            parts = line.split(None, 2)
+            if len(parts) < 3:
+                sys.exit(f"coverage: exclusion without a reason: {line}")
+            rules.append(parts)
+    return rules
+
+
+def excluded(rules, name, line_number):
+    for pattern, lines, _ in rules:
+        if not fnmatch.fnmatch(name, pattern):
+            continue
+        if lines == "*":
+            return True
+        low, _, high = lines.partition("-")
+        if int(low) <= line_number <= int(high or low):
+            return True
+    return False
+
+
+def main():
+    data, rules_path, rtl = sys.argv[1:4]
+    rtl = os.path.realpath(rtl)
+    rules = exclusions(rules_path)
+    per_file = {}
+    missed = []
+    skipped = 0
+    for (path, line, _, kind, what), count in sorted(points(data).items()):
+        real = os.path.realpath(path)
+        if not real.startswith(rtl + os.sep):
+            continue
+        name = os.path.relpath(real, os.path.dirname(rtl))
+        if excluded(rules, name, line):
+            skipped += 1
+            continue
+        if kind not in ("line", "branch"):
+            continue
+        entry = per_file.setdefault(name, {"line": [0, 0], "branch": [0, 0]})
+        entry[kind][1] += 1
+        if count > 0:
+            entry[kind][0] += 1
+        else:
+            missed.append(f"{name}:{line} {kind} {what}")
+    if not per_file:
+        sys.exit("coverage: no RTL coverage points in the data")
+
+    print("COVERAGE per file: file, lines hit/total, branches hit/total")
+    totals = {"line": [0, 0], "branch": [0, 0]}
+    for name, entry in sorted(per_file.items()):
+        for kind in totals:
+            totals[kind][0] += entry[kind][0]
+            totals[kind][1] += entry[kind][1]
+        print(f"COVERAGE_FILE {name} line={entry['line'][0]}/{entry['line'][1]}"
+              f" branch={entry['branch'][0]}/{entry['branch'][1]}")
+    print(f"COVERAGE_EXCLUDED points={skipped}")
+    for pattern, lines, reason in rules:
+        print(f"COVERAGE_EXCLUSION {pattern} {lines}: {reason}")
+    print(f"COVERAGE_MISSED points={len(missed)}")
+    for place in missed:
+        print(f"  {place}")
+    verdict = 0
+    for kind in ("line", "branch"):
+        hit, total = totals[kind]
+        percent = 100.0 * hit / total if total else 0.0
+        state = "met" if percent >= TARGET else "BELOW TARGET"
+        print(f"COVERAGE_TOTAL {kind} {percent:.1f}% ({hit} of {total}) target {TARGET:.0f}% {state}")
+        if total == 0:
+            verdict = 1
+    return verdict
+
+
+if __name__ == "__main__":
+    sys.exit(main())

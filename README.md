@@ -60,6 +60,7 @@ See the known issues below for what is not built or not yet shown by a test.
 | tracking updates lost by the other seven subchannels | under 1% | none lost in the isolation tests | `make test` |
 | tracked read DQS distance from the true phase after lock | 2 steps | 1.96 and 2.01 steps (two seeds, tracking unit test) | `make test` |
 | the four invariants at the proof build | proved | window and ownership proved by induction, step limit proved unbounded, budget and grant bound checked to 48 and 88 cycles only | `make formal` |
+| RTL line and branch coverage, default build, first seed of every default-build test that passes | 90% | 92.7% of line points, 93.8% of branch points, no exclusion | `make coverage` |
 | setup slack at 333 MHz, slow corner, after synthesis | 0 ps or more | +754 ps (176,031 cells, 26,411 um2 with 8 RAM macros) | `make synth` |
 
 `make synth` runs the OpenROAD flow's synthesis step on the default build and
@@ -77,6 +78,7 @@ make formal   # SymbiYosys proofs of the invariants at the proof build
 make synth    # ASAP7 synthesis and OpenSTA timing of the default build (needs FLOW_HOME)
 make model    # Murphi models of the handshakes and the delay pipeline (needs rumur)
 make mutants  # one-line RTL faults against their catching tests (mutants-ci: the rows marked for CI)
+make coverage # line and branch coverage of the RTL over a stated subset of the regression, outside CI
 ```
 
 The CI test command is `make lint test elab formal mutants-ci`, run by `.ci/run`.
@@ -152,8 +154,10 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   whenever it is used, and a reset value recomputed before any access can see
   it) but are not yet proved so. Three earlier rows left the table because
   their lines were rewritten, and three new rows were drawn in their place.
-- The coverage target is not built, and `make pnr` is not built, so reset
-  recovery and removal, wire delay and the gate-level test are not yet run.
+- `make coverage` counts lines and branches only, not the cover points of the
+  test plan, and leaves out the tests on this list. `make pnr` is not built,
+  so reset recovery and removal, wire delay and the gate-level test are not
+  yet run.
 - The tracking unit is the largest unit after synthesis (84,564 of about
   176,000 cells), mostly write-drift state and accumulators held in flops.
 - The second review's cases S1 (write leveling moves write DQ with DQS) and
