@@ -24,13 +24,13 @@ Environment
      - drives APB, the DFI acknowledges, read capture and samples, with random command and delay backpressure
    * - plant model
      - ``dv/tb``
-     - PHY delay codes from the delay port, DRAM mode registers from MRW, per-bit read eyes, read latency, MRR data
+     - PHY delay codes from the delay port, DRAM mode registers from MRW, per-bit read and write eyes, leveling feedback, gate samples, eyes that narrow away from the best Vref, dead bits and nibbles, read latency, MRR data
    * - controller model
      - ``dv/tb``
      - acknowledges PHY-master and PHY-update requests with programmable latency
    * - transaction-level model
      - ``dv/tb``
-     - recomputes each code step's pass vector from the returned data and predicts every committed center
+     - recomputes each code step's pass vector from the returned data, feedback and gate samples and predicts every committed center, leveling edge and gate pair
    * - top-port assertions
      - ``dv/tb``
      - ownership, window and stability rules of the interface specification, in every top-level test
@@ -110,9 +110,27 @@ are named in the known-issues list beside it, with their reasons.
    * - ``kinds_order``, ``reset_first_window``
      - kind and rank order with prologue and epilogue per rank, no traffic before the first window, a reset inside a window followed by its cleanup
      - in regression
-   * - every training kind at the top
-     - write leveling with a dead nibble, read gate one cycle off, write centering, read and write Vref 2D, empty eye, R1 drift through a 2D job
-     - planned, needs the plant's write eyes, leveling feedback, gate samples and 2D eyes
+   * - ``wr_center``, ``wr_center_wrap``
+     - one subchannel's write centering over many slices, write-first bursts read back, every center against the model and within one step of the plant's truth, eyes wrapping past code zero by 1 to H-1 codes
+     - in regression, also at the minimum and maximum builds
+   * - ``train_accuracy``
+     - read and write centering on every subchannel at once, per-bit skews up to 1 UI and eyes 0.3 to 0.6 UI wide, at least 99% of centers within one step of the truth, misses listed and the figure printed
+     - in regression at every build, the first and last rank at the maximum build
+   * - ``empty_bit_wr``
+     - a write DQ with no passing region while its nibble passes, fenced and recorded, good bits committed, a bystander's job unaffected
+     - in regression
+   * - ``wr_level``, ``wr_level_dead``
+     - write leveling against the model and the true edge, then a second leveling that moves each write DQ with its write DQS in the window of the DQS commit (S1), and a nibble with no feedback edge fenced as a dead lane
+     - in regression
+   * - ``s3_dq_drift``
+     - read DQS drifting and tracked by up to 19 steps while a read DQ sweep runs over many budget windows, centers equal to the model with no tracking offset (S3)
+     - in regression
+   * - ``gate_off_cycle``, ``gate_offsets``
+     - read gate pairs against the two-stage search, an edge moved by one cycle, and clean edges at every offset within H + 2 codes of a coarse sample point and 2 codes of the fine wrap
+     - in regression, four of them known issues until the two-stage gate search is merged
+   * - the rest of the training kinds at the top
+     - read and write Vref 2D, R1 drift through a 2D job, a window lost between the halves of a paired commit
+     - planned
    * - tracking at the top
      - drift ramp with jitter against the NumPy model, retrain during tracking (R2)
      - planned

@@ -39,6 +39,44 @@ package coc_plant_pkg;
 
     rng_stream rng;
 
+    // write eye per rank and DQ, pass region against write DQ plus write DQS
+    int wr_eye_center[MaxRanks][MaxBits];
+    int wr_eye_half[MaxRanks][MaxBits];
+    bit wr_eye_jitter[MaxRanks][MaxBits];
+
+    // write leveling, entered while (mr[wl_addr] & wl_mask) != 0. Feedback is one when
+    // write DQS lies in the half cycle from the true edge, noisy on the edge code and the
+    // code below it.
+    byte unsigned wl_addr = 8'd2;
+    byte unsigned wl_mask = 8'h02;
+    int wl_edge[MaxRanks][MaxNibbles];
+    bit wl_dead[MaxRanks][MaxNibbles];
+    int unsigned wl_latency = 10;
+    longint unsigned wl_due[$];
+    logic [MaxNibbles-1:0] wl_queue[$];
+
+    // read gate training, entered while (mr[gate_addr] & gate_mask) != 0. The gate opens at
+    // coarse * N + fine codes and samples one at or past the first rising DQS edge at
+    // gate_edge, noisy on the edge code and the one below when gate_noise is set.
+    byte unsigned gate_addr = 8'd3;
+    byte unsigned gate_mask = 8'h01;
+    int gate_edge[MaxRanks][MaxNibbles];
+    bit gate_dead[MaxRanks][MaxNibbles];
+    bit gate_noise = 1'b1;
+    longint unsigned gate_due[$];
+    logic [MaxNibbles-1:0] gate_queue[$];
+
+    // 2D eyes: both half widths shrink by vref_slope codes per Vref setting away from the
+    // best one, host Vref per rank and nibble from the delay port, DRAM Vref per rank from
+    // the mode register at dram_vref_addr
+    bit vref_model = 1'b0;
+    int unsigned vref_slope = 1;
+    byte unsigned dram_vref_addr = 8'd10;
+    int host_vref_best[MaxRanks][MaxNibbles];
+    int dram_vref_best[MaxRanks][MaxNibbles];
+    int unsigned wl_samples;
+    int unsigned gate_samples;
+
     int unsigned read_latency = 24;
     int unsigned settle_cycles = 0;
     int unsigned trcd_cycles = 0;
@@ -88,6 +126,21 @@ package coc_plant_pkg;
         eye_half[r][d] = 0;
         eye_jitter[r][d] = 1'b1;
       end
+      foreach (wr_eye_center[r, d]) begin
+        wr_eye_center[r][d] = 0;
+        wr_eye_half[r][d] = int'(codes);
+        wr_eye_jitter[r][d] = 1'b0;
+      end
+      foreach (wl_edge[r, n]) begin
+        wl_edge[r][n] = 0;
+        wl_dead[r][n] = 1'b0;
+        gate_edge[r][n] = int'(codes);
+        gate_dead[r][n] = 1'b0;
+        host_vref_best[r][n] = 0;
+        dram_vref_best[r][n] = 0;
+      end
+      wl_samples = 0;
+      gate_samples = 0;
       foreach (commands[k]) commands[k] = 0;
       foreach (drift_sign[n]) begin
         drift_sign[n] = 1;
@@ -140,13 +193,77 @@ package coc_plant_pkg;
       delta = circ_diff(phy_code(rank, nibble, bit_index, DLY_RD_DQ) +
                         phy_code(rank, nibble, 0, DLY_RD_DQS),
                         eye_center[rank][dq] + drift(nibble), num_codes);
-      left = eye_half[rank][dq];
-      right = eye_half[rank][dq];
+      left = eye_half[rank][dq] - host_vref_loss(rank, nibble);
+      right = eye_half[rank][dq] - host_vref_loss(rank, nibble);
       if (eye_jitter[rank][dq]) begin
         left += int'(rng.next() % 3) - 1;
         right += int'(rng.next() % 3) - 1;
       end
       return (delta >= -left) && (delta <= right);
+    endfunction
+
+    function bit in_wl(int unsigned rank);
+      return (mr[rank][wl_addr] & wl_mask) != 8'h00;
+    endfunction
+
+    function bit in_gate(int unsigned rank);
+      return (mr[rank][gate_addr] & gate_mask) != 8'h00;
+    endfunction
+
+    // Half-width lost to a Vref away from the best one
+    function int host_vref_loss(int unsigned rank, int unsigned nibble);
+      int distance;
+      if (!vref_model) return 0;
+      distance = phy_code(rank, nibble, 0, DLY_HOST_VREF) - host_vref_best[rank][nibble];
+      return ((distance < 0) ? -distance : distance) * int'(vref_slope);
+    endfunction
+
+    function int dram_vref_loss(int unsigned rank, int unsigned nibble);
+      int distance;
+      if (!vref_model) return 0;
+      distance = int'(mr[rank][dram_vref_addr]) - dram_vref_best[rank][nibble];
+      return ((distance < 0) ? -distance : distance) * int'(vref_slope);
+    endfunction
+
+    // One write of one DQ: does the DRAM latch good data at its DQ plus DQS phase
+    function bit write_passes(int unsigned rank, int unsigned dq);
+      int nibble;
+      int delta;
+      int left;
+      int right;
+      nibble = dq / BitsPerNibble;
+      delta = circ_diff(phy_code(rank, nibble, dq % BitsPerNibble, DLY_WR_DQ) +
+                        phy_code(rank, nibble, 0, DLY_WR_DQS), wr_eye_center[rank][dq],
+                        num_codes);
+      left = wr_eye_half[rank][dq] - dram_vref_loss(rank, nibble);
+      right = left;
+      if (wr_eye_jitter[rank][dq]) begin
+        left += int'(rng.next() % 3) - 1;
+        right += int'(rng.next() % 3) - 1;
+      end
+      return (delta >= -left) && (delta <= right);
+    endfunction
+
+    // Leveling feedback of one nibble for one WR
+    function bit wl_sample(int unsigned rank, int unsigned nibble);
+      int delta;
+      if (wl_dead[rank][nibble]) return 1'b0;
+      delta = circ_diff(phy_code(rank, nibble, 0, DLY_WR_DQS), wl_edge[rank][nibble],
+                        num_codes);
+      if (delta == 0 || delta == -1) return 1'(rng.next());
+      return delta >= 0;
+    endfunction
+
+    // Gate sample of one nibble for one RD
+    function bit gate_sample(int unsigned rank, int unsigned nibble);
+      longint position;
+      if (gate_dead[rank][nibble]) return 1'b0;
+      position = longint'(phy_code(rank, nibble, 0, DLY_GATE_COARSE)) * num_codes +
+                 phy_code(rank, nibble, 0, DLY_GATE_FINE);
+      if (gate_noise && (position == gate_edge[rank][nibble] ||
+                         position == gate_edge[rank][nibble] - 1))
+        return 1'(rng.next());
+      return position >= gate_edge[rank][nibble];
     endfunction
 
     // Read DQS error of a nibble in steps, positive when DQS needs more delay
@@ -205,6 +322,16 @@ package coc_plant_pkg;
       return data;
     endfunction
 
+    // Written data as latched, random outside the write eye
+    function burst_t write_burst(cmd_t cmd, burst_t wdata);
+      burst_t data;
+      data = wdata;
+      for (int d = 0; d < num_bits; d++)
+        if (!write_passes(cmd.rank, d))
+          for (int b = 0; b < BeatsPerBurst; b++) data[b * num_bits + d] = 1'(rng.next());
+      return data;
+    endfunction
+
     // MRR value of every device on DQ 4n, bit i on beat i
     function burst_t mrr_burst(cmd_t cmd);
       burst_t data;
@@ -237,7 +364,24 @@ package coc_plant_pkg;
             bank_open[cmd.rank][cmd.bank] = 1'b0;
           end
         end
-        CMD_RD, CMD_WR: begin
+        CMD_WR, CMD_RD: begin
+          if (cmd.kind == CMD_WR && in_wl(cmd.rank)) begin
+            logic [MaxNibbles-1:0] feedback;
+            feedback = '0;
+            for (int n = 0; n < num_nibbles; n++) feedback[n] = wl_sample(cmd.rank, n);
+            wl_due.push_back(cycle + wl_latency);
+            wl_queue.push_back(feedback);
+            wl_samples++;
+            return;
+          end
+          if (cmd.kind == CMD_RD && in_gate(cmd.rank)) begin
+            logic [MaxNibbles-1:0] dqs;
+            dqs = '0;
+            for (int n = 0; n < num_nibbles; n++) dqs[n] = gate_sample(cmd.rank, n);
+            gate_due.push_back(cycle + read_latency);
+            gate_queue.push_back(dqs);
+            gate_samples++;
+          end
           if (!bank_open[cmd.rank][cmd.bank]) begin
             protocol_error($sformatf("%s to closed bank %0d rank %0d", cmd.kind.name(),
                                      cmd.bank, cmd.rank));
@@ -246,7 +390,7 @@ package coc_plant_pkg;
                                      cycle - act_cycle[cmd.rank][cmd.bank], trcd_cycles));
           end
           if (cmd.kind == CMD_WR) begin
-            memory[memory_key(cmd)] = wdata;
+            memory[memory_key(cmd)] = write_burst(cmd, wdata);
           end else begin
             if (cycle - rd_dq_write_cycle[cmd.rank] < settle_cycles)
               protocol_error($sformatf("RD %0d cycles after a read DQ write, settle is %0d",
@@ -285,6 +429,26 @@ package coc_plant_pkg;
       if (due_queue.size() != 0 && due_queue[0] <= cycle) begin
         void'(due_queue.pop_front());
         data = data_queue.pop_front();
+        return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    function bit pop_wl(output logic [MaxNibbles-1:0] feedback);
+      feedback = '0;
+      if (wl_due.size() != 0 && wl_due[0] <= cycle) begin
+        void'(wl_due.pop_front());
+        feedback = wl_queue.pop_front();
+        return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    function bit pop_gate(output logic [MaxNibbles-1:0] dqs);
+      dqs = '0;
+      if (gate_due.size() != 0 && gate_due[0] <= cycle) begin
+        void'(gate_due.pop_front());
+        dqs = gate_queue.pop_front();
         return 1'b1;
       end
       return 1'b0;
@@ -333,8 +497,11 @@ module coc_plant
   always @(posedge clk_i) begin
     plant_model model;
     burst_t data;
+    logic [MaxNibbles-1:0] samples;
     model = plants[SubchIndex];
     rd_valid_o <= 1'b0;
+    wl_valid_o <= 1'b0;
+    gate_valid_o <= 1'b0;
     if (model != null) begin
       model.cycle++;
       if (cmd_valid_i && cmd_ready_i && cmd_i.subch == SubchIndex)
@@ -344,6 +511,14 @@ module coc_plant
       if (model.pop_read(data)) begin
         rd_valid_o <= 1'b1;
         rd_data_o <= data[DataWidth-1:0];
+      end
+      if (model.pop_wl(samples)) begin
+        wl_valid_o <= 1'b1;
+        wl_fb_o <= samples[NumNibbles-1:0];
+      end
+      if (model.pop_gate(samples)) begin
+        gate_valid_o <= 1'b1;
+        gate_dqs_o <= samples[NumNibbles-1:0];
       end
     end
 
@@ -364,11 +539,5 @@ module coc_plant
       pd_late_o <= '0;
     end
   end
-
-  // Not modelled yet
-  assign wl_valid_o = 1'b0;
-  assign wl_fb_o = '0;
-  assign gate_valid_o = 1'b0;
-  assign gate_dqs_o = '0;
 
 endmodule

@@ -181,7 +181,11 @@ module coc_tb_top
     .dly_ready_i(dly_ready),
     .dly_write_i(dly_write),
     .rd_valid_i(rd_valid),
-    .rd_data_i(rd_data)
+    .rd_data_i(rd_data),
+    .wl_valid_i(wl_valid),
+    .wl_fb_i(wl_fb),
+    .gate_valid_i(gate_valid),
+    .gate_dqs_i(gate_dqs)
   );
 
   coc_top_sva #(

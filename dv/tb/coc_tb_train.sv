@@ -10,15 +10,1069 @@ package coc_tb_train_pkg;
   import coc_tb_tests_pkg::*;
   import coc_tb_slices_pkg::*;
 
+  // Readings of the specification where it leaves a choice open. Reads of a write-first
+  // code step use the columns of its writes, both counted from column zero. The plant
+  // returns read data with every gate sample, and a gate code passes when a strict
+  // majority of its samples are one, as leveling feedback does. A committed code that
+  // differs from the model fails the test, while a center more than one step from the
+  // plant's truth only counts against the 99% accuracy target.
+  localparam int unsigned AccuracyPercent = 99;
+
+  // S3 drift at the ramp of the tracking target, and a page budget that spreads the job
+  // over several budget windows so that the drift adds up during it
+  localparam int unsigned S3DriftPeriod = 20000;
+  localparam int unsigned S3Budget = 4000;
+
+  // Shadow readback slots
+  localparam int unsigned SlotRdDq = 0;
+  localparam int unsigned SlotWrDq = 4;
+  localparam int unsigned SlotRdDqs = 8;
+  localparam int unsigned SlotGateCoarse = 9;
+  localparam int unsigned SlotGateFine = 10;
+  localparam int unsigned SlotWrDqs = 11;
+
+  // One delay write of the focus subchannel and the PHY-master window it fell in
+  typedef struct {
+    longint cycle;
+    longint window;
+    int unsigned rank;
+    int unsigned nibble;
+    int unsigned bit_sel;
+    dly_field_e field;
+    int unsigned code;
+  } train_write_t;
+
   class tb_train_tests extends tb_slice_tests;
+    train_model train;
+
+    // mode-register table entries of the leveling, gate and Vref tables
+    int unsigned wl_enter_index;
+    int unsigned wl_exit_index;
+    int unsigned gate_enter_index;
+    int unsigned gate_exit_index;
+    int unsigned vref_index;
+    byte unsigned wl_address;
+    byte unsigned gate_address;
+    byte unsigned vref_address;
+
+    // accuracy against the plant's truth, read (0) and write (1)
+    int unsigned centers_checked[2];
+    int unsigned centers_near[2];
+    string truth_misses[$];
+    int unsigned wrapped_count;
+    int unsigned short_wrapped_count;
+
+    // delay writes and PHY-master windows of the focus subchannel
+    bit train_watch_on;
+    longint train_cycle;
+    longint train_windows;
+    bit train_req_q;
+    train_write_t train_writes[$];
+
+    // range of the read DQS tracking error per nibble while a job runs
+    bit error_watch_on;
+    int error_low[MaxNibbles];
+    int error_high[MaxNibbles];
+
     function new(virtual coc_tb_if bus, apb_driver driver, rd_center_model model,
                  int unsigned subchs, int unsigned nibbles, int unsigned ranks,
                  int unsigned width);
       super.new(bus, driver, model, subchs, nibbles, ranks, width);
+      train_watch_on = 1'b0;
+      train_cycle = 0;
+      train_windows = 0;
+      train_req_q = 1'b0;
+      error_watch_on = 1'b0;
+      wl_address = 8'd240;
+      gate_address = 8'd241;
+      vref_address = 8'd242;
     endfunction
+
+    task train_watch();
+      forever begin
+        @(posedge vif.clk);
+        #1;
+        train_cycle++;
+        if (vif.rst_n) begin
+          if (vif.phymstr_req[focus] && !train_req_q) train_windows++;
+          train_req_q = vif.phymstr_req[focus];
+          if (train_watch_on && vif.dly_valid && vif.dly_ready && vif.dly_write.subch == focus &&
+              vif.phymstr_req[focus]) begin
+            train_write_t write;
+            write.cycle = train_cycle;
+            write.window = train_windows;
+            write.rank = vif.dly_write.rank;
+            write.nibble = vif.dly_write.nibble;
+            write.bit_sel = vif.dly_write.bit_sel;
+            write.field = vif.dly_write.field;
+            write.code = vif.dly_write.code;
+            train_writes.push_back(write);
+          end
+          if (error_watch_on)
+            for (int n = 0; n < num_nibbles; n++) begin
+              int error;
+              error = plants[focus].dqs_error(n);
+              if (error < error_low[n]) error_low[n] = error;
+              if (error > error_high[n]) error_high[n] = error;
+            end
+        end
+      end
+    endtask
+
+    // Fresh run with the read-centering choices, three samples per code so that a
+    // majority is always strict
+    task train_start();
+      choose_addresses();
+      setup.bursts = 3;
+      tlm.set_sweep(setup.pattern, setup.threshold, setup.bursts, setup.hyst);
+      start_run(0);
+      train = new(num_subch, num_ranks, num_nibbles, num_codes);
+      train.wl_addr = wl_address;
+      train.wl_mask = 8'h02;
+      train.gate_addr = gate_address;
+      train.gate_mask = 8'h01;
+      train.set_sweep(setup.pattern, setup.threshold, setup.bursts, setup.hyst);
+      train_tlm = train;
+      for (int s = 0; s < num_subch; s++) begin
+        plants[s].wl_addr = wl_address;
+        plants[s].wl_mask = 8'h02;
+        plants[s].gate_addr = gate_address;
+        plants[s].gate_mask = 8'h01;
+        plants[s].dram_vref_addr = vref_address;
+        for (int r = 0; r < num_ranks; r++) begin
+          for (int d = 0; d < num_bits; d++) set_eye(s, r, d, 0, int'(num_codes), 1'b0);
+          for (int n = 0; n < num_nibbles; n++)
+            plants[s].gate_edge[r][n] = int'(num_codes) + int'(num_codes / 2);
+        end
+      end
+      centers_checked = '{0, 0};
+      centers_near = '{0, 0};
+      truth_misses.delete();
+      misses.delete();
+      wrapped_count = 0;
+      short_wrapped_count = 0;
+    endtask
+
+    // Mode-register table and the tables of the four one-dimensional kinds
+    task program_train_tables();
+      int unsigned free_index[$];
+      int unsigned entry;
+      for (int i = 24; i < 32; i++) if (i != setup.exit_index) free_index.push_back(i);
+      wl_enter_index = free_index[0];
+      wl_exit_index = free_index[1];
+      gate_enter_index = free_index[2];
+      gate_exit_index = free_index[3];
+      vref_index = free_index[4];
+      program_tables(DLY_RD_DQ);
+      apb.write(mr_addr(wl_enter_index), {16'h0, 8'h02, wl_address});
+      apb.write(mr_addr(wl_exit_index), {16'h0, 8'h00, wl_address});
+      apb.write(mr_addr(gate_enter_index), {16'h0, 8'h01, gate_address});
+      apb.write(mr_addr(gate_exit_index), {16'h0, 8'h00, gate_address});
+      apb.write(mr_addr(vref_index), {16'h0, 8'h00, vref_address});
+
+      entry = 0;
+      write_step(KIND_WR_LEVEL, entry++, step_mrw(wl_enter_index, setup.tmrd));
+      write_step(KIND_WR_LEVEL, entry++, step_sweep(DLY_WR_DQS, 1'b0, 1'b0, setup.hyst,
+                                                    setup.threshold, setup.bursts,
+                                                    setup.burst_gap, setup.settle,
+                                                    setup.pattern));
+      write_step(KIND_WR_LEVEL, entry++, step_epilogue());
+      write_step(KIND_WR_LEVEL, entry++, step_mrw(wl_exit_index, setup.tmrd));
+      write_step(KIND_WR_LEVEL, entry++, step_end());
+
+      entry = 0;
+      write_step(KIND_RD_GATE, entry++, step_mrw(gate_enter_index, setup.tmrd));
+      write_step(KIND_RD_GATE, entry++, step_cmd(CMD_ACT, 1'b0, setup.bank, setup.row,
+                                                 setup.trcd));
+      write_step(KIND_RD_GATE, entry++, step_sweep(DLY_GATE_COARSE, 1'b0, 1'b0, setup.hyst,
+                                                   setup.threshold, setup.bursts,
+                                                   setup.burst_gap, setup.settle,
+                                                   setup.pattern));
+      write_step(KIND_RD_GATE, entry++, step_sweep(DLY_GATE_FINE, 1'b0, 1'b0, setup.hyst,
+                                                   setup.threshold, setup.bursts,
+                                                   setup.burst_gap, setup.settle,
+                                                   setup.pattern));
+      write_step(KIND_RD_GATE, entry++, step_epilogue());
+      write_step(KIND_RD_GATE, entry++, step_cmd(CMD_PRE, 1'b1, 0, 0, setup.trp));
+      write_step(KIND_RD_GATE, entry++, step_mrw(gate_exit_index, setup.tmrd));
+      write_step(KIND_RD_GATE, entry++, step_end());
+
+      entry = 0;
+      write_step(KIND_WR_CENTER, entry++, step_cmd(CMD_ACT, 1'b0, setup.bank, setup.row,
+                                                   setup.trcd));
+      write_step(KIND_WR_CENTER, entry++, step_sweep(DLY_WR_DQ, 1'b0, 1'b1, setup.hyst,
+                                                     setup.threshold, setup.bursts,
+                                                     setup.burst_gap, setup.settle,
+                                                     setup.pattern));
+      write_step(KIND_WR_CENTER, entry++, step_epilogue());
+      write_step(KIND_WR_CENTER, entry++, step_cmd(CMD_PRE, 1'b1, 0, 0, setup.trp));
+      write_step(KIND_WR_CENTER, entry++, step_end());
+    endtask
+
+    task enable_pages(logic [MaxSubch-1:0] pages, logic [31:0] ctrl);
+      for (int s = 0; s < num_subch; s++) begin
+        apb.write(page_addr(s, PageSliceMax), 32'd1024);
+        apb.write(page_addr(s, PageDataTimeout), 32'd128);
+        apb.write(page_addr(s, PageIrqEnable), 32'h7);
+        apb.write(page_addr(s, PageCtrl), pages[s] ? ctrl : 32'h0);
+      end
+      apb.write(GlbCtrl, 32'h1);
+      wait_clean(pages, 60000);
+    endtask
+
+    task submit_kinds(int unsigned subch, logic [NumKinds-1:0] kinds,
+                      logic [MaxRanks-1:0] ranks);
+      apb.write(page_addr(subch, PageJobInitial), {20'h0, ranks, 1'b0, kinds});
+    endtask
+
+    function logic [MaxRanks-1:0] all_ranks();
+      return MaxRanks'((1 << num_ranks) - 1);
+    endfunction
+
+    // Write eyes like the read ones: centers skewed per bit by up to 1 UI from a base of
+    // each rank, widths 0.3 to 0.6 UI, against write DQ plus write DQS
+    function void set_write_eye(int unsigned subch, int unsigned rank, int unsigned dq,
+                                int center, int half, bit jitter);
+      plants[subch].wr_eye_center[rank][dq] = ((center % int'(num_codes)) + int'(num_codes)) %
+                                              int'(num_codes);
+      plants[subch].wr_eye_half[rank][dq] = half;
+      plants[subch].wr_eye_jitter[rank][dq] = jitter;
+    endfunction
+
+    function void make_write_eyes(int unsigned subch, bit wrapped);
+      for (int r = 0; r < num_ranks; r++) begin
+        int base;
+        int dqs;
+        base = int'(urange(max_half() + 2, num_codes - 3 - max_half() - ui_codes));
+        for (int d = 0; d < num_bits; d++) begin
+          int half;
+          int part;
+          dqs = plants[subch].phy_code(r, d / BitsPerNibble, 0, DLY_WR_DQS);
+          half = int'(urange(min_half(), max_half()));
+          part = int'(urange(1, setup.hyst - 1));
+          if (!wrapped)
+            set_write_eye(subch, r, d, dqs + base + int'(urange(0, ui_codes)), half, 1'b1);
+          else
+            case ((d + r) % 3)
+              0: set_write_eye(subch, r, d, dqs + int'(urange(0, ui_codes)) - int'(ui_codes / 2),
+                               half, 1'b1);
+              1: set_write_eye(subch, r, d, dqs + part - 1 - half, half, 1'b0);
+              default: set_write_eye(subch, r, d, dqs + int'(num_codes) - part + half, half, 1'b0);
+            endcase
+        end
+      end
+    endfunction
+
+    // True center of a DQ in code terms, from the plant's eye and the DQS code it rides on
+    function int true_dq_center(dly_field_e field, int unsigned subch, int unsigned rank,
+                                int unsigned dq);
+      int nibble;
+      nibble = dq / BitsPerNibble;
+      if (field == DLY_WR_DQ)
+        return ((plants[subch].wr_eye_center[rank][dq] -
+                 plants[subch].phy_code(rank, nibble, 0, DLY_WR_DQS)) % int'(num_codes) +
+                int'(num_codes)) % int'(num_codes);
+      return ((plants[subch].eye_center[rank][dq] + plants[subch].drift(nibble) -
+               plants[subch].phy_code(rank, nibble, 0, DLY_RD_DQS)) % int'(num_codes) +
+              int'(num_codes)) % int'(num_codes);
+    endfunction
+
+    function void truth_miss(string what);
+      truth_misses.push_back(what);
+    endfunction
+
+    // Committed DQ codes of one rank against the model, the shadow, the PHY and the truth.
+    // Kept bits must hold their earlier commit.
+    task check_dq(dly_field_e field, int unsigned subch, int unsigned rank,
+                  logic [MaxBits-1:0] kept, int unsigned old_codes[MaxBits],
+                  int unsigned tolerance = 1);
+      int unsigned field_index;
+      int unsigned slot_base;
+      string name;
+      field_index = (field == DLY_WR_DQ) ? 1 : 0;
+      slot_base = (field == DLY_WR_DQ) ? SlotWrDq : SlotRdDq;
+      name = (field == DLY_WR_DQ) ? "write" : "read";
+      for (int d = 0; d < num_bits; d++) begin
+        logic [31:0] data;
+        eye_t eye;
+        string issue;
+        int expected;
+        int phy;
+        int truth;
+        int unsigned nibble;
+        int unsigned bit_index;
+        nibble = d / BitsPerNibble;
+        bit_index = d % BitsPerNibble;
+        apb.read(shadow_addr(subch, rank, nibble, slot_base + bit_index), data);
+        phy = plants[subch].phy_code(rank, nibble, bit_index, field);
+        if (kept[d]) begin
+          expected = int'(old_codes[d]);
+        end else begin
+          eye = train.predict_dq(field, subch, rank, d, issue);
+          if (issue != "" || eye.empty) begin
+            misses.push_back($sformatf("%s subch %0d rank %0d dq %0d: no model center, %s passes %s",
+                                       name, subch, rank, d, issue,
+                                       train.dq_string(field, subch, rank, d)));
+            continue;
+          end
+          expected = eye.center;
+          if (eye.start + eye.width > int'(num_codes)) begin
+            int above;
+            above = int'(num_codes) - eye.start;
+            wrapped_count++;
+            if (above < int'(setup.hyst) || eye.width - above < int'(setup.hyst))
+              short_wrapped_count++;
+          end
+        end
+        if (data[7:0] != 8'(expected) || !data[8] || phy != expected)
+          misses.push_back($sformatf("%s subch %0d rank %0d dq %0d: shadow 0x%03h, PHY %0d, expected %0d (%s) passes %s",
+                                     name, subch, rank, d, data[8:0], phy, expected,
+                                     kept[d] ? "kept" : "model",
+                                     train.dq_string(field, subch, rank, d)));
+        if (!kept[d]) begin
+          truth = true_dq_center(field, subch, rank, d);
+          centers_checked[field_index]++;
+          if (circ_dist(int'(data[7:0]), truth, num_codes) <= 1) centers_near[field_index]++;
+          if (circ_dist(int'(data[7:0]), truth, num_codes) > int'(tolerance))
+            truth_miss($sformatf("%s subch %0d rank %0d dq %0d: center %0d, true center %0d",
+                                 name, subch, rank, d, data[7:0], truth));
+        end
+      end
+    endtask
+
+    function void clear_accuracy();
+      centers_checked = '{0, 0};
+      centers_near = '{0, 0};
+      truth_misses.delete();
+    endfunction
+
+    // The accuracy figure in one parseable line per field, and the truth misses as a list
+    function void report_accuracy(string what, bit enforce);
+      for (int f = 0; f < 2; f++) begin
+        real percent;
+        string field_name;
+        if (centers_checked[f] == 0) continue;
+        field_name = (f == 1) ? "write" : "read";
+        percent = 100.0 * real'(centers_near[f]) / real'(centers_checked[f]);
+        $display("ACCURACY test=%s field=%s centers=%0d within_one_step=%0d percent=%0.2f target=%0d",
+                 what, field_name, centers_checked[f], centers_near[f], percent,
+                 AccuracyPercent);
+        if (enforce && centers_near[f] * 100 < centers_checked[f] * AccuracyPercent)
+          misses.push_back($sformatf("%s centers: %0d of %0d within one step, target %0d%%",
+                                     (f == 1) ? "write" : "read", centers_near[f],
+                                     centers_checked[f], AccuracyPercent));
+      end
+      if (truth_misses.size() != 0) begin
+        $display("%0d centers more than one step from the true center:", truth_misses.size());
+        foreach (truth_misses[i]) $display("  MISS %s", truth_misses[i]);
+      end
+    endfunction
+
+    // Every subchannel other than the listed ones kept its pages quiet
+    task check_others(logic [MaxSubch-1:0] busy_pages, int unsigned jobs);
+      for (int s = 0; s < num_subch; s++)
+        check_untouched(s, busy_pages[s] ? jobs : 0);
+      if (train.stray != 0)
+        tb_fail($sformatf("%0d returned bursts or samples with no command outstanding",
+                          train.stray));
+    endtask
+
+    task read_codes(int unsigned subch, int unsigned slot_base, int unsigned count,
+                    output int unsigned codes[MaxRanks][MaxBits]);
+      logic [31:0] data;
+      for (int r = 0; r < num_ranks; r++)
+        for (int n = 0; n < num_nibbles; n++)
+          for (int b = 0; b < count; b++) begin
+            apb.read(shadow_addr(subch, r, n, slot_base + b), data);
+            codes[r][n * BitsPerNibble + b] = data[7:0];
+          end
+    endtask
+
+    // Committed write DQS of one rank against the leveling model. Dead nibbles keep their
+    // earlier code.
+    task check_wl(int unsigned subch, int unsigned rank, logic [MaxNibbles-1:0] dead,
+                  int unsigned old_codes[MaxNibbles]);
+      for (int n = 0; n < num_nibbles; n++) begin
+        logic [31:0] data;
+        eye_t eye;
+        string issue;
+        int expected;
+        int phy;
+        apb.read(shadow_addr(subch, rank, n, SlotWrDqs), data);
+        phy = plants[subch].phy_code(rank, n, 0, DLY_WR_DQS);
+        if (dead[n]) begin
+          expected = int'(old_codes[n]);
+        end else begin
+          eye = train.predict_wl(subch, rank, n, issue);
+          if (issue != "" || eye.empty) begin
+            misses.push_back($sformatf("leveling subch %0d rank %0d nibble %0d: no model edge, %s feedback %s",
+                                       subch, rank, n, issue, train.wl_string(subch, rank, n)));
+            continue;
+          end
+          expected = eye.start;
+          if (circ_dist(expected, plants[subch].wl_edge[rank][n], num_codes) > 1)
+            misses.push_back($sformatf("leveling subch %0d rank %0d nibble %0d: edge %0d, true edge %0d",
+                                       subch, rank, n, expected,
+                                       plants[subch].wl_edge[rank][n]));
+        end
+        if (data[7:0] != 8'(expected) || !data[8] || phy != expected)
+          misses.push_back($sformatf("leveling subch %0d rank %0d nibble %0d: shadow 0x%03h, PHY %0d, expected %0d (%s) feedback %s",
+                                     subch, rank, n, data[8:0], phy, expected,
+                                     dead[n] ? "kept" : "model", train.wl_string(subch, rank, n)));
+      end
+    endtask
+
+    task read_nibble_codes(int unsigned subch, int unsigned slot,
+                           output int unsigned codes[MaxRanks][MaxNibbles]);
+      logic [31:0] data;
+      for (int r = 0; r < num_ranks; r++)
+        for (int n = 0; n < num_nibbles; n++) begin
+          apb.read(shadow_addr(subch, r, n, slot), data);
+          codes[r][n] = data[7:0];
+        end
+    endtask
+
+    task wait_fence(int unsigned subch, int unsigned limit);
+      longint start;
+      longint latency;
+      start = now;
+      while (!vif.fenced[subch]) begin
+        tick();
+        if (now - start > limit) tb_fail($sformatf("no fence within %0d cycles of the job", limit));
+      end
+      latency = fences.latency(subch);
+      $display("fenced %0d cycles after the acknowledge fell, %0d cycles after the submit",
+               latency, now - start);
+      if (latency < 1 || latency > 1 + FenceFlagLatency)
+        tb_fail($sformatf("fence flag %0d cycles after the acknowledge fell, expected 1 to %0d",
+                          latency, 1 + FenceFlagLatency));
+    endtask
+
+    // Page of a subchannel that failed one job after completing jobs_done
+    task check_failed_page(int unsigned subch, err_cause_e cause, train_kind_e kind,
+                           int unsigned nibble, int unsigned bit_index,
+                           int unsigned jobs_done);
+      logic [31:0] data;
+      check_fence(subch, cause);
+      read_field(subch, PageError, data);
+      if (data[17:0] != 18'(1 << cause))
+        tb_fail($sformatf("ERROR 0x%05h, expected only cause %s", data[17:0], cause.name()));
+      read_field(subch, PageErrorInfo, data);
+      if (data[17:0] != expected_error_info(cause, kind, 0, nibble, bit_index))
+        tb_fail($sformatf("ERROR_INFO 0x%05h, expected 0x%05h", data[17:0],
+                          expected_error_info(cause, kind, 0, nibble, bit_index)));
+      read_field(subch, PageJobCount, data);
+      if (data[15:0] != 16'(jobs_done))
+        tb_fail($sformatf("job count %0d, %0d jobs completed and one failed", data[15:0],
+                          jobs_done));
+      read_field(subch, PageStatus, data);
+      if (data[StBusy] || data[StDirty])
+        tb_fail($sformatf("status 0x%08h after restore and epilogue in the window", data));
+      for (int b = 0; b < 32; b++)
+        if (plants[subch].bank_open[0][b]) tb_fail($sformatf("bank %0d of rank 0 left open", b));
+      if (plants[subch].in_wl(0)) tb_fail("rank 0 left in write-leveling mode");
+    endtask
+
+    // Write centering on one subchannel, every rank
+    task test_wr_center(bit wrapped);
+      int unsigned victim;
+      int unsigned none[MaxBits];
+      monitor.cycle_budget = 1500000;
+      train_start();
+      set_backpressure(urange(70, 95), urange(70, 95));
+      victim = pick_victim();
+      focus = victim;
+      make_write_eyes(victim, wrapped);
+      program_train_tables();
+      enable_pages(MaxSubch'(1 << victim), 32'h1);
+      train.clear();
+      submit_kinds(victim, NumKinds'(1 << KIND_WR_CENTER), all_ranks());
+      wait_jobs(MaxSubch'(1 << victim), 1, 800000);
+      ticks(200);
+      $display("write centering of subch %0d done at cycle %0d", victim, now);
+      foreach (none[d]) none[d] = 0;
+      for (int r = 0; r < num_ranks; r++) check_dq(DLY_WR_DQ, victim, r, '0, none);
+      $display("%0d write eyes wrapped past code zero, %0d of them by fewer than H codes on one side",
+               wrapped_count, short_wrapped_count);
+      if (wrapped && short_wrapped_count == 0)
+        misses.push_back("no measured write eye wrapped by fewer than H codes on one side");
+      check_others(MaxSubch'(1 << victim), 1);
+      report_accuracy(wrapped ? "wr_center_wrap" : "wr_center", 1'b1);
+      report_misses(wrapped ? "wrapped write centering" : "write centering");
+    endtask
+
+    // Read and write centering on every subchannel and rank at once
+    task test_accuracy();
+      logic [MaxSubch-1:0] pages;
+      logic [MaxRanks-1:0] ranks;
+      int unsigned none[MaxBits];
+      monitor.cycle_budget = 4000000;
+      train_start();
+      set_backpressure(urange(80, 95), urange(80, 95));
+      focus = 0;
+      pages = MaxSubch'((1 << num_subch) - 1);
+      for (int s = 0; s < num_subch; s++) begin
+        make_plain_eyes(s);
+        make_write_eyes(s, 1'b0);
+      end
+      program_train_tables();
+      enable_pages(pages, 32'h1);
+      // the first and the last rank, which are both ranks of the default build, so that
+      // the maximum build stays near a minute
+      ranks = MaxRanks'(1 | (1 << (num_ranks - 1)));
+      train.clear();
+      for (int s = 0; s < num_subch; s++)
+        submit_kinds(s, NumKinds'((1 << KIND_RD_CENTER) | (1 << KIND_WR_CENTER)), ranks);
+      wait_jobs(pages, 1, 3500000);
+      ticks(200);
+      $display("read and write centering of %0d subchannels done at cycle %0d", num_subch, now);
+      foreach (none[d]) none[d] = 0;
+      for (int s = 0; s < num_subch; s++)
+        for (int r = 0; r < num_ranks; r++) begin
+          if (!ranks[r]) continue;
+          check_dq(DLY_RD_DQ, s, r, '0, none);
+          check_dq(DLY_WR_DQ, s, r, '0, none);
+        end
+      check_others(pages, 1);
+      report_accuracy("train_accuracy", 1'b1);
+      report_misses("training accuracy");
+    endtask
+
+    // One write DQ with no passing region while its nibble passes, beside a healthy job
+    task test_empty_bit_wr();
+      int unsigned victim;
+      int unsigned bystander;
+      int unsigned bad_nibble;
+      int unsigned bad_bit;
+      int unsigned shift;
+      int unsigned none[MaxBits];
+      int unsigned old_codes[MaxRanks][MaxBits];
+      logic [MaxBits-1:0] kept;
+      logic [MaxSubch-1:0] pages;
+      monitor.cycle_budget = 2000000;
+      train_start();
+      set_backpressure(urange(70, 95), urange(70, 95));
+      victim = pick_victim();
+      bystander = (victim + 1) % num_subch;
+      focus = victim;
+      pages = MaxSubch'((1 << num_subch) - 1);
+      for (int s = 0; s < num_subch; s++) make_write_eyes(s, 1'b0);
+      program_train_tables();
+      enable_pages(pages, 32'h1);
+
+      // a first job commits every write DQ of every rank
+      train.clear();
+      submit_kinds(victim, NumKinds'(1 << KIND_WR_CENTER), all_ranks());
+      wait_jobs(MaxSubch'(1 << victim), 1, 800000);
+      foreach (none[d]) none[d] = 0;
+      for (int r = 0; r < num_ranks; r++) check_dq(DLY_WR_DQ, victim, r, '0, none);
+      report_misses("first write-centering job");
+      read_codes(victim, SlotWrDq, BitsPerNibble, old_codes);
+      apb.write(page_addr(victim, PageIrqStatus), 32'h7);
+
+      // rank 0 loses one bit's write eye, every other write eye moves a few codes
+      bad_nibble = urange(0, num_nibbles - 1);
+      bad_bit = urange(0, BitsPerNibble - 1);
+      shift = urange(2, 4);
+      for (int r = 0; r < num_ranks; r++)
+        for (int d = 0; d < num_bits; d++)
+          plants[victim].wr_eye_center[r][d] = (plants[victim].wr_eye_center[r][d] + shift) %
+                                               num_codes;
+      set_write_eye(victim, 0, bad_nibble * BitsPerNibble + bad_bit, 0, -1, 1'b0);
+      kept = '0;
+      kept[bad_nibble * BitsPerNibble + bad_bit] = 1'b1;
+      $display("victim subch %0d rank 0 nibble %0d bit %0d has no write eye, eyes moved by %0d, bystander subch %0d",
+               victim, bad_nibble, bad_bit, shift, bystander);
+
+      train.clear();
+      fences.predict(victim, ERR_EMPTY_EYE, REF_MSTR_ACK_FALL, 0);
+      submit_kinds(victim, NumKinds'(1 << KIND_WR_CENTER), all_ranks());
+      if (bystander != victim)
+        submit_kinds(bystander, NumKinds'(1 << KIND_WR_CENTER), all_ranks());
+      wait_fence(victim, 800000);
+      if (bystander != victim) wait_jobs(MaxSubch'(1 << bystander), 1, 800000);
+      ticks(2000);
+
+      check_failed_page(victim, ERR_EMPTY_EYE, KIND_WR_CENTER, bad_nibble, bad_bit, 1);
+      check_dq(DLY_WR_DQ, victim, 0, kept, old_codes[0]);
+      for (int r = 1; r < num_ranks; r++) check_dq(DLY_WR_DQ, victim, r, '1, old_codes[r]);
+      if (bystander != victim) begin
+        for (int r = 0; r < num_ranks; r++) check_dq(DLY_WR_DQ, bystander, r, '0, none);
+        check_untouched(bystander, 1);
+      end
+      for (int s = 0; s < num_subch; s++)
+        if (s != victim && s != bystander) check_untouched(s, 0);
+      report_accuracy("empty_bit_wr", 1'b1);
+      report_misses("empty write eye");
+    endtask
+
+    // Leveling edges anywhere on the circle, write eyes riding on their nibble's edge
+    function void make_wl_plant(int unsigned subch);
+      for (int r = 0; r < num_ranks; r++) begin
+        int base;
+        base = int'(urange(max_half() + 2, num_codes - 3 - max_half() - ui_codes));
+        for (int n = 0; n < num_nibbles; n++) begin
+          plants[subch].wl_edge[r][n] = int'(urange(0, num_codes - 1));
+          for (int b = 0; b < BitsPerNibble; b++)
+            set_write_eye(subch, r, n * BitsPerNibble + b,
+                          plants[subch].wl_edge[r][n] + base + int'(urange(0, ui_codes)),
+                          int'(urange(min_half(), max_half())), 1'b1);
+        end
+      end
+    endfunction
+
+    // Write leveling, then a second leveling after every edge moved: each write DQ of a
+    // nibble moves with its write DQS, in the window of the DQS commit and after it (S1)
+    task test_wr_level();
+      int unsigned victim;
+      int unsigned none[MaxBits];
+      int unsigned old_dqs[MaxRanks][MaxNibbles];
+      int unsigned new_dqs[MaxRanks][MaxNibbles];
+      int unsigned old_dq[MaxRanks][MaxBits];
+      int unsigned new_dq[MaxRanks][MaxBits];
+      int unsigned no_nibbles[MaxNibbles];
+      longint last_dqs_cycle;
+      int unsigned moved_pairs;
+      monitor.cycle_budget = 2500000;
+      train_start();
+      set_backpressure(urange(70, 95), urange(70, 95));
+      victim = pick_victim();
+      focus = victim;
+      make_wl_plant(victim);
+      program_train_tables();
+      enable_pages(MaxSubch'(1 << victim), 32'h1);
+      foreach (none[d]) none[d] = 0;
+      foreach (no_nibbles[n]) no_nibbles[n] = 0;
+
+      // leveling then write centering, nothing committed before
+      train.clear();
+      train_writes.delete();
+      train_watch_on = 1'b1;
+      submit_kinds(victim, NumKinds'((1 << KIND_WR_LEVEL) | (1 << KIND_WR_CENTER)), all_ranks());
+      wait_jobs(MaxSubch'(1 << victim), 1, 1000000);
+      ticks(200);
+      train_watch_on = 1'b0;
+      for (int r = 0; r < num_ranks; r++) begin
+        check_wl(victim, r, '0, no_nibbles);
+        check_dq(DLY_WR_DQ, victim, r, '0, none);
+      end
+      last_dqs_cycle = -1;
+      foreach (train_writes[i])
+        if (train_writes[i].field == DLY_WR_DQS) last_dqs_cycle = train_writes[i].cycle;
+      foreach (train_writes[i])
+        if (train_writes[i].field == DLY_WR_DQ && train_writes[i].cycle < last_dqs_cycle)
+          misses.push_back($sformatf("cycle %0d: write DQ written during the first leveling, before any write DQ commit",
+                                     train_writes[i].cycle));
+      report_misses("leveling and write centering");
+      $display("first job: leveling and write centering of %0d ranks checked", num_ranks);
+
+      // every edge moves by 1 to 5 codes, and the write eyes with it
+      read_nibble_codes(victim, SlotWrDqs, old_dqs);
+      read_codes(victim, SlotWrDq, BitsPerNibble, old_dq);
+      for (int r = 0; r < num_ranks; r++)
+        for (int n = 0; n < num_nibbles; n++) begin
+          int delta;
+          delta = int'(urange(1, 5)) * (urange(0, 1) ? 1 : -1);
+          plants[victim].wl_edge[r][n] = (plants[victim].wl_edge[r][n] + delta +
+                                          int'(num_codes)) % int'(num_codes);
+          for (int b = 0; b < BitsPerNibble; b++)
+            plants[victim].wr_eye_center[r][n * BitsPerNibble + b] =
+                (plants[victim].wr_eye_center[r][n * BitsPerNibble + b] + delta +
+                 int'(num_codes)) % int'(num_codes);
+        end
+      train.clear();
+      train_writes.delete();
+      train_watch_on = 1'b1;
+      submit_kinds(victim, NumKinds'(1 << KIND_WR_LEVEL), all_ranks());
+      wait_jobs(MaxSubch'(1 << victim), 2, 1000000);
+      ticks(200);
+      train_watch_on = 1'b0;
+      for (int r = 0; r < num_ranks; r++) check_wl(victim, r, '0, no_nibbles);
+      read_nibble_codes(victim, SlotWrDqs, new_dqs);
+      read_codes(victim, SlotWrDq, BitsPerNibble, new_dq);
+
+      // S1: the pair moves together, in the window of the DQS commit
+      moved_pairs = 0;
+      for (int r = 0; r < num_ranks; r++)
+        for (int n = 0; n < num_nibbles; n++) begin
+          int move;
+          longint dqs_cycle;
+          longint dqs_window;
+          bit dq_seen[BitsPerNibble];
+          move = circ_diff(int'(new_dqs[r][n]), int'(old_dqs[r][n]), num_codes);
+          if (move != 0) moved_pairs++;
+          dqs_cycle = -1;
+          dqs_window = -1;
+          foreach (train_writes[i])
+            if (train_writes[i].field == DLY_WR_DQS && train_writes[i].rank == r &&
+                train_writes[i].nibble == n) begin
+              dqs_cycle = train_writes[i].cycle;
+              dqs_window = train_writes[i].window;
+            end
+          foreach (dq_seen[b]) dq_seen[b] = 1'b0;
+          foreach (train_writes[i])
+            if (train_writes[i].field == DLY_WR_DQ && train_writes[i].rank == r &&
+                train_writes[i].nibble == n) begin
+              dq_seen[train_writes[i].bit_sel] = 1'b1;
+              if (train_writes[i].window != dqs_window || train_writes[i].cycle < dqs_cycle)
+                misses.push_back($sformatf("rank %0d nibble %0d: write DQ bit %0d written at cycle %0d in window %0d, write DQS committed at cycle %0d in window %0d",
+                                           r, n, train_writes[i].bit_sel, train_writes[i].cycle,
+                                           train_writes[i].window, dqs_cycle, dqs_window));
+            end
+          for (int b = 0; b < BitsPerNibble; b++) begin
+            int d;
+            int expected;
+            d = n * BitsPerNibble + b;
+            expected = (int'(old_dq[r][d]) + move + int'(num_codes)) % int'(num_codes);
+            if (move != 0 && !dq_seen[b])
+              misses.push_back($sformatf("rank %0d nibble %0d: write DQS moved by %0d, write DQ bit %0d never written",
+                                         r, n, move, b));
+            if (int'(new_dq[r][d]) != expected ||
+                plants[victim].phy_code(r, n, b, DLY_WR_DQ) != expected)
+              misses.push_back($sformatf("rank %0d dq %0d: write DQ shadow %0d, PHY %0d, expected %0d (%0d moved by %0d)",
+                                         r, d, new_dq[r][d],
+                                         plants[victim].phy_code(r, n, b, DLY_WR_DQ), expected,
+                                         old_dq[r][d], move));
+          end
+        end
+      $display("second leveling: %0d of %0d write DQS codes moved, their write DQ moved with them",
+               moved_pairs, num_ranks * num_nibbles);
+      if (moved_pairs == 0) misses.push_back("no write DQS moved in the second leveling");
+      check_others(MaxSubch'(1 << victim), 2);
+      report_misses("write leveling");
+    endtask
+
+    // A nibble with no leveling feedback edge fences as a dead lane
+    task test_wr_level_dead();
+      int unsigned victim;
+      int unsigned bad_nibble;
+      int unsigned old_dqs[MaxRanks][MaxNibbles];
+      int unsigned no_nibbles[MaxNibbles];
+      logic [MaxNibbles-1:0] dead;
+      monitor.cycle_budget = 1500000;
+      train_start();
+      set_backpressure(urange(70, 95), urange(70, 95));
+      victim = pick_victim();
+      focus = victim;
+      make_wl_plant(victim);
+      program_train_tables();
+      enable_pages(MaxSubch'((1 << num_subch) - 1), 32'h1);
+      foreach (no_nibbles[n]) no_nibbles[n] = 0;
+
+      train.clear();
+      submit_kinds(victim, NumKinds'(1 << KIND_WR_LEVEL), all_ranks());
+      wait_jobs(MaxSubch'(1 << victim), 1, 800000);
+      for (int r = 0; r < num_ranks; r++) check_wl(victim, r, '0, no_nibbles);
+      report_misses("first leveling");
+      read_nibble_codes(victim, SlotWrDqs, old_dqs);
+      apb.write(page_addr(victim, PageIrqStatus), 32'h7);
+
+      bad_nibble = urange(0, num_nibbles - 1);
+      plants[victim].wl_dead[0][bad_nibble] = 1'b1;
+      for (int r = 0; r < num_ranks; r++)
+        for (int n = 0; n < num_nibbles; n++)
+          plants[victim].wl_edge[r][n] = (plants[victim].wl_edge[r][n] + 3) % num_codes;
+      dead = '0;
+      dead[bad_nibble] = 1'b1;
+      $display("victim subch %0d rank 0 nibble %0d gives no leveling feedback", victim,
+               bad_nibble);
+
+      train.clear();
+      fences.predict(victim, ERR_DEAD_LANE, REF_MSTR_ACK_FALL, 0);
+      submit_kinds(victim, NumKinds'(1 << KIND_WR_LEVEL), all_ranks());
+      wait_fence(victim, 800000);
+      ticks(2000);
+      check_failed_page(victim, ERR_DEAD_LANE, KIND_WR_LEVEL, bad_nibble, 0, 1);
+      check_wl(victim, 0, dead, old_dqs[0]);
+      for (int r = 1; r < num_ranks; r++) check_wl(victim, r, '1, old_dqs[r]);
+      for (int s = 0; s < num_subch; s++) if (s != victim) check_untouched(s, 0);
+      report_misses("dead nibble in write leveling");
+    endtask
+
+    // S3: read DQS drifts and tracking follows it while a multi-slice read DQ sweep runs.
+    // The DQ sweep is measured relative to DQS, so it must carry no tracking offset.
+    task test_s3_dq_drift();
+      int unsigned victim;
+      int unsigned none[MaxBits];
+      int dqs_start[MaxNibbles];
+      int largest_move;
+      int unsigned tolerance;
+      logic [31:0] data;
+      monitor.cycle_budget = 3000000;
+      train_start();
+      set_backpressure(90, 90);
+      victim = pick_victim();
+      focus = victim;
+
+      // nibble eyes around a shared center, bits skewed by a few codes
+      for (int n = 0; n < num_nibbles; n++) begin
+        int center;
+        center = int'(urange(0, num_codes - 1));
+        for (int r = 0; r < num_ranks; r++)
+          for (int b = 0; b < BitsPerNibble; b++)
+            set_eye(victim, r, n * BitsPerNibble + b, center + int'(urange(0, 6)) - 3,
+                    int'(ui_codes / 4), 1'b1);
+      end
+      program_train_tables();
+      program_tables(DLY_RD_DQS);
+      enable_pages(MaxSubch'(1 << victim), 32'h1);
+
+      // read DQS committed first, so that tracking may move it
+      submit_kinds(victim, NumKinds'(1 << KIND_RD_CENTER), all_ranks());
+      wait_jobs(MaxSubch'(1 << victim), 1, 400000);
+
+      // drift one step every DriftPeriod cycles, the phase detector aimed at the commit
+      for (int n = 0; n < num_nibbles; n++) begin
+        apb.read(shadow_addr(victim, 0, n, SlotRdDqs), data);
+        if (!data[8]) tb_fail($sformatf("read DQS of nibble %0d not committed", n));
+        plants[victim].pd_target[n] = data[7:0];
+        plants[victim].drift_sign[n] = urange(0, 1) ? 1 : -1;
+        plants[victim].drift_offset[n] = urange(0, S3DriftPeriod - 1);
+      end
+      plants[victim].drift_period = S3DriftPeriod;
+      plants[victim].drift_origin = plants[victim].cycle;
+      plants[victim].pd_model = 1'b1;
+      program_tables(DLY_RD_DQ);
+      apb.write(page_addr(victim, PageTrackGain), {16'h0, 8'd0, 8'd16});
+      apb.write(page_addr(victim, PageTrackCtrl), {16'(TrackInterval), 8'h00, 4'd1, 4'd0});
+      apb.write(page_addr(victim, PageBudget), S3Budget);
+      apb.write(page_addr(victim, PageCtrl), 32'h3);
+      ticks(4 * S3DriftPeriod);
+
+      for (int n = 0; n < num_nibbles; n++) begin
+        dqs_start[n] = plants[victim].phy_code(0, n, 0, DLY_RD_DQS);
+        error_low[n] = plants[victim].dqs_error(n);
+        error_high[n] = error_low[n];
+      end
+      train.clear();
+      error_watch_on = 1'b1;
+      submit_kinds(victim, NumKinds'(1 << KIND_RD_CENTER), all_ranks());
+      wait_jobs(MaxSubch'(1 << victim), 2, 2000000);
+      error_watch_on = 1'b0;
+      tolerance = 1;
+      for (int n = 0; n < num_nibbles; n++)
+        if (1 + error_high[n] - error_low[n] > tolerance)
+          tolerance = 1 + error_high[n] - error_low[n];
+      largest_move = 0;
+      for (int n = 0; n < num_nibbles; n++) begin
+        int move;
+        move = circ_dist(plants[victim].phy_code(0, n, 0, DLY_RD_DQS), dqs_start[n], num_codes);
+        if (move > largest_move) largest_move = move;
+      end
+      $display("read DQ sweep done at cycle %0d in %0d windows, read DQS tracked by up to %0d steps meanwhile, worst DQS error now %0d",
+               now, mstr_rise_count[victim], largest_move, worst_dqs_error(victim));
+      if (largest_move < 3)
+        tb_fail($sformatf("read DQS moved only %0d steps during the sweep, too few to show an offset",
+                          largest_move));
+
+      // The truth follows the live DQS, so a center measured while tracking was k steps
+      // behind lies k steps off the truth at the end. The band is one step plus the spread
+      // of the tracking error during the job, and the model check stays exact.
+      $display("read DQS tracking error spread during the job %0d steps, truth band %0d steps",
+               tolerance - 1, tolerance);
+      foreach (none[d]) none[d] = 0;
+      for (int r = 0; r < num_ranks; r++)
+        check_dq(DLY_RD_DQ, victim, r, '0, none, tolerance);
+      check_untouched(victim, 2);
+      report_accuracy("s3_dq_drift", 1'b0);
+      if (truth_misses.size() != 0)
+        misses.push_back($sformatf("%0d centers outside the truth band", truth_misses.size()));
+      report_misses("read DQ sweep under DQS drift");
+    endtask
+
+    // Gate pairs of one rank against the two-stage model, and against the true edge:
+    // exactly on a clean plant, within one step on a noisy one. Dead nibbles keep their pair.
+    task check_gate(int unsigned subch, int unsigned rank, logic [MaxNibbles-1:0] dead,
+                    int unsigned old_coarse[MaxNibbles], int unsigned old_fine[MaxNibbles],
+                    bit exact);
+      for (int n = 0; n < num_nibbles; n++) begin
+        logic [31:0] coarse_data;
+        logic [31:0] fine_data;
+        int coarse_edge;
+        int coarse;
+        int fine;
+        string issue;
+        longint position;
+        longint truth;
+        apb.read(shadow_addr(subch, rank, n, SlotGateCoarse), coarse_data);
+        apb.read(shadow_addr(subch, rank, n, SlotGateFine), fine_data);
+        if (dead[n]) begin
+          coarse = int'(old_coarse[n]);
+          fine = int'(old_fine[n]);
+        end else if (!train.predict_gate(subch, rank, n, coarse_edge, coarse, fine, issue)) begin
+          misses.push_back($sformatf("gate subch %0d rank %0d nibble %0d: no model pair, %s coarse %s",
+                                     subch, rank, n, (issue == "") ? "no edge," : issue,
+                                     train.gate_string(subch, rank, n, 1'b0, 0, num_codes)));
+          continue;
+        end
+        if (coarse_data[7:0] != 8'(coarse) || fine_data[7:0] != 8'(fine) || !coarse_data[8] ||
+            !fine_data[8] || plants[subch].phy_code(rank, n, 0, DLY_GATE_COARSE) != coarse ||
+            plants[subch].phy_code(rank, n, 0, DLY_GATE_FINE) != fine)
+          misses.push_back($sformatf("gate subch %0d rank %0d nibble %0d: shadow (0x%03h, 0x%03h), PHY (%0d, %0d), expected (%0d, %0d) %s, fine steps %s",
+                                     subch, rank, n, coarse_data[8:0], fine_data[8:0],
+                                     plants[subch].phy_code(rank, n, 0, DLY_GATE_COARSE),
+                                     plants[subch].phy_code(rank, n, 0, DLY_GATE_FINE), coarse,
+                                     fine, dead[n] ? "kept" : "model",
+                                     dead[n] ? "" : train.gate_string(subch, rank, n, 1'b1,
+                                                                      coarse_edge,
+                                                                      num_codes + setup.hyst)));
+        if (dead[n]) continue;
+        position = longint'(coarse) * num_codes + fine;
+        truth = plants[subch].gate_edge[rank][n];
+        if ((exact && position != truth) || position > truth + 1 || position < truth - 1)
+          misses.push_back($sformatf("gate subch %0d rank %0d nibble %0d: pair (%0d, %0d) at %0d, true edge %0d (%0d, %0d)",
+                                     subch, rank, n, coarse, fine, position, truth,
+                                     truth / num_codes, truth % num_codes));
+      end
+    endtask
+
+    task read_gate_codes(int unsigned subch, output int unsigned coarse[MaxRanks][MaxNibbles],
+                         output int unsigned fine[MaxRanks][MaxNibbles]);
+      read_nibble_codes(subch, SlotGateCoarse, coarse);
+      read_nibble_codes(subch, SlotGateFine, fine);
+    endtask
+
+    // A valid edge lies from N/2 + 1 to (N - H) * N + N/2
+    function int gate_edge_pick();
+      int coarse;
+      coarse = int'(urange(1, num_codes - setup.hyst - 2));
+      return coarse * int'(num_codes) + int'(urange(0, num_codes - 1));
+    endfunction
+
+    task gate_job(int unsigned subch, int unsigned jobs_before);
+      int unsigned near;
+      near = 0;
+      for (int r = 0; r < num_ranks; r++)
+        for (int n = 0; n < num_nibbles; n++) begin
+          int offset;
+          offset = circ_diff(plants[subch].gate_edge[r][n], int'(num_codes / 2), num_codes);
+          if (offset <= 0 && offset >= -int'(setup.hyst)) near++;
+        end
+      $display("gate job %0d at cycle %0d: %0d edges at or up to H codes before a coarse sample point",
+               jobs_before + 1, now, near);
+      train.clear();
+      submit_kinds(subch, NumKinds'(1 << KIND_RD_GATE), all_ranks());
+      wait_jobs(MaxSubch'(1 << subch), jobs_before + 1, 800000);
+      ticks(200);
+    endtask
+
+    // A gate trained, then every edge one cycle away: the search finds the new cycle
+    task test_gate_off_cycle();
+      int unsigned victim;
+      int unsigned no_nibbles[MaxNibbles];
+      int unsigned coarse[MaxRanks][MaxNibbles];
+      int unsigned fine[MaxRanks][MaxNibbles];
+      monitor.cycle_budget = 1500000;
+      train_start();
+      set_backpressure(urange(70, 95), urange(70, 95));
+      victim = pick_victim();
+      focus = victim;
+      foreach (no_nibbles[n]) no_nibbles[n] = 0;
+      for (int r = 0; r < num_ranks; r++)
+        for (int n = 0; n < num_nibbles; n++)
+          plants[victim].gate_edge[r][n] = int'(num_codes) + gate_edge_pick();
+      program_train_tables();
+      enable_pages(MaxSubch'(1 << victim), 32'h1);
+      gate_job(victim, 0);
+      for (int r = 0; r < num_ranks; r++) check_gate(victim, r, '0, no_nibbles, no_nibbles, 1'b0);
+      report_misses("first gate job");
+      read_gate_codes(victim, coarse, fine);
+
+      // one cycle later or earlier, inside the valid range
+      for (int r = 0; r < num_ranks; r++)
+        for (int n = 0; n < num_nibbles; n++) begin
+          int position;
+          position = plants[victim].gate_edge[r][n];
+          if (position / int'(num_codes) >= int'(num_codes) - int'(setup.hyst) - 1 ||
+              (position - int'(num_codes) > int'(num_codes / 2) && urange(0, 1) == 1))
+            plants[victim].gate_edge[r][n] = position - int'(num_codes);
+          else
+            plants[victim].gate_edge[r][n] = position + int'(num_codes);
+        end
+      gate_job(victim, 1);
+      for (int r = 0; r < num_ranks; r++) begin
+        check_gate(victim, r, '0, no_nibbles, no_nibbles, 1'b0);
+        for (int n = 0; n < num_nibbles; n++) begin
+          logic [31:0] coarse_data;
+          logic [31:0] fine_data;
+          longint moved;
+          apb.read(shadow_addr(victim, r, n, SlotGateCoarse), coarse_data);
+          apb.read(shadow_addr(victim, r, n, SlotGateFine), fine_data);
+          moved = longint'(coarse_data[7:0]) * num_codes + fine_data[7:0] -
+                  (longint'(coarse[r][n]) * num_codes + fine[r][n]);
+          if (moved < 0) moved = -moved;
+          if (moved < num_codes - 2 || moved > num_codes + 2)
+            misses.push_back($sformatf("gate rank %0d nibble %0d: pair (%0d, %0d) after the edge moved one cycle from (%0d, %0d)",
+                                       r, n, coarse_data[7:0], fine_data[7:0], coarse[r][n],
+                                       fine[r][n]));
+        end
+      end
+      check_others(MaxSubch'(1 << victim), 2);
+      report_misses("gate one cycle off");
+    endtask
+
+    // Clean edges at every offset within H + 2 codes of a coarse sample point and within
+    // two codes of the fine wrap, as many lanes a job as the build has
+    task test_gate_offsets();
+      int unsigned victim;
+      int unsigned no_nibbles[MaxNibbles];
+      int offsets[$];
+      int sample_coarse;
+      int jobs;
+      monitor.cycle_budget = 3000000;
+      train_start();
+      set_backpressure(urange(70, 95), urange(70, 95));
+      victim = pick_victim();
+      focus = victim;
+      foreach (no_nibbles[n]) no_nibbles[n] = 0;
+      plants[victim].gate_noise = 1'b0;
+      sample_coarse = int'(urange(2, num_codes - setup.hyst - 3));
+      for (int o = -int'(setup.hyst) - 2; o <= int'(setup.hyst) + 2; o++)
+        offsets.push_back(sample_coarse * int'(num_codes) + int'(num_codes / 2) + o);
+      for (int o = -2; o <= 2; o++) offsets.push_back(sample_coarse * int'(num_codes) + o);
+      $display("%0d edges around coarse sample point %0d and fine wrap %0d", offsets.size(),
+               sample_coarse * num_codes + num_codes / 2, sample_coarse * num_codes);
+      program_train_tables();
+      enable_pages(MaxSubch'(1 << victim), 32'h1);
+      jobs = 0;
+      while (offsets.size() != 0) begin
+        for (int r = 0; r < num_ranks; r++)
+          for (int n = 0; n < num_nibbles; n++)
+            if (offsets.size() != 0) plants[victim].gate_edge[r][n] = offsets.pop_front();
+            else plants[victim].gate_edge[r][n] = int'(num_codes) + gate_edge_pick();
+        gate_job(victim, jobs);
+        jobs++;
+        for (int r = 0; r < num_ranks; r++)
+          check_gate(victim, r, '0, no_nibbles, no_nibbles, 1'b1);
+      end
+      $display("%0d gate jobs checked", jobs);
+      check_others(MaxSubch'(1 << victim), jobs);
+      report_misses("gate edges around a coarse sample point");
+    endtask
 
     task run(string name);
       case (name)
+        "wr_center", "wr_center_wrap", "train_accuracy", "empty_bit_wr", "wr_level",
+        "wr_level_dead", "s3_dq_drift", "gate_off_cycle", "gate_offsets": begin
+          fork
+            monitor.run();
+            observer();
+            train_watch();
+          join_none
+          case (name)
+            "wr_center": test_wr_center(1'b0);
+            "wr_center_wrap": test_wr_center(1'b1);
+            "train_accuracy": test_accuracy();
+            "empty_bit_wr": test_empty_bit_wr();
+            "wr_level": test_wr_level();
+            "wr_level_dead": test_wr_level_dead();
+            "gate_off_cycle": test_gate_off_cycle();
+            "gate_offsets": test_gate_offsets();
+            default: test_s3_dq_drift();
+          endcase
+          if (fences.error != "") tb_fail(fences.error);
+          if (observe_error != "") tb_fail(observe_error);
+        end
         default: super.run(name);
       endcase
     endtask

@@ -174,6 +174,437 @@ package coc_tlm_pkg;
 
   rd_center_model tlm_model;
 
+  // Reference model of the training kinds: the codes the PHY holds, as seen on the delay
+  // port, and per code the data compares, leveling feedback and gate samples that came
+  // back. Predictions apply the specification's rules to these measurements.
+  class dq_snapshot;
+    bit is_read;
+    int unsigned rank;
+    int field_index;
+    int code[];
+  endclass
+
+  class nibble_snapshot;
+    int unsigned rank;
+    longint position[MaxNibbles];
+  endclass
+
+  class train_model;
+    int unsigned num_subch;
+    int unsigned num_ranks;
+    int unsigned num_nibbles;
+    int unsigned num_bits;
+    int unsigned num_codes;
+
+    // table choices told by the test
+    byte unsigned wl_addr;
+    byte unsigned wl_mask;
+    byte unsigned gate_addr;
+    byte unsigned gate_mask;
+    logic [15:0] pattern;
+    int unsigned threshold;
+    int unsigned bursts;
+    int unsigned hyst;
+
+    // codes at the PHY per subchannel, rank, nibble, bit and field, -1 until written
+    int code[];
+    bit wl_on[MaxSubch][MaxRanks];
+    bit gate_on[MaxSubch][MaxRanks];
+
+    // DQ sweeps of read DQ (index 0) and write DQ (index 1): the field last written picks
+    // which one a read measures
+    int active_field[MaxSubch];
+    bit dq_fresh[];
+    int unsigned dq_errors[];
+    int unsigned dq_bursts[];
+    dq_snapshot dq_flight[MaxSubch][$];
+
+    // leveling feedback per write DQS code
+    bit wl_fresh[];
+    int unsigned wl_ones[];
+    int unsigned wl_count[];
+    nibble_snapshot wl_flight[MaxSubch][$];
+
+    // gate samples per gate position coarse * N + fine
+    bit gate_fresh[];
+    int unsigned gate_ones[longint];
+    int unsigned gate_count[longint];
+    nibble_snapshot gate_flight[MaxSubch][$];
+
+    int unsigned stray;
+
+    function new(int unsigned subchs, int unsigned ranks, int unsigned nibbles,
+                 int unsigned codes);
+      num_subch = subchs;
+      num_ranks = ranks;
+      num_nibbles = nibbles;
+      num_bits = nibbles * BitsPerNibble;
+      num_codes = codes;
+      code = new[subchs * ranks * num_bits * NumFields];
+      dq_fresh = new[2 * subchs * ranks * num_bits];
+      dq_errors = new[2 * subchs * ranks * num_bits * codes];
+      dq_bursts = new[2 * subchs * ranks * num_bits * codes];
+      wl_fresh = new[subchs * ranks * nibbles];
+      wl_ones = new[subchs * ranks * nibbles * codes];
+      wl_count = new[subchs * ranks * nibbles * codes];
+      gate_fresh = new[subchs * ranks * nibbles];
+      foreach (code[i]) code[i] = -1;
+      foreach (wl_on[s, r]) begin
+        wl_on[s][r] = 1'b0;
+        gate_on[s][r] = 1'b0;
+      end
+      foreach (active_field[s]) active_field[s] = -1;
+      stray = 0;
+      clear();
+    endfunction
+
+    // Forget every measurement, before a job
+    function void clear();
+      foreach (dq_fresh[i]) dq_fresh[i] = 1'b0;
+      foreach (dq_errors[i]) begin
+        dq_errors[i] = 0;
+        dq_bursts[i] = 0;
+      end
+      foreach (wl_fresh[i]) wl_fresh[i] = 1'b0;
+      foreach (gate_fresh[i]) gate_fresh[i] = 1'b0;
+      foreach (wl_ones[i]) begin
+        wl_ones[i] = 0;
+        wl_count[i] = 0;
+      end
+      gate_ones.delete();
+      gate_count.delete();
+    endfunction
+
+    function void set_sweep(logic [15:0] sweep_pattern, int unsigned sweep_threshold,
+                            int unsigned sweep_bursts, int unsigned sweep_hyst);
+      pattern = sweep_pattern;
+      threshold = sweep_threshold;
+      bursts = sweep_bursts;
+      hyst = sweep_hyst;
+    endfunction
+
+    function int unsigned code_index(int unsigned subch, int unsigned rank, int unsigned dq,
+                                     dly_field_e field);
+      return ((subch * num_ranks + rank) * num_bits + dq) * NumFields + int'(field);
+    endfunction
+
+    function int phy_code(int unsigned subch, int unsigned rank, int unsigned nibble,
+                          int unsigned bit_index, dly_field_e field);
+      return code[code_index(subch, rank, nibble * BitsPerNibble + bit_index, field)];
+    endfunction
+
+    function int unsigned dq_lane(int field_index, int unsigned subch, int unsigned rank,
+                                  int unsigned dq);
+      return ((field_index * num_subch + subch) * num_ranks + rank) * num_bits + dq;
+    endfunction
+
+    function int unsigned nibble_lane(int unsigned subch, int unsigned rank,
+                                      int unsigned nibble);
+      return (subch * num_ranks + rank) * num_nibbles + nibble;
+    endfunction
+
+    function longint gate_key(int unsigned subch, int unsigned rank, int unsigned nibble,
+                              longint position);
+      return longint'(nibble_lane(subch, rank, nibble)) * num_codes * num_codes + position;
+    endfunction
+
+    function void on_write(dly_write_t write);
+      int unsigned bit_index;
+      int unsigned lane;
+      if (write.subch >= num_subch || write.rank >= num_ranks || write.nibble >= num_nibbles)
+        return;
+      bit_index = (write.field == DLY_RD_DQ || write.field == DLY_WR_DQ) ? write.bit_sel : 0;
+      code[code_index(write.subch, write.rank, write.nibble * BitsPerNibble + bit_index,
+                      write.field)] = int'(write.code) % num_codes;
+      lane = nibble_lane(write.subch, write.rank, write.nibble);
+      case (write.field)
+        DLY_RD_DQ, DLY_WR_DQ: begin
+          int field_index;
+          field_index = (write.field == DLY_WR_DQ) ? 1 : 0;
+          active_field[write.subch] = field_index;
+          dq_fresh[dq_lane(field_index, write.subch, write.rank,
+                           write.nibble * BitsPerNibble + bit_index)] = 1'b1;
+        end
+        DLY_WR_DQS: wl_fresh[lane] = 1'b1;
+        DLY_GATE_COARSE, DLY_GATE_FINE: gate_fresh[lane] = 1'b1;
+        default: ;
+      endcase
+    endfunction
+
+    function void on_command(cmd_t cmd);
+      int unsigned s;
+      s = cmd.subch;
+      if (s >= num_subch || cmd.rank >= num_ranks) return;
+      case (cmd.kind)
+        CMD_MRW: begin
+          if (cmd.mr_addr == wl_addr) wl_on[s][cmd.rank] = (cmd.mr_data & wl_mask) != 0;
+          if (cmd.mr_addr == gate_addr) gate_on[s][cmd.rank] = (cmd.mr_data & gate_mask) != 0;
+        end
+        CMD_WR: begin
+          if (wl_on[s][cmd.rank]) begin
+            nibble_snapshot snap;
+            snap = new();
+            snap.rank = cmd.rank;
+            for (int n = 0; n < num_nibbles; n++) begin
+              int unsigned lane;
+              int phase;
+              lane = nibble_lane(s, cmd.rank, n);
+              phase = phy_code(s, cmd.rank, n, 0, DLY_WR_DQS);
+              snap.position[n] = phase;
+              if (wl_fresh[lane] && phase >= 0) begin
+                wl_fresh[lane] = 1'b0;
+                wl_ones[lane * num_codes + phase] = 0;
+                wl_count[lane * num_codes + phase] = 0;
+              end
+            end
+            wl_flight[s].push_back(snap);
+          end
+        end
+        CMD_RD, CMD_MRR: begin
+          dq_snapshot snap;
+          snap = new();
+          snap.is_read = cmd.kind == CMD_RD && active_field[s] >= 0;
+          snap.rank = cmd.rank;
+          snap.field_index = active_field[s];
+          snap.code = new[num_bits];
+          for (int d = 0; d < num_bits; d++) begin
+            int phase;
+            int unsigned lane;
+            phase = snap.is_read ? code[code_index(s, cmd.rank, d,
+                                                   (snap.field_index == 1) ? DLY_WR_DQ
+                                                                           : DLY_RD_DQ)]
+                                 : -1;
+            snap.code[d] = phase;
+            if (phase >= 0) begin
+              lane = dq_lane(snap.field_index, s, cmd.rank, d);
+              if (dq_fresh[lane]) begin
+                dq_fresh[lane] = 1'b0;
+                dq_errors[lane * num_codes + phase] = 0;
+                dq_bursts[lane * num_codes + phase] = 0;
+              end
+            end
+          end
+          dq_flight[s].push_back(snap);
+          if (cmd.kind == CMD_RD && gate_on[s][cmd.rank]) begin
+            nibble_snapshot gate_snap;
+            gate_snap = new();
+            gate_snap.rank = cmd.rank;
+            for (int n = 0; n < num_nibbles; n++) begin
+              int coarse;
+              int fine;
+              int unsigned lane;
+              longint position;
+              coarse = phy_code(s, cmd.rank, n, 0, DLY_GATE_COARSE);
+              fine = phy_code(s, cmd.rank, n, 0, DLY_GATE_FINE);
+              gate_snap.position[n] = -1;
+              if (coarse < 0 || fine < 0) continue;
+              position = longint'(coarse) * num_codes + fine;
+              gate_snap.position[n] = position;
+              lane = nibble_lane(s, cmd.rank, n);
+              if (gate_fresh[lane]) begin
+                gate_fresh[lane] = 1'b0;
+                gate_ones[gate_key(s, cmd.rank, n, position)] = 0;
+                gate_count[gate_key(s, cmd.rank, n, position)] = 0;
+              end
+            end
+            gate_flight[s].push_back(gate_snap);
+          end
+        end
+        default: ;
+      endcase
+    endfunction
+
+    // Compare of one returned burst against the fixed pattern of the specification
+    function void on_burst(int unsigned subch, burst_t data);
+      dq_snapshot snap;
+      if (dq_flight[subch].size() == 0) begin
+        stray++;
+        return;
+      end
+      snap = dq_flight[subch].pop_front();
+      if (!snap.is_read) return;
+      for (int d = 0; d < num_bits; d++) begin
+        int unsigned slot;
+        int unsigned errors;
+        if (snap.code[d] < 0) continue;
+        slot = dq_lane(snap.field_index, subch, snap.rank, d) * num_codes + snap.code[d];
+        if (dq_bursts[slot] < bursts) begin
+          errors = 0;
+          for (int b = 0; b < BeatsPerBurst; b++)
+            if (data[b * num_bits + d] != (pattern[b] ^ 1'(d % 2))) errors++;
+          dq_errors[slot] += errors;
+          dq_bursts[slot]++;
+        end
+      end
+    endfunction
+
+    function void on_wl(int unsigned subch, logic [MaxNibbles-1:0] feedback);
+      nibble_snapshot snap;
+      if (wl_flight[subch].size() == 0) begin
+        stray++;
+        return;
+      end
+      snap = wl_flight[subch].pop_front();
+      for (int n = 0; n < num_nibbles; n++) begin
+        int unsigned slot;
+        if (snap.position[n] < 0) continue;
+        slot = nibble_lane(subch, snap.rank, n) * num_codes + int'(snap.position[n]);
+        if (wl_count[slot] < bursts) begin
+          wl_ones[slot] += feedback[n];
+          wl_count[slot]++;
+        end
+      end
+    endfunction
+
+    function void on_gate(int unsigned subch, logic [MaxNibbles-1:0] dqs);
+      nibble_snapshot snap;
+      if (gate_flight[subch].size() == 0) begin
+        stray++;
+        return;
+      end
+      snap = gate_flight[subch].pop_front();
+      for (int n = 0; n < num_nibbles; n++) begin
+        longint key;
+        if (snap.position[n] < 0) continue;
+        key = gate_key(subch, snap.rank, n, snap.position[n]);
+        if (!gate_count.exists(key)) begin
+          gate_ones[key] = 0;
+          gate_count[key] = 0;
+        end
+        if (gate_count[key] < bursts) begin
+          gate_ones[key] += dqs[n];
+          gate_count[key]++;
+        end
+      end
+    endfunction
+
+    // Per-bit center of a read DQ or write DQ sweep
+    function eye_t predict_dq(dly_field_e field, int unsigned subch, int unsigned rank,
+                              int unsigned dq, output string issue);
+      bit pass[];
+      int unsigned base;
+      issue = "";
+      pass = new[num_codes];
+      base = dq_lane((field == DLY_WR_DQ) ? 1 : 0, subch, rank, dq) * num_codes;
+      for (int c = 0; c < num_codes; c++) begin
+        if (dq_bursts[base + c] < bursts && issue == "")
+          issue = $sformatf("code %0d measured with %0d of %0d bursts", c, dq_bursts[base + c],
+                            bursts);
+        pass[c] = dq_errors[base + c] <= threshold;
+      end
+      return eye_rule(pass, int'(hyst));
+    endfunction
+
+    function string dq_string(dly_field_e field, int unsigned subch, int unsigned rank,
+                              int unsigned dq);
+      string text;
+      int unsigned base;
+      text = "";
+      base = dq_lane((field == DLY_WR_DQ) ? 1 : 0, subch, rank, dq) * num_codes;
+      for (int c = 0; c < num_codes; c++) begin
+        if (dq_bursts[base + c] < bursts) text = {text, "?"};
+        else text = {text, (dq_errors[base + c] <= threshold) ? "1" : "."};
+      end
+      return text;
+    endfunction
+
+    // Write-leveling edge: the first code of the longest run of majority-one codes
+    function eye_t predict_wl(int unsigned subch, int unsigned rank, int unsigned nibble,
+                              output string issue);
+      bit pass[];
+      int unsigned base;
+      issue = "";
+      pass = new[num_codes];
+      base = nibble_lane(subch, rank, nibble) * num_codes;
+      for (int c = 0; c < num_codes; c++) begin
+        if (wl_count[base + c] < bursts && issue == "")
+          issue = $sformatf("write DQS %0d has %0d of %0d samples", c, wl_count[base + c],
+                            bursts);
+        pass[c] = 2 * wl_ones[base + c] > wl_count[base + c];
+      end
+      return eye_rule(pass, int'(hyst));
+    endfunction
+
+    function string wl_string(int unsigned subch, int unsigned rank, int unsigned nibble);
+      string text;
+      int unsigned base;
+      text = "";
+      base = nibble_lane(subch, rank, nibble) * num_codes;
+      for (int c = 0; c < num_codes; c++) begin
+        if (wl_count[base + c] < bursts) text = {text, "?"};
+        else text = {text, (2 * wl_ones[base + c] > wl_count[base + c]) ? "1" : "."};
+      end
+      return text;
+    endfunction
+
+    // Gate position of step k of a stage: the coarse stage samples k * N + N/2, the fine
+    // stage starts half a cycle ahead of the coarse edge's sample point
+    function longint gate_position(bit fine_stage, int coarse_edge, int step);
+      if (fine_stage) return longint'(coarse_edge) * num_codes - num_codes / 2 + step;
+      return longint'(step) * num_codes + num_codes / 2;
+    endfunction
+
+    // First step k of a stage whose steps k to k + H - 1 all pass on a strict majority of
+    // ones, -1 when there is none
+    function int gate_stage_edge(int unsigned subch, int unsigned rank, int unsigned nibble,
+                                 bit fine_stage, int coarse_edge, int steps,
+                                 output string issue);
+      issue = "";
+      for (int k = 0; k + int'(hyst) - 1 < steps; k++) begin
+        bit all_pass;
+        all_pass = 1'b1;
+        for (int j = 0; j < int'(hyst); j++) begin
+          longint key;
+          key = gate_key(subch, rank, nibble, gate_position(fine_stage, coarse_edge, k + j));
+          if (!gate_count.exists(key) || gate_count[key] < bursts) begin
+            issue = $sformatf("%s step %0d (position %0d) not measured",
+                              fine_stage ? "fine" : "coarse", k + j,
+                              gate_position(fine_stage, coarse_edge, k + j));
+            return -1;
+          end
+          if (2 * gate_ones[key] <= gate_count[key]) all_pass = 1'b0;
+        end
+        if (all_pass) return k;
+      end
+      return -1;
+    endfunction
+
+    function string gate_string(int unsigned subch, int unsigned rank, int unsigned nibble,
+                                bit fine_stage, int coarse_edge, int steps);
+      string text;
+      text = "";
+      for (int k = 0; k < steps; k++) begin
+        longint key;
+        key = gate_key(subch, rank, nibble, gate_position(fine_stage, coarse_edge, k));
+        if (!gate_count.exists(key) || gate_count[key] < bursts) text = {text, "?"};
+        else text = {text, (2 * gate_ones[key] > gate_count[key]) ? "1" : "."};
+      end
+      return text;
+    endfunction
+
+    // Gate pair by the two-stage search: the coarse edge c1 (a dead lane at step 0 or with
+    // none), then the fine edge k over N + H steps from c1 * N - N/2. Returns 1 with the
+    // committed pair, 0 for a dead lane, and 0 with an issue when steps were not measured.
+    function bit predict_gate(int unsigned subch, int unsigned rank, int unsigned nibble,
+                              output int coarse_edge, output int coarse, output int fine,
+                              output string issue);
+      int step;
+      longint position;
+      coarse = -1;
+      fine = -1;
+      coarse_edge = gate_stage_edge(subch, rank, nibble, 1'b0, 0, num_codes, issue);
+      if (issue != "" || coarse_edge <= 0) return 1'b0;
+      step = gate_stage_edge(subch, rank, nibble, 1'b1, coarse_edge, num_codes + hyst, issue);
+      if (issue != "" || step < 0) return 1'b0;
+      position = gate_position(1'b1, coarse_edge, step);
+      coarse = int'(position / num_codes);
+      fine = int'(position % num_codes);
+      return 1'b1;
+    endfunction
+  endclass
+
+  train_model train_tlm;
+
   // The fence flag may follow the cause by a register stage or two. This is our
   // assumption, since the specification gives the cycle of the fence but not of the flag.
   localparam int unsigned FenceFlagLatency = 2;
@@ -402,7 +833,11 @@ module coc_tlm
   input  dly_write_t dly_write_i,
 
   input  logic [NumSubch-1:0] rd_valid_i,
-  input  logic [NumSubch-1:0][DataWidth-1:0] rd_data_i
+  input  logic [NumSubch-1:0][DataWidth-1:0] rd_data_i,
+  input  logic [NumSubch-1:0] wl_valid_i,
+  input  logic [NumSubch-1:0][NumNibbles-1:0] wl_fb_i,
+  input  logic [NumSubch-1:0] gate_valid_i,
+  input  logic [NumSubch-1:0][NumNibbles-1:0] gate_dqs_i
 );
 
   always @(posedge clk_i) begin
@@ -411,6 +846,15 @@ module coc_tlm
       if (cmd_valid_i && cmd_ready_i) tlm_model.on_command(cmd_i);
       for (int s = 0; s < NumSubch; s++)
         if (rd_valid_i[s]) tlm_model.on_burst(s, burst_t'(rd_data_i[s]));
+    end
+    if (rst_ni && train_tlm != null) begin
+      if (dly_valid_i && dly_ready_i) train_tlm.on_write(dly_write_i);
+      if (cmd_valid_i && cmd_ready_i) train_tlm.on_command(cmd_i);
+      for (int s = 0; s < NumSubch; s++) begin
+        if (rd_valid_i[s]) train_tlm.on_burst(s, burst_t'(rd_data_i[s]));
+        if (wl_valid_i[s]) train_tlm.on_wl(s, MaxNibbles'(wl_fb_i[s]));
+        if (gate_valid_i[s]) train_tlm.on_gate(s, MaxNibbles'(gate_dqs_i[s]));
+      end
     end
   end
 

@@ -53,7 +53,7 @@ See the known issues below for what is not built or not yet shown by a test.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| trained read centers within one step of the plant's true center | 99% | 100% (0 misses in 80 centers per default run, 160 at the maximum build, 91 of them wrapped eyes in `rd_center_wrap`) | `make test` |
+| trained read and write centers within one step of the plant's true center | 99% | 100% in `train_accuracy` (640 read and 640 write centers over eight subchannels and two ranks at the default build, 1,280 and 1,280 at the maximum build, 20 and 20 at the minimum build); 100% in `rd_center` (80 centers per default run, 91 wrapped eyes in `rd_center_wrap`) and in `wr_center` and `wr_center_wrap` (80 centers per default run) | `make test` |
 | worst share error over sliding 262,144-cycle windows, eight subchannels | 0.05 of the window | 0.0076 top level at equal weights, 0.0101 at weights 2,1,1,1,2,1,1,1; 0.020 in the scheduler unit test at weights 64:1 (8.0% relative to that share) | `make test` |
 | largest wait of an active job for the engine | 40,000 cycles | 6,788 top level; 14,835 in the scheduler unit test | `make test` |
 | fence after a stuck acknowledge | 2,048 cycles | 2,000 (the programmed timeout) on every handshake | `make test` |
@@ -100,9 +100,11 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   `OP_VREF`, so these kinds run as one-dimensional sweeps at the current Vref.
   The eye unit's 2D fold, per-bit read alignment after a DQS sweep, and the
   dirty record's DRAM Vref bit are not built either.
-- Write leveling, read gate and write centering run only on a private bench so
-  far. The top-level plant does not yet model leveling feedback, gate samples
-  or write eyes.
+- `top_gate_offsets_s1`, `top_min_gate_offsets_s1`, `top_gate_off_cycle_s2`
+  and `top_min_gate_off_cycle_s1` fail because the read gate search reports a
+  dead lane for a healthy nibble whose DQS edge lies up to H codes before a
+  coarse sample point. The two-stage gate search with its bracketed fine stage
+  is not merged yet.
 - The read gate search reports a healthy nibble as a dead lane when its edge
   lies within H-1 codes of a coarse sample point, sweeps every coarse code, and
   commits coarse before fine, so a job failing between the two stages leaves
@@ -140,7 +142,4 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   recovery and removal, wire delay and the gate-level test are not yet run.
 - The tracking unit is the largest unit after synthesis (84,564 of about
   176,000 cells), mostly write-drift state and accumulators held in flops.
-- The second review's cases S1 (write leveling moves write DQ with DQS) and
-  S3 (no tracking offset on DQ sweeps) are in the design, but their directed
-  top-level tests are not written yet.
 - Reset in mid-traffic (mid-slice, mid-batch, mid-APB) has no test yet.
