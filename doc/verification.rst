@@ -128,8 +128,11 @@ are named in the known-issues list beside it, with their reasons.
    * - ``gate_off_cycle``, ``gate_offsets``
      - read gate pairs against the two-stage search, an edge moved by one cycle, and clean edges at every offset within H + 2 codes of a coarse sample point and 2 codes of the fine wrap
      - in regression, four of them known issues until the two-stage gate search is merged
+   * - ``pair_split``
+     - a window lost inside the commit of a gate pair and of a write DQS with its write DQ move, recovery, then every pair matched in the PHY and the shadow after the cleanup, the split one rolled forward
+     - in regression, a known issue until the paired commits are merged
    * - the rest of the training kinds at the top
-     - read and write Vref 2D, R1 drift through a 2D job, a window lost between the halves of a paired commit
+     - read and write Vref 2D, R1 drift through a 2D job
      - planned
    * - tracking at the top
      - drift ramp with jitter against the NumPy model, retrain during tracking (R2)

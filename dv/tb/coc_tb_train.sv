@@ -1050,10 +1050,335 @@ package coc_tb_train_pkg;
       report_misses("gate edges around a coarse sample point");
     endtask
 
+    // Drop the focus subchannel's PHY-master acknowledge right after a chosen write of a
+    // paired commit lands. Each entry of the trigger is one write to see in a row.
+    bit pair_armed;
+    bit pair_fired;
+    train_write_t pair_trigger[$];
+    int unsigned pair_matched;
+    longint pair_fire_cycle;
+    int pair_expect_first;
+    int pair_expect_second;
+
+    task pair_watch();
+      forever begin
+        @(posedge vif.clk);
+        #1;
+        if (pair_armed && !pair_fired && vif.rst_n && vif.dly_valid && vif.dly_ready &&
+            vif.dly_write.subch == focus && vif.phymstr_req[focus]) begin
+          train_write_t want;
+          want = pair_trigger[pair_matched];
+          if (vif.dly_write.rank == want.rank && vif.dly_write.nibble == want.nibble &&
+              vif.dly_write.field == want.field && int'(vif.dly_write.code) == int'(want.code) &&
+              (want.field != DLY_WR_DQ || vif.dly_write.bit_sel == want.bit_sel)) begin
+            pair_matched++;
+          end else begin
+            pair_matched = 0;
+          end
+          if (pair_matched == pair_trigger.size()) begin
+            mstr_mc[focus].drop_now = 1'b1;
+            pair_fired = 1'b1;
+            pair_fire_cycle = now;
+          end
+        end
+      end
+    endtask
+
+    // Arms the drop on the final coarse code of nibble split, once the model can predict
+    // every nibble's pair, so that a sweep step cannot match
+    task arm_gate_trigger(int unsigned subch, int unsigned split);
+      forever begin
+        bit ready;
+        int coarse_edge;
+        int coarse;
+        int fine;
+        string issue;
+        ticks(8);
+        ready = 1'b1;
+        for (int n = 0; n < num_nibbles; n++)
+          if (!train.predict_gate(subch, 0, n, coarse_edge, coarse, fine, issue)) ready = 1'b0;
+        if (ready) begin
+          void'(train.predict_gate(subch, 0, split, coarse_edge, coarse, fine, issue));
+          pair_expect_first = coarse;
+          pair_expect_second = fine;
+          pair_trigger.push_back(pair_write(split, DLY_GATE_COARSE, coarse));
+          pair_matched = 0;
+          pair_armed = 1'b1;
+          break;
+        end
+      end
+    endtask
+
+    task arm_level_trigger(int unsigned subch, int unsigned split, int unsigned old_dqs,
+                           int unsigned old_dq);
+      forever begin
+        bit ready;
+        eye_t eye;
+        string issue;
+        ticks(8);
+        ready = 1'b1;
+        for (int n = 0; n < num_nibbles; n++) begin
+          eye = train.predict_wl(subch, 0, n, issue);
+          if (issue != "") ready = 1'b0;
+        end
+        if (ready) begin
+          eye = train.predict_wl(subch, 0, split, issue);
+          pair_expect_first = eye.start;
+          pair_expect_second = circ_diff(eye.start, int'(old_dqs), num_codes);
+          pair_trigger.push_back(pair_write(split, DLY_WR_DQ,
+                                            (int'(old_dq) + pair_expect_second +
+                                             int'(num_codes)) % int'(num_codes), 0));
+          pair_matched = 0;
+          pair_armed = 1'b1;
+          break;
+        end
+      end
+    endtask
+
+    // The lost window fences; a job that completes instead never wrote the trigger
+    task wait_pair_fence(int unsigned subch, int unsigned jobs_before, string what);
+      logic [31:0] data;
+      longint start;
+      start = now;
+      while (!vif.fenced[subch]) begin
+        ticks(16);
+        read_field(subch, PageJobCount, data);
+        if (data[15:0] >= 16'(jobs_before))
+          tb_fail($sformatf("the job completed and the trigger in %s never matched (armed %0d)",
+                            what, pair_armed));
+        if (now - start > 400000) tb_fail($sformatf("no fence from a window lost in %s", what));
+      end
+      pair_armed = 1'b0;
+    endtask
+
+    function train_write_t pair_write(int unsigned nibble, dly_field_e field, int unsigned code,
+                                      int unsigned bit_index = 0);
+      train_write_t write;
+      write.cycle = 0;
+      write.window = 0;
+      write.rank = 0;
+      write.nibble = nibble;
+      write.bit_sel = bit_index;
+      write.field = field;
+      write.code = code;
+      return write;
+    endfunction
+
+    // Recover a fenced subchannel and wait for its cleanup window to close
+    task recover_and_clean(int unsigned subch);
+      longint start;
+      int unsigned rises;
+      mstr_mc[subch].mode = MC_GOOD;
+      upd_mc[subch].mode = MC_GOOD;
+      apb.write(page_addr(subch, PageCtrl), 32'h101);
+      start = now;
+      while (vif.fenced[subch]) begin
+        tick();
+        if (now - start > 4000) tb_fail("fence not cleared after recovery");
+      end
+      rises = mstr_rise_count[subch];
+      while (!(mstr_rise_count[subch] > rises && !vif.phymstr_req[subch] &&
+               !vif.phymstr_ack[subch])) begin
+        tick();
+        if (now - start > 60000) tb_fail("no cleanup window after recovery");
+      end
+    endtask
+
+    // Both halves of every nibble's pair in the PHY equal the shadow
+    task check_pair_shadow(int unsigned subch, dly_field_e first, int unsigned first_slot,
+                           dly_field_e second, int unsigned second_slot, int unsigned count,
+                           string when);
+      logic [31:0] data;
+      for (int n = 0; n < num_nibbles; n++) begin
+        apb.read(shadow_addr(subch, 0, n, first_slot), data);
+        if (plants[subch].phy_code(0, n, 0, first) != int'(data[7:0]))
+          misses.push_back($sformatf("%s: nibble %0d %s PHY %0d, shadow %0d", when, n,
+                                     first.name(), plants[subch].phy_code(0, n, 0, first),
+                                     data[7:0]));
+        for (int b = 0; b < count; b++) begin
+          apb.read(shadow_addr(subch, 0, n, second_slot + b), data);
+          if (plants[subch].phy_code(0, n, b, second) != int'(data[7:0]))
+            misses.push_back($sformatf("%s: nibble %0d %s bit %0d PHY %0d, shadow %0d", when, n,
+                                       second.name(), b, plants[subch].phy_code(0, n, b, second),
+                                       data[7:0]));
+        end
+      end
+    endtask
+
+    // A window lost inside a paired commit: gate coarse and fine, then write DQS and the
+    // write DQ move. The cleanup after recovery must leave every pair matched in the PHY
+    // and the shadow, the split one rolled forward, before the subchannel carries traffic.
+    task test_pair_split();
+      int unsigned victim;
+      int unsigned split;
+      int unsigned no_nibbles[MaxNibbles];
+      int unsigned old_coarse[MaxRanks][MaxNibbles];
+      int unsigned old_fine[MaxRanks][MaxNibbles];
+      int unsigned old_dqs[MaxRanks][MaxNibbles];
+      int unsigned old_dq[MaxRanks][MaxBits];
+      int unsigned new_dqs[MaxRanks][MaxNibbles];
+      int unsigned new_dq[MaxRanks][MaxBits];
+      int edge_coarse[MaxNibbles];
+      int edge_fine[MaxNibbles];
+      int unsigned jobs_done;
+      longint start;
+      logic [31:0] data;
+      monitor.cycle_budget = 2500000;
+      train_start();
+      set_backpressure(100, 100);
+      victim = pick_victim();
+      focus = victim;
+      foreach (no_nibbles[n]) no_nibbles[n] = 0;
+      if (num_nibbles < 4) tb_fail("the test needs four nibbles");
+      split = urange(2, num_nibbles - 2);
+      pair_armed = 1'b0;
+      pair_fired = 1'b0;
+      fork
+        pair_watch();
+      join_none
+
+      if ($test$plusargs("pair_level_only")) begin
+        make_wl_plant(victim);
+        program_train_tables();
+        enable_pages(MaxSubch'(1 << victim), 32'h1);
+        jobs_done = 0;
+      end else begin
+      // gate: clean edges whose fine parts differ, so that no sweep step writes the final
+      // pairs of two nibbles in a row and only the commit group matches the trigger
+      plants[victim].gate_noise = 1'b0;
+      for (int r = 0; r < num_ranks; r++)
+        for (int n = 0; n < num_nibbles; n++)
+          plants[victim].gate_edge[r][n] = (int'(urange(setup.hyst + 2, num_codes - setup.hyst - 3))) *
+                                           int'(num_codes) + 3 + 5 * n;
+      make_wl_plant(victim);
+      program_train_tables();
+      enable_pages(MaxSubch'(1 << victim), 32'h1);
+      gate_job(victim, 0);
+      check_gate(victim, 0, '0, no_nibbles, no_nibbles, 1'b1);
+      report_misses("first gate job");
+      read_gate_codes(victim, old_coarse, old_fine);
+
+      // every edge moves one cycle and a few codes, the window drops inside the final
+      // commit of nibble split, after its coarse code
+      for (int n = 0; n < num_nibbles; n++) begin
+        int position;
+        position = plants[victim].gate_edge[0][n] + int'(num_codes) + 2;
+        plants[victim].gate_edge[0][n] = position;
+        edge_coarse[n] = position / int'(num_codes);
+        edge_fine[n] = position % int'(num_codes);
+      end
+      fences.predict(victim, ERR_MSTR_ACK_DROP, REF_MSTR_ACK_DROP, 0);
+      train.clear();
+      pair_trigger.delete();
+      pair_armed = 1'b0;
+      pair_fired = 1'b0;
+      fork
+        arm_gate_trigger(victim, split);
+      join_none
+      submit_kinds(victim, NumKinds'(1 << KIND_RD_GATE), MaxRanks'(1));
+      wait_pair_fence(victim, 2, "the gate commit");
+      pair_armed = 1'b0;
+      $display("gate: window lost at cycle %0d after the coarse code of nibble %0d, PHY pair (%0d, %0d), new (%0d, %0d), old (%0d, %0d)",
+               pair_fire_cycle, split, plants[victim].phy_code(0, split, 0, DLY_GATE_COARSE),
+               plants[victim].phy_code(0, split, 0, DLY_GATE_FINE), edge_coarse[split],
+               edge_fine[split], old_coarse[0][split], old_fine[0][split]);
+      read_field(victim, PageStatus, data);
+      if (!data[StDirty]) tb_fail($sformatf("status 0x%08h after the lost window, not dirty", data));
+      recover_and_clean(victim);
+      check_pair_shadow(victim, DLY_GATE_COARSE, SlotGateCoarse, DLY_GATE_FINE, SlotGateFine, 1,
+                        "gate after the cleanup");
+      // nibbles up to the split one hold the edge, the later ones the coarse stage's pair
+      for (int n = 0; n < num_nibbles; n++) begin
+        int coarse;
+        int fine;
+        int coarse_edge;
+        int model_coarse;
+        int model_fine;
+        string issue;
+        coarse = plants[victim].phy_code(0, n, 0, DLY_GATE_COARSE);
+        fine = plants[victim].phy_code(0, n, 0, DLY_GATE_FINE);
+        void'(train.predict_gate(victim, 0, n, coarse_edge, model_coarse, model_fine, issue));
+        if (n <= int'(split) && (coarse != edge_coarse[n] || fine != edge_fine[n]))
+          misses.push_back($sformatf("gate nibble %0d: pair (%0d, %0d) after the cleanup, committed pair (%0d, %0d)%s",
+                                     n, coarse, fine, edge_coarse[n], edge_fine[n],
+                                     (n == int'(split)) ? " rolled forward" : ""));
+        if (n > int'(split) && (coarse != coarse_edge || fine != int'(num_codes / 2)))
+          misses.push_back($sformatf("gate nibble %0d: pair (%0d, %0d) after the cleanup, coarse stage pair (%0d, %0d), old pair (%0d, %0d)",
+                                     n, coarse, fine, coarse_edge, num_codes / 2,
+                                     old_coarse[0][n], old_fine[0][n]));
+      end
+      read_field(victim, PageStatus, data);
+      if (data[StDirty] || data[StFenced]) misses.push_back($sformatf("status 0x%08h after the cleanup", data));
+      report_misses("gate pair split by a lost window");
+      jobs_done = 1;
+      end
+
+      // write leveling: both fields committed, then the window drops after the first write
+      // DQ code of nibble split has landed behind its write DQS
+      train.clear();
+      submit_kinds(victim, NumKinds'((1 << KIND_WR_LEVEL) | (1 << KIND_WR_CENTER)), MaxRanks'(1));
+      wait_jobs(MaxSubch'(1 << victim), jobs_done + 1, 800000);
+      ticks(200);
+      check_wl(victim, 0, '0, no_nibbles);
+      report_misses("leveling and write centering");
+      read_nibble_codes(victim, SlotWrDqs, old_dqs);
+      read_codes(victim, SlotWrDq, BitsPerNibble, old_dq);
+      for (int n = 0; n < num_nibbles; n++) begin
+        plants[victim].wl_edge[0][n] = (plants[victim].wl_edge[0][n] + 4) % int'(num_codes);
+        for (int b = 0; b < BitsPerNibble; b++)
+          plants[victim].wr_eye_center[0][n * BitsPerNibble + b] =
+              (plants[victim].wr_eye_center[0][n * BitsPerNibble + b] + 4) % int'(num_codes);
+      end
+
+      // the DQS commit of nibble split is known once the sweep has measured every code,
+      // and the trigger is the first write DQ write of that nibble, the old code plus the move
+      fences.predict(victim, ERR_MSTR_ACK_DROP, REF_MSTR_ACK_DROP, 0);
+      train.clear();
+      pair_trigger.delete();
+      pair_armed = 1'b0;
+      pair_fired = 1'b0;
+      fork
+        arm_level_trigger(victim, split, old_dqs[0][split], old_dq[0][split * BitsPerNibble]);
+      join_none
+      submit_kinds(victim, NumKinds'(1 << KIND_WR_LEVEL), MaxRanks'(1));
+      wait_pair_fence(victim, jobs_done + 2, "the leveling commit");
+      pair_armed = 1'b0;
+      $display("leveling: window lost at cycle %0d after write DQS %0d and the first write DQ of nibble %0d (move %0d), PHY write DQ %0d %0d %0d %0d",
+               pair_fire_cycle, pair_expect_first, split, pair_expect_second,
+               plants[victim].phy_code(0, split, 0, DLY_WR_DQ),
+               plants[victim].phy_code(0, split, 1, DLY_WR_DQ),
+               plants[victim].phy_code(0, split, 2, DLY_WR_DQ),
+               plants[victim].phy_code(0, split, 3, DLY_WR_DQ));
+      recover_and_clean(victim);
+      check_pair_shadow(victim, DLY_WR_DQS, SlotWrDqs, DLY_WR_DQ, SlotWrDq, BitsPerNibble,
+                        "leveling after the cleanup");
+      read_nibble_codes(victim, SlotWrDqs, new_dqs);
+      read_codes(victim, SlotWrDq, BitsPerNibble, new_dq);
+      for (int n = 0; n < num_nibbles; n++) begin
+        int move;
+        move = circ_diff(int'(new_dqs[0][n]), int'(old_dqs[0][n]), num_codes);
+        if (n == int'(split) && move != pair_expect_second)
+          misses.push_back($sformatf("leveling nibble %0d: write DQS %0d after the cleanup, committed %0d",
+                                     n, new_dqs[0][n], pair_expect_first));
+        for (int b = 0; b < BitsPerNibble; b++) begin
+          int d;
+          d = n * BitsPerNibble + b;
+          if (circ_diff(int'(new_dq[0][d]), int'(old_dq[0][d]), num_codes) != move)
+            misses.push_back($sformatf("leveling nibble %0d: write DQS moved by %0d, write DQ bit %0d by %0d after the cleanup",
+                                       n, move, b,
+                                       circ_diff(int'(new_dq[0][d]), int'(old_dq[0][d]),
+                                                 num_codes)));
+        end
+      end
+      read_field(victim, PageStatus, data);
+      if (data[StDirty] || data[StFenced]) misses.push_back($sformatf("status 0x%08h after the cleanup", data));
+      report_misses("leveling pair split by a lost window");
+    endtask
+
     task run(string name);
       case (name)
         "wr_center", "wr_center_wrap", "train_accuracy", "empty_bit_wr", "wr_level",
-        "wr_level_dead", "s3_dq_drift", "gate_off_cycle", "gate_offsets": begin
+        "wr_level_dead", "s3_dq_drift", "gate_off_cycle", "gate_offsets", "pair_split": begin
           fork
             monitor.run();
             observer();
@@ -1068,6 +1393,7 @@ package coc_tb_train_pkg;
             "wr_level_dead": test_wr_level_dead();
             "gate_off_cycle": test_gate_off_cycle();
             "gate_offsets": test_gate_offsets();
+            "pair_split": test_pair_split();
             default: test_s3_dq_drift();
           endcase
           if (fences.error != "") tb_fail(fences.error);
