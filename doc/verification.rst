@@ -131,9 +131,12 @@ are named in the known-issues list beside it, with their reasons.
    * - ``pair_split``
      - a window lost inside the commit of a gate pair and of a write DQS with its write DQ move, recovery, then every pair matched in the PHY and the shadow after the cleanup, the split one rolled forward
      - in regression, a known issue until the paired commits are merged
-   * - the rest of the training kinds at the top
-     - read and write Vref 2D, R1 drift through a 2D job
-     - planned
+   * - ``rd_vref2d``, ``wr_vref2d``
+     - read Vref 2D after a read centering (host Vref and read DQS per nibble against the fold of the measured rows, then the final deskew within one step of the truth) and write Vref 2D after a write centering (one DRAM Vref per rank by the smallest nibble side, write DQ moved per nibble)
+     - in regression, known issues until the 2D kinds are merged
+   * - ``r1_vref_drift``
+     - a read DQS drift ramp at the tracking target's rate through a read Vref 2D job spread over many budget windows, live read DQS within two steps of the truth, the committed read DQS within one step of the truth at its commit, every Vref row swept (R1)
+     - in regression, a known issue until the 2D kinds are merged
    * - tracking at the top
      - drift ramp with jitter against the NumPy model, retrain during tracking (R2)
      - planned

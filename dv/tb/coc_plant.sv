@@ -70,6 +70,7 @@ package coc_plant_pkg;
     // best one, host Vref per rank and nibble from the delay port, DRAM Vref per rank from
     // the mode register at dram_vref_addr
     bit vref_model = 1'b0;
+    int host_vref_start = 0;
     int unsigned vref_slope = 1;
     byte unsigned dram_vref_addr = 8'd10;
     int host_vref_best[MaxRanks][MaxNibbles];
@@ -214,7 +215,9 @@ package coc_plant_pkg;
     function int host_vref_loss(int unsigned rank, int unsigned nibble);
       int distance;
       if (!vref_model) return 0;
-      distance = phy_code(rank, nibble, 0, DLY_HOST_VREF) - host_vref_best[rank][nibble];
+      distance = (code_written[rank][nibble][0][DLY_HOST_VREF] ?
+                  int'(code[rank][nibble][0][DLY_HOST_VREF]) : host_vref_start) -
+                 host_vref_best[rank][nibble];
       return ((distance < 0) ? -distance : distance) * int'(vref_slope);
     endfunction
 

@@ -22,6 +22,7 @@ package coc_tb_train_pkg;
   // over several budget windows so that the drift adds up during it
   localparam int unsigned S3DriftPeriod = 20000;
   localparam int unsigned S3Budget = 4000;
+  localparam int unsigned R1Budget = 16000;
 
   // Shadow readback slots
   localparam int unsigned SlotRdDq = 0;
@@ -30,6 +31,14 @@ package coc_tb_train_pkg;
   localparam int unsigned SlotGateCoarse = 9;
   localparam int unsigned SlotGateFine = 10;
   localparam int unsigned SlotWrDqs = 11;
+  localparam int unsigned SlotHostVref = 12;
+
+  // Vref rows of the 2D tables, and the Vref both sides start from
+  localparam int unsigned VrefFirstRow = 20;
+  localparam int unsigned VrefRows = 8;
+  localparam int unsigned VrefRowStep = 4;
+  localparam int unsigned VrefCodesPerRow = 4;
+  localparam int unsigned VrefStart = 32;
 
   // One delay write of the focus subchannel and the PHY-master window it fell in
   typedef struct {
@@ -40,6 +49,7 @@ package coc_tb_train_pkg;
     int unsigned bit_sel;
     dly_field_e field;
     int unsigned code;
+    int target;
   } train_write_t;
 
   class tb_train_tests extends tb_slice_tests;
@@ -106,6 +116,8 @@ package coc_tb_train_pkg;
             write.bit_sel = vif.dly_write.bit_sel;
             write.field = vif.dly_write.field;
             write.code = vif.dly_write.code;
+            write.target = (plants[focus].pd_target[write.nibble] + plants[focus].drift(write.nibble) +
+                            int'(num_codes)) % int'(num_codes);
             train_writes.push_back(write);
           end
           if (error_watch_on)
@@ -131,6 +143,7 @@ package coc_tb_train_pkg;
       train.wl_mask = 8'h02;
       train.gate_addr = gate_address;
       train.gate_mask = 8'h01;
+      train.vref_addr = vref_address;
       train.set_sweep(setup.pattern, setup.threshold, setup.bursts, setup.hyst);
       train_tlm = train;
       for (int s = 0; s < num_subch; s++) begin
@@ -168,7 +181,7 @@ package coc_tb_train_pkg;
       apb.write(mr_addr(wl_exit_index), {16'h0, 8'h00, wl_address});
       apb.write(mr_addr(gate_enter_index), {16'h0, 8'h01, gate_address});
       apb.write(mr_addr(gate_exit_index), {16'h0, 8'h00, gate_address});
-      apb.write(mr_addr(vref_index), {16'h0, 8'h00, vref_address});
+      apb.write(mr_addr(vref_index), {16'h0, 8'(VrefStart), vref_address});
 
       entry = 0;
       write_step(KIND_WR_LEVEL, entry++, step_mrw(wl_enter_index, setup.tmrd));
@@ -1161,6 +1174,7 @@ package coc_tb_train_pkg;
       write.bit_sel = bit_index;
       write.field = field;
       write.code = code;
+      write.target = 0;
       return write;
     endfunction
 
@@ -1375,10 +1389,381 @@ package coc_tb_train_pkg;
       report_misses("leveling pair split by a lost window");
     endtask
 
+    function logic [63:0] step_vref(bit dram, int unsigned mr_index, int unsigned wait_cycles);
+      logic [63:0] entry;
+      entry = '0;
+      entry[63:60] = 4'd6;
+      entry[49] = dram;
+      entry[48:44] = 5'(mr_index);
+      entry[43:36] = 8'(VrefFirstRow);
+      entry[35:28] = 8'(VrefRows);
+      entry[27:24] = 4'(VrefRowStep);
+      entry[23:16] = 8'(VrefCodesPerRow);
+      entry[15:0] = 16'(wait_cycles);
+      return entry;
+    endfunction
+
+    // Read Vref 2D with its final deskew, and write Vref 2D
+    task program_vref_tables();
+      int unsigned entry;
+      entry = 0;
+      write_step(KIND_RD_VREF, entry++, step_mrw(setup.rtm_index, setup.tmrd));
+      write_step(KIND_RD_VREF, entry++, step_mrw(setup.pattern_low_index, setup.tmrd));
+      write_step(KIND_RD_VREF, entry++, step_mrw(setup.pattern_high_index, setup.tmrd));
+      write_step(KIND_RD_VREF, entry++, step_cmd(CMD_ACT, 1'b0, setup.bank, setup.row,
+                                                 setup.trcd));
+      write_step(KIND_RD_VREF, entry++, step_vref(1'b0, 0, 8));
+      write_step(KIND_RD_VREF, entry++, step_sweep(DLY_RD_DQS, 1'b0, 1'b0, setup.hyst,
+                                                   setup.threshold, setup.bursts,
+                                                   setup.burst_gap, setup.settle,
+                                                   setup.pattern));
+      write_step(KIND_RD_VREF, entry++, step_sweep(DLY_RD_DQ, 1'b0, 1'b0, setup.hyst,
+                                                   setup.threshold, setup.bursts,
+                                                   setup.burst_gap, setup.settle,
+                                                   setup.pattern));
+      write_step(KIND_RD_VREF, entry++, step_epilogue());
+      write_step(KIND_RD_VREF, entry++, step_cmd(CMD_PRE, 1'b1, 0, 0, setup.trp));
+      write_step(KIND_RD_VREF, entry++, step_mrw(setup.exit_index, setup.tmrd));
+      write_step(KIND_RD_VREF, entry++, step_end());
+
+      entry = 0;
+      write_step(KIND_WR_VREF, entry++, step_cmd(CMD_ACT, 1'b0, setup.bank, setup.row,
+                                                 setup.trcd));
+      write_step(KIND_WR_VREF, entry++, step_vref(1'b1, vref_index, 8));
+      write_step(KIND_WR_VREF, entry++, step_sweep(DLY_WR_DQ, 1'b0, 1'b1, setup.hyst,
+                                                   setup.threshold, setup.bursts,
+                                                   setup.burst_gap, setup.settle,
+                                                   setup.pattern));
+      write_step(KIND_WR_VREF, entry++, step_epilogue());
+      write_step(KIND_WR_VREF, entry++, step_cmd(CMD_PRE, 1'b1, 0, 0, setup.trp));
+      write_step(KIND_WR_VREF, entry++, step_end());
+    endtask
+
+    function int vref_of_row(int row, int modulus);
+      return (int'(VrefFirstRow) + row * int'(VrefRowStep)) % modulus;
+    endfunction
+
+    // Host Vref and read DQS of one rank against the fold model, then the final deskew
+    task check_rd_vref(int unsigned subch, int unsigned rank);
+      int unsigned none[MaxBits];
+      int chosen;
+      int rows[MaxNibbles];
+      int center[MaxNibbles];
+      int side[MaxNibbles];
+      string issue;
+      foreach (none[d]) none[d] = 0;
+      void'(train.fold_rows(0, subch, rank, VrefFirstRow, VrefRows, VrefRowStep,
+                            VrefCodesPerRow, 1'b0, none, chosen, rows, center, side, issue));
+      if (issue != "") begin
+        misses.push_back($sformatf("read Vref subch %0d rank %0d: %s", subch, rank, issue));
+        return;
+      end
+      for (int n = 0; n < num_nibbles; n++) begin
+        logic [31:0] vref_data;
+        logic [31:0] dqs_data;
+        int vref;
+        int best;
+        if (center[n] < 0) begin
+          misses.push_back($sformatf("read Vref subch %0d rank %0d nibble %0d: model region empty",
+                                     subch, rank, n));
+          continue;
+        end
+        vref = vref_of_row(rows[n], num_codes);
+        best = plants[subch].host_vref_best[rank][n];
+        apb.read(shadow_addr(subch, rank, n, SlotHostVref), vref_data);
+        apb.read(shadow_addr(subch, rank, n, SlotRdDqs), dqs_data);
+        $display("read Vref rank %0d nibble %0d: row %0d Vref %0d (best %0d) read DQS %0d side %0d, committed Vref %0d read DQS %0d",
+                 rank, n, rows[n], vref, best, center[n], side[n], vref_data[7:0], dqs_data[7:0]);
+        if (vref_data[7:0] != 8'(vref) || !vref_data[8] ||
+            plants[subch].phy_code(rank, n, 0, DLY_HOST_VREF) != vref)
+          misses.push_back($sformatf("read Vref rank %0d nibble %0d: host Vref shadow 0x%03h, PHY %0d, model %0d",
+                                     rank, n, vref_data[8:0],
+                                     plants[subch].phy_code(rank, n, 0, DLY_HOST_VREF), vref));
+        if (dqs_data[7:0] != 8'(center[n]) || !dqs_data[8] ||
+            plants[subch].phy_code(rank, n, 0, DLY_RD_DQS) != center[n])
+          misses.push_back($sformatf("read Vref rank %0d nibble %0d: read DQS shadow 0x%03h, PHY %0d, model %0d",
+                                     rank, n, dqs_data[8:0],
+                                     plants[subch].phy_code(rank, n, 0, DLY_RD_DQS), center[n]));
+        if (vref > best + 2 * int'(VrefRowStep) || vref < best - 2 * int'(VrefRowStep))
+          misses.push_back($sformatf("read Vref rank %0d nibble %0d: Vref %0d chosen, the plant's best is %0d",
+                                     rank, n, vref, best));
+      end
+      check_dq(DLY_RD_DQ, subch, rank, '0, none);
+    endtask
+
+    // Shared DRAM Vref and write DQ of one rank against the fold model
+    task check_wr_vref(int unsigned subch, int unsigned rank, int unsigned base[MaxBits]);
+      int chosen;
+      int rows[MaxNibbles];
+      int center[MaxNibbles];
+      int side[MaxNibbles];
+      int vref;
+      int low;
+      int high;
+      string issue;
+      bit found;
+      found = train.fold_rows(1, subch, rank, VrefFirstRow, VrefRows, VrefRowStep,
+                              VrefCodesPerRow, 1'b1, base, chosen, rows, center, side, issue);
+      if (issue != "" || !found) begin
+        misses.push_back($sformatf("write Vref subch %0d rank %0d: %s", subch, rank,
+                                   (issue == "") ? "model region empty" : issue));
+        return;
+      end
+      vref = vref_of_row(chosen, 256);
+      low = 1 << 30;
+      high = -1;
+      for (int n = 0; n < num_nibbles; n++) begin
+        if (plants[subch].dram_vref_best[rank][n] < low) low = plants[subch].dram_vref_best[rank][n];
+        if (plants[subch].dram_vref_best[rank][n] > high) high = plants[subch].dram_vref_best[rank][n];
+      end
+      $display("write Vref rank %0d: row %0d Vref %0d (nibble bests %0d to %0d), DRAM holds %0d",
+               rank, chosen, vref, low, high, plants[subch].mr[rank][vref_address]);
+      if (int'(plants[subch].mr[rank][vref_address]) != vref)
+        misses.push_back($sformatf("write Vref rank %0d: DRAM Vref %0d, model %0d", rank,
+                                   plants[subch].mr[rank][vref_address], vref));
+      if (vref > high + 2 * int'(VrefRowStep) || vref < low - 2 * int'(VrefRowStep))
+        misses.push_back($sformatf("write Vref rank %0d: Vref %0d chosen, nibble bests %0d to %0d",
+                                   rank, vref, low, high));
+      for (int n = 0; n < num_nibbles; n++)
+        for (int b = 0; b < BitsPerNibble; b++) begin
+          logic [31:0] data;
+          int d;
+          int expected;
+          d = n * BitsPerNibble + b;
+          expected = (int'(base[d]) + center[n] + int'(num_codes / 2)) % int'(num_codes);
+          apb.read(shadow_addr(subch, rank, n, SlotWrDq + b), data);
+          if (data[7:0] != 8'(expected) || !data[8] ||
+              plants[subch].phy_code(rank, n, b, DLY_WR_DQ) != expected)
+            misses.push_back($sformatf("write Vref rank %0d dq %0d: shadow 0x%03h, PHY %0d, model %0d (committed %0d, nibble offset %0d)",
+                                       rank, d, data[8:0], plants[subch].phy_code(rank, n, b, DLY_WR_DQ),
+                                       expected, base[d], center[n]));
+        end
+    endtask
+
+    // Eyes narrowing away from the best Vref of each rank and nibble, near the start value
+    function void make_vref_plant(int unsigned subch);
+      int least;
+      // every eye at least four codes wider than the narrowest, so that the start Vref,
+      // up to four settings from the best, leaves the one-dimensional kinds a usable eye
+      least = (min_half() + 4 < max_half()) ? min_half() + 4 : max_half();
+      for (int r = 0; r < num_ranks; r++)
+        for (int d = 0; d < num_bits; d++) begin
+          if (plants[subch].eye_half[r][d] < least) plants[subch].eye_half[r][d] = least;
+          if (plants[subch].wr_eye_half[r][d] < least) plants[subch].wr_eye_half[r][d] = least;
+        end
+      plants[subch].vref_model = 1'b1;
+      plants[subch].vref_slope = 1;
+      plants[subch].host_vref_start = VrefStart;
+      for (int r = 0; r < num_ranks; r++) begin
+        plants[subch].mr[r][vref_address] = 8'(VrefStart);
+        for (int n = 0; n < num_nibbles; n++) begin
+          plants[subch].host_vref_best[r][n] = int'(VrefStart) + int'(urange(0, 8)) - 4;
+          plants[subch].dram_vref_best[r][n] = int'(VrefStart) + int'(urange(0, 8)) - 4;
+        end
+      end
+    endfunction
+
+    // Read Vref 2D after a read centering: Vref and DQS per nibble, then the deskew
+    task test_rd_vref2d();
+      int unsigned victim;
+      int unsigned none[MaxBits];
+      monitor.cycle_budget = 2500000;
+      train_start();
+      set_backpressure(urange(80, 95), urange(80, 95));
+      victim = pick_victim();
+      focus = victim;
+      make_plain_eyes(victim);
+      make_vref_plant(victim);
+      program_train_tables();
+      program_vref_tables();
+      enable_pages(MaxSubch'(1 << victim), 32'h1);
+      foreach (none[d]) none[d] = 0;
+
+      train.clear();
+      submit_kinds(victim, NumKinds'(1 << KIND_RD_CENTER), all_ranks());
+      wait_jobs(MaxSubch'(1 << victim), 1, 800000);
+      for (int r = 0; r < num_ranks; r++) check_dq(DLY_RD_DQ, victim, r, '0, none);
+      report_misses("read centering before the 2D job");
+      clear_accuracy();
+
+      train.clear();
+      submit_kinds(victim, NumKinds'(1 << KIND_RD_VREF), all_ranks());
+      wait_jobs(MaxSubch'(1 << victim), 2, 2000000);
+      ticks(200);
+      $display("read Vref 2D done at cycle %0d", now);
+      for (int r = 0; r < num_ranks; r++) check_rd_vref(victim, r);
+      check_others(MaxSubch'(1 << victim), 2);
+      report_accuracy("rd_vref2d", 1'b1);
+      report_misses("read Vref 2D");
+    endtask
+
+    // Write Vref 2D after a write centering: one DRAM Vref per rank, write DQ per nibble
+    task test_wr_vref2d();
+      int unsigned victim;
+      int unsigned none[MaxBits];
+      int unsigned base[MaxRanks][MaxBits];
+      monitor.cycle_budget = 2500000;
+      train_start();
+      set_backpressure(urange(80, 95), urange(80, 95));
+      victim = pick_victim();
+      focus = victim;
+      make_write_eyes(victim, 1'b0);
+      make_vref_plant(victim);
+      program_train_tables();
+      program_vref_tables();
+      enable_pages(MaxSubch'(1 << victim), 32'h1);
+      foreach (none[d]) none[d] = 0;
+
+      train.clear();
+      submit_kinds(victim, NumKinds'(1 << KIND_WR_CENTER), all_ranks());
+      wait_jobs(MaxSubch'(1 << victim), 1, 800000);
+      for (int r = 0; r < num_ranks; r++) begin
+        check_dq(DLY_WR_DQ, victim, r, '0, none);
+        for (int d = 0; d < num_bits; d++) begin
+          eye_t eye;
+          string issue;
+          eye = train.predict_dq(DLY_WR_DQ, victim, r, d, issue);
+          base[r][d] = eye.center;
+        end
+      end
+      report_misses("write centering before the 2D job");
+
+      train.clear();
+      submit_kinds(victim, NumKinds'(1 << KIND_WR_VREF), all_ranks());
+      wait_jobs(MaxSubch'(1 << victim), 2, 2000000);
+      ticks(200);
+      $display("write Vref 2D done at cycle %0d", now);
+      for (int r = 0; r < num_ranks; r++) check_wr_vref(victim, r, base[r]);
+      check_others(MaxSubch'(1 << victim), 2);
+      report_misses("write Vref 2D");
+    endtask
+
+    // R1: read DQS drifts and tracking follows it through a read Vref 2D job of many
+    // slices. Live codes stay within the tracking target and the committed read DQS lies
+    // within one step of the true center when it is written.
+    task test_r1_vref_drift();
+      int unsigned victim;
+      int unsigned none[MaxBits];
+      logic [31:0] data;
+      int worst_live;
+      longint live_samples;
+      int commit_code[MaxNibbles];
+      int commit_target[MaxNibbles];
+      longint job_start;
+      monitor.cycle_budget = 6000000;
+      train_start();
+      set_backpressure(90, 90);
+      victim = pick_victim();
+      focus = victim;
+      for (int n = 0; n < num_nibbles; n++) begin
+        int center;
+        center = int'(urange(0, num_codes - 1));
+        for (int r = 0; r < num_ranks; r++)
+          for (int b = 0; b < BitsPerNibble; b++)
+            set_eye(victim, r, n * BitsPerNibble + b, center + int'(urange(0, ui_codes)),
+                    int'(urange(min_half() + 4, max_half())), 1'b1);
+      end
+      make_vref_plant(victim);
+      program_train_tables();
+      program_vref_tables();
+      enable_pages(MaxSubch'(1 << victim), 32'h1);
+      foreach (none[d]) none[d] = 0;
+
+      // deskew, then a first 2D job commits read DQS
+      submit_kinds(victim, NumKinds'((1 << KIND_RD_CENTER) | (1 << KIND_RD_VREF)), MaxRanks'(1));
+      wait_jobs(MaxSubch'(1 << victim), 1, 2000000);
+      for (int n = 0; n < num_nibbles; n++) begin
+        apb.read(shadow_addr(victim, 0, n, SlotRdDqs), data);
+        if (!data[8]) tb_fail($sformatf("read DQS of nibble %0d not committed", n));
+        plants[victim].pd_target[n] = data[7:0];
+        plants[victim].drift_sign[n] = urange(0, 1) ? 1 : -1;
+        plants[victim].drift_offset[n] = urange(0, S3DriftPeriod - 1);
+      end
+
+      // drift ramp at the tracking target's rate, tracking on, the job spread by the budget
+      plants[victim].drift_period = S3DriftPeriod;
+      plants[victim].drift_origin = plants[victim].cycle;
+      plants[victim].pd_model = 1'b1;
+      apb.write(page_addr(victim, PageTrackGain), {16'h0, 8'd0, 8'd16});
+      apb.write(page_addr(victim, PageTrackCtrl), {16'(TrackInterval), 8'h00, 4'd1, 4'd0});
+      apb.write(page_addr(victim, PageBudget), R1Budget);
+      apb.write(page_addr(victim, PageCtrl), 32'h3);
+      ticks(4 * S3DriftPeriod);
+
+      train_writes.delete();
+      train_watch_on = 1'b1;
+      job_start = now;
+      worst_live = 0;
+      live_samples = 0;
+      submit_kinds(victim, NumKinds'(1 << KIND_RD_VREF), MaxRanks'(1));
+      fork
+        begin
+          forever begin
+            tick();
+            if (!vif.phymstr_req[victim] && !vif.phymstr_ack[victim] && !vif.phyupd_req[victim])
+              for (int n = 0; n < num_nibbles; n++) begin
+                int error;
+                error = plants[victim].dqs_error(n);
+                if (error < 0) error = -error;
+                if (error > worst_live) worst_live = error;
+                live_samples++;
+              end
+          end
+        end
+      join_none
+      wait_jobs(MaxSubch'(1 << victim), 2, 5000000);
+      train_watch_on = 1'b0;
+      foreach (commit_code[n]) begin
+        commit_code[n] = -1;
+        commit_target[n] = -1;
+      end
+      foreach (train_writes[i])
+        if (train_writes[i].field == DLY_RD_DQS && train_writes[i].rank == 0) begin
+          commit_code[train_writes[i].nibble] = train_writes[i].code;
+          commit_target[train_writes[i].nibble] = train_writes[i].target;
+        end
+      $display("read Vref 2D under drift: %0d cycles in %0d windows, worst live read DQS error %0d steps over %0d samples",
+               now - job_start, train_windows, worst_live, live_samples);
+      if (worst_live > 2)
+        misses.push_back($sformatf("a live read DQS code lay %0d steps from the true center, the tracking target is 2",
+                                   worst_live));
+      for (int n = 0; n < num_nibbles; n++) begin
+        apb.read(shadow_addr(victim, 0, n, SlotRdDqs), data);
+        $display("nibble %0d: last read DQS write of the job %0d, true center then %0d", n,
+                 commit_code[n], commit_target[n]);
+        if (commit_code[n] < 0 ||
+            circ_dist(commit_code[n], commit_target[n], num_codes) > 1)
+          misses.push_back($sformatf("nibble %0d: read DQS committed at %0d, true center then %0d",
+                                     n, commit_code[n], commit_target[n]));
+      end
+      // the job swept its Vref rows and committed a Vref near the best one
+      for (int n = 0; n < num_nibbles; n++) begin
+        bit row_seen[VrefRows];
+        int rows_seen;
+        foreach (row_seen[r]) row_seen[r] = 1'b0;
+        foreach (train_writes[i])
+          if (train_writes[i].field == DLY_HOST_VREF && train_writes[i].rank == 0 &&
+              train_writes[i].nibble == n)
+            for (int r = 0; r < int'(VrefRows); r++)
+              if (int'(train_writes[i].code) == vref_of_row(r, num_codes)) row_seen[r] = 1'b1;
+        rows_seen = 0;
+        foreach (row_seen[r]) if (row_seen[r]) rows_seen++;
+        apb.read(shadow_addr(victim, 0, n, SlotHostVref), data);
+        if (rows_seen != int'(VrefRows) || !data[8] ||
+            int'(data[7:0]) > plants[victim].host_vref_best[0][n] + 2 * int'(VrefRowStep) ||
+            int'(data[7:0]) < plants[victim].host_vref_best[0][n] - 2 * int'(VrefRowStep))
+          misses.push_back($sformatf("nibble %0d: %0d of %0d Vref rows written, host Vref shadow 0x%03h, best %0d",
+                                     n, rows_seen, VrefRows, data[8:0],
+                                     plants[victim].host_vref_best[0][n]));
+      end
+      check_untouched(victim, 2);
+      report_misses("read Vref 2D under a DQS drift ramp");
+    endtask
+
     task run(string name);
       case (name)
         "wr_center", "wr_center_wrap", "train_accuracy", "empty_bit_wr", "wr_level",
-        "wr_level_dead", "s3_dq_drift", "gate_off_cycle", "gate_offsets", "pair_split": begin
+        "wr_level_dead", "s3_dq_drift", "gate_off_cycle", "gate_offsets", "pair_split", "rd_vref2d", "wr_vref2d", "r1_vref_drift": begin
           fork
             monitor.run();
             observer();
@@ -1394,6 +1779,9 @@ package coc_tb_train_pkg;
             "gate_off_cycle": test_gate_off_cycle();
             "gate_offsets": test_gate_offsets();
             "pair_split": test_pair_split();
+            "rd_vref2d": test_rd_vref2d();
+            "wr_vref2d": test_wr_vref2d();
+            "r1_vref_drift": test_r1_vref_drift();
             default: test_s3_dq_drift();
           endcase
           if (fences.error != "") tb_fail(fences.error);

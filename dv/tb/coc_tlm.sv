@@ -182,6 +182,7 @@ package coc_tlm_pkg;
     int unsigned rank;
     int field_index;
     int code[];
+    longint key[];
   endclass
 
   class nibble_snapshot;
@@ -231,6 +232,14 @@ package coc_tlm_pkg;
     int unsigned gate_count[longint];
     nibble_snapshot gate_flight[MaxSubch][$];
 
+    // 2D rows: read DQS sweeps (0) keyed by the nibble's host Vref, write DQ sweeps (1)
+    // by the rank's DRAM Vref, both per bit and code
+    byte unsigned vref_addr;
+    int dram_vref[MaxSubch][MaxRanks];
+    bit row_fresh[];
+    int unsigned row_errors[longint];
+    int unsigned row_bursts[longint];
+
     int unsigned stray;
 
     function new(int unsigned subchs, int unsigned ranks, int unsigned nibbles,
@@ -248,6 +257,9 @@ package coc_tlm_pkg;
       wl_ones = new[subchs * ranks * nibbles * codes];
       wl_count = new[subchs * ranks * nibbles * codes];
       gate_fresh = new[subchs * ranks * nibbles];
+      row_fresh = new[2 * subchs * ranks * num_bits];
+      vref_addr = 8'd242;
+      foreach (dram_vref[s, r]) dram_vref[s][r] = -1;
       foreach (code[i]) code[i] = -1;
       foreach (wl_on[s, r]) begin
         wl_on[s][r] = 1'b0;
@@ -273,6 +285,15 @@ package coc_tlm_pkg;
       end
       gate_ones.delete();
       gate_count.delete();
+      foreach (row_fresh[i]) row_fresh[i] = 1'b0;
+      row_errors.delete();
+      row_bursts.delete();
+    endfunction
+
+    function longint row_key(int row_kind, int unsigned subch, int unsigned rank,
+                             int unsigned dq, int vref, int phase);
+      return ((longint'(dq_lane(row_kind, subch, rank, dq)) * 257 + vref + 1) * num_codes) +
+             phase;
     endfunction
 
     function void set_sweep(logic [15:0] sweep_pattern, int unsigned sweep_threshold,
@@ -324,6 +345,15 @@ package coc_tlm_pkg;
           active_field[write.subch] = field_index;
           dq_fresh[dq_lane(field_index, write.subch, write.rank,
                            write.nibble * BitsPerNibble + bit_index)] = 1'b1;
+          if (field_index == 1)
+            row_fresh[dq_lane(1, write.subch, write.rank,
+                              write.nibble * BitsPerNibble + bit_index)] = 1'b1;
+        end
+        DLY_RD_DQS, DLY_HOST_VREF: begin
+          if (write.field == DLY_RD_DQS) active_field[write.subch] = 2;
+          for (int b = 0; b < BitsPerNibble; b++)
+            row_fresh[dq_lane(0, write.subch, write.rank,
+                              write.nibble * BitsPerNibble + b)] = 1'b1;
         end
         DLY_WR_DQS: wl_fresh[lane] = 1'b1;
         DLY_GATE_COARSE, DLY_GATE_FINE: gate_fresh[lane] = 1'b1;
@@ -339,6 +369,10 @@ package coc_tlm_pkg;
         CMD_MRW: begin
           if (cmd.mr_addr == wl_addr) wl_on[s][cmd.rank] = (cmd.mr_data & wl_mask) != 0;
           if (cmd.mr_addr == gate_addr) gate_on[s][cmd.rank] = (cmd.mr_data & gate_mask) != 0;
+          if (cmd.mr_addr == vref_addr) begin
+            dram_vref[s][cmd.rank] = cmd.mr_data;
+            for (int d = 0; d < num_bits; d++) row_fresh[dq_lane(1, s, cmd.rank, d)] = 1'b1;
+          end
         end
         CMD_WR: begin
           if (wl_on[s][cmd.rank]) begin
@@ -367,13 +401,36 @@ package coc_tlm_pkg;
           snap.rank = cmd.rank;
           snap.field_index = active_field[s];
           snap.code = new[num_bits];
+          snap.key = new[num_bits];
           for (int d = 0; d < num_bits; d++) begin
             int phase;
             int unsigned lane;
-            phase = snap.is_read ? code[code_index(s, cmd.rank, d,
-                                                   (snap.field_index == 1) ? DLY_WR_DQ
-                                                                           : DLY_RD_DQ)]
-                                 : -1;
+            snap.key[d] = -1;
+            if (snap.is_read && snap.field_index >= 1) begin
+              int vref;
+              int row_phase;
+              int row_kind;
+              row_kind = (snap.field_index == 2) ? 0 : 1;
+              row_phase = (snap.field_index == 2) ?
+                          phy_code(s, cmd.rank, d / BitsPerNibble, 0, DLY_RD_DQS) :
+                          code[code_index(s, cmd.rank, d, DLY_WR_DQ)];
+              vref = (snap.field_index == 2) ?
+                     phy_code(s, cmd.rank, d / BitsPerNibble, 0, DLY_HOST_VREF) :
+                     dram_vref[s][cmd.rank];
+              if (row_phase >= 0) begin
+                snap.key[d] = row_key(row_kind, s, cmd.rank, d, vref, row_phase);
+                if (row_fresh[dq_lane(row_kind, s, cmd.rank, d)] ||
+                    !row_bursts.exists(snap.key[d])) begin
+                  row_fresh[dq_lane(row_kind, s, cmd.rank, d)] = 1'b0;
+                  row_errors[snap.key[d]] = 0;
+                  row_bursts[snap.key[d]] = 0;
+                end
+              end
+            end
+            phase = (snap.is_read && snap.field_index <= 1) ?
+                    code[code_index(s, cmd.rank, d, (snap.field_index == 1) ? DLY_WR_DQ
+                                                                            : DLY_RD_DQ)] :
+                    -1;
             snap.code[d] = phase;
             if (phase >= 0) begin
               lane = dq_lane(snap.field_index, s, cmd.rank, d);
@@ -426,6 +483,13 @@ package coc_tlm_pkg;
       for (int d = 0; d < num_bits; d++) begin
         int unsigned slot;
         int unsigned errors;
+        if (snap.key[d] >= 0 && row_bursts[snap.key[d]] < bursts) begin
+          errors = 0;
+          for (int b = 0; b < BeatsPerBurst; b++)
+            if (data[b * num_bits + d] != (pattern[b] ^ 1'(d % 2))) errors++;
+          row_errors[snap.key[d]] += errors;
+          row_bursts[snap.key[d]]++;
+        end
         if (snap.code[d] < 0) continue;
         slot = dq_lane(snap.field_index, subch, snap.rank, d) * num_codes + snap.code[d];
         if (dq_bursts[slot] < bursts) begin
@@ -600,6 +664,150 @@ package coc_tlm_pkg;
       coarse = int'(position / num_codes);
       fine = int'(position % num_codes);
       return 1'b1;
+    endfunction
+
+    // Composite row interval of one nibble: every bit passes. Read rows sweep read DQS
+    // codes, write rows sweep write DQ at q_b + c - N/2 around each bit's committed code.
+    function eye_t row_interval(int row_kind, int unsigned subch, int unsigned rank,
+                                int unsigned nibble, int vref, int unsigned base[MaxBits],
+                                output string issue);
+      bit pass[];
+      issue = "";
+      pass = new[num_codes];
+      for (int c = 0; c < int'(num_codes); c++) begin
+        pass[c] = 1'b1;
+        for (int b = 0; b < BitsPerNibble; b++) begin
+          int unsigned d;
+          int phase;
+          longint key;
+          d = nibble * BitsPerNibble + b;
+          phase = (row_kind == 0) ? c : (int'(base[d]) + c + int'(num_codes / 2)) %
+                                        int'(num_codes);
+          key = row_key(row_kind, subch, rank, d, vref, phase);
+          if (!row_bursts.exists(key) || row_bursts[key] < bursts) begin
+            if (issue == "")
+              issue = $sformatf("nibble %0d Vref %0d code %0d not measured", nibble, vref, c);
+            pass[c] = 1'b0;
+          end else if (row_errors[key] > threshold) begin
+            pass[c] = 1'b0;
+          end
+        end
+      end
+      return eye_rule(pass, int'(hyst));
+    endfunction
+
+    // Cut of two arcs on the circle: empty if either is, the other one if one is whole,
+    // else the longer common piece, the one at the start of j on a tie
+    function eye_t cut_arcs(eye_t j, eye_t i);
+      eye_t result;
+      int best_start;
+      int best_len;
+      int run_start;
+      int run_len;
+      result.empty = 1'b1;
+      result.start = 0;
+      result.width = 0;
+      result.center = 0;
+      if (j.empty || i.empty) return result;
+      if (i.width >= int'(num_codes)) return j;
+      if (j.width >= int'(num_codes)) return i;
+      best_start = 0;
+      best_len = 0;
+      run_len = 0;
+      run_start = 0;
+      for (int k = 0; k <= j.width; k++) begin
+        bit common;
+        int c;
+        c = (j.start + k) % int'(num_codes);
+        common = (k < j.width) &&
+                 ((((c - i.start) % int'(num_codes)) + int'(num_codes)) % int'(num_codes) <
+                  i.width);
+        if (common) begin
+          if (run_len == 0) run_start = c;
+          run_len++;
+        end else if (run_len != 0) begin
+          if (run_len > best_len) begin
+            best_len = run_len;
+            best_start = run_start;
+          end
+          run_len = 0;
+        end
+      end
+      if (best_len == 0) return result;
+      result.empty = 1'b0;
+      result.start = best_start;
+      result.width = best_len;
+      return result;
+    endfunction
+
+    // Fold of the rows by the largest square. Returns the chosen row and, per nibble, the
+    // timing code and side on the chosen stack. shared picks one stack for every nibble by
+    // the smallest nibble side.
+    function bit fold_rows(int row_kind, int unsigned subch, int unsigned rank, int first_row,
+                           int row_count, int row_step, int codes_per_row, bit shared,
+                           int unsigned base[MaxBits], output int chosen_row,
+                           output int nibble_row[MaxNibbles], output int center[MaxNibbles],
+                           output int side[MaxNibbles], output string issue);
+      eye_t rows[MaxNibbles][$];
+      int best_side[MaxNibbles];
+      int best_row[MaxNibbles];
+      int best_rank_side;
+      int modulus;
+      modulus = (row_kind == 0) ? int'(num_codes) : 256;
+      issue = "";
+      chosen_row = -1;
+      for (int n = 0; n < int'(num_nibbles); n++) begin
+        best_side[n] = 0;
+        best_row[n] = -1;
+        center[n] = -1;
+        side[n] = 0;
+        for (int r = 0; r < row_count; r++) begin
+          string row_issue;
+          rows[n].push_back(row_interval(row_kind, subch, rank, n,
+                                         (first_row + r * row_step) % modulus, base,
+                                         row_issue));
+          if (row_issue != "" && issue == "") issue = $sformatf("row %0d: %s", r, row_issue);
+        end
+      end
+      best_rank_side = 0;
+      for (int b = 0; b < row_count; b++) begin
+        eye_t stack[MaxNibbles];
+        for (int n = 0; n < int'(num_nibbles); n++) stack[n] = rows[n][b];
+        for (int a = b; a >= 0; a--) begin
+          int k;
+          int rank_side;
+          int nibble_side[MaxNibbles];
+          k = b - a + 1;
+          rank_side = 1 << 30;
+          for (int n = 0; n < int'(num_nibbles); n++) begin
+            if (a < b) stack[n] = cut_arcs(stack[n], rows[n][a]);
+            nibble_side[n] = stack[n].empty ? 0 :
+                             ((k * codes_per_row < stack[n].width) ? k * codes_per_row :
+                              stack[n].width);
+            if (nibble_side[n] < rank_side) rank_side = nibble_side[n];
+            if (!shared && nibble_side[n] > best_side[n]) begin
+              best_side[n] = nibble_side[n];
+              best_row[n] = b - k / 2;
+              center[n] = (stack[n].start + (stack[n].width - 1) / 2) % int'(num_codes);
+              side[n] = nibble_side[n];
+            end
+          end
+          if (shared && rank_side > best_rank_side) begin
+            best_rank_side = rank_side;
+            chosen_row = b - k / 2;
+            for (int n = 0; n < int'(num_nibbles); n++) begin
+              center[n] = (stack[n].start + (stack[n].width - 1) / 2) % int'(num_codes);
+              side[n] = nibble_side[n];
+            end
+          end
+        end
+      end
+      for (int n = 0; n < int'(num_nibbles); n++) nibble_row[n] = shared ? chosen_row : best_row[n];
+      if (!shared) begin
+        for (int n = 0; n < int'(num_nibbles); n++) if (best_side[n] == 0) center[n] = -1;
+        return 1'b1;
+      end
+      return best_rank_side > 0;
     endfunction
   endclass
 

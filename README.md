@@ -109,6 +109,11 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   leveling pairs are committed field by field, so a window lost inside the
   commit group leaves pairs whose halves differ after the cleanup. The pair
   record that rolls a split pair forward is not merged yet.
+- `top_rd_vref2d_*`, `top_wr_vref2d_*`, `top_min_rd_vref2d_s1`,
+  `top_min_wr_vref2d_s1` and `top_r1_vref_drift_s1` fail because the Vref 2D
+  kinds are not merged yet (see the first item). In `r1_vref_drift` the live
+  read DQS codes and the committed read DQS already meet their checks under
+  the drift ramp, and only the Vref rows are missing.
 - The read gate search reports a healthy nibble as a dead lane when its edge
   lies within H-1 codes of a coarse sample point, sweeps every coarse code, and
   commits coarse before fine, so a job failing between the two stages leaves
