@@ -134,6 +134,9 @@ are named in the known-issues list beside it, with their reasons.
    * - ``rd_vref2d``, ``wr_vref2d``
      - read Vref 2D after a read centering (host Vref and read DQS per nibble against the fold of the measured rows, then the final deskew within one step of the truth) and write Vref 2D after a write centering (one DRAM Vref per rank by the smallest nibble side, write DQ moved per nibble)
      - in regression, known issues until the 2D kinds are merged
+   * - ``model_examples``
+     - the training model's fold and gate search against the worked examples of the design specification, with no traffic
+     - in regression
    * - ``r1_vref_drift``
      - a read DQS drift ramp at the tracking target's rate through a read Vref 2D job spread over many budget windows, live read DQS within two steps of the truth, the committed read DQS within one step of the truth at its commit, every Vref row swept (R1)
      - in regression, a known issue until the 2D kinds are merged

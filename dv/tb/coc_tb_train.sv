@@ -1760,6 +1760,102 @@ package coc_tb_train_pkg;
       report_misses("read Vref 2D under a DQS drift ramp");
     endtask
 
+    // The fold and gate models against the worked examples of the specification, with no
+    // traffic: rows given as pass arcs per nibble, gate samples of a clean edge
+    task fill_row(int unsigned nibble, int row, int first, int last);
+      for (int c = 0; c < int'(num_codes); c++)
+        for (int b = 0; b < BitsPerNibble; b++) begin
+          longint key;
+          bit pass;
+          key = train.row_key(0, 0, 0, nibble * BitsPerNibble + b, row, c);
+          pass = (first <= last) ? (c >= first && c <= last) : (c >= first || c <= last);
+          train.row_bursts[key] = train.bursts;
+          train.row_errors[key] = pass ? 0 : 1;
+        end
+    endtask
+
+    task test_model_examples();
+      int unsigned none[MaxBits];
+      int chosen;
+      int rows[MaxNibbles];
+      int center[MaxNibbles];
+      int side[MaxNibbles];
+      string issue;
+      bit found;
+      train = new(num_subch, num_ranks, num_nibbles, num_codes);
+      train.set_sweep(16'h0, 0, 1, 3);
+      foreach (none[d]) none[d] = 0;
+      if (num_codes < 128) begin
+        $display("the worked examples need 128 codes, build has %0d", num_codes);
+        misses.push_back("model_fold runs at the default build only");
+      end
+
+      // rows 0 to 4 of the specification's example, every nibble alike
+      for (int n = 0; n < num_nibbles; n++) begin
+        fill_row(n, 0, 40, 55);
+        fill_row(n, 1, 38, 57);
+        fill_row(n, 2, 36, 60);
+        fill_row(n, 3, 39, 58);
+        fill_row(n, 4, 50, 52);
+      end
+      void'(train.fold_rows(0, 0, 0, 0, 5, 1, 4, 1'b0, none, chosen, rows, center, side, issue));
+      $display("per nibble: row %0d code %0d side %0d %s", rows[0], center[0], side[0], issue);
+      if (issue != "" || rows[0] != 1 || center[0] != 47 || side[0] != 16)
+        misses.push_back($sformatf("example: row %0d code %0d side %0d, expected row 1 code 47 side 16",
+                                   rows[0], center[0], side[0]));
+      found = train.fold_rows(0, 0, 0, 0, 5, 1, 4, 1'b1, none, chosen, rows, center, side, issue);
+      if (!found || chosen != 1 || center[num_nibbles - 1] != 47)
+        misses.push_back($sformatf("shared example: row %0d code %0d, expected row 1 code 47",
+                                   chosen, center[num_nibbles - 1]));
+
+      // two arcs sharing two equal pieces keep the one at the start of the upper row's arc
+      train.clear();
+      for (int n = 0; n < num_nibbles; n++) begin
+        fill_row(n, 0, 100, 20);
+        fill_row(n, 1, 10, 110);
+      end
+      void'(train.fold_rows(0, 0, 0, 0, 2, 1, 4, 1'b0, none, chosen, rows, center, side, issue));
+      $display("two pieces: row %0d code %0d side %0d %s", rows[0], center[0], side[0], issue);
+      if (issue != "" || rows[0] != 0 || center[0] != 15 || side[0] != 8)
+        misses.push_back($sformatf("two pieces: row %0d code %0d side %0d, expected row 0 code 15 side 8",
+                                   rows[0], center[0], side[0]));
+
+      // the smallest nibble side picks the shared row
+      train.clear();
+      for (int n = 0; n < num_nibbles; n++) begin
+        fill_row(n, 0, 30, 60);
+        fill_row(n, 1, 30, 60);
+        fill_row(n, 2, 30, 60);
+      end
+      fill_row(0, 0, 40, 41);
+      found = train.fold_rows(0, 0, 0, 0, 3, 1, 4, 1'b1, none, chosen, rows, center, side, issue);
+      $display("shared: row %0d code %0d side %0d", chosen, center[1], side[1]);
+      if (!found || chosen != 1 || center[1] != 45 || side[0] != 8)
+        misses.push_back($sformatf("shared: row %0d code %0d side %0d, expected row 1 code 45 side 8",
+                                   chosen, center[1], side[0]));
+
+      // gate edge at 1,000: coarse edge 8, fine edge 40 from 960, pair (7, 104)
+      for (int k = 0; k < int'(num_codes) + int'(train.hyst); k++) begin
+        longint position;
+        for (int stage = 0; stage < 2; stage++) begin
+          position = train.gate_position(stage == 1, 8, k);
+          train.gate_ones[train.gate_key(0, 0, 0, position)] = (position >= 1000) ? 1 : 0;
+          train.gate_count[train.gate_key(0, 0, 0, position)] = train.bursts;
+        end
+      end
+      begin
+        int coarse_edge;
+        int coarse;
+        int fine;
+        found = train.predict_gate(0, 0, 0, coarse_edge, coarse, fine, issue);
+        $display("gate: coarse edge %0d, pair (%0d, %0d) %s", coarse_edge, coarse, fine, issue);
+        if (!found || coarse_edge != 8 || coarse != 7 || fine != 104)
+          misses.push_back($sformatf("gate example: coarse edge %0d, pair (%0d, %0d), expected 8 and (7, 104)",
+                                     coarse_edge, coarse, fine));
+      end
+      report_misses("model examples");
+    endtask
+
     task run(string name);
       case (name)
         "wr_center", "wr_center_wrap", "train_accuracy", "empty_bit_wr", "wr_level",
@@ -1787,6 +1883,7 @@ package coc_tb_train_pkg;
           if (fences.error != "") tb_fail(fences.error);
           if (observe_error != "") tb_fail(observe_error);
         end
+        "model_examples": test_model_examples();
         default: super.run(name);
       endcase
     endtask
