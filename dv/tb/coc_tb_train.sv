@@ -834,7 +834,7 @@ package coc_tb_train_pkg;
       submit_kinds(victim, NumKinds'(1 << KIND_RD_CENTER), all_ranks());
       wait_jobs(MaxSubch'(1 << victim), 1, 400000);
 
-      // drift one step every DriftPeriod cycles, the phase detector aimed at the commit
+      // drift one step every S3DriftPeriod cycles, the phase detector aimed at the commit
       for (int n = 0; n < num_nibbles; n++) begin
         apb.read(shadow_addr(victim, 0, n, SlotRdDqs), data);
         if (!data[8]) tb_fail($sformatf("read DQS of nibble %0d not committed", n));
@@ -1251,12 +1251,6 @@ package coc_tb_train_pkg;
         pair_watch();
       join_none
 
-      if ($test$plusargs("pair_level_only")) begin
-        make_wl_plant(victim);
-        program_train_tables();
-        enable_pages(MaxSubch'(1 << victim), 32'h1);
-        jobs_done = 0;
-      end else begin
       // gate: clean edges whose fine parts differ, so that no sweep step writes the final
       // pairs of two nibbles in a row and only the commit group matches the trigger
       plants[victim].gate_noise = 1'b0;
@@ -1325,7 +1319,6 @@ package coc_tb_train_pkg;
       if (data[StDirty] || data[StFenced]) misses.push_back($sformatf("status 0x%08h after the cleanup", data));
       report_misses("gate pair split by a lost window");
       jobs_done = 1;
-      end
 
       // write leveling: both fields committed, then the window drops after the first write
       // DQ code of nibble split has landed behind its write DQS
