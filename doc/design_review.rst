@@ -32,7 +32,9 @@ First review
        change since the job began, read from the shadow at each slice start,
        and a DQS commit adds that change. Pending moves of a committed field
        are dropped and the integrator is kept.
-     - top-level drift ramp through a multi-slice read Vref 2D job, planned
+     - top-level ``r1_vref_drift``, a known issue until the 2D kinds are
+       merged (live codes and the committed read DQS pass, the Vref rows are
+       missing)
    * - R2
      - A read deskew retrain sweeps DQ with back-to-back reads, and the phase
        detector counts those training reads, so the loop walks live read DQS
@@ -62,8 +64,8 @@ First review
      - medium
      - The eye rule is defined on the circle. The RTL counts raw passes from
        code zero and extends a run open at the top code by them.
-     - eye unit tests ``directed`` and ``random``, top-level ``rd_center_wrap``,
-       all pass
+     - eye unit tests ``directed`` and ``random``, top-level ``rd_center_wrap``
+       and ``wr_center_wrap``, all pass
    * - R5
      - Weights 10,1,1,1,1,1,1,1 with a unit of 512. One slice per visit caps
        subchannel 0 at 4,096 cycles a round (53% against 59%), and its
@@ -152,8 +154,7 @@ Second review
      - When write leveling commits a nibble's write DQS, the nibble's write
        DQ codes move by the same amount in the same window, in the PHY and
        the shadow.
-     - built in the sequencer. A top-level test needs the plant's
-       write-leveling feedback and is planned
+     - top-level ``wr_level``, passes
    * - S2
      - The acknowledge falls early during a sweep and the subchannel recovers
        with no job. Cleanup waits for a window that is granted only to a
@@ -168,7 +169,8 @@ Second review
      - high
      - The offset applies only when the swept field is itself a tracked DQS
        field. DQ sweeps and commits carry none.
-     - rule in the specification, covered by the R1 drift test (planned)
+     - top-level ``s3_dq_drift`` (read DQ sweep while read DQS is tracked by
+       19 steps), passes
    * - S4
      - A quantum shorter than the acknowledge latency. The slice limit passes
        before the window opens, the deficit never builds up, and the job is
