@@ -30,7 +30,7 @@ Environment
      - acknowledges PHY-master and PHY-update requests with programmable latency
    * - transaction-level model
      - ``dv/tb``
-     - recomputes each code step's pass vector from the returned data, feedback and gate samples and predicts every committed center, leveling edge and gate pair
+     - recomputes each code step's pass vector from the returned data, feedback and gate samples and predicts every committed center, leveling edge, gate pair, 2D Vref and the fault record of a failed sweep
    * - top-port assertions
      - ``dv/tb``
      - ownership, window and stability rules of the interface specification, in every top-level test

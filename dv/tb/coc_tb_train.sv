@@ -461,6 +461,19 @@ package coc_tb_train_pkg;
                           latency, 1 + FenceFlagLatency));
     endtask
 
+    // The model's fault record must be the one the test planted
+    task check_model_fault(err_cause_e planted_cause, int unsigned planted_nibble,
+                           int unsigned planted_bit, bit found, err_cause_e cause,
+                           int unsigned nibble, int unsigned bit_index);
+      $display("model fault: found %0d, %s nibble %0d bit %0d", found, cause.name(), nibble,
+               bit_index);
+      if (!found || cause != planted_cause || nibble != planted_nibble ||
+          bit_index != planted_bit)
+        tb_fail($sformatf("model predicts %s nibble %0d bit %0d (found %0d), planted %s nibble %0d bit %0d",
+                          cause.name(), nibble, bit_index, found, planted_cause.name(),
+                          planted_nibble, planted_bit));
+    endtask
+
     // Page of a subchannel that failed one job after completing jobs_done
     task check_failed_page(int unsigned subch, err_cause_e cause, train_kind_e kind,
                            int unsigned nibble, int unsigned bit_index,
@@ -553,6 +566,9 @@ package coc_tb_train_pkg;
 
     // One write DQ with no passing region while its nibble passes, beside a healthy job
     task test_empty_bit_wr();
+      err_cause_e cause;
+      int unsigned model_nibble;
+      int unsigned model_bit;
       int unsigned victim;
       int unsigned bystander;
       int unsigned bad_nibble;
@@ -606,7 +622,10 @@ package coc_tb_train_pkg;
       if (bystander != victim) wait_jobs(MaxSubch'(1 << bystander), 1, 800000);
       ticks(2000);
 
-      check_failed_page(victim, ERR_EMPTY_EYE, KIND_WR_CENTER, bad_nibble, bad_bit, 1);
+      check_model_fault(ERR_EMPTY_EYE, bad_nibble, bad_bit,
+                        train.predict_dq_fault(DLY_WR_DQ, victim, 0, cause, model_nibble, model_bit),
+                        cause, model_nibble, model_bit);
+      check_failed_page(victim, cause, KIND_WR_CENTER, model_nibble, model_bit, 1);
       check_dq(DLY_WR_DQ, victim, 0, kept, old_codes[0]);
       for (int r = 1; r < num_ranks; r++) check_dq(DLY_WR_DQ, victim, r, '1, old_codes[r]);
       if (bystander != victim) begin
@@ -757,6 +776,7 @@ package coc_tb_train_pkg;
 
     // A nibble with no leveling feedback edge fences as a dead lane
     task test_wr_level_dead();
+      int unsigned model_nibble;
       int unsigned victim;
       int unsigned bad_nibble;
       int unsigned old_dqs[MaxRanks][MaxNibbles];
@@ -795,7 +815,10 @@ package coc_tb_train_pkg;
       submit_kinds(victim, NumKinds'(1 << KIND_WR_LEVEL), all_ranks());
       wait_fence(victim, 800000);
       ticks(2000);
-      check_failed_page(victim, ERR_DEAD_LANE, KIND_WR_LEVEL, bad_nibble, 0, 1);
+      check_model_fault(ERR_DEAD_LANE, bad_nibble, 0,
+                        train.predict_wl_fault(victim, 0, model_nibble), ERR_DEAD_LANE,
+                        model_nibble, 0);
+      check_failed_page(victim, ERR_DEAD_LANE, KIND_WR_LEVEL, model_nibble, 0, 1);
       check_wl(victim, 0, dead, old_dqs[0]);
       for (int r = 1; r < num_ranks; r++) check_wl(victim, r, '1, old_dqs[r]);
       for (int s = 0; s < num_subch; s++) if (s != victim) check_untouched(s, 0);

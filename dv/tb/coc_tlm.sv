@@ -572,6 +572,55 @@ package coc_tlm_pkg;
       return text;
     endfunction
 
+    // The fault a DQ sweep of one rank records: the first nibble in order with an empty
+    // bit, a dead lane (bit 0) when all four are empty, else an empty eye at its first
+    // empty bit. Returns 0 when every bit has an eye.
+    function bit predict_dq_fault(dly_field_e field, int unsigned subch, int unsigned rank,
+                                  output err_cause_e cause, output int unsigned nibble,
+                                  output int unsigned bit_index);
+      cause = ERR_EMPTY_EYE;
+      nibble = 0;
+      bit_index = 0;
+      for (int n = 0; n < int'(num_nibbles); n++) begin
+        int empties;
+        int first;
+        empties = 0;
+        first = -1;
+        for (int b = 0; b < BitsPerNibble; b++) begin
+          eye_t eye;
+          string issue;
+          eye = predict_dq(field, subch, rank, n * BitsPerNibble + b, issue);
+          if (issue == "" && eye.empty) begin
+            empties++;
+            if (first < 0) first = b;
+          end
+        end
+        if (empties != 0) begin
+          cause = (empties == BitsPerNibble) ? ERR_DEAD_LANE : ERR_EMPTY_EYE;
+          nibble = n;
+          bit_index = (empties == BitsPerNibble) ? 0 : first;
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    // The first nibble of a leveling sweep with no edge, a dead lane
+    function bit predict_wl_fault(int unsigned subch, int unsigned rank,
+                                  output int unsigned nibble);
+      nibble = 0;
+      for (int n = 0; n < int'(num_nibbles); n++) begin
+        eye_t eye;
+        string issue;
+        eye = predict_wl(subch, rank, n, issue);
+        if (issue == "" && eye.empty) begin
+          nibble = n;
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
     // Write-leveling edge: the first code of the longest run of majority-one codes
     function eye_t predict_wl(int unsigned subch, int unsigned rank, int unsigned nibble,
                               output string issue);
