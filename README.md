@@ -57,7 +57,7 @@ See the known issues below for what is not built or not yet shown by a test.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| trained read centers within one step of the plant's true center | 99% | 100% (0 misses in 80 centers per default run, 160 at the maximum build, 91 of them wrapped eyes in `rd_center_wrap`) | `make test` |
+| trained read and write centers within one step of the plant's true center | 99% | 100% in `train_accuracy` (640 read and 640 write centers over eight subchannels and two ranks in each of two default-build runs, 640 and 640 on the first and last of four ranks at the maximum build, 20 and 20 at the minimum build); 100% in `rd_center` (80 centers per default run, 91 wrapped eyes in `rd_center_wrap`) and in `wr_center` and `wr_center_wrap` (80 centers per default run) | `make test` |
 | worst share error over sliding 262,144-cycle windows, eight subchannels, relative to each weight's share | 5% | top level: 2.3% at equal weights (`fairness_top`), 1.6% at the longest round the fairness rule accepts (`share_equal`), 3.8% at weights 2,1,1,1,1,1,1,1 (`fairness_weighted`), 2.0% at weights 7,5,6,5,7,5,6,5 (`share_unequal`), 3.1% at the widest accepted spread 16,7,7,7,7,7,7,7 (`share_spread`); 8.0% in the scheduler unit test at weights 64:1, settings outside the fairness rule | `make test` |
 | largest wait of an active job for the engine | 40,000 cycles | 4,542 top level at the longest accepted equal round; 56,128 at the worst settings the grant rule accepts, with acknowledges one cycle before each timeout (`wait_worst`, a known issue); 14,835 in the scheduler unit test | `make test` |
 | fence after a stuck acknowledge | 2,048 cycles | 2,000 (the programmed timeout) on every handshake | `make test` |
@@ -106,9 +106,20 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   `OP_VREF`, so these kinds run as one-dimensional sweeps at the current Vref.
   The eye unit's 2D fold, per-bit read alignment after a DQS sweep, and the
   dirty record's DRAM Vref bit are not built either.
-- Write leveling, read gate and write centering run only on a private bench so
-  far. The top-level plant does not yet model leveling feedback, gate samples
-  or write eyes.
+- `top_gate_offsets_s1`, `top_min_gate_offsets_s1`, `top_gate_off_cycle_s2`
+  and `top_min_gate_off_cycle_s1` fail because the read gate search reports a
+  dead lane for a healthy nibble whose DQS edge lies up to H codes before a
+  coarse sample point. The two-stage gate search with its bracketed fine stage
+  is not merged yet.
+- `top_pair_split_s1` and `top_min_pair_split_s1` fail because gate and
+  leveling pairs are committed field by field, so a window lost inside the
+  commit group leaves pairs whose halves differ after the cleanup. The pair
+  record that rolls a split pair forward is not merged yet.
+- `top_rd_vref2d_*`, `top_wr_vref2d_*`, `top_min_rd_vref2d_s1`,
+  `top_min_wr_vref2d_s1` and `top_r1_vref_drift_s1` fail because the Vref 2D
+  kinds are not merged yet (see the first item). In `r1_vref_drift` the live
+  read DQS codes and the committed read DQS already meet their checks under
+  the drift ramp, and only the Vref rows are missing.
 - The read gate search reports a healthy nibble as a dead lane when its edge
   lies within H-1 codes of a coarse sample point, sweeps every coarse code, and
   commits coarse before fine, so a job failing between the two stages leaves
@@ -175,9 +186,6 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   yet run.
 - The tracking unit is the largest unit after synthesis (84,564 of about
   176,000 cells), mostly write-drift state and accumulators held in flops.
-- The second review's cases S1 (write leveling moves write DQ with DQS) and
-  S3 (no tracking offset on DQ sweeps) are in the design, but their directed
-  top-level tests are not written yet.
 - A block reset shorter than the memory controller's acknowledge release
   leaves an acknowledge high in the first cycle after reset, which fences that
   subchannel. The specification therefore asks for a reset of at least the
