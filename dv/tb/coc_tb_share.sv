@@ -726,6 +726,12 @@ package coc_tb_share_pkg;
 
     // A checked write against the rules: refused with pslverr and nothing changed
     // exactly when the engine is left enabled with a rule broken
+    function automatic string answer_text(bit refused);
+      string text;
+      text = refused ? "refused" : "accepted";
+      return text;
+    endfunction
+
     // After a wrong answer the settings follow what the design did, so that one fault
     // is reported once and the run goes on
     task rules_write(ref share_settings_t cfg, input int kind, input int unsigned subch,
@@ -745,16 +751,14 @@ package coc_tb_share_pkg;
       expect_refuse = next.engine_enable && why != "";
       apb.access(1'b1, rules_reg_addr(kind, subch), data, 4'hF, unused, error);
       if (error != expect_refuse) begin
+        string miss;
+        miss = $sformatf("%s: %s write 0x%08h to subch %0d %s where the rules say %s (%s)",
+                         label, kind_name(kind), data, subch, answer_text(error),
+                         answer_text(expect_refuse),
+                         (why == "") ? "rules met" : why);
         rule_misses++;
-        if (rule_misses <= 10)
-          $display("RULES_MISS %s: %s write 0x%08h to subch %0d %s, expected %s (%s)", label,
-                   kind_name(kind), data, subch, error ? "refused" : "accepted",
-                   expect_refuse ? "a refusal" : "no refusal", (why == "") ? "rules met" : why);
-        if (issue == "")
-          issue = $sformatf("%s: %s write 0x%08h to subch %0d %s, expected %s (%s)", label,
-                            kind_name(kind), data, subch, error ? "refused" : "accepted",
-                            expect_refuse ? "a refusal" : "no refusal",
-                            (why == "") ? "rules met" : why);
+        if (rule_misses <= 10) $display("RULES_MISS %s", miss);
+        if (issue == "") issue = miss;
       end
       if (!error) cfg = next;
       if (expect_refuse) refused++;
