@@ -90,9 +90,12 @@ package coc_tb_share_pkg;
     if (!cfg.enable[s]) return 1'b0;
     round = 0;
     swings = 0;
+    // a clamped quantum takes its slice maximum each round
     for (int j = 0; j < subchs; j++)
       if (cfg.enable[j]) begin
-        round += longint'(cfg.weight[j]) * cfg.quantum_unit + 8;
+        quantum = longint'(cfg.weight[j]) * cfg.quantum_unit;
+        if (quantum > cfg.slice_max[j]) quantum = cfg.slice_max[j];
+        round += quantum + 8;
         swings += swing_of(cfg, j);
       end
     quantum = longint'(cfg.weight[s]) * cfg.quantum_unit;
