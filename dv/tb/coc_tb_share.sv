@@ -90,9 +90,12 @@ package coc_tb_share_pkg;
     if (!cfg.enable[s]) return 1'b0;
     round = 0;
     swings = 0;
+    // a clamped quantum takes its slice maximum each round
     for (int j = 0; j < subchs; j++)
       if (cfg.enable[j]) begin
-        round += longint'(cfg.weight[j]) * cfg.quantum_unit + 8;
+        quantum = longint'(cfg.weight[j]) * cfg.quantum_unit;
+        if (quantum > cfg.slice_max[j]) quantum = cfg.slice_max[j];
+        round += quantum + 8;
         swings += swing_of(cfg, j);
       end
     quantum = longint'(cfg.weight[s]) * cfg.quantum_unit;
@@ -726,6 +729,12 @@ package coc_tb_share_pkg;
 
     // A checked write against the rules: refused with pslverr and nothing changed
     // exactly when the engine is left enabled with a rule broken
+    function automatic string answer_text(bit refused);
+      string text;
+      text = refused ? "refused" : "accepted";
+      return text;
+    endfunction
+
     // After a wrong answer the settings follow what the design did, so that one fault
     // is reported once and the run goes on
     task rules_write(ref share_settings_t cfg, input int kind, input int unsigned subch,
@@ -745,16 +754,14 @@ package coc_tb_share_pkg;
       expect_refuse = next.engine_enable && why != "";
       apb.access(1'b1, rules_reg_addr(kind, subch), data, 4'hF, unused, error);
       if (error != expect_refuse) begin
+        string miss;
+        miss = $sformatf("%s: %s write 0x%08h to subch %0d %s where the rules say %s (%s)",
+                         label, kind_name(kind), data, subch, answer_text(error),
+                         answer_text(expect_refuse),
+                         (why == "") ? "rules met" : why);
         rule_misses++;
-        if (rule_misses <= 10)
-          $display("RULES_MISS %s: %s write 0x%08h to subch %0d %s, expected %s (%s)", label,
-                   kind_name(kind), data, subch, error ? "refused" : "accepted",
-                   expect_refuse ? "a refusal" : "no refusal", (why == "") ? "rules met" : why);
-        if (issue == "")
-          issue = $sformatf("%s: %s write 0x%08h to subch %0d %s, expected %s (%s)", label,
-                            kind_name(kind), data, subch, error ? "refused" : "accepted",
-                            expect_refuse ? "a refusal" : "no refusal",
-                            (why == "") ? "rules met" : why);
+        if (rule_misses <= 10) $display("RULES_MISS %s", miss);
+        if (issue == "") issue = miss;
       end
       if (!error) cfg = next;
       if (expect_refuse) refused++;
