@@ -405,6 +405,7 @@ package coc_tb_train_pkg;
     // earlier code.
     task check_wl(int unsigned subch, int unsigned rank, logic [MaxNibbles-1:0] dead,
                   int unsigned old_codes[MaxNibbles]);
+      if (plants[subch].wl_samples == 0) misses.push_back("no leveling feedback was ever sampled");
       for (int n = 0; n < num_nibbles; n++) begin
         logic [31:0] data;
         eye_t eye;
@@ -921,6 +922,7 @@ package coc_tb_train_pkg;
     task check_gate(int unsigned subch, int unsigned rank, logic [MaxNibbles-1:0] dead,
                     int unsigned old_coarse[MaxNibbles], int unsigned old_fine[MaxNibbles],
                     bit exact);
+      if (plants[subch].gate_samples == 0) misses.push_back("no gate sample was ever taken");
       for (int n = 0; n < num_nibbles; n++) begin
         logic [31:0] coarse_data;
         logic [31:0] fine_data;
