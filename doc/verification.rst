@@ -126,7 +126,7 @@ are named in the known-issues list beside it, with their reasons.
      - read DQS drifting and tracked by up to 19 steps while a read DQ sweep runs over many budget windows, centers equal to the model with no tracking offset (S3)
      - in regression
    * - ``gate_off_cycle``, ``gate_offsets``
-     - read gate pairs against the two-stage search, an edge moved by one cycle, and clean edges at every offset within H + 2 codes of a coarse sample point and 2 codes of the fine wrap
+     - read gate pairs against the two-stage search, an edge moved by one cycle, and clean edges at every offset within H + 2 codes of a coarse sample point, within 2 codes of the fine wrap and at both ends of the valid range
      - in regression, four of them known issues until the two-stage gate search is merged
    * - ``pair_split``
      - a window lost inside the commit of a gate pair and of a write DQS with its write DQ move, recovery, then every pair matched in the PHY and the shadow after the cleanup, the split one rolled forward

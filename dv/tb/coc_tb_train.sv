@@ -1049,8 +1049,9 @@ package coc_tb_train_pkg;
       report_misses("gate one cycle off");
     endtask
 
-    // Clean edges at every offset within H + 2 codes of a coarse sample point and within
-    // two codes of the fine wrap, as many lanes a job as the build has
+    // Clean edges at every offset within H + 2 codes of a coarse sample point, within two
+    // codes of the fine wrap, and at both ends of the valid range, as many lanes a job as
+    // the build has
     task test_gate_offsets();
       int unsigned victim;
       int unsigned no_nibbles[MaxNibbles];
@@ -1068,8 +1069,12 @@ package coc_tb_train_pkg;
       for (int o = -int'(setup.hyst) - 2; o <= int'(setup.hyst) + 2; o++)
         offsets.push_back(sample_coarse * int'(num_codes) + int'(num_codes / 2) + o);
       for (int o = -2; o <= 2; o++) offsets.push_back(sample_coarse * int'(num_codes) + o);
-      $display("%0d edges around coarse sample point %0d and fine wrap %0d", offsets.size(),
-               sample_coarse * num_codes + num_codes / 2, sample_coarse * num_codes);
+      offsets.push_back(int'(num_codes / 2) + 1);
+      offsets.push_back((int'(num_codes) - int'(setup.hyst)) * int'(num_codes) +
+                        int'(num_codes / 2));
+      $display("%0d edges around coarse sample point %0d, fine wrap %0d and the range ends",
+               offsets.size(), sample_coarse * num_codes + num_codes / 2,
+               sample_coarse * num_codes);
       program_train_tables();
       enable_pages(MaxSubch'(1 << victim), 32'h1);
       jobs = 0;
