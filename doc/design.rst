@@ -436,9 +436,231 @@ A write-leveling step counts ``bursts*g`` once, and its commit group costs
 ``11*NumNibbles + 8`` cycles.
 
 For the 2D kinds, each Vref row's composite per-nibble interval goes into a row
-history and is folded as the row completes. The trained point is the center of
-the largest square inside the composite pass region, with one Vref row counted
-as the step's ``codes_per_row`` delay codes.
+history and is folded as the row completes (Two-dimensional eyes below).
+
+Two-dimensional eyes
+--------------------
+
+The two Vref kinds train a nibble's timing and its reference voltage together.
+We sweep one delay field over the whole circle at each of a list of Vref
+settings (rows), hand each row's per-nibble result to the eye unit as the row
+completes, and commit the point with the most margin in both directions. Read
+Vref 2D moves the host Vref of each nibble through the delay port and sweeps
+read DQS. Write Vref 2D moves the DRAM Vref by MRW, which one rank shares, and
+sweeps write DQ.
+
+Table layout
+~~~~~~~~~~~~
+
+A Vref table holds, in this order, a prologue, one ``OP_VREF`` entry, the row
+sweep (the ``OP_SWEEP`` entry right after ``OP_VREF``), for read Vref 2D an
+optional final deskew (a second ``OP_SWEEP``), then ``OP_EPILOGUE``, the
+epilogue and ``OP_END``. A read Vref 2D table could read:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entry
+     - Contents
+   * - 0
+     - ``OP_MRW`` entering the read training mode
+   * - 1
+     - ``OP_CMD`` ACT, wait tRCD
+   * - 2
+     - ``OP_VREF`` host target, rows 20, 24, ... 48 (first row 20, row count 8, row step 4), 4 codes per row, wait 32
+   * - 3
+     - ``OP_SWEEP`` row sweep, PRBS, 8 bursts
+   * - 4
+     - ``OP_SWEEP`` final deskew, field ``DLY_RD_DQ``
+   * - 5
+     - ``OP_EPILOGUE``
+   * - 6, 7
+     - ``OP_CMD`` PRE all banks, ``OP_MRW`` leaving the mode
+   * - 8
+     - ``OP_END``
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``OP_VREF`` field
+     - Meaning
+   * - ``target``
+     - 0 host Vref, 1 DRAM Vref. It must be 0 in the read Vref 2D table and 1 in the write Vref 2D table, because the kind decides the target
+   * - ``mr_index``
+     - DRAM target only: the mode-register table entry whose address the Vref MRWs use. The entry's data field is the Vref restored while no trained value exists
+   * - ``first_row``, ``row_step``
+     - row ``r`` writes the Vref value ``v(r) = first_row + r*row_step``, modulo 256 for the DRAM and modulo ``N`` for the host Vref code
+   * - ``row_count``
+     - rows ``R``, from 1 to 32. A count of 0 acts as 1 and counts above 32 act as 32
+   * - ``codes_per_row``
+     - ``K``, the delay codes that one row counts as in the fold. 0 acts as 1
+   * - ``wait_cycles``
+     - cycles from the Vref write (the last host write done, or the MRW transferred) to the first code step of the row
+
+The kind fixes the row sweep's field: read DQS for read Vref 2D and write DQ
+for write Vref 2D. The field bits of the row sweep entry are ignored, and its
+other fields (pattern, hysteresis, threshold, bursts, settle, write first) act
+as in a one-dimensional sweep for every row. A final deskew entry must sweep
+``DLY_RD_DQ`` and runs as a read-centering sweep. Only the first ``OP_VREF`` of
+a table counts, and an ``OP_VREF`` in the table of any other kind is passed
+over. The epilogue must not write the Vref mode register, because the
+sequencer restores the DRAM Vref itself.
+
+Rows
+~~~~
+
+A row ``r`` (0 to ``R-1``) writes ``v(r)``, waits ``wait_cycles``, then sweeps
+every code from 0 to ``N-1`` as a normal code step and hands the row to the eye.
+
+* Read Vref 2D writes ``v(r)`` as a scratch ``DLY_HOST_VREF`` write to every
+  nibble of the rank, in nibble order. Each code step writes read DQS as
+  scratch codes, ``c`` plus the tracking change of the nibble since the kind
+  began on that rank, exactly as a read DQS sweep in the tracked frame.
+  Read DQ stays at its shadow code.
+* Write Vref 2D issues one MRW to the rank with the address of mode-register
+  entry ``mr_index`` and data ``v(r)``. Each code step writes every bit's write
+  DQ as the scratch code ``q_b + c - N/2`` (modulo ``N``), where ``q_b`` is the
+  bit's shadow code. We sweep an offset around the committed codes rather than
+  one code for all four bits, because a nibble's bits can be skewed by up to
+  1 UI after write centering, and one common code would leave no code at which
+  all four pass. Offset ``N/2`` is the committed point.
+
+A nibble passes a code when all four of its bits pass (the composite pass),
+and the sequencer gives that pass to every lane of the nibble. The eye unit
+folds bit 0 of each nibble. With read DQ deskewed first (a read centering in
+the same or an earlier job), the four bits' eyes line up against DQS and the
+composite region is nearly as wide as the narrowest bit. Without a deskew a
+skew of 1 UI can leave the region empty. An uncommitted bit sweeps around its
+shadow code all the same.
+
+Fold
+~~~~
+
+Row ``r`` of nibble ``n`` gives the interval ``I(n, r)``, which is the one-dimensional
+eye search result (Eye search above) of the nibble's composite pass at the row
+sweep's hysteresis: empty, the whole circle (start 0, length ``N``), or start
+``s`` and length ``w``. The composite pass region is the stack of these
+intervals, one row high each, with a row counted as ``K`` codes.
+
+A stack is a run of ``k`` consecutive rows ``a`` to ``b``. Its common interval
+``J(n, a, b)`` is built from the top row down: ``J = I(n, b)``, then ``J`` is
+cut with ``I(n, b-1)``, and so on to ``I(n, a)``. Cutting an interval ``J``
+with an interval ``I`` gives:
+
+* empty, when either is empty;
+* the other one, when one of them is the whole circle;
+* otherwise the codes of both. Two arcs of one circle can share two separate
+  pieces. The longer piece is kept, and on equal lengths the piece that starts
+  at the start of ``J``.
+
+A stack's square side is ``min(k*K, length of J)``. Its trained point is row
+``b - k/2`` (integer division, so the lower of two middle rows) and code
+``(start + (length - 1)/2) mod N`` of ``J``.
+
+Read Vref 2D picks for each nibble the stack with the largest side. On equal
+sides the stack with the smaller top row ``b`` wins, then the one with fewer
+rows. A nibble whose side is 0 (no row passed at all) has an empty region.
+
+Write Vref 2D picks one stack for the whole rank. The rank side of a stack is
+the smallest side over the nibbles, ``min(k*K, length of J(n, a, b))`` taken
+over every nibble ``n``, which is the smallest nibble margin. The stack with the
+largest rank side wins, with the same tie rules, and its row is the shared
+Vref. Each nibble's timing center is the code of its own ``J`` on that stack.
+When the largest rank side is 0, the region is empty.
+
+For example, with ``K`` 4, ``N`` 128 and a nibble whose rows 0 to 4 pass codes
+40 to 55, 38 to 57, 36 to 60, 39 to 58 and 50 to 52, the stack of rows 1 to 3
+has ``J`` 39 to 57 (length 19) and side ``min(12, 19) = 12``. The stack of rows
+0 to 3 has length 16 and side 16, which is the largest, so the nibble trains at
+row 1 (``3 - 4/2``) and code ``40 + 15/2 = 47``.
+
+The eye unit keeps each row's intervals in a row history and folds row ``b``
+as soon as it arrives, by walking the history from row ``b`` down to row 0 and
+updating the best stack. This is the same as comparing every stack in the
+order of top row, then row count, with a later stack replacing the best only
+when its side is strictly larger. Nothing is scanned after the last row.
+
+Eye commands of the 2D kinds
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each row is a START, a CODE for every code, then a ROW command with the row
+index, ``K`` and the shared flag (set for write Vref 2D). The ROW command
+finishes the row's search, stores the intervals, folds the row and pulses
+done, with no results. Row 0 clears the subchannel's fold. A FINISH with the
+fold flag then streams the fold result, one per nibble, followed by done. For
+every lane the center field holds the nibble's timing center, the width field
+the nibble's own side on the chosen stack, ``best_row`` the chosen row index,
+and ``empty`` the empty flag. When a shared region is empty, the nibbles with
+no passing row at all are flagged empty, or every nibble when each of them
+passes somewhere. The fold result stays until the subchannel's next row 0, so
+a commit group cut by a lost window can ask for it again.
+
+Commits
+~~~~~~~
+
+After the last row the sequencer checks that the commit group fits, asks for
+the fold result and commits in this order.
+
+* Read Vref 2D: the host Vref ``v(row)`` of every nibble in nibble order, then
+  the read DQS of every nibble in nibble order, at the timing center plus the
+  tracking change since the kind began. Then the final deskew, if the table has
+  one, sweeps read DQ at the new Vref and DQS and commits each bit's center as
+  read centering does, which aligns every bit's sampling point to its own eye
+  relative to the nibble's DQS, wrap included.
+* Write Vref 2D: one MRW of ``v(row)`` to the rank, whose value becomes the
+  rank's trained DRAM Vref, then the write DQ of every bit in nibble order at
+  ``q_b + center - N/2``.
+
+A nibble with an empty region keeps its codes. The other nibbles of a read
+Vref 2D are committed, and then the job fails with ``ERR_EMPTY_EYE``, recorded
+with the kind, the rank, the lowest empty nibble and bit 0, after the restore
+and epilogue, without the final deskew. An empty write Vref 2D region commits
+nothing and fails the same way, with the lowest nibble flagged empty. The
+sequencer keeps the trained DRAM Vref of every subchannel and rank in flops,
+with none after reset.
+
+Slices, restore and cleanup
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The job context holds the row index and the code within the row. A slice that
+resumes a row sweep first writes that row's Vref again and waits, then
+continues at the stored code, because the last slice end restored the Vref.
+The eye keeps the row's search state and the fold across slices. A sweep whose
+window is lost during the commit group repeats the commit group from the kept
+fold result.
+
+Every slice end inside a Vref sweep restores, next to the swept field, the
+Vref: restore writes of ``DLY_HOST_VREF`` for every nibble of the rank (a
+nibble with no committed Vref is skipped, as for any restore), or one MRW of
+the rank's trained DRAM Vref, or of the data of entry ``mr_index`` when the rank
+has none, issued before the first epilogue entry and followed by
+``wait_cycles``.
+
+The dirty record has a Vref bit. It is set before the first Vref write of a
+slice and cleared by the slice end's Vref restore or by the commit of the
+Vref. A cleanup of a record with the Vref bit restores the Vref as a slice end
+does, along with the swept field and the exit entries. The reset cleanup
+restores the Vref of both Vref kinds for every rank as well, which writes the
+DRAM Vref from entry ``mr_index`` and no host Vref, because nothing is
+committed after reset.
+
+The costs of the fit checks, with the terms of the cost table above:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Work
+     - Cost in cycles
+   * - row start (Vref write and wait)
+     - ``2*NumNibbles + wait_cycles + 8`` (host), ``1 + wait_cycles + 8`` (DRAM)
+   * - code step of a row
+     - the code step cost of the row sweep entry (``W = NumNibbles`` for read DQS, ``4*NumNibbles`` for write DQ)
+   * - row fold
+     - ``NumNibbles + 48``
+   * - fold commit group
+     - ``4*NumNibbles + NumNibbles + 8`` (host), ``1 + wait_cycles + 2*4*NumNibbles + NumNibbles + 8`` (DRAM)
+   * - Vref restore, added to the write-back
+     - ``2*NumNibbles`` (host), ``1 + wait_cycles`` (DRAM)
 
 Tracking
 --------
