@@ -19,6 +19,7 @@ ${COC_ROOT}/rtl/coc_seq_table.sv
 ${COC_ROOT}/rtl/coc_seq.sv
 ${COC_ROOT}/rtl/coc_cmp.sv
 ${COC_ROOT}/rtl/coc_eye_bit.sv
+${COC_ROOT}/rtl/coc_eye_fold.sv
 ${COC_ROOT}/rtl/coc_eye.sv
 ${COC_ROOT}/rtl/coc_track_pi.sv
 ${COC_ROOT}/rtl/coc_track_wdrift.sv

@@ -5,6 +5,8 @@
 // cycle, reading a word and writing the updated word in the next cycle, and a
 // finish command walks them again and streams one result per nibble. A start
 // only flags the subchannel, so that its next code clears the state in passing.
+// A row command of the Vref kinds walks the nibbles like a finish and hands
+// bit 0's interval of each nibble to coc_eye_fold instead of streaming it.
 
 `include "coc_assert.svh"
 
@@ -50,7 +52,8 @@ module coc_eye
   typedef enum logic [1:0] {
     EYE_INIT,
     EYE_IDLE,
-    EYE_WALK
+    EYE_WALK,
+    EYE_FOLD
   } eye_state_e;
 
   // Command walk over the nibbles
@@ -72,14 +75,16 @@ module coc_eye
   logic accept;
   logic walk_last;
   logic read;
+  logic fold_start;
+  logic fold_busy;
   logic [SubchSelWidth-1:0] cmd_subch;
 
   assign cmd_subch = SubchSelWidth'(cmd_i.subch);
-  assign walk_last = (state_q == EYE_WALK) &&
-                     ((op_q == EYE_OP_ROW) || (nibble_q == NibbleWidth'(NumNibbles - 1)));
-  assign cmd_ready_o = (state_q == EYE_IDLE) || walk_last;
+  assign walk_last = (state_q == EYE_WALK) && (nibble_q == NibbleWidth'(NumNibbles - 1));
+  assign cmd_ready_o = (state_q == EYE_IDLE) || (walk_last && op_q != EYE_OP_ROW);
   assign accept = cmd_valid_i && cmd_ready_o;
-  assign read = (state_q == EYE_WALK) && (op_q != EYE_OP_ROW);
+  assign read = (state_q == EYE_WALK);
+  assign fold_start = accept && cmd_i.op == EYE_OP_FINISH && cmd_i.fold;
   assign init_done_o = (state_q != EYE_INIT);
 
   always_comb begin
@@ -91,9 +96,18 @@ module coc_eye
         end
       end
       EYE_IDLE, EYE_WALK: begin
-        if (accept && cmd_i.op != EYE_OP_START) begin
+        if (fold_start) begin
+          state_d = EYE_FOLD;
+        end else if (accept && cmd_i.op != EYE_OP_START) begin
           state_d = EYE_WALK;
-        end else if (walk_last || state_q == EYE_IDLE) begin
+        end else if (walk_last) begin
+          state_d = (op_q == EYE_OP_ROW) ? EYE_FOLD : EYE_IDLE;
+        end else if (state_q == EYE_IDLE) begin
+          state_d = EYE_IDLE;
+        end
+      end
+      EYE_FOLD: begin
+        if (!fold_busy) begin
           state_d = EYE_IDLE;
         end
       end
@@ -199,6 +213,10 @@ module coc_eye
   logic [BitsPerNibble-1:0] bit_empty;
   logic [BitsPerNibble-1:0][CodeWidth-1:0] bit_center;
   logic [BitsPerNibble-1:0][LengthWidth-1:0] bit_width;
+  // verilator lint_off UNUSEDSIGNAL
+  // The fold takes only bit 0's interval start
+  logic [BitsPerNibble-1:0][CodeWidth-1:0] bit_start;
+  // verilator lint_on UNUSEDSIGNAL
 
   for (genvar b = 0; b < BitsPerNibble; b++) begin : g_bit
     coc_eye_bit #(
@@ -214,7 +232,8 @@ module coc_eye
       .state_o     (update_word[b*BitStateWidth+:BitStateWidth]),
       .empty_o     (bit_empty[b]),
       .center_o    (bit_center[b]),
-      .width_o     (bit_width[b])
+      .width_o     (bit_width[b]),
+      .start_o     (bit_start[b])
     );
   end
 
@@ -259,8 +278,7 @@ module coc_eye
       done_q <= 1'b0;
     end else begin
       result_valid_q <= update_valid_q && (update_op_q == EYE_OP_FINISH);
-      result_last_q <= update_valid_q && update_last_q &&
-                       (update_op_q == EYE_OP_FINISH || update_op_q == EYE_OP_ROW);
+      result_last_q <= update_valid_q && update_last_q && (update_op_q == EYE_OP_FINISH);
       done_q <= result_last_q;
     end
   end
@@ -278,9 +296,36 @@ module coc_eye
     end
   end
 
-  assign result_valid_o = result_valid_q;
-  assign result_o = result_q;
-  assign done_o = done_q;
+  // Two-dimensional fold, fed with bit 0 of each nibble, where the sequencer
+  // places the nibble's composite pass
+
+  logic fold_result_valid;
+  eye_result_t fold_result;
+  logic fold_done;
+
+  coc_eye_fold #(
+    .NumSubch  (NumSubch),
+    .NumNibbles(NumNibbles),
+    .CodeWidth (CodeWidth)
+  ) u_fold (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .row_start_i   (accept && cmd_i.op == EYE_OP_ROW),
+    .result_start_i(fold_start),
+    .cmd_i         (cmd_i),
+    .lane_valid_i  (update_valid_q && update_op_q == EYE_OP_ROW),
+    .lane_nibble_i (update_nibble_q),
+    .lane_start_i  (bit_start[0]),
+    .lane_length_i (bit_width[0]),
+    .busy_o        (fold_busy),
+    .result_valid_o(fold_result_valid),
+    .result_o      (fold_result),
+    .done_o        (fold_done)
+  );
+
+  assign result_valid_o = result_valid_q || fold_result_valid;
+  assign result_o = fold_result_valid ? fold_result : result_q;
+  assign done_o = done_q || fold_done;
 
   // Assertions
 
@@ -297,7 +342,7 @@ module coc_eye
   `COC_ASSERT(cmd_code_a, cmd_valid_i && cmd_i.op == EYE_OP_CODE |-> 32'(cmd_i.code) < NumCodes)
   `COC_ASSERT(
       cmd_hysteresis_a,
-      cmd_valid_i && cmd_i.op inside {EYE_OP_CODE, EYE_OP_FINISH} |-> cmd_i.hysteresis != '0)
+      cmd_valid_i && (cmd_i.op inside {EYE_OP_CODE, EYE_OP_ROW} || (cmd_i.op == EYE_OP_FINISH && !cmd_i.fold)) |-> cmd_i.hysteresis != '0)
   `COC_ASSERT(nibble_range_a, state_q == EYE_WALK |-> 32'(nibble_q) < NumNibbles)
   `COC_ASSERT(read_range_a, read |-> 32'(addr_q) < Depth)
   `COC_ASSERT(write_range_a, ram_we |-> 32'(ram_waddr) < Depth)
@@ -306,8 +351,9 @@ module coc_eye
   // A word is written back in the cycle after its read, so the next read of
   // it needs another walk and no bypass. Two reads of one word in a row would
   // see the old data.
-  `COC_ASSERT(no_reread_a,
-              read && update_valid_q && update_op_q != EYE_OP_ROW |-> addr_q != update_addr_q)
+  `COC_ASSERT(no_reread_a, read && update_valid_q |-> addr_q != update_addr_q)
+  `COC_ASSERT(results_apart_a, !(result_valid_q && fold_result_valid))
+  `COC_ASSERT(done_apart_a, !(done_q && fold_done))
 
   function automatic logic centers_in_range(code_t [BitsPerNibble-1:0] centers);
     logic in_range = 1'b1;
@@ -348,7 +394,7 @@ module coc_eye
       accept && cmd_i.op == EYE_OP_CODE |-> LengthWidth'(cmd_i.code) == next_code_q[cmd_subch])
   `COC_ASSERT(
       finish_full_a,
-      accept && cmd_i.op == EYE_OP_FINISH |-> next_code_q[cmd_subch] == LengthWidth'(NumCodes))
+      accept && (cmd_i.op == EYE_OP_ROW || (cmd_i.op == EYE_OP_FINISH && !cmd_i.fold)) |-> next_code_q[cmd_subch] == LengthWidth'(NumCodes))
 `endif
 
 endmodule

@@ -25,7 +25,8 @@ module coc_eye_bit #(
   output logic [StateWidth-1:0] state_o,
   output logic empty_o,
   output logic [CodeWidth-1:0] center_o,
-  output logic [LengthWidth-1:0] width_o
+  output logic [LengthWidth-1:0] width_o,
+  output logic [CodeWidth-1:0] start_o
 );
 
   localparam int unsigned StreakWidth = HystWidth;
@@ -169,14 +170,17 @@ module coc_eye_bit #(
       empty_o  = transition_i;
       center_o = '0;
       width_o  = NumCodes;
+      start_o  = '0;
     end else if (pick_len != '0) begin
       empty_o  = 1'b0;
       center_o = transition_i ? pick_start : pick_start + half_len;
       width_o  = pick_len;
+      start_o  = pick_start;
     end else begin
       empty_o  = 1'b1;
       center_o = '0;
       width_o  = '0;
+      start_o  = '0;
     end
   end
 

@@ -45,6 +45,8 @@ package coc_pkg;
   localparam int unsigned StepEntryWidth = 64;
   localparam int unsigned MrTableDepth = 32;
   localparam int unsigned MrIndexWidth = 5;
+  localparam int unsigned MaxVrefRows = 32;
+  localparam int unsigned VrefRowWidth = 5;
 
   typedef logic [MaxCodeWidth-1:0] code_t;
   typedef logic [SubchIdWidth-1:0] subch_id_t;
@@ -327,6 +329,8 @@ package coc_pkg;
     logic edge_search;
     logic [7:0] row;
     logic [7:0] codes_per_row;
+    logic vref_shared;
+    logic fold;
   } eye_cmd_t;
 
   typedef struct packed {

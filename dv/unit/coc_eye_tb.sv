@@ -17,8 +17,23 @@ module coc_eye_tb;
   localparam int unsigned InitCycleLimit = 4 * NumSubch * NumNibbles + 256;
   localparam int unsigned ResultCycleLimit = 8 * NumNibbles + 256;
   localparam int unsigned ReadyCycleLimit = 4 * NumNibbles + 64;
+  // Costed cycles of a row fold in the specification
+  localparam int unsigned RowFoldLimit = NumNibbles + 48;
 
   typedef logic [MaxCodes-1:0] pattern_t;
+
+  // Interval of one row or stack in the fold model, length 0 when empty
+  typedef struct {
+    int unsigned start;
+    int unsigned length;
+  } arc_model_t;
+
+  typedef struct {
+    logic empty;
+    int unsigned side;
+    int unsigned row;
+    int unsigned center;
+  } fold_expect_t;
 
   typedef struct {
     logic empty;
@@ -80,6 +95,10 @@ module coc_eye_tb;
   eye_result_t results[$];
   int unsigned done_count = 0;
   longint unsigned done_cycle = 0;
+  longint unsigned accept_cycle = 0;
+  int unsigned folds_checked = 0;
+  int unsigned rows_folded = 0;
+  int unsigned longest_row_fold = 0;
   logic expect_results = 1'b0;
 
   function automatic void fail(string reason);
@@ -93,6 +112,9 @@ module coc_eye_tb;
     $display(
         "checked %0d sweeps, %0d bit results, %0d sweeps abandoned, %0d commands during results, %0d cycles",
         sweeps_checked, bits_checked, sweeps_abandoned, overlapped_commands, cycle);
+    if (rows_folded != 0)
+      $display("folded %0d rows, checked %0d fold results, longest row fold %0d cycles",
+               rows_folded, folds_checked, longest_row_fold);
     if (first_failure == "") begin
       $display("TEST PASSED: %s seed=%0d", test_name, seed);
       $finish;
@@ -157,6 +179,36 @@ module coc_eye_tb;
       for (int b = 0; b < max_bits; b++) begin
         this.pattern[b]   = '0;
         this.bit_label[b] = "";
+      end
+    endfunction
+  endclass
+
+  // A two-dimensional sweep: one pattern per row and bit
+  class vref_sweep;
+    int unsigned subch;
+    int unsigned hysteresis;
+    int unsigned rows;
+    int unsigned per_row;
+    logic shared;
+    pattern_t pattern[MaxVrefRows][MaxBits];
+    int unsigned row;
+    int unsigned next_code;
+    logic started;
+    string label;
+
+    function new(int unsigned subch, int unsigned hysteresis, int unsigned rows,
+                 int unsigned per_row, logic shared, string label);
+      this.subch = subch;
+      this.hysteresis = hysteresis;
+      this.rows = rows;
+      this.per_row = per_row;
+      this.shared = shared;
+      this.row = 0;
+      this.next_code = 0;
+      this.started = 1'b0;
+      this.label = label;
+      for (int r = 0; r < int'(MaxVrefRows); r++) begin
+        for (int b = 0; b < int'(MaxBits); b++) this.pattern[r][b] = '0;
       end
     endfunction
   endclass
@@ -322,7 +374,6 @@ module coc_eye_tb;
     endtask
 
     task send(eye_op_e op, eye_sweep sweep, int unsigned code, logic [NumBits-1:0] pass_bits);
-      int unsigned waited = 0;
       eye_cmd_t value;
       value = eye_cmd_t'({$urandom, $urandom});
       value.op = op;
@@ -332,13 +383,22 @@ module coc_eye_tb;
       value.edge_search = sweep.edge_search;
       value.row = '0;
       value.codes_per_row = '0;
+      value.vref_shared = 1'b0;
+      value.fold = 1'b0;
+      send_value(value, pass_bits);
+    endtask
+
+    task send_value(eye_cmd_t value, logic [NumBits-1:0] pass_bits);
+      int unsigned waited = 0;
+      eye_op_e op = value.op;
       cmd_valid = 1'b1;
       cmd = value;
       pass = pass_bits;
       forever begin
         @(posedge clk);
         if (cmd_ready) begin
-          if (expect_results && op != EYE_OP_FINISH) overlapped_commands++;
+          if (expect_results && op == EYE_OP_CODE) overlapped_commands++;
+          accept_cycle = cycle;
           break;
         end
         waited++;
@@ -347,8 +407,8 @@ module coc_eye_tb;
                "cmd_ready_o low for %0d cycles on op %s subch %0d code %0d",
                waited,
                op.name(),
-               sweep.subch,
-               code
+               value.subch,
+               value.code
                ));
           finish_test();
         end
@@ -772,6 +832,405 @@ module coc_eye_tb;
       run_random(12, 4, 1'b0, 1'b0, 1'b0);
     endtask
 
+
+    // Fold rule
+    //
+    // Written from the two-dimensional eye rule: every stack of rows is
+    // visited in the order of its top row and then its row count, cut from the
+    // top row down, with side min(rows * K, length) and the middle row
+    // top - rows / 2. A later stack replaces the best only with a larger side.
+
+    function arc_model_t row_arc(pattern_t pattern, int unsigned hysteresis);
+      eye_expect_t row_eye = eye_rule(pattern, hysteresis);
+      arc_model_t arc;
+      arc.start  = row_eye.empty ? 0 : row_eye.start;
+      arc.length = row_eye.empty ? 0 : row_eye.width;
+      return arc;
+    endfunction
+
+    // Codes of both intervals as sets. Of several pieces the longest wins,
+    // and on a tie the first one met going up from the upper interval's start.
+    function arc_model_t cut_model(arc_model_t upper, arc_model_t lower);
+      pattern_t upper_codes = '0;
+      pattern_t lower_codes = '0;
+      pattern_t both;
+      arc_model_t piece = '{start: 0, length: 0};
+      int best_distance = NumCodes;
+      if (upper.length == 0 || lower.length == 0) return piece;
+      if (upper.length == NumCodes) return lower;
+      if (lower.length == NumCodes) return upper;
+      for (int i = 0; i < int'(upper.length); i++) upper_codes[(upper.start+i)%NumCodes] = 1'b1;
+      for (int i = 0; i < int'(lower.length); i++) lower_codes[(lower.start+i)%NumCodes] = 1'b1;
+      both = upper_codes & lower_codes;
+      for (int code = 0; code < num_codes; code++) begin
+        if (both[code] && !both[(code+NumCodes-1)%NumCodes]) begin
+          int run = 0;
+          int distance = (code + NumCodes - int'(upper.start)) % NumCodes;
+          while (run < NumCodes && both[(code+run)%NumCodes]) run++;
+          if (run > int'(piece.length) || (run == int'(piece.length) && distance < best_distance))
+          begin
+            piece.start = code;
+            piece.length = run;
+            best_distance = distance;
+          end
+        end
+      end
+      return piece;
+    endfunction
+
+    function void fold_model(vref_sweep sweep, ref fold_expect_t expect_value[MaxNibbles]);
+      arc_model_t arcs[MaxVrefRows][MaxNibbles];
+      int unsigned per_row = (sweep.per_row == 0) ? 1 : sweep.per_row;
+      int unsigned shared_best = 0;
+      logic ever[MaxNibbles];
+      logic all_ever = 1'b1;
+
+      for (int n = 0; n < int'(MaxNibbles); n++) begin
+        expect_value[n] = '{empty: 1'b1, side: 0, row: 0, center: 0};
+        ever[n] = 1'b0;
+      end
+      for (int r = 0; r < int'(sweep.rows); r++) begin
+        for (int n = 0; n < int'(NumNibbles); n++) begin
+          arcs[r][n] = row_arc(sweep.pattern[r][n*BitsPerNibble], sweep.hysteresis);
+          if (arcs[r][n].length != 0) ever[n] = 1'b1;
+        end
+      end
+      for (int n = 0; n < int'(NumNibbles); n++) all_ever &= ever[n];
+
+      for (int top = 0; top < int'(sweep.rows); top++) begin
+        arc_model_t running[MaxNibbles];
+        for (int n = 0; n < int'(NumNibbles); n++) running[n] = arcs[top][n];
+        for (int count = 1; count <= top + 1; count++) begin
+          int unsigned side[MaxNibbles];
+          int unsigned center[MaxNibbles];
+          int unsigned smallest = '1;
+          int unsigned height = count * per_row;
+          int unsigned middle = top - count / 2;
+          if (count > 1) begin
+            for (int n = 0; n < int'(NumNibbles); n++)
+              running[n] = cut_model(running[n], arcs[top-count+1][n]);
+          end
+          for (int n = 0; n < int'(NumNibbles); n++) begin
+            side[n] = (running[n].length < height) ? running[n].length : height;
+            center[n] = (running[n].length == 0) ? 0 :
+                (running[n].start + (running[n].length - 1) / 2) % NumCodes;
+            if (side[n] < smallest) smallest = side[n];
+          end
+          if (sweep.shared) begin
+            if (smallest > shared_best) begin
+              shared_best = smallest;
+              for (int n = 0; n < int'(NumNibbles); n++)
+                expect_value[n] = '{empty: 1'b0, side: side[n], row: middle, center: center[n]};
+            end
+          end else begin
+            for (int n = 0; n < int'(NumNibbles); n++) begin
+              if (side[n] > expect_value[n].side)
+                expect_value[n] = '{empty: 1'b0, side: side[n], row: middle, center: center[n]};
+            end
+          end
+        end
+      end
+
+      // A shared fold with no square flags the nibbles that never passed, or all
+      for (int n = 0; n < int'(NumNibbles); n++) begin
+        if (sweep.shared) expect_value[n].empty = (shared_best == 0) && (!ever[n] || all_ever);
+        else expect_value[n].empty = (expect_value[n].side == 0);
+      end
+    endfunction
+
+    // Driver of the two-dimensional sweeps
+
+    task vref_send(vref_sweep sweep, eye_op_e op, int unsigned code,
+                   logic [NumBits-1:0] pass_bits, logic fold);
+      eye_cmd_t value;
+      value = eye_cmd_t'({$urandom, $urandom});
+      value.op = op;
+      value.subch = subch_id_t'(sweep.subch);
+      value.code = code_t'(code);
+      value.hysteresis = 3'(sweep.hysteresis);
+      value.edge_search = 1'b0;
+      value.row = 8'(sweep.row);
+      value.codes_per_row = 8'(sweep.per_row);
+      value.vref_shared = sweep.shared;
+      value.fold = fold;
+      send_value(value, pass_bits);
+    endtask
+
+    function logic [NumBits-1:0] vref_pass(vref_sweep sweep, int unsigned code);
+      logic [NumBits-1:0] bits;
+      for (int b = 0; b < num_bits; b++) bits[b] = sweep.pattern[sweep.row][b][code];
+      return bits;
+    endfunction
+
+    task wait_done(longint unsigned from, int unsigned limit, string what);
+      while (done_count == pending_done_count) begin
+        if (cycle > from + limit) begin
+          fail($sformatf("no done_o within %0d cycles of %s", limit, what));
+          finish_test();
+        end
+        @(negedge clk);
+      end
+    endtask
+
+    // A row command folds the row and pulses done with no results
+    task vref_row_end(vref_sweep sweep);
+      longint unsigned start;
+      complete_finish();
+      results.delete();
+      pending_done_count = done_count;
+      expect_results = 1'b1;
+      vref_send(sweep, EYE_OP_ROW, 0, NumBits'($urandom), 1'b0);
+      start = accept_cycle;
+      wait_done(start, RowFoldLimit, $sformatf("row %0d of %s", sweep.row, sweep.label));
+      if (done_cycle - start > longest_row_fold) longest_row_fold = int'(done_cycle - start);
+      if (done_cycle > start + RowFoldLimit)
+        fail($sformatf("row %0d of %s folded in %0d cycles, over the costed %0d", sweep.row,
+                       sweep.label, done_cycle - start, RowFoldLimit));
+      if (results.size() != 0)
+        fail($sformatf("row %0d of %s streamed %0d results", sweep.row, sweep.label,
+                       results.size()));
+      rows_folded++;
+    endtask
+
+    task vref_advance(vref_sweep sweep, int unsigned count);
+      for (int i = 0; i < int'(count) && sweep.row < sweep.rows; i++) begin
+        if (!sweep.started) begin
+          vref_send(sweep, EYE_OP_START, 0, NumBits'($urandom), 1'b0);
+          sweep.started = 1'b1;
+        end
+        vref_send(sweep, EYE_OP_CODE, sweep.next_code, vref_pass(sweep, sweep.next_code), 1'b0);
+        sweep.next_code++;
+        if (sweep.next_code == NumCodes) begin
+          vref_row_end(sweep);
+          sweep.row++;
+          sweep.next_code = 0;
+          sweep.started = 1'b0;
+        end
+      end
+    endtask
+
+    // Fold result, checked against the model and, where given, a hand value
+    task vref_finish(vref_sweep sweep, logic check_hand, fold_expect_t hand);
+      fold_expect_t expect_value[MaxNibbles];
+      logic [MaxNibbles-1:0] seen = '0;
+      complete_finish();
+      results.delete();
+      pending_done_count = done_count;
+      expect_results = 1'b1;
+      vref_send(sweep, EYE_OP_FINISH, 0, NumBits'($urandom), 1'b1);
+      wait_done(accept_cycle, ResultCycleLimit, $sformatf("the fold finish of %s", sweep.label));
+      fold_model(sweep, expect_value);
+      if (check_hand && (expect_value[0].empty !== hand.empty || (!hand.empty &&
+          (expect_value[0].side != hand.side || expect_value[0].row != hand.row ||
+           expect_value[0].center != hand.center))))
+        fail($sformatf("%s: the model gives empty %0b side %0d row %0d center %0d against %0b %0d %0d %0d",
+                       sweep.label, expect_value[0].empty, expect_value[0].side,
+                       expect_value[0].row, expect_value[0].center, hand.empty, hand.side,
+                       hand.row, hand.center));
+      if (results.size() != NumNibbles)
+        fail($sformatf("%s: %0d fold results, expected %0d", sweep.label, results.size(),
+                       NumNibbles));
+      foreach (results[i]) begin
+        int unsigned nibble = results[i].nibble;
+        fold_expect_t want;
+        logic bad = 1'b0;
+        if (nibble >= NumNibbles) begin
+          fail($sformatf("fold result for nibble %0d out of range", nibble));
+          continue;
+        end
+        if (seen[nibble]) fail($sformatf("fold result for nibble %0d twice", nibble));
+        seen[nibble] = 1'b1;
+        want = expect_value[nibble];
+        bits_checked++;
+        for (int b = 0; b < BitsPerNibble; b++) begin
+          if (results[i].empty[b] !== want.empty) bad = 1'b1;
+          if (!want.empty) begin
+            if (results[i].center[b] !== code_t'(want.center)) bad = 1'b1;
+            if (results[i].width[b] !== code_t'(width_field(want.side))) bad = 1'b1;
+          end
+        end
+        if (!want.empty && results[i].best_row !== 8'(want.row)) bad = 1'b1;
+        if (bad)
+          fail($sformatf(
+               "%s, subch %0d nibble %0d, %0d rows, K %0d, %s, H=%0d: expected empty %0b side %0d row %0d center %0d, seen empty %b side %0d row %0d center %0d",
+               sweep.label, sweep.subch, nibble, sweep.rows, sweep.per_row,
+               sweep.shared ? "shared" : "per nibble", sweep.hysteresis, want.empty, want.side,
+               want.row, want.center, results[i].empty, results[i].width[0],
+               results[i].best_row, results[i].center[0]));
+      end
+      folds_checked++;
+    endtask
+
+    // Region generators
+
+    function int distance_of(int a, int b);
+      return (a > b) ? a - b : b - a;
+    endfunction
+
+    function pattern_t diamond_row(int center, int width, int middle, int slope, int drift,
+                                   int row);
+      int row_width = width - slope * distance_of(row, middle);
+      if (row_width <= 0) return '0;
+      return eye_pattern(center + drift * row - row_width / 2, row_width);
+    endfunction
+
+    function void fill_vref(vref_sweep sweep, int unsigned mode);
+      int empty_nibble = $urandom % NumNibbles;
+      int base_center = $urandom % NumCodes;
+      for (int n = 0; n < int'(NumNibbles); n++) begin
+        int center = (mode == 1 && ($urandom % 2) == 0) ? base_center : $urandom % NumCodes;
+        int width = pick(sweep.hysteresis, NumCodes / 2);
+        int middle = pick(0, sweep.rows - 1);
+        int slope = pick(0, 6);
+        int drift = pick(-2, 2);
+        int long_width = pick(NumCodes / 2 + 1, NumCodes - 2);
+        for (int r = 0; r < int'(sweep.rows); r++) begin
+          pattern_t composite;
+          case (mode)
+            0: composite = diamond_row(center, width, middle, slope, drift, r);
+            1: composite = eye_pattern(center - width / 2, width);
+            2: composite = random_pattern(sweep.hysteresis);
+            3: composite = eye_pattern(center + r * (NumCodes / 3 + 1), long_width);
+            4: composite = (n == empty_nibble) ? '0 :
+                diamond_row(center, width, middle, slope, drift, r);
+            5: composite = ((r + n) % 2 == 0) ? eye_pattern(center - width / 2, width) : '0;
+            default: begin
+              composite = diamond_row(center, width, middle, slope, drift, r);
+              if (($urandom % 8) == 0) composite = '1;
+              else if (($urandom % 8) == 0) composite = '0;
+              else composite = add_glitches(composite, sweep.hysteresis, pick(0, 3));
+            end
+          endcase
+          sweep.pattern[r][n*BitsPerNibble] = composite;
+          for (int b = 1; b < BitsPerNibble; b++)
+            sweep.pattern[r][n*BitsPerNibble+b] = random_word();
+        end
+      end
+    endfunction
+
+    function int unsigned random_rows();
+      int unsigned choice = $urandom % 10;
+      if (choice < 7) return pick(1, 8);
+      if (choice < 9) return pick(9, 16);
+      return pick(17, MaxVrefRows);
+    endfunction
+
+    function int unsigned random_per_row();
+      case ($urandom % 8)
+        0: return 0;
+        1: return 1;
+        2: return 255;
+        3: return pick(1, 64);
+        default: return 1 << pick(1, 4);
+      endcase
+    endfunction
+
+    function vref_sweep new_vref(int unsigned subch, string label);
+      vref_sweep sweep = new(subch, pick(1, MaxHysteresis), random_rows(), random_per_row(),
+                             ($urandom % 2) == 1, label);
+      int unsigned mode = $urandom % 7;
+      sweep.label = $sformatf("%s, region %0d", label, mode);
+      fill_vref(sweep, mode);
+      return sweep;
+    endfunction
+
+    // Interleaved two-dimensional sweeps on several subchannels, some dropped
+    // and started again from row 0, some fold results asked for twice
+    task run_fold(int unsigned total, int unsigned parallel);
+      vref_sweep active[$];
+      int unsigned spawned = 0;
+      fold_expect_t none = '{empty: 1'b0, side: 0, row: 0, center: 0};
+
+      while (spawned < total || active.size() > 0) begin
+        while (spawned < total && active.size() < int'(parallel) && busy[NumSubch-1:0] != '1) begin
+          int unsigned subch;
+          do subch = $urandom % NumSubch; while (busy[subch]);
+          busy[subch] = 1'b1;
+          active.push_back(new_vref(subch, $sformatf("vref sweep %0d", spawned)));
+          spawned++;
+        end
+        begin
+          int index = $urandom % active.size();
+          vref_sweep sweep = active[index];
+          if ((sweep.row > 0 || sweep.next_code > 0) && ($urandom % 40) == 0) begin
+            sweep = new_vref(sweep.subch, $sformatf("restart of %s at row %0d code %0d",
+                                                    sweep.label, sweep.row, sweep.next_code));
+            active[index] = sweep;
+            sweeps_abandoned++;
+          end
+          vref_advance(sweep, pick(1, NumCodes / 2));
+          if (sweep.row == sweep.rows) begin
+            vref_finish(sweep, 1'b0, none);
+            if (($urandom % 3) == 0) vref_finish(sweep, 1'b0, none);
+            busy[sweep.subch] = 1'b0;
+            active.delete(index);
+          end
+        end
+      end
+    endtask
+
+    task run_one_vref(vref_sweep sweep, logic check_hand, fold_expect_t hand);
+      vref_advance(sweep, sweep.rows * NumCodes);
+      vref_finish(sweep, check_hand, hand);
+    endtask
+
+    // Every region kind in both modes, the largest row count, and two cases
+    // with values worked out by hand from the specification
+    task run_fold_directed();
+      fold_expect_t none = '{empty: 1'b0, side: 0, row: 0, center: 0};
+      int unsigned scale = NumCodes / 64;
+      for (int unsigned mode = 0; mode < 7; mode++) begin
+        for (int shared = 0; shared < 2; shared++) begin
+          vref_sweep sweep = new($urandom % NumSubch, pick(1, MaxHysteresis), random_rows(),
+                                 random_per_row(), shared[0], "");
+          sweep.label = $sformatf("directed region %0d, %s", mode, shared ? "shared" : "per nibble");
+          fill_vref(sweep, mode);
+          run_one_vref(sweep, 1'b0, none);
+        end
+      end
+      for (int shared = 0; shared < 2; shared++) begin
+        vref_sweep sweep = new($urandom % NumSubch, pick(1, MaxHysteresis), MaxVrefRows,
+                               pick(1, 8), shared[0], "");
+        sweep.label = $sformatf("%0d rows, %s", MaxVrefRows, shared ? "shared" : "per nibble");
+        fill_vref(sweep, 0);
+        run_one_vref(sweep, 1'b0, none);
+      end
+
+      // Five rows at K 4: the stack of rows 0 to 3 gives side 16 at row 1, code 47
+      begin
+        vref_sweep sweep = new($urandom % NumSubch, 1, 5, 4, 1'b0, "worked example");
+        int starts[5] = '{40, 38, 36, 39, 50};
+        int ends[5] = '{55, 57, 60, 58, 52};
+        for (int r = 0; r < 5; r++) begin
+          for (int b = 0; b < num_bits; b++)
+            sweep.pattern[r][b] = eye_pattern(starts[r], ends[r] - starts[r] + 1);
+        end
+        run_one_vref(sweep, 1'b1, '{empty: 1'b0, side: 16, row: 1, center: 47});
+      end
+
+      // Two pieces of equal length: the one at the upper row's start wins,
+      // so rows 0 and 1 train at row 0 with side 10 and center 4 (scaled)
+      begin
+        vref_sweep sweep = new($urandom % NumSubch, 1, 2, 6 * scale, 1'b0, "equal pieces");
+        for (int b = 0; b < num_bits; b++) begin
+          sweep.pattern[1][b] = eye_pattern(0, 40 * scale);
+          sweep.pattern[0][b] = eye_pattern(30 * scale, 44 * scale);
+        end
+        run_one_vref(sweep, 1'b1, '{empty: 1'b0, side: 10 * scale, row: 0,
+                                    center: (10 * scale - 1) / 2});
+      end
+
+      // Every nibble passes, but never on one row together: all flagged empty
+      begin
+        vref_sweep sweep = new($urandom % NumSubch, 1, 4, 4, 1'b1, "no shared row");
+        for (int r = 0; r < 4; r++) begin
+          for (int b = 0; b < num_bits; b++)
+            sweep.pattern[r][b] = ((b / BitsPerNibble) % 2 == r % 2) ? eye_pattern(8, 20) : '0;
+        end
+        run_one_vref(sweep, 1'b1, '{empty: 1'b1, side: 0, row: 0, center: 0});
+      end
+    endtask
+
   endclass
 
   initial begin
@@ -801,6 +1260,8 @@ module coc_eye_tb;
       "directed": bench.run_directed();
       "transition": bench.run_transition();
       "reset": bench.run_reset();
+      "fold": bench.run_fold(NumSubch * 3, 3);
+      "fold_directed": bench.run_fold_directed();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
