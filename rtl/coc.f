@@ -19,6 +19,7 @@ ${COC_ROOT}/rtl/coc_seq_slice.sv
 ${COC_ROOT}/rtl/coc_seq_dly.sv
 ${COC_ROOT}/rtl/coc_seq_sweep.sv
 ${COC_ROOT}/rtl/coc_seq_table.sv
+${COC_ROOT}/rtl/coc_seq_vref.sv
 ${COC_ROOT}/rtl/coc_seq.sv
 ${COC_ROOT}/rtl/coc_cmp.sv
 ${COC_ROOT}/rtl/coc_eye_bit.sv

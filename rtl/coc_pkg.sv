@@ -434,7 +434,9 @@ package coc_pkg;
     ST_END,
     ST_END_RUN,
     ST_DRAIN,
-    ST_ABANDON
+    ST_ABANDON,
+    ST_END_VREF,
+    ST_CLEAN_VREF
   } seq_state_e;
 
 endpackage

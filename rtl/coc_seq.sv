@@ -258,6 +258,52 @@ module coc_seq
   logic [ColumnWidth-1:0] burst_column;
 
 
+  // Vref rows of the two-dimensional kinds
+  logic vref_found;
+  logic [IndexWidth-1:0] vref_index;
+  step_vref_t vref_entry;
+  logic vref_valid;
+  logic vref_shared;
+  logic row_sweep;
+  step_entry_t pass_entry;
+  logic vref_run;
+  logic vref_restore_start;
+  logic vref_restore_busy;
+  logic vref_end_need;
+  logic vref_clean_need;
+  logic [CostWidth-1:0] vref_restore_cost;
+  logic vref_done;
+  logic vref_yield;
+  logic vref_fail;
+  err_cause_e vref_fail_cause;
+  nibble_id_t vref_fail_nibble;
+  logic vref_eye_idle;
+  logic vref_sweep_start;
+  step_entry_t vref_sweep_entry;
+  logic [CodeWidth:0] vref_sweep_code;
+  logic vref_walk_start;
+  dly_op_e vref_walk_op;
+  dly_field_e vref_walk_field;
+  logic [CodeWidth-1:0] vref_walk_code;
+  logic vref_walk_vref;
+  logic [NumNibbles-1:0][CodeWidth-1:0] vref_codes;
+  logic vref_result_clear;
+  logic vref_result_capture;
+  logic vref_cmd_valid;
+  step_entry_t vref_cmd_entry;
+  logic vref_cmd_data_valid;
+  logic [MrDataWidth-1:0] vref_cmd_data;
+  logic vref_eye_valid;
+  eye_cmd_t vref_eye_cmd;
+  logic sweep_eye_valid;
+  eye_cmd_t sweep_eye_cmd;
+  logic pass_done;
+  logic pass_yield;
+  logic pass_fail;
+  err_cause_e pass_fail_cause;
+  logic [CostWidth-1:0] end_cost;
+  logic [CostWidth-1:0] swept_cost;
+
   // Current kind and rank, of the dirty record during a cleanup
   train_kind_e cur_kind;
   rank_id_t cur_rank;
@@ -267,6 +313,38 @@ module coc_seq
   assign cur_kind = clean ? rec_kind : kind;
   assign cur_rank = clean ? rec_rank : rank;
   assign cur_info = kind_info(cur_kind);
+
+  // The row sweep of a Vref kind is the sweep entry right after its Vref entry,
+  // and the kind fixes its swept field
+  assign vref_valid = vref_found && (cur_kind == KIND_RD_VREF || cur_kind == KIND_WR_VREF);
+  assign vref_shared = (cur_kind == KIND_WR_VREF);
+  assign row_sweep = vref_valid && (step == vref_index + 1'b1) && (entry.op == OP_SWEEP);
+
+  always_comb begin
+    step_sweep_t args;
+    args = step_sweep_t'(entry.args);
+    if (row_sweep) begin
+      args.field = vref_shared ? DLY_WR_DQ : DLY_RD_DQS;
+    end
+    pass_entry = '{op: entry.op, args: StepArgWidth'(args)};
+  end
+
+  // Sweep results of the pass come from the row loop while it runs
+  assign pass_done = vref_run ? vref_done : sweep_done;
+  assign pass_yield = vref_run ? vref_yield : sweep_yield;
+  assign pass_fail = vref_run ? vref_fail : sweep_fail;
+  assign pass_fail_cause = vref_run ? vref_fail_cause : sweep_fail_cause;
+
+  always_comb begin
+    if (!rec_swept) begin
+      swept_cost = '0;
+    end else if (rec_field == DLY_RD_DQ || rec_field == DLY_WR_DQ) begin
+      swept_cost = CostWidth'(2 * BitsPerNibble * NumNibbles);
+    end else begin
+      swept_cost = CostWidth'(2 * NumNibbles);
+    end
+  end
+  assign end_cost = epi_cost + swept_cost;
 
   coc_seq_slice #(
     .NumSubch  (NumSubch),
@@ -341,14 +419,19 @@ module coc_seq
     .walk_idle_i        (walk_idle),
     .sweep_start_o      (sweep_start),
     .sweep_busy_i       (sweep_busy),
-    .sweep_eye_idle_i   (sweep_eye_idle),
-    .sweep_done_i       (sweep_done),
-    .sweep_yield_i      (sweep_yield),
-    .sweep_fail_i       (sweep_fail),
+    .sweep_eye_idle_i   (sweep_eye_idle && vref_eye_idle),
+    .sweep_done_i       (pass_done),
+    .sweep_yield_i      (pass_yield),
+    .sweep_fail_i       (pass_fail),
     .sweep_field_i      (sweep_field),
     .sweep_walk_start_i (sweep_walk_start),
     .sweep_walk_op_i    (sweep_walk_op),
     .sweep_walk_follow_i(sweep_walk_follow),
+    .vref_end_need_i    (vref_end_need),
+    .vref_clean_need_i  (vref_clean_need),
+    .vref_cost_i        (vref_restore_cost),
+    .vref_busy_i        (vref_restore_busy),
+    .vref_start_o       (vref_restore_start),
     .slice_done_o       (slice_done_o),
     .slice_result_o     (slice_result_o),
     .mstr_release_o     (mstr_release_o),
@@ -374,14 +457,14 @@ module coc_seq
     .fit_ok_i          (fit_ok),
     .pro_end_i         (pro_end),
     .entry_valid_i     (entry_valid),
-    .entry_i           (entry),
+    .entry_i           (pass_entry),
     .mrr_timeout_i     (mrr_timeout),
     .sweep_code_i      (sweep_code),
-    .sweep_done_i      (sweep_done),
-    .sweep_fail_i      (sweep_fail),
-    .sweep_fail_cause_i(sweep_fail_cause),
-    .empty_nibble_i    (empty_nibble),
-    .empty_bit_i       (empty_bit),
+    .sweep_done_i      (pass_done),
+    .sweep_fail_i      (pass_fail),
+    .sweep_fail_cause_i(pass_fail_cause),
+    .empty_nibble_i    (vref_run ? vref_fail_nibble : empty_nibble),
+    .empty_bit_i       (vref_run ? '0 : empty_bit),
     .cur_kind_i        (cur_kind),
     .cur_rank_i        (cur_rank),
     .first_found_i     (first_found),
@@ -510,6 +593,9 @@ module coc_seq
     .epi_end_o     (epi_end),
     .pro_cost_o    (pro_cost),
     .epi_cost_o    (epi_cost),
+    .vref_found_o  (vref_found),
+    .vref_index_o  (vref_index),
+    .vref_o        (vref_entry),
     .fetch_start_i (fetch_start),
     .fetch_kind_i  (cur_kind),
     .fetch_first_i (fetch_first),
@@ -525,7 +611,12 @@ module coc_seq
 
   // Sweep bursts and table entries share the command issue
   always_comb begin
-    if (state == ST_SWEEP) begin
+    if (vref_cmd_valid) begin
+      cmd_req_valid  = 1'b1;
+      cmd_req_entry  = vref_cmd_entry;
+      cmd_req_burst  = 1'b0;
+      cmd_req_column = '0;
+    end else if (state == ST_SWEEP) begin
       cmd_req_valid  = burst_valid;
       cmd_req_entry  = burst_entry;
       cmd_req_burst  = 1'b1;
@@ -554,6 +645,8 @@ module coc_seq
     .req_entry_i   (cmd_req_entry),
     .req_burst_i   (cmd_req_burst),
     .req_column_i  (cmd_req_column),
+    .mrw_valid_i   (vref_cmd_valid && vref_cmd_data_valid),
+    .mrw_data_i    (vref_cmd_data),
     .req_ready_o   (cmd_req_ready),
     .idle_o        (cmd_idle),
     .mrr_timeout_o (mrr_timeout),
@@ -592,14 +685,17 @@ module coc_seq
     .shadow_rd_gnt_i  (shadow_rd_gnt_i),
     .shadow_rd_valid_i(shadow_rd_valid_i),
     .shadow_rd_data_i (shadow_rd_data_i),
-    .result_clear_i   (result_clear),
-    .result_valid_i   (eye_result_valid_i && result_capture),
+    .result_clear_i   (result_clear || vref_result_clear),
+    .result_valid_i   (eye_result_valid_i && (result_capture || vref_result_capture)),
     .result_i         (eye_result_i),
-    .walk_start_i     (walk_start),
-    .walk_op_i        (walk_op),
-    .walk_field_i     (walk_field),
-    .walk_code_i      (sweep_walk_code),
-    .walk_follow_i    (walk_follow),
+    .walk_start_i     (walk_start || vref_walk_start),
+    .walk_op_i        (vref_walk_start ? vref_walk_op : walk_op),
+    .walk_field_i     (vref_walk_start ? vref_walk_field : walk_field),
+    .walk_code_i      (vref_walk_start ? vref_walk_code : sweep_walk_code),
+    .walk_follow_i    (walk_follow && !vref_walk_start),
+    .walk_vref_i      (vref_walk_start && vref_walk_vref),
+    .walk_offset_i    (vref_run && vref_shared),
+    .vref_codes_i     (vref_codes),
     .walk_idle_o      (walk_idle),
     .empty_found_o    (empty_found),
     .empty_dead_o     (empty_dead),
@@ -624,13 +720,14 @@ module coc_seq
     .source_i        (cur_info.source),
     .transition_i    (cur_info.transition_search),
     .data_timeout_i  (data_timeout),
-    .start_i         (sweep_start),
-    .entry_i         (entry),
-    .start_code_i    (sweep ? code : '0),
+    .start_i         ((sweep_start && !row_sweep) || vref_sweep_start),
+    .entry_i         (vref_run ? vref_sweep_entry : entry),
+    .start_code_i    (vref_run ? vref_sweep_code : (sweep ? code : '0)),
+    .row_mode_i      (vref_run),
     .abort_i         (lost),
     .used_i          (CostWidth'(used)),
     .limit_i         (CostWidth'(limit)),
-    .epi_cost_i      (epi_cost),
+    .epi_cost_i      (vref_run ? epi_cost + vref_restore_cost : epi_cost),
     .busy_o          (sweep_busy),
     .step_open_o     (sweep_step_open),
     .eye_idle_o      (sweep_eye_idle),
@@ -658,11 +755,82 @@ module coc_seq
     .cmp_done_i      (cmp_done_i),
     .cmp_pass_i      (cmp_pass_i),
     .cmp_timeout_i   (cmp_timeout_i),
-    .eye_valid_o     (eye_valid_o),
-    .eye_cmd_o       (eye_cmd_o),
+    .eye_valid_o     (sweep_eye_valid),
+    .eye_cmd_o       (sweep_eye_cmd),
     .eye_pass_o      (eye_pass_o),
     .eye_ready_i     (eye_ready_i),
     .eye_done_i      (eye_done_i)
+  );
+
+  assign eye_valid_o = sweep_eye_valid || vref_eye_valid;
+  assign eye_cmd_o   = vref_eye_valid ? vref_eye_cmd : sweep_eye_cmd;
+
+  coc_seq_vref #(
+    .NumSubch  (NumSubch),
+    .NumNibbles(NumNibbles),
+    .NumRanks  (NumRanks),
+    .CodeWidth (CodeWidth),
+    .CostWidth (CostWidth),
+    .EndMargin (EndMargin)
+  ) u_vref (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .owner_i           (owner),
+    .rank_i            (cur_rank),
+    .shared_i          (vref_shared),
+    .vref_valid_i      (vref_valid),
+    .vref_i            (vref_entry),
+    .start_i           (sweep_start && row_sweep),
+    .resume_i          (sweep),
+    .entry_i           (pass_entry),
+    .start_code_i      (code),
+    .abort_i           (lost),
+    .used_i            (CostWidth'(used)),
+    .limit_i           (CostWidth'(limit)),
+    .end_cost_i        (end_cost),
+    .run_o             (vref_run),
+    .done_o            (vref_done),
+    .yield_o           (vref_yield),
+    .fail_o            (vref_fail),
+    .fail_cause_o      (vref_fail_cause),
+    .fail_nibble_o     (vref_fail_nibble),
+    .eye_idle_o        (vref_eye_idle),
+    .restore_cost_o    (vref_restore_cost),
+    .clean_begin_i     (state == ST_CLEAN_BEGIN),
+    .rec_all_i         (rec_all),
+    .end_need_o        (vref_end_need),
+    .clean_need_o      (vref_clean_need),
+    .restore_start_i   (vref_restore_start),
+    .restore_busy_o    (vref_restore_busy),
+    .sweep_start_o     (vref_sweep_start),
+    .sweep_entry_o     (vref_sweep_entry),
+    .sweep_code_o      (vref_sweep_code),
+    .sweep_done_i      (vref_run && sweep_done),
+    .sweep_yield_i     (vref_run && sweep_yield),
+    .sweep_fail_i      (vref_run && sweep_fail),
+    .sweep_fail_cause_i(sweep_fail_cause),
+    .sweep_eye_idle_i  (sweep_eye_idle),
+    .walk_start_o      (vref_walk_start),
+    .walk_op_o         (vref_walk_op),
+    .walk_field_o      (vref_walk_field),
+    .walk_code_o       (vref_walk_code),
+    .walk_vref_o       (vref_walk_vref),
+    .vref_codes_o      (vref_codes),
+    .walk_idle_i       (walk_idle),
+    .result_clear_o    (vref_result_clear),
+    .result_capture_o  (vref_result_capture),
+    .cmd_valid_o       (vref_cmd_valid),
+    .cmd_entry_o       (vref_cmd_entry),
+    .cmd_data_valid_o  (vref_cmd_data_valid),
+    .cmd_data_o        (vref_cmd_data),
+    .cmd_ready_i       (cmd_req_ready),
+    .cmd_idle_i        (cmd_idle),
+    .eye_valid_o       (vref_eye_valid),
+    .eye_cmd_o         (vref_eye_cmd),
+    .eye_ready_i       (eye_ready_i),
+    .eye_done_i        (eye_done_i),
+    .eye_result_valid_i(eye_result_valid_i),
+    .eye_result_i      (eye_result_i)
   );
 
   // Assertions
@@ -681,7 +849,7 @@ module coc_seq
 
   // A started code step completes, fails on a data timeout, or is abandoned
   `COC_ASSERT(step_completes_a,
-              sweep_step_open && state == ST_SWEEP && state_next != ST_SWEEP |-> lost || sweep_fail)
+              sweep_step_open && state == ST_SWEEP && state_next != ST_SWEEP |-> lost || pass_fail)
   `COC_ASSERT(step_only_in_sweep_a, sweep_step_open |-> state inside {ST_SWEEP, ST_ABANDON})
 
   `COC_ASSERT(cmp_in_slice_a, cmp_start_o |-> slice_busy || state == ST_ABANDON)

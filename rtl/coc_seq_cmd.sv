@@ -31,6 +31,8 @@ module coc_seq_cmd
   input  step_entry_t req_entry_i,
   input  logic req_burst_i,
   input  logic [ColumnWidth-1:0] req_column_i,
+  input  logic mrw_valid_i,
+  input  logic [MrDataWidth-1:0] mrw_data_i,
   output logic req_ready_o,
   output logic idle_o,
   output logic mrr_timeout_o,
@@ -135,7 +137,7 @@ module coc_seq_cmd
         OP_MRW: begin
           cmd_q.kind <= CMD_MRW;
           cmd_q.mr_addr <= mr_entry.mr_addr;
-          cmd_q.mr_data <= mr_entry.mr_data;
+          cmd_q.mr_data <= mrw_valid_i ? mrw_data_i : mr_entry.mr_data;
         end
         OP_MRR: begin
           cmd_q.kind <= CMD_MRR;

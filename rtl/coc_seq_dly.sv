@@ -59,6 +59,9 @@ module coc_seq_dly
   input  dly_field_e walk_field_i,
   input  logic [CodeWidth-1:0] walk_code_i,
   input  logic walk_follow_i,
+  input  logic walk_vref_i,
+  input  logic walk_offset_i,
+  input  logic [NumNibbles-1:0][CodeWidth-1:0] vref_codes_i,
   output logic walk_idle_o,
   output logic empty_found_o,
   output logic empty_dead_o,
@@ -122,6 +125,8 @@ module coc_seq_dly
   logic walk_per_bit_q;
   logic walk_pair_q;
   logic walk_follow_q;
+  logic walk_vref_q;
+  logic walk_offset_q;
   code_short_t walk_code_q;
   nibble_index_t walk_nibble_q;
   bit_id_t walk_bit_q;
@@ -152,6 +157,7 @@ module coc_seq_dly
   code_short_t pair_code;
   code_short_t follow_code;
   code_short_t nibble_center;
+  code_short_t offset_code;
 
   assign result_nibble = nibble_index_t'(result_i.nibble);
   assign commit_nibble = nibble_index_t'(out_req_q.write.nibble);
@@ -325,6 +331,10 @@ module coc_seq_dly
     endcase
   end
 
+  // Write Vref rows sweep each bit's write DQ around its shadow code, N/2 being the shadow code
+  assign offset_code = wr_dq_q[walk_nibble_q][walk_bit_q] - (code_short_t'(1) << (CodeWidth - 1)) +
+                       ((walk_op_q == DLY_OP_COMMIT) ? center_q[walk_nibble_q][lane] : walk_code_q);
+
   // Write DQ follows write DQS by the same move
   assign follow_code = wr_dq_q[walk_nibble_q][walk_bit_q] + nibble_center +
                        offset_wr_q[walk_nibble_q] - wr_dqs_q[walk_nibble_q];
@@ -337,6 +347,10 @@ module coc_seq_dly
     endcase
     if (walk_follow_q) begin
       walk_code = follow_code;
+    end else if (walk_vref_q && walk_op_q == DLY_OP_COMMIT) begin
+      walk_code = vref_codes_i[walk_nibble_q];
+    end else if (walk_offset_q && walk_op_q != DLY_OP_RESTORE) begin
+      walk_code = offset_code;
     end else if (pair_lane) begin
       walk_code = pair_code;
     end else begin
@@ -356,6 +370,8 @@ module coc_seq_dly
       walk_per_bit_q <= 1'b0;
       walk_pair_q <= 1'b0;
       walk_follow_q <= 1'b0;
+      walk_vref_q <= 1'b0;
+      walk_offset_q <= 1'b0;
       walk_code_q <= '0;
       walk_nibble_q <= '0;
       walk_bit_q <= '0;
@@ -375,6 +391,8 @@ module coc_seq_dly
       walk_per_bit_q <= walk_follow_i || field_per_bit(walk_field_i);
       walk_pair_q <= !walk_follow_i && field_gate(walk_field_i);
       walk_follow_q <= walk_follow_i;
+      walk_vref_q <= walk_vref_i;
+      walk_offset_q <= walk_offset_i;
       walk_code_q <= walk_code_i;
       walk_nibble_q <= '0;
       walk_bit_q <= '0;

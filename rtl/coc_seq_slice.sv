@@ -112,6 +112,13 @@ module coc_seq_slice
   input  dly_op_e sweep_walk_op_i,
   input  logic sweep_walk_follow_i,
 
+  // Vref restore of the two-dimensional kinds
+  input  logic vref_end_need_i,
+  input  logic vref_clean_need_i,
+  input  logic [CostWidth-1:0] vref_cost_i,
+  input  logic vref_busy_i,
+  output logic vref_start_o,
+
   // Slice end
   output logic slice_done_o,
   output slice_result_t slice_result_o,
@@ -189,6 +196,7 @@ module coc_seq_slice
   logic walk_follow;
   logic entry_pop;
   logic ctx_save;
+  logic vref_restore_start;
   // verilator lint_off UNUSEDSIGNAL
   // Views of the body entry, only the wait is needed here
   step_wait_t entry_args;
@@ -229,6 +237,7 @@ module coc_seq_slice
     walk_follow = 1'b0;
     entry_pop = exec_pop;
     ctx_save = 1'b0;
+    vref_restore_start = 1'b0;
 
     unique case (state_q)
       ST_IDLE: begin
@@ -260,7 +269,10 @@ module coc_seq_slice
         end
       end
       ST_CLEAN_CHECK: begin
-        if (fit_ok) begin
+        if (fit_ok && vref_clean_need_i) begin
+          vref_restore_start = 1'b1;
+          state_d = ST_CLEAN_VREF;
+        end else if (fit_ok) begin
           walk_start = rec_swept_i;
           fetch_start = 1'b1;
           fetch_first = epi_start_i;
@@ -268,6 +280,11 @@ module coc_seq_slice
           state_d = ST_CLEAN_RUN;
         end else begin
           state_d = ST_DRAIN;
+        end
+      end
+      ST_CLEAN_VREF: begin
+        if (!vref_busy_i) begin
+          state_d = ST_CLEAN_CHECK;
         end
       end
       ST_CLEAN_RUN: begin
@@ -377,12 +394,23 @@ module coc_seq_slice
       end
 
       // Slice end: write-back and epilogue together, then drain
+      // The Vref goes back first, so that its MRW comes before the epilogue
       ST_END: begin
-        walk_start = rec_swept_i;
-        fetch_start = 1'b1;
-        fetch_first = epi_start_i;
-        fetch_end = rec_mode_i ? epi_end_i : epi_start_i;
-        state_d = ST_END_RUN;
+        if (vref_end_need_i) begin
+          vref_restore_start = 1'b1;
+          state_d = ST_END_VREF;
+        end else begin
+          walk_start = rec_swept_i;
+          fetch_start = 1'b1;
+          fetch_first = epi_start_i;
+          fetch_end = rec_mode_i ? epi_end_i : epi_start_i;
+          state_d = ST_END_RUN;
+        end
+      end
+      ST_END_VREF: begin
+        if (!vref_busy_i) begin
+          state_d = ST_END;
+        end
       end
       ST_END_RUN: begin
         if (exec_done && walk_idle_i) begin
@@ -412,6 +440,7 @@ module coc_seq_slice
       sweep_start = 1'b0;
       walk_start = 1'b0;
       ctx_save = 1'b0;
+      vref_restore_start = 1'b0;
     end
   end
 
@@ -475,7 +504,8 @@ module coc_seq_slice
       unique case (state_q)
         ST_CLEAN_SCAN: begin
           need_q <= (CostWidth + 1)'((rec_mode_i || rec_all_i) ? epi_cost_i : '0) +
-                    (CostWidth + 1)'(writeback_cost(rec_swept_i, rec_field_i) + EndMargin);
+                    (CostWidth + 1)'(writeback_cost(rec_swept_i, rec_field_i) + EndMargin) +
+              (CostWidth + 1)'(vref_clean_need_i ? vref_cost_i : '0);
         end
         ST_PASS_SCAN: begin
           need_q <= (CostWidth + 1)'(pro_cost_i) + (CostWidth + 1)'(epi_cost_i + EndMargin);
@@ -559,6 +589,7 @@ module coc_seq_slice
   assign walk_op_o = walk_op;
   assign walk_field_o = walk_field;
   assign walk_follow_o = walk_follow;
+  assign vref_start_o = vref_restore_start;
 
   // Assertions
   `COC_ASSERT_INIT(subch_range_a, NumSubch >= 1 && NumSubch <= MaxSubch)

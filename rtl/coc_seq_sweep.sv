@@ -37,6 +37,7 @@ module coc_seq_sweep
   input  step_entry_t entry_i,
   // verilator lint_on UNUSEDSIGNAL
   input  logic [CodeWidth:0] start_code_i,
+  input  logic row_mode_i,
   input  logic abort_i,
   input  logic [CostWidth-1:0] used_i,
   input  logic [CostWidth-1:0] limit_i,
@@ -127,6 +128,7 @@ module coc_seq_sweep
   logic cmp_timeout_q;
   logic [NumBits-1:0] pass_q;
   logic [NumBits-1:0] composite_pass;
+  logic row_mode_q;
   logic cmp_start_q;
   logic eye_valid_q;
   eye_cmd_t eye_cmd_q;
@@ -223,7 +225,13 @@ module coc_seq_sweep
       // Code step, with a start marker to the eye ahead of code zero
       SW_CHECK: begin
         if (code_q == CodeSpan) begin
-          state_d = SW_FINISH_CHECK;
+          // A Vref row ends here, its fold and commits belong to coc_seq_vref
+          if (row_mode_q) begin
+            done_o  = 1'b1;
+            state_d = SW_IDLE;
+          end else begin
+            state_d = SW_FINISH_CHECK;
+          end
         end else if (fit_step) begin
           if (code_q == '0) begin
             if (eye_slot) begin
@@ -368,6 +376,7 @@ module coc_seq_sweep
       write_phase_q <= 1'b0;
       column_q <= '0;
       sweep_q <= '0;
+      row_mode_q <= 1'b0;
     end else begin
       state_q <= state_d;
       code_q <= code_d;
@@ -377,6 +386,7 @@ module coc_seq_sweep
       column_q <= column_d;
       if (state_q == SW_IDLE && start_i) begin
         sweep_q <= step_sweep_t'(entry_i.args);
+        row_mode_q <= row_mode_i;
       end
     end
   end
@@ -477,7 +487,7 @@ module coc_seq_sweep
 
   always_ff @(posedge clk_i) begin
     if (eye_load_code) begin
-      eye_pass_q <= per_bit ? pass_q : composite_pass;
+      eye_pass_q <= (per_bit && !row_mode_q) ? pass_q : composite_pass;
     end
   end
 

@@ -28,6 +28,9 @@ module coc_seq_table
   output logic [IndexWidth-1:0] epi_end_o,
   output logic [CostWidth-1:0] pro_cost_o,
   output logic [CostWidth-1:0] epi_cost_o,
+  output logic vref_found_o,
+  output logic [IndexWidth-1:0] vref_index_o,
+  output step_vref_t vref_o,
 
   // Entry stream
   input  logic fetch_start_i,
@@ -81,6 +84,9 @@ module coc_seq_table
   logic [IndexWidth-1:0] epi_end_q;
   logic [CostWidth-1:0] pro_cost_q;
   logic [CostWidth-1:0] epi_cost_q;
+  logic vref_found_q;
+  logic [IndexWidth-1:0] vref_index_q;
+  step_vref_t vref_q;
   logic scan_issue;
 
   // Fetch state
@@ -192,6 +198,26 @@ module coc_seq_table
       end
     end
   end
+
+  // Only the first Vref entry of a table counts
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vref_found_q <= 1'b0;
+      vref_index_q <= '0;
+      vref_q <= '0;
+    end else if (scan_start_i) begin
+      vref_found_q <= 1'b0;
+    end else if (data_valid_q && !ended_q && !epi_open_q && !vref_found_q &&
+                 data_q.op == OP_VREF) begin
+      vref_found_q <= 1'b1;
+      vref_index_q <= IndexWidth'(data_index_q);
+      vref_q <= step_vref_t'(data_q.args);
+    end
+  end
+
+  assign vref_found_o = vref_found_q;
+  assign vref_index_o = vref_index_q;
+  assign vref_o = vref_q;
 
   assign scan_busy_o = scan_busy_q;
   assign pro_end_o = pro_end_q;
