@@ -96,10 +96,17 @@ The CI test command is `make lint test elab formal mutants-ci`, run by `.ci/run`
 Each line is a missing feature, a failing test kept in the regression, a
 missed target or a weakness found by a probe, a proof or by reasoning.
 
-- Read Vref 2D and write Vref 2D are not built. The sequencer passes over
-  `OP_VREF`, so these kinds run as one-dimensional sweeps at the current Vref.
-  The eye unit's 2D fold, per-bit read alignment after a DQS sweep, and the
-  dirty record's DRAM Vref bit are not built either.
+- Read Vref 2D and write Vref 2D are built: the eye unit's fold over Vref
+  rows, the sequencer's row loop with host Vref writes and DRAM Vref MRWs,
+  the fold commits, the final per-bit read deskew at the chosen row, the Vref
+  restore at slice ends, and the dirty record's Vref bit with its cleanup.
+  Only the fold is shown by regression tests (`eye_fold_*` against a model of
+  the rule). No top-level test covers the two kinds yet, because the plant
+  models no Vref and no write eye, so they have only run on a private bench.
+- A nibble left empty by read Vref 2D, whose host Vref was never committed,
+  keeps the last row's scratch Vref after the slice end, because a restore
+  skips uncommitted fields. After a reset the trained DRAM Vref is forgotten,
+  and the reset cleanup writes the mode-register table's default instead.
 - Write leveling, read gate and write centering run only on a private bench so
   far. The top-level plant does not yet model leveling feedback, gate samples
   or write eyes.
