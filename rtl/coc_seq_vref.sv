@@ -208,7 +208,7 @@ module coc_seq_vref
 
   function automatic logic [MrDataWidth-1:0] vref_value(logic [7:0] first, logic [3:0] step,
                                                         logic [VrefRowWidth-1:0] index);
-    vref_value = first + MrDataWidth'(index * step);
+    vref_value = first + MrDataWidth'(index) * MrDataWidth'(step);
   endfunction
 
   assign row_value = vref_value(vref_i.first_row, vref_i.row_step, VrefRowWidth'(row));
