@@ -36,7 +36,7 @@ Environment
      - ownership, window and stability rules of the interface specification, in every top-level test
    * - eye unit testbench
      - ``dv/unit``
-     - an independent implementation of the circular eye rule against random and directed pass patterns
+     - an independent implementation of the circular eye rule against random and directed pass patterns, and of the two-dimensional fold against random and directed Vref regions
    * - compare unit testbench
      - ``dv/unit``
      - an independent pattern generator and compare against random read data with other subchannels active
@@ -87,7 +87,7 @@ are named in the known-issues list beside it, with their reasons.
      - engine enable refused while a quantum is too short for a useful slice
      - in regression
    * - eye unit tests
-     - random patterns and hysteresis, wraps, glitches, ties, empty and whole-circle eyes, edge search, restarts
+     - random patterns and hysteresis, wraps, glitches, ties, empty and whole-circle eyes, edge search, restarts, and the fold per nibble and shared over random regions with wraps, split cuts, ties, empty regions, 32 rows, restarted sweeps, repeated fold results and the row fold time against its cost
      - in regression
    * - compare unit tests
      - fixed and PRBS patterns, thresholds, burst counting with other subchannels active, data timeout, write bursts, MRR capture
