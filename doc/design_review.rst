@@ -7,8 +7,11 @@ and resets in mid-operation, and a recomputation of every budget. A second
 round of cases was worked through the plan and the requirements later. The
 table keeps each fault that held, the fix now in the design, and the test or
 run that covers it. The status column says whether that test exists and
-passes today. A test marked "planned" is in the test plan of the verification
-document and has not been written yet.
+passes on the main branch. "Passes" means the test is in the regression list
+and passed when the table was last checked against a run of it. A test marked
+"planned" is in the test plan of the verification document and has not been
+written yet. The formal results are those recorded in the README for
+``make formal``.
 
 First review
 ------------
@@ -111,8 +114,10 @@ First review
        window finishes restore and epilogue first. Otherwise the first
        window after recovery runs a cleanup. After reset every record is
        dirty.
-     - top-level ``recover_with_job`` and ``recover_no_job``, pass. Reset
-       mid-slice is planned
+     - top-level ``recover_with_job`` and ``recover_no_job``, pass. A reset
+       inside the third window of a job and the cleanup in the first window
+       after it are covered by ``reset_first_window``, which passes. Reset in
+       mid-batch and mid-APB is planned
    * - R10
      - A PHY-update request is withdrawn at its timeout T and the controller
        acknowledges at T+1. The acknowledge rises with no request, and a
@@ -129,7 +134,7 @@ First review
      - Command and delay valids are gated in the same cycle by the live
        acknowledge and may fall without a transfer.
      - top-port assertions in every top-level test, ``backpressure_r11``
-       passes, and the formal window property
+       passes, and the formal window property, proved by k-induction
 
 Second review
 -------------
@@ -197,3 +202,45 @@ Second review
        no new one rises until its PHY-master request has risen.
      - top-level ``upd_refused_long`` (a retrain's first slice is not delayed
        by the refused update requests), passes
+
+Code review findings
+--------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run, status
+   * - C1
+     - Hysteresis 3 and a DQS edge one code before the coarse sample point
+       that first sees it. The old fine window ended at that sample point, so
+       the nibble showed a single passing code and was fenced as a dead lane.
+       An edge one code past the sample point before it left a single failing
+       code and gave a whole-circle result. The coarse stage also swept every
+       coarse code.
+     - high
+     - The read gate has a linear edge search of its own. The coarse stage
+       stops once every nibble has H passing steps, and the fine stage starts
+       half a cycle ahead of the coarse sample point and runs ``N + H`` steps,
+       so every edge in the coarse bracket gets its H passing steps. The
+       committed pair is the edge itself, by the rule in the specification
+       (Eye search).
+     - top-level ``top_gate_offsets`` (edges at every offset around a coarse
+       point and the fine wrap, a gate one cycle off), planned
+   * - C2
+     - The acknowledge falls after a nibble's gate coarse commit has landed
+       and before its fine commit, or between write leveling's write DQS
+       commits and the write DQ walk. Live traffic resumes on a split pair.
+       A job failing between the gate stages left the coarse result with the
+       old fine code.
+     - high
+     - Pairs are committed one nibble at a time under a pair record in the
+       dirty record. A record still set after a lost window is replayed as
+       commits by the cleanup window, which rolls the pair forward. The
+       coarse stage commits a matched pair (its result with fine ``N/2``).
+     - top-level ``top_pair_split`` (window lost between the halves, the
+       plant's codes checked before traffic resumes), planned

@@ -46,6 +46,9 @@ the others. One clock, the 333 MHz DFI clock.
   window, and isolation of the other subchannels, checked at the top level.
 - Write leveling (with the matching write DQ move) and the two-stage read gate
   search are built in the sequencer; only a private bench has run them so far.
+- The C register header in `sw/`, checked against the RTL by a top-level test
+  that reads the header through DPI-C (`regs_header`, default and minimum
+  builds).
 
 See the known issues below for what is not built or not yet shown by a test.
 
@@ -133,8 +136,7 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   are undecided.
 - Fairness is checked against 0.05 of the window. Relative to a small share
   the worst deviation seen is 8.0% (weights 64:1, scheduler unit test).
-- An APB step-table access waits for as long as the sequencer reads the table
-  in consecutive cycles. Changing weights, quanta or timeouts while the engine
+- Changing weights, quanta or timeouts while the engine
   is enabled is not checked against the no-progress rule.
 - Mutants: of the 30 rows, 17 are killed by their tests and run in CI
   (`make mutants-ci`). M06, M19, M21, M23, M26 and M27 survive their top-level
@@ -151,3 +153,7 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   S3 (no tracking offset on DQ sweeps) are in the design, but their directed
   top-level tests are not written yet.
 - Reset in mid-traffic (mid-slice, mid-batch, mid-APB) has no test yet.
+- A block reset shorter than the memory controller's acknowledge release
+  leaves an acknowledge high in the first cycle after reset, which fences that
+  subchannel. The specification therefore asks for a reset of at least the
+  release timeout while a window may be open, and nothing checks it.
