@@ -22,9 +22,11 @@ ${COC_ROOT}/rtl/coc_seq_slice.sv
 ${COC_ROOT}/rtl/coc_seq_dly.sv
 ${COC_ROOT}/rtl/coc_seq_sweep.sv
 ${COC_ROOT}/rtl/coc_seq_table.sv
+${COC_ROOT}/rtl/coc_seq_vref.sv
 ${COC_ROOT}/rtl/coc_seq.sv
 ${COC_ROOT}/rtl/coc_cmp.sv
 ${COC_ROOT}/rtl/coc_eye_bit.sv
+${COC_ROOT}/rtl/coc_eye_fold.sv
 ${COC_ROOT}/rtl/coc_eye.sv
 ${COC_ROOT}/rtl/coc_track_pi.sv
 ${COC_ROOT}/rtl/coc_track_wdrift.sv

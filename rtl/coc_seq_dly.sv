@@ -62,6 +62,9 @@ module coc_seq_dly
   input  logic [CodeWidth:0] walk_code_i,
   input  logic walk_follow_i,
   input  logic walk_replay_i,
+  input  logic walk_vref_i,
+  input  logic walk_offset_i,
+  input  logic [NumNibbles-1:0][CodeWidth-1:0] vref_codes_i,
   output logic walk_idle_o,
   output logic empty_found_o,
   output logic empty_dead_o,
@@ -140,6 +143,8 @@ module coc_seq_dly
   logic walk_pair_q;
   logic walk_follow_q;
   logic walk_replay_q;
+  logic walk_vref_q;
+  logic walk_offset_q;
   logic [CodeWidth:0] walk_code_q;
   nibble_index_t walk_nibble_q;
   lane_t walk_lane_q;
@@ -175,6 +180,7 @@ module coc_seq_dly
   code_short_t gate_coarse;
   code_short_t gate_fine;
   code_short_t [PairLanes-1:0] lane_code;
+  code_short_t offset_code;
   logic [PairLanes-1:0] lane_live;
 
   assign result_nibble = nibble_index_t'(result_i.nibble);
@@ -397,6 +403,10 @@ module coc_seq_dly
     endcase
     if (walk_replay_q) begin
       walk_code = code_short_t'(pair_i.code[walk_lane_q]);
+    end else if (walk_vref_q && walk_op_q == DLY_OP_COMMIT) begin
+      walk_code = vref_codes_i[walk_nibble_q];
+    end else if (walk_offset_q && walk_op_q != DLY_OP_RESTORE) begin
+      walk_code = offset_code;
     end else if (walk_pair_q || walk_follow_q) begin
       walk_code = lane_code[walk_lane_q];
     end else begin
@@ -407,6 +417,11 @@ module coc_seq_dly
       endcase
     end
   end
+
+  // Write Vref rows sweep each bit's write DQ around its shadow code, N/2 being the shadow code
+  assign offset_code = wr_dq_q[walk_nibble_q][lane] - (code_short_t'(1) << (CodeWidth - 1)) +
+                       ((walk_op_q == DLY_OP_COMMIT) ? center_q[walk_nibble_q][lane] :
+                                                       walk_code_q[CodeWidth-1:0]);
 
   // Pair record of a paired nibble, set with its first write
   always_comb begin
@@ -435,6 +450,8 @@ module coc_seq_dly
       walk_pair_q <= 1'b0;
       walk_follow_q <= 1'b0;
       walk_replay_q <= 1'b0;
+      walk_vref_q <= 1'b0;
+      walk_offset_q <= 1'b0;
       walk_code_q <= '0;
       walk_nibble_q <= '0;
       walk_lane_q <= '0;
@@ -455,6 +472,8 @@ module coc_seq_dly
       walk_pair_q <= !walk_replay_i && field_gate(walk_field_i);
       walk_follow_q <= !walk_replay_i && walk_follow_i;
       walk_replay_q <= walk_replay_i;
+      walk_vref_q <= walk_vref_i;
+      walk_offset_q <= walk_offset_i;
       walk_code_q <= walk_code_i;
       walk_nibble_q <= walk_replay_i ? nibble_index_t'(pair_i.nibble) : '0;
       walk_lane_q <= '0;

@@ -108,11 +108,10 @@ The CI test command is `make lint test elab formal mutants-ci`, run by `.ci/run`
 Each line is a missing feature, a failing test kept in the regression, a
 missed target or a weakness found by a probe, a proof or by reasoning.
 
-- The Vref row loop of read Vref 2D and write Vref 2D is not built in the
-  sequencer, so these kinds run as one-dimensional sweeps at the current Vref.
-  `top_rd_vref2d_*`, `top_wr_vref2d_*`, `top_min_rd_vref2d_s1`,
-  `top_min_wr_vref2d_s1` and `top_r1_vref_drift_s1` fail for that reason. The
-  eye unit's 2D fold is built and passes its unit tests.
+- A nibble left empty by read Vref 2D, whose host Vref was never committed,
+  keeps the last row's scratch Vref after the slice end, because a restore
+  skips uncommitted fields. After a reset the trained DRAM Vref is forgotten,
+  and the reset cleanup writes the mode-register table's default instead.
 - `top_gate_off_cycle_s2`: the first gate job gives no pair for one nibble at
   a noisy DQS edge of this seed (fine step 1 not measured). The cause is not
   yet found.
