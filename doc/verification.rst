@@ -155,8 +155,8 @@ assertions, never assumed.
      - k = 4, unbounded on the units
    * - charged cycles per budget window within the budget
      - ``coc_sched`` with ``coc_dfi`` and a sequencer stand-in, small registers
-     - bounded model check
-     - 48 cycles
+     - k-induction with three helper invariants
+     - k = 33, unbounded
    * - an eligible subchannel granted within the specification's bound
      - as above, with the tracking batch drain left free
      - bounded model check
@@ -166,8 +166,14 @@ assertions, never assumed.
      - k-induction
      - k = 2
 
-The unbounded proofs of the budget and grant properties were undecided after
-25 minutes each with abc pdr and are not claimed. Isolation beyond the handshake
+The budget property is proved by k-induction. Its helper invariants say that
+the wrapper's budget windows are the scheduler's own and that the scheduler
+holds the engine exactly while the sequencer stand-in runs a slice. The proof
+fails in its base case when eligibility is loosened to a budget left four
+cycles short, and its cover of a nearly full window is reached. The unbounded
+proof of the grant bound is not claimed: abc pdr ran 25 minutes without a
+result, and k-induction still failed on unreachable states, at k = 90 with
+the window helper and at k = 40 with further helpers on the stand-in. Isolation beyond the handshake
 unit depends on timing and is covered by the top-level isolation tests. Each
 proof was shown to fail on a copy of the RTL with one planted fault, except
 the step limit inside the PI datapath, whose fault needs a deeper trace than

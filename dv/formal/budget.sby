@@ -1,10 +1,10 @@
 [options]
-mode bmc
-depth 48
-timeout 600
+mode prove
+depth 33
+timeout 1200
 
 [engines]
-abc bmc3
+smtbmc yices
 
 [script]
 read_slang -D SYNTHESIS -D COC_FORMAL_BUDGET -f coc.f coc_formal_sched.sv --top coc_formal_sched

@@ -311,6 +311,16 @@ module coc_formal_sched
   end
 
 `ifdef COC_FORMAL_BUDGET
+  // Helper invariants for the induction: the windows counted here are the
+  // scheduler's own, and the scheduler holds the engine exactly while the
+  // stand-in runs a slice or has just ended it (engine state 1 is a slice).
+  always_comb begin
+    assert (32'(window_q) == 32'(u_sched.window_count_q));
+    assert (32'(u_sched.state_q) != 1 || active_q || slice_start || u_sched.done_seen_q);
+    assert (!active_q || (32'(u_sched.state_q) == 1 && !u_sched.done_seen_q &&
+                          u_sched.owner_q == slice_subch_q));
+  end
+
   // Occupancy within the page budget in every window
   always_comb begin
     for (int s = 0; s < NumSubch; s++) begin

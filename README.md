@@ -60,7 +60,7 @@ See the known issues below for what is not built or not yet shown by a test.
 | fence after a stuck acknowledge | 2,048 cycles | 2,000 (the programmed timeout) on every handshake | `make test` |
 | tracking updates lost by the other seven subchannels | under 1% | none lost in the isolation tests | `make test` |
 | tracked read DQS distance from the true phase after lock | 2 steps | 1.96 and 2.01 steps (two seeds, tracking unit test) | `make test` |
-| the four invariants at the proof build | proved | window and ownership proved by induction, step limit proved unbounded, budget and grant bound checked to 48 and 88 cycles only, the grant bound with the tracking batch drain left free | `make formal` |
+| the four invariants at the proof build | proved | window and ownership proved by induction, step limit proved unbounded, budget per window proved by k-induction (k = 33), grant bound checked to 88 cycles only, with the tracking batch drain left free | `make formal` |
 | setup slack at 333 MHz, slow corner, after synthesis | 0 ps or more | +754 ps (176,031 cells, 26,411 um2 with 8 RAM macros) | `make synth` |
 
 `make synth` runs the OpenROAD flow's synthesis step on the default build and
@@ -118,10 +118,10 @@ missed target or a weakness found by a probe, a proof or by reasoning.
 - A change of the tracking step limit while a move is pending is applied when
   the move was computed, not when it lands. The step-limit proof assumes
   constant page settings.
-- The budget per window and the grant bound are checked only by bounded model
-  checking (48 and 88 cycles at small register values). Their unbounded proofs
-  are undecided: abc pdr ran 25 minutes on each without a result, and no
-  helper invariants are written yet.
+- The grant bound is checked only by bounded model checking (88 cycles at
+  small register values). Its unbounded proof is undecided: abc pdr ran 25
+  minutes without a result, and k-induction with helper invariants still
+  fails on unreachable states of the sequencer stand-in.
 - `make synth` was not rerun after the setting-rule unit (`coc_regs_check`),
   whose fairness evaluation holds two wide multipliers.
 - The top-level fairness tests still measure the share error as a fraction
