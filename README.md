@@ -69,7 +69,7 @@ See the known issues below for what is not built or not yet shown by a test.
 | fence after a stuck acknowledge | 2,048 cycles | 2,000 (the programmed timeout) on every handshake | `make test` |
 | tracking updates lost by the other seven subchannels | under 1% | none lost in the isolation tests | `make test` |
 | tracked read DQS distance from the true phase after lock | 2 steps | 2 steps at the top level (`track_ramp`, seeds 1 and 2, eight subchannels, default loop registers, a detector of 4 net counts per cycle and step, lock within 12,580 cycles); 1.25 and 1.22 steps in the tracking unit test (`pi_numpy`, lock within 30,319 cycles) | `make test` |
-| the four invariants at the proof build | proved | window and ownership proved by induction, step limit proved unbounded, budget and grant bound checked to 48 and 88 cycles only | `make formal` |
+| the four invariants at the proof build | proved | window and ownership proved by induction, step limit proved unbounded, budget per window proved by k-induction (k = 33), grant bound checked to 88 cycles only, with the tracking batch drain left free | `make formal` |
 | RTL line and branch coverage, default build, first seed of every default-build test that passes | 90% | 92.7% of line points, 93.8% of branch points, no exclusion | `make coverage` |
 | setup slack at 333 MHz, slow corner, after synthesis | 0 ps or more | +754 ps (176,031 cells, 26,411 um2 with 8 RAM macros) | `make synth` |
 
@@ -133,10 +133,10 @@ missed target or a weakness found by a probe, a proof or by reasoning.
 - A tracking step limit lowered in the middle of a batch limits only the
   writes issued after it, so the read DQS codes of a nibble's ranks can end up
   apart by the difference until the nibble is next committed.
-- The budget per window and the grant bound are checked only by bounded model
-  checking (48 and 88 cycles at small register values). Their unbounded proofs
-  are undecided: abc pdr ran 25 minutes on each without a result, and no
-  helper invariants are written yet.
+- The grant bound is checked only by bounded model checking (88 cycles at
+  small register values). Its unbounded proof is undecided: abc pdr ran 25
+  minutes without a result, and k-induction with helper invariants still
+  fails on unreachable states of the sequencer stand-in.
 - `make synth` was not rerun after the setting-rule unit (`coc_regs_check`),
   whose fairness evaluation holds two wide multipliers, nor after the
   write-drift state of the tracking unit moved into a RAM. The tracking unit
