@@ -620,6 +620,10 @@ handshake model of the protocol models document checks.
 * The update backoff must be at least the response window, so that a crossed
   grant is always seen while backing off. The backoff always lasts at least the
   response window.
+* After reset both machines wait as in a release. An acknowledge
+  that is high when the reset ends is not a fault, and neither request of the
+  subchannel rises until both acknowledges have been seen low. One still high
+  ``release_timeout`` cycles after the reset fences as a stuck acknowledge.
 
 Timeouts count exactly. A PHY-master request without an acknowledge stays
 high for ``mstr_ack_timeout`` cycles and the fence is raised in the cycle it
@@ -765,18 +769,22 @@ A transfer in flight when the reset asserts is handled as follows.
    * - DFI PHY-master or PHY-update handshake
      - the request falls at once. A slice or update batch in progress ends
        with no release sequence, and the codes it wrote stay in the PHY
-     - an acknowledge that is still high is an unexpected acknowledge. The
-       subchannel is fenced (``ERROR`` cause 4), and firmware recovers it
-       with the recover bit once the controller has dropped the acknowledge
+     - an acknowledge that is still high is taken as the release of the
+       window that the reset cut short. The handshake raises no request
+       until it is low, and it fences only when it stays high for the
+       release timeout
    * - command or delay write
      - the valid falls at once without a transfer, whatever ``cmd_ready_i``
        or ``dly_ready_i`` does
      - no valid is high, and ``cmd_ready_i`` and ``dly_ready_i`` are ignored
 
 A memory controller that follows the release rule drops its acknowledge
-within the release timeout after the request falls. ``rst_ni`` must therefore
-stay asserted for at least the release timeout when a window may be open, or
-a healthy subchannel is fenced on the way out of reset.
+within the release timeout after the request falls, so a reset of any length
+leaves a healthy subchannel unfenced. Both state machines of every
+subchannel leave reset waiting for their acknowledge to be low, as in a
+release after their request has fallen, and only then go to idle. A
+PHY-master acknowledge held over a reset is not charged to the deficit or
+the budget.
 
 After reset the PHY keeps whatever codes it held, including scratch codes of
 an interrupted sweep. Because every dirty record is set, the first PHY-master

@@ -66,7 +66,8 @@ module coc_dfi_mstr
     M_REQ,
     M_WIN,
     M_REL,
-    M_FENCED
+    M_FENCED,
+    M_SETTLE
   } mstr_state_e;
 
   mstr_state_e state_q, state_d;
@@ -127,6 +128,12 @@ module coc_dfi_mstr
           fault_cause_o = ERR_WATCHDOG;
         end
       end
+      M_SETTLE: begin
+        if (ack_i && release_stuck) begin
+          fault_o       = 1'b1;
+          fault_cause_o = ERR_MSTR_ACK_STUCK;
+        end
+      end
       M_REL: begin
         if (!ack_i) begin
           if (seq_pending_q || seq_fence_i) begin
@@ -177,7 +184,7 @@ module coc_dfi_mstr
           count_d = '0;
         end
       end
-      M_REL: begin
+      M_REL, M_SETTLE: begin
         if (!ack_i) begin
           state_d = M_IDLE;
         end
@@ -223,9 +230,12 @@ module coc_dfi_mstr
     end
   end
 
+  // Reset enters SETTLE, where an acknowledge left high by a window that the
+  // reset cut short is waited out like a release instead of fencing. It is
+  // not charged as engine time, because no request of this run raised it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q         <= M_IDLE;
+      state_q         <= M_SETTLE;
       count_q         <= '0;
       req_q           <= 1'b0;
       win_q           <= 1'b0;
@@ -262,7 +272,7 @@ module coc_dfi_mstr
   // The live flag follows the acknowledge in the same cycle, so a command or
   // delay write never transfers in the cycle the acknowledge falls.
   assign live_o      = win_q && ack_i;
-  assign busy_o      = req_q || ack_i;
+  assign busy_o      = req_q || (ack_i && state_q != M_SETTLE);
 
   `COC_ASSERT(mstr_req_matches_state_a, req_q == (state_q == M_REQ || state_q == M_WIN))
   `COC_ASSERT(mstr_win_matches_state_a, win_q == (state_q == M_WIN))

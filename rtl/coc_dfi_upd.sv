@@ -188,9 +188,10 @@ module coc_dfi_upd
     end
   end
 
+  // Reset enters REL for the same reason as on the PHY-master side
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q     <= U_IDLE;
+      state_q     <= U_REL;
       count_q     <= '0;
       req_q       <= 1'b0;
       win_q       <= 1'b0;

@@ -52,6 +52,7 @@ def run(row, build, jobs):
     (work / "rtl").parent.mkdir(parents=True, exist_ok=True)
     shutil.copytree(ROOT / "rtl", work / "rtl")
     shutil.copytree(ROOT / "dv", work / "dv", symlinks=True)
+    shutil.copytree(ROOT / "sw", work / "sw")
     problem = apply(row, work / "rtl")
     if problem:
         return row, problem

@@ -146,7 +146,3 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   S3 (no tracking offset on DQ sweeps) are in the design, but their directed
   top-level tests are not written yet.
 - Reset in mid-traffic (mid-slice, mid-batch, mid-APB) has no test yet.
-- A block reset shorter than the memory controller's acknowledge release
-  leaves an acknowledge high in the first cycle after reset, which fences that
-  subchannel. The specification therefore asks for a reset of at least the
-  release timeout while a window may be open, and nothing checks it.
