@@ -265,9 +265,75 @@ package coc_tb_mut_pkg;
       report_misses("read centering after recovery");
     endtask
 
+    // The window is lost at every offset in turn after the last read of a
+    // sweep, so one of the losses lands while the sweep is handing its finish
+    // to the eye. The recovery window afterwards must end normally, because a
+    // lost window leaves nothing of itself in the shared engine.
+    task test_lost_at_finish();
+      logic [31:0] data;
+      longint start;
+      int unsigned victim;
+      int unsigned reads;
+      int unsigned last_read;
+      int unsigned hits;
+      monitor.cycle_budget = 2000000;
+      choose_addresses();
+      set_backpressure(100, 100);
+      victim = pick_victim();
+      focus = victim;
+      last_read = num_codes * setup.bursts;
+      start_run(0);
+      make_plain_eyes(victim);
+      program_tables(DLY_RD_DQ);
+      apb.write(page_addr(victim, PageSliceMax), 32'd4096);
+      apb.write(page_addr(victim, PageDataTimeout), 32'd128);
+      apb.write(page_addr(victim, PageRecoverTime), 32'd16);
+      apb.write(page_addr(victim, PageCtrl), 32'h1);
+      for (int s = 0; s < num_subch; s++) if (s != victim) apb.write(page_addr(s, PageCtrl), 32'h0);
+      apb.write(GlbCtrl, 32'h1);
+      wait_clean(MaxSubch'(1 << victim), 60000);
+
+      hits = 0;
+      for (int offset = 8; offset <= 40; offset++) begin
+        submit(victim, MaxRanks'(1));
+        reads = 0;
+        start = now;
+        while (reads < last_read) begin
+          if (vif.cmd_valid && vif.cmd_ready && vif.cmd.subch == victim && vif.cmd.kind == CMD_RD)
+            reads++;
+          tick();
+          if (now - start > 100000) tb_fail($sformatf("%0d of %0d sweep reads", reads, last_read));
+        end
+        ticks(offset);
+        if (!(vif.phymstr_req[victim] && vif.phymstr_ack[victim])) continue;
+        hits++;
+        fences.predict(victim, ERR_MSTR_ACK_DROP, REF_MSTR_ACK_DROP, 0);
+        mstr_mc[victim].drop_now = 1'b1;
+        start = now;
+        while (!vif.fenced[victim]) begin
+          tick();
+          if (now - start > FenceBound) tb_fail("no fence after the acknowledge fell early");
+        end
+
+        // recovery and its cleanup window
+        apb.write(page_addr(victim, PageCtrl), 32'h101);
+        start = now;
+        do begin
+          ticks(32);
+          read_field(victim, PageStatus, data);
+          if (now - start > 20000)
+            tb_fail($sformatf("offset %0d: status 0x%08h 20000 cycles after the recover write",
+                              offset, data));
+        end while (data[StDirty] || data[StFenced]);
+      end
+      if (hits < 8) tb_fail($sformatf("window lost after the last read in %0d runs only", hits));
+      $display("window lost %0d to 40 cycles after the last read of a sweep, %0d runs, every recovery clean",
+               8, hits);
+    endtask
+
     task run(string name);
       case (name)
-        "reset_keeps_codes", "reset_ack_held", "recover_fresh_job": begin
+        "reset_keeps_codes", "reset_ack_held", "recover_fresh_job", "lost_at_finish": begin
           fork
             monitor.run();
             observer();
@@ -275,6 +341,7 @@ package coc_tb_mut_pkg;
           case (name)
             "reset_keeps_codes": test_reset_keeps_codes();
             "reset_ack_held": test_reset_ack_held();
+            "lost_at_finish": test_lost_at_finish();
             default: test_recover_fresh_job();
           endcase
           if (fences.error != "") tb_fail(fences.error);
