@@ -113,6 +113,12 @@ are named in the known-issues list beside it, with their reasons.
    * - ``kinds_order``, ``reset_first_window``
      - kind and rank order with prologue and epilogue per rank, no traffic before the first window, a reset inside a window followed by its cleanup
      - in regression
+   * - ``reset_keeps_codes``, ``reset_ack_held``
+     - PHY codes kept through a reset and the cleanup windows after it, resets of a few cycles inside a PHY-master and a PHY-update window with the acknowledge held past the reset, then a job and tracking windows
+     - in regression
+   * - ``recover_fresh_job``, ``lost_at_finish``
+     - a job after recovery from a lost window sweeps every code again, a window lost at each cycle from 8 to 40 after the last read of a sweep followed by a clean recovery
+     - in regression
    * - every training kind at the top
      - write leveling with a dead nibble, read gate one cycle off, write centering, read and write Vref 2D, empty eye, R1 drift through a 2D job
      - planned, needs the plant's write eyes, leveling feedback, gate samples and 2D eyes
@@ -260,3 +266,40 @@ merge are written. The others are written with the coverage target.
      - delay unit
    * - a counter saturating
      - register page
+
+Mutants
+-------
+
+The mutant table (``dv/mutants/mutants.tsv``) holds 30 one-line faults,
+drawn once across the units. ``dv/mutants/run.py`` applies a row to a copy
+of the RTL and runs its test, and ``make mutants-ci`` runs every row marked
+for CI. A row joins CI once its test fails on the copy and passes on the RTL.
+
+Of the 30 rows, 21 are killed and run in CI. Three survivors of the
+top-level tests needed tests of their own. A reset must leave every PHY code
+where it was, so a delay valid left high by reset is caught by
+``reset_keeps_codes`` (M06). A job submitted after recovery from a lost
+window must sweep every code again, which ``recover_fresh_job`` checks
+against the model (M27). A window lost while the sweep hands its finish
+command to the eye must not leave the shared eye busy, and
+``lost_at_finish`` loses the window at every cycle from 8 to 40 after the
+last read of a sweep and checks that each recovery window ends normally
+(M19). M23 skips the next rank of a job and is killed by ``rd_center`` since
+the kind order moved into its own module.
+
+Four rows change a value that, by our reading, no port can see, and none of
+them is proved yet. M17 changes the candidate index while the candidate is
+invalid, and every reader of the index is qualified by the valid. M24
+changes the reset value of the quantum product, whose one reader compares it
+against a threshold that is still zero in that cycle. M21 and M26 change the
+reset values of two scheduler settings that are recomputed from the page
+registers every cycle and read only at a grant or a credit, and neither can
+happen during the initialization sweep. eqy runs on M17 and M24 at the proof
+build were not conclusive. eqy compares matched state one partition at a
+time, so a register that matters only under its valid bit or only in the
+cycle after reset left partitions that its SAT strategy could not decide.
+One partition holding the whole scheduler, started from reset, did not
+finish under abc pdr within a few minutes.
+
+The five tracking rows (M01, M08, M22, M28 and M30) survive the tracking
+unit tests and wait for new cases in that testbench.

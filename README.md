@@ -131,13 +131,13 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   the worst deviation seen is 8.0% (weights 64:1, scheduler unit test).
 - Changing weights, quanta or timeouts while the engine
   is enabled is not checked against the no-progress rule.
-- Mutants: of the 30 rows, 17 are killed by their tests and run in CI
-  (`make mutants-ci`). M06, M19, M21, M23, M26 and M27 survive their top-level
-  tests, and M01, M08, M22, M28 and M30 survive the tracking unit tests, so
-  each needs a new test. M17 and M24 look equivalent (a default overwritten
-  whenever it is used, and a reset value recomputed before any access can see
-  it) but are not yet proved so. Three earlier rows left the table because
-  their lines were rewritten, and three new rows were drawn in their place.
+- Mutants: of the 30 rows, 21 are killed by their tests and run in CI
+  (`make mutants-ci`). M01, M08, M22, M28 and M30 survive the tracking unit
+  tests, so each needs a new test. M17, M21, M24 and M26 look equivalent (a
+  default overwritten whenever it is used, and reset values recomputed before
+  anything can read them) but are not proved so, because the eqy runs were
+  not conclusive. Three earlier rows left the table because their lines were
+  rewritten, and three new rows were drawn in their place.
 - The coverage target is not built, and `make pnr` is not built, so reset
   recovery and removal, wire delay and the gate-level test are not yet run.
 - The tracking unit is the largest unit after synthesis (84,564 of about
