@@ -723,7 +723,8 @@ specification, and every piece of control state is reset with it.
      - queues empty, no active job, deficits zero, periodic timers stopped.
        Budget windows count from the release of reset
    * - handshakes
-     - both state machines idle, no subchannel fenced
+     - both state machines waiting for their acknowledge to be low, then
+       idle, no subchannel fenced
    * - sequencer
      - idle. Every subchannel's dirty record is set for every kind and its
        trained flag is clear
