@@ -148,19 +148,19 @@ are named in the known-issues list beside it, with their reasons.
      - in regression
    * - ``gate_off_cycle``, ``gate_offsets``
      - read gate pairs against the two-stage search, an edge moved by one cycle, and clean edges at every offset within H + 2 codes of a coarse sample point, within 2 codes of the fine wrap and at both ends of the valid range
-     - in regression, four of them known issues until the two-stage gate search is merged
+     - in regression
    * - ``pair_split``
      - a window lost inside the commit of a gate pair and of a write DQS with its write DQ move, recovery, then every pair matched in the PHY and the shadow after the cleanup, the split one rolled forward
-     - in regression, a known issue until the paired commits are merged
+     - in regression
    * - ``rd_vref2d``, ``wr_vref2d``
      - read Vref 2D after a read centering (host Vref and read DQS per nibble against the fold of the measured rows, then the final deskew within one step of the truth) and write Vref 2D after a write centering (one DRAM Vref per rank by the smallest nibble side, write DQ moved per nibble)
-     - in regression, known issues until the 2D kinds are merged
+     - in regression
    * - ``model_examples``
      - the training model's fold and gate search against the worked examples of the design specification, with no traffic
      - in regression
    * - ``r1_vref_drift``
      - a read DQS drift ramp at the tracking target's rate through a read Vref 2D job spread over many budget windows, live read DQS within two steps of the truth, the committed read DQS within one step of the truth at its commit, every Vref row swept (R1)
-     - in regression, a known issue until the 2D kinds are merged
+     - in regression, a known issue (budget assertion under backpressure)
    * - ``track_ramp``
      - read DQS phase ramping one step every 20,000 cycles with one step of jitter on every nibble of eight subchannels, default loop registers, a step of 3 to pull in, 280,000 cycles: lock time and worst distance from the true phase after lock (target two steps), every move against the loop model
      - in regression
@@ -187,6 +187,12 @@ are named in the known-issues list beside it, with their reasons.
      - in regression
    * - ``reset_mstr_ack``, ``reset_upd_ack``, ``reset_mstr_ack_rise``, ``reset_upd_ack_rise``
      - an acknowledge held across the reset, or rising in the first cycle after it, fences its subchannel only, and the recover bit brings it back through a cleanup window
+     - in regression
+   * - ``reset_keeps_codes``, ``reset_ack_held``
+     - PHY codes kept through a reset and the cleanup windows after it, resets of a few cycles inside a PHY-master and a PHY-update window with the acknowledge held past the reset, then a job and tracking windows
+     - in regression
+   * - ``recover_fresh_job``, ``lost_at_finish``
+     - a job after recovery from a lost window sweeps every code again, a window lost at each cycle from 8 to 40 after the last read of a sweep followed by a clean recovery
      - in regression
    * - step-table wait
      - APB reading a step table while the sequencer reads it in consecutive cycles, every access within ten wait states
@@ -368,3 +374,40 @@ and branches only and does not count these points yet.
      - delay unit
    * - a counter saturating
      - register page
+
+Mutants
+-------
+
+The mutant table (``dv/mutants/mutants.tsv``) holds 30 one-line faults,
+drawn once across the units. ``dv/mutants/run.py`` applies a row to a copy
+of the RTL and runs its test, and ``make mutants-ci`` runs every row marked
+for CI. A row joins CI once its test fails on the copy and passes on the RTL.
+
+Of the 30 rows, 21 are killed and run in CI. Three survivors of the
+top-level tests needed tests of their own. A reset must leave every PHY code
+where it was, so a delay valid left high by reset is caught by
+``reset_keeps_codes`` (M06). A job submitted after recovery from a lost
+window must sweep every code again, which ``recover_fresh_job`` checks
+against the model (M27). A window lost while the sweep hands its finish
+command to the eye must not leave the shared eye busy, and
+``lost_at_finish`` loses the window at every cycle from 8 to 40 after the
+last read of a sweep and checks that each recovery window ends normally
+(M19). M23 skips the next rank of a job and is killed by ``rd_center`` since
+the kind order moved into its own module.
+
+Four rows change a value that, by our reading, no port can see, and none of
+them is proved yet. M17 changes the candidate index while the candidate is
+invalid, and every reader of the index is qualified by the valid. M24
+changes the reset value of the quantum product, whose one reader compares it
+against a threshold that is still zero in that cycle. M21 and M26 change the
+reset values of two scheduler settings that are recomputed from the page
+registers every cycle and read only at a grant or a credit, and neither can
+happen during the initialization sweep. eqy runs on M17 and M24 at the proof
+build were not conclusive. eqy compares matched state one partition at a
+time, so a register that matters only under its valid bit or only in the
+cycle after reset left partitions that its SAT strategy could not decide.
+One partition holding the whole scheduler, started from reset, did not
+finish under abc pdr within a few minutes.
+
+The five tracking rows (M01, M08, M22, M28 and M30) survive the tracking
+unit tests and wait for new cases in that testbench.

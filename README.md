@@ -141,17 +141,13 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   whose fairness evaluation holds two wide multipliers, nor after the
   write-drift state of the tracking unit moved into a RAM. The tracking unit
   was the largest unit at the last synthesis (84,564 of about 176,000 cells).
-- A block reset shorter than the memory controller's acknowledge release
-  leaves an acknowledge high in the first cycle after reset, which fences that
-  subchannel. The specification therefore asks for a reset of at least the
-  release timeout while a window may be open, and nothing checks it.
-- Mutants: of the 30 rows, 17 are killed by their tests and run in CI
-  (`make mutants-ci`). M06, M19, M21, M23, M26 and M27 survive their top-level
-  tests, and M01, M08, M22, M28 and M30 survive the tracking unit tests, so
-  each needs a new test. M17 and M24 look equivalent (a default overwritten
-  whenever it is used, and a reset value recomputed before any access can see
-  it) but are not yet proved so. Three earlier rows left the table because
-  their lines were rewritten, and three new rows were drawn in their place.
+- Mutants: of the 30 rows, 21 are killed by their tests and run in CI
+  (`make mutants-ci`). M01, M08, M22, M28 and M30 survive the tracking unit
+  tests, so each needs a new test. M17, M21, M24 and M26 look equivalent (a
+  default overwritten whenever it is used, and reset values recomputed before
+  anything can read them) but are not proved so, because the eqy runs were
+  not conclusive. Three earlier rows left the table because their lines were
+  rewritten, and three new rows were drawn in their place.
 - `make coverage` counts lines and branches only, not the cover points of the
   test plan, and leaves out the tests on this list. `make pnr` is not built,
   so reset recovery and removal, wire delay and the gate-level test are not
