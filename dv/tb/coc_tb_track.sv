@@ -1120,40 +1120,37 @@ package coc_tb_track_pkg;
       pulse_reset(AckResetCycles);
       if (rising) controller.mode = MC_GOOD;
       released = loop_cycle;
-      fences.predict(victim, ERR_ACK_UNEXPECTED, REF_MSTR_RISE, 0);
-      fences.ref_cycle[victim] = now + 3;
-      fences.deadline[victim] = now + 3 + FenceFlagLatency;
+
+      // the acknowledge is the release of the window the reset cut short: no fence, and
+      // no request of the victim while it is high
       ticks(3);
       if (!(update ? vif.phyupd_ack[victim] : vif.phymstr_ack[victim]))
         tb_fail("acknowledge already low in the first cycle after reset");
-      while (!vif.fenced[victim]) begin
+      while (update ? vif.phyupd_ack[victim] : vif.phymstr_ack[victim]) begin
+        if (vif.phymstr_req[victim] || vif.phyupd_req[victim])
+          tb_fail("request raised while the acknowledge of the cut window is still high");
+        if (vif.fenced[victim]) tb_fail("fenced by an acknowledge held across the reset");
         tick();
-        if (loop_cycle - released > 100) tb_fail("no fence for the acknowledge across reset");
+        if (loop_cycle - released > 400) tb_fail("acknowledge never released after the reset");
       end
       how = rising ? "rising in the first cycle after reset" : "high across the reset";
-      $display("%s acknowledge %s: fenced flag seen %0d cycles after the release (first cycle after reset ends at 3)",
+      $display("%s acknowledge %s: low %0d cycles after the release, no fence",
                update ? "PHY-update" : "PHY-master", how, loop_cycle - released);
-      wait_init_done();
-      check_fence(victim, ERR_ACK_UNEXPECTED);
-      for (int s = 0; s < num_subch; s++)
-        if (s != victim && vif.fenced[s]) tb_fail($sformatf("bystander subch %0d fenced", s));
       controller.release_min = 1;
       controller.release_max = 8;
+      wait_init_done();
 
-      // recovery by firmware, then the cleanup window
+      // the first window after reset runs the cleanup
       program_tables(DLY_RD_DQS);
-      apb.write(page_addr(victim, PageCtrl), 32'h101);
+      apb.write(page_addr(victim, PageCtrl), 32'h1);
       apb.write(GlbCtrl, 32'h1);
-      start = loop_cycle;
-      while (vif.fenced[victim]) begin
-        tick();
-        if (loop_cycle - start > 4000) tb_fail("fence not cleared after the recover bit");
-      end
       wait_first_windows(MaxSubch'(1 << victim), 60000);
       if (cleanup_issue(victim) != "") tb_fail(cleanup_issue(victim));
       read_field(victim, PageStatus, data);
       if (data[StDirty] || data[StFenced])
-        tb_fail($sformatf("status 0x%08h after the recovery", data));
+        tb_fail($sformatf("status 0x%08h after the cleanup", data));
+      for (int s = 0; s < num_subch; s++)
+        if (vif.fenced[s]) tb_fail($sformatf("subch %0d fenced", s));
     endtask
 
     // Resets cutting APB transfers
