@@ -263,6 +263,8 @@ module coc_seq
   logic [NumNibbles-1:0] gate_found;
   logic [NumNibbles-1:0][CodeWidth:0] gate_edge;
   logic gate_all_found;
+  logic [NumNibbles-1:0][CodeWidth-1:0] gate_coarse;
+  logic gate_coarse_stage;
 
   // Pair record
   logic pair_set;
@@ -631,6 +633,7 @@ module coc_seq
     .empty_bit_o      (empty_bit),
     .gate_found_i     (gate_found),
     .gate_edge_i      (gate_edge),
+    .gate_coarse_i    (gate_coarse),
     .pair_set_o       (pair_set),
     .pair_o           (pair_new),
     .pair_rearm_o     (pair_rearm),
@@ -702,22 +705,26 @@ module coc_seq
     .gate_all_found_i(gate_all_found)
   );
 
+  assign gate_coarse_stage = (sweep_field == DLY_GATE_COARSE);
+
   coc_seq_gate #(
     .NumSubch  (NumSubch),
     .NumNibbles(NumNibbles),
     .CodeWidth (CodeWidth)
   ) u_gate (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .owner_i     (owner),
-    .hysteresis_i(gate_hysteresis),
-    .clear_i     (gate_clear),
-    .step_valid_i(gate_step),
-    .step_i      (sweep_code),
-    .pass_i      (gate_pass),
-    .found_o     (gate_found),
-    .edge_o      (gate_edge),
-    .all_found_o (gate_all_found)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .owner_i       (owner),
+    .hysteresis_i  (gate_hysteresis),
+    .clear_i       (gate_clear),
+    .step_valid_i  (gate_step),
+    .step_i        (sweep_code),
+    .pass_i        (gate_pass),
+    .coarse_stage_i(gate_coarse_stage),
+    .found_o       (gate_found),
+    .edge_o        (gate_edge),
+    .all_found_o   (gate_all_found),
+    .coarse_o      (gate_coarse)
   );
 
   coc_seq_pair #(

@@ -5,7 +5,7 @@
 // restores from the shadow. Shadow reads at a pass start give the committed
 // flags for restores, the tracking change of the DQS codes since the pass
 // began, which offsets sweeps and commits of a DQS field, and the codes that
-// the gate pair and the write DQ follow-up are computed from. Paired commits
+// the write DQ follow-up is computed from. Paired commits
 // (gate coarse and fine, write DQS and its write DQ) go one nibble at a time
 // under a pair record, which a cleanup replays.
 
@@ -71,6 +71,7 @@ module coc_seq_dly
   // Gate edges of the owner
   input  logic [NumNibbles-1:0] gate_found_i,
   input  logic [NumNibbles-1:0][CodeWidth:0] gate_edge_i,
+  input  logic [NumNibbles-1:0][CodeWidth-1:0] gate_coarse_i,
 
   // Pair record of the owner
   output logic pair_set_o,
@@ -122,7 +123,6 @@ module coc_seq_dly
   nibble_index_t base_nibble_q;
   code_short_t base_rd_dqs_q;
   code_short_t base_wr_dqs_q;
-  code_short_t [NumNibbles-1:0] coarse_q;
   code_short_t [NumNibbles-1:0] wr_dqs_q;
   code_short_t [NumNibbles-1:0][BitsPerNibble-1:0] wr_dq_q;
   logic [NumNibbles-1:0] follow_ok_q;
@@ -163,6 +163,7 @@ module coc_seq_dly
   logic walk_final_nibble;
   logic pace_wait;
   logic gate_ok;
+  logic gate_hold;
   bit_id_t lane;
   lane_t last_lane;
   dly_field_e lane_field;
@@ -219,7 +220,6 @@ module coc_seq_dly
     if (!rst_ni) begin
       committed_q <= '0;
       follow_ok_q <= '0;
-      coarse_q <= '0;
       wr_dqs_q <= '0;
       wr_dq_q <= '0;
       offset_rd_q <= '0;
@@ -234,7 +234,6 @@ module coc_seq_dly
         committed_q[shadow_granted_q] <= shadow_rd_data_i.committed;
         follow_ok_q[shadow_granted_q] <= shadow_rd_data_i.committed[DLY_WR_DQS] &&
                                          shadow_rd_data_i.committed[DLY_WR_DQ];
-        coarse_q[shadow_granted_q] <= code_short_t'(shadow_rd_data_i.gate_coarse);
         wr_dqs_q[shadow_granted_q] <= code_short_t'(shadow_rd_data_i.wr_dqs);
         for (int b = 0; b < BitsPerNibble; b++) begin
           wr_dq_q[shadow_granted_q][b] <= code_short_t'(shadow_rd_data_i.wr_dq[b]);
@@ -255,10 +254,6 @@ module coc_seq_dly
       end
       if (out_valid_q && xfer && out_req_q.op == DLY_OP_COMMIT) begin
         committed_q[commit_nibble][out_req_q.write.field] <= 1'b1;
-        // The fine gate stage works from the coarse code committed just before
-        if (out_req_q.write.field == DLY_GATE_COARSE) begin
-          coarse_q[commit_nibble] <= code_short_t'(out_req_q.write.code);
-        end
       end
     end
   end
@@ -324,9 +319,14 @@ module coc_seq_dly
   assign gate_ok = gate_found_i[walk_nibble_q] &&
                    !(walk_field_q == DLY_GATE_COARSE && gate_edge_i[walk_nibble_q] == '0);
 
+  // The coarse stage commits nothing. Its edges stay in the gate search until
+  // the fine stage commits the final pair, so a job that stops between the
+  // stages leaves the old pair, which every write-back restores.
+  assign gate_hold = walk_pair_q && walk_op_q == DLY_OP_COMMIT && walk_field_q == DLY_GATE_COARSE;
+
   always_comb begin
     if (walk_field_q == DLY_GATE_FINE) begin
-      gate_coarse = coarse_q[walk_nibble_q] - code_short_t'(1) +
+      gate_coarse = gate_coarse_i[walk_nibble_q] - code_short_t'(1) +
                     code_short_t'(gate_position[CodeWidth]);
       gate_fine = gate_position[CodeWidth-1:0];
     end else begin
@@ -373,7 +373,7 @@ module coc_seq_dly
       unique case (lane_op)
         DLY_OP_COMMIT: begin
           if (walk_pair_q) begin
-            walk_skip = !gate_ok;
+            walk_skip = !gate_ok || gate_hold;
           end else if (walk_follow_q) begin
             walk_skip = empty_q[walk_nibble_q][0] || !lane_live[walk_lane_q];
           end else begin
@@ -476,7 +476,7 @@ module coc_seq_dly
           out_req_q.write.field <= lane_field;
           out_req_q.write.code <= code_t'(walk_code);
         end else if (lane_op == DLY_OP_COMMIT && !walk_replay_q && !empty_found_q &&
-                     (walk_per_bit_q || walk_lane_q == '0)) begin
+                     !(gate_hold && gate_ok) && (walk_per_bit_q || walk_lane_q == '0)) begin
           empty_found_q <= 1'b1;
           empty_dead_q <= !walk_per_bit_q || (&empty_q[walk_nibble_q]);
           empty_nibble_q <= walk_nibble_q;
