@@ -225,7 +225,10 @@ write every two cycles. ``W`` is the number of writes per code
 (``4*NumNibbles`` for a per-bit field, ``NumNibbles`` for a per-nibble field)
 and ``g = max(burst_gap, 1)``. Each fit check needs the cost of the next piece
 of work, plus the write-back of the swept field, plus the epilogue, plus 16
-cycles, to be at most the limit less the cycles used.
+cycles, to be at most the limit less the cycles used. ``F`` is the number of
+follow-up writes per code of a commit group, ``4*NumNibbles`` for the write DQ
+codes that follow write leveling's write DQS and zero for every other sweep,
+so the writes of a write-leveling commit group cost ``2*(W + 4*NumNibbles)``.
 
 .. list-table::
    :header-rows: 1
@@ -235,7 +238,7 @@ cycles, to be at most the limit less the cycles used.
    * - code step
      - ``2*W + settle + bursts*g + data_timeout + NumNibbles + 8``, with ``bursts*g`` doubled for a write-first sweep
    * - commit group (all centers of a sweep)
-     - ``2*W + NumNibbles + 8``, plus ``8*NumNibbles`` for a paired commit (see Dirty record and cleanup)
+     - ``2*(W + F) + NumNibbles + 8``, plus ``8*NumNibbles`` for a paired commit (see Dirty record and cleanup)
    * - write-back of the swept field
      - ``2*W``
    * - prologue or epilogue
@@ -328,9 +331,36 @@ can be a cleanup grant. The sequencer then sets up the job's
 context and runs only the cleanup, and the job's first sweep comes with its
 next grant. After
 reset every
-record is dirty, so the first window of each subchannel runs the exit entries
-of every kind, and tracking moves no field until it has been committed since
-reset.
+record is dirty, so the first windows of each subchannel run the exit entries
+of every kind on every rank, and tracking moves no field until it has been
+committed since reset.
+
+A cleanup is split into pieces of one kind and one rank. A lost window leaves
+one piece, the recorded kind and rank. The cleanup after reset has a piece for
+every kind and every rank of the build (7 kinds on 4 ranks give 28), run in
+kind order and then rank order. A piece is the pair replay if a pair record is
+set, the restore of the swept field, the kind's exit entries, and the DRAM Vref
+restore of that rank where the kind sets DRAM Vref. Each piece is fit-checked
+like any other work, and the slice runs as many pieces as fit. The dirty
+record keeps the next kind and rank, so the next grant continues there. Each
+piece is indivisible, so the no-progress rule of Scheduling must count the
+costliest one in ``slice_min``. We call it ``clean_max``, the largest over the
+kinds of the programmed tables of
+
+``32 + 2*NumNibbles + 24 + epilogue + 2*W + 18 + 16``
+
+cycles, that is the table walk and shadow reads, the kind's epilogue, the
+write-back of its swept field with the most writes, a pair replay and the
+margin. Firmware programs ``slice_min`` at least as large as ``clean_max`` as
+well as the costliest code step. A piece that does not fit in a whole slice is
+never run, and the subchannel is granted again and again without progress.
+For example, an epilogue of a PRE and an MRW, each with a 32-cycle wait,
+costs 67 cycles, so at the default build ``clean_max`` is
+76 + 67 + 80 + 34 = 257 cycles. The cleanup after reset of such tables costs
+about 28 * 143 = 4,004 cycles at 4 ranks, so with a 1,024-cycle quantum and
+a 200-cycle acknowledge wait it runs five pieces a slice over six slices. A
+wait field holds up to 65,535 cycles, so a single entry can make a piece
+larger than the 4,096-cycle slice maximum, and such a table cannot be used.
 
 Two commits come in pairs that live traffic must never see split: read gate
 coarse with read gate fine, and write DQS from write leveling with the
@@ -350,10 +380,12 @@ landed, and leaves the PHY and the shadow holding the new pair. After a window
 lost in a commit group, every nibble of the rank up to the last one whose
 commit had started therefore holds its new pair, and every later nibble its
 old one. A job that fails never stops inside a pair, because a failing nibble
-is skipped whole and the job ends only after its commit group. Between the two
-read-gate stages the committed pair is the coarse result with fine ``N/2``
-(see Eye search), which is a matched pair, so a job that stops between the
-stages leaves the gate in working order. After reset no record is set.
+is skipped whole and the job ends only after its commit group. Nothing is
+committed between the two read-gate stages (see Eye search). The coarse edges
+stay in the job context until the fine stage commits the final pair, and every
+write-back in between restores the old pair from the shadow, so a job that
+stops between the stages leaves the old working gate. After reset no record is
+set (see Reset for a pair that the reset splits).
 
 The wait for the landing costs 8 cycles per nibble on top of the writes, so
 a read-gate commit group costs ``13*NumNibbles + 8`` cycles and a
@@ -478,9 +510,14 @@ its last step, and a nibble with no edge is a dead lane.
    ``k`` from 0 to ``N - 1``. Its edge ``c1`` is the first coarse code whose
    sample point ``c1*N + N/2`` lies at or past the DQS edge. An edge at step 0
    means that the preamble was never seen, and the nibble is a dead lane.
-2. The coarse stage commits the pair (``c1``, ``N/2``) for every nibble with
-   an edge. That pair samples DQS, so a job that stops between the stages
-   leaves a matched pair, at most one cycle past the edge.
+2. The coarse stage commits nothing. The sequencer keeps ``c1`` of every
+   nibble in the subchannel's job context until the fine stage ends, because
+   the fine stage can start many slices later. Its commit group only checks
+   for dead lanes, but it is still costed as a gate commit group. Live traffic
+   between slices runs on the old pair, which the write-back restores. A
+   committed interim pair such as (``c1``, ``N/2``) would lie anywhere from 0
+   to ``N - 1`` codes past the edge, up to a cycle late, for the whole fine
+   stage.
 3. The fine stage starts half a cycle ahead of that sample point, at
    ``P0 = c1*N - N/2``, and step ``k`` writes position ``P0 + k`` for ``k``
    from 0 to ``N + H - 1``. In codes, steps below ``N/2`` borrow from coarse
@@ -842,6 +879,15 @@ a healthy subchannel is fenced on the way out of reset.
 
 After reset the PHY keeps whatever codes it held, including scratch codes of
 an interrupted sweep. Because every dirty record is set, the first PHY-master
-window of each subchannel runs the exit entries of every kind before any
-job, so no DRAM stays in a training mode. The PHY codes are trained again by
-the job that firmware submits after reset.
+windows of each subchannel run the exit entries of every kind on every rank
+before any job, so no DRAM stays in a training mode. The PHY codes are trained
+again by the job that firmware submits after reset.
+
+A reset can also land inside a paired commit, after a nibble's gate coarse
+write has landed and before its fine write, or between write leveling's write
+DQS and its write DQ. The pair record is reset with everything else, so no
+cleanup replays that pair. The PHY then keeps a gate pair up to one cycle off,
+or a write DQS without its matching write DQ, until the nibble is trained
+again, in the same way as it keeps the scratch codes of an interrupted sweep.
+Firmware must therefore retrain read gate and write leveling after a reset
+before it relies on reads or writes of the subchannel.
