@@ -244,3 +244,72 @@ Code review findings
        coarse stage commits a matched pair (its result with fine ``N/2``).
      - top-level ``top_pair_split`` (window lost between the halves, the
        plant's codes checked before traffic resumes), planned
+
+Third review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run, status
+   * - N4
+     - ``N = 128``, ``H = 3``, DQS edge at ``E = 1000``. The coarse stage
+       committed the interim pair (8, 64), which lies 88 fine codes (1.375 UI)
+       past the edge. The fine stage runs 43 steps here and up to 131, far
+       more than one slice, and every slice end restored that pair, so live
+       reads between slices ran with a gate about one cycle off both the old
+       and the new pair.
+     - high
+     - Nothing is committed between the gate stages. The gate search keeps
+       ``c1`` per nibble with the subchannel's job context, the write-back
+       between slices restores the old pair, and only the fine stage commits,
+       so a job that stops between the stages leaves the old gate.
+     - ``top_gate_offsets``, ``top_gate_off_cycle`` and ``top_pair_split``
+       of the training test layer, which is not yet in this regression. Run
+       against this fix, the gate tests pass. ``top_pair_split`` still
+       expects the interim pair on the nibbles after the split one, so it
+       fails until it expects the old pair. With that expectation it passes
+   * - N5
+     - Write leveling has ``W = NumNibbles``, and the cost table gave its
+       commit group as ``2*W + NumNibbles + 8 + 8*NumNibbles``, 118 cycles at
+       ten nibbles, while the text and the RTL give 198. The table left out
+       the four write DQ writes per nibble that follow each write DQS commit.
+     - medium
+     - The table now has one formula, ``2*(W + F) + NumNibbles + 8`` plus the
+       pair wait, with ``F = 4*NumNibbles`` for write leveling. The RTL already
+       costed the write DQ writes and is unchanged.
+     - none beyond the existing write-leveling tests. No test measures a
+       leveling commit group against its fit check
+   * - N6
+     - Four ranks, seven kinds, every epilogue a PRE and an MRW with 32-cycle
+       waits. The cleanup after reset costs about 2,000 cycles, more than a
+       1,024-cycle quantum less a 200-cycle acknowledge wait. Taken as one
+       piece it could never pass its fit check, and the subchannel would be
+       granted forever. An entry's 16-bit wait can exceed the 4,096-cycle
+       slice maximum alone.
+     - medium
+     - The RTL already splits the cleanup into pieces of one kind and one
+       rank, keeps the next piece in the dirty record and runs as many as fit
+       a slice. The specification now says so and names ``clean_max``, the
+       costliest piece, which firmware must count in ``slice_min`` under the
+       no-progress rule. Nothing in the design checks ``slice_min`` against
+       the tables.
+     - ``top_reset_cleanup_pieces`` and ``top_max_reset_cleanup_pieces``
+       (200-cycle exit waits on every kind, cleanup over many windows in kind
+       and rank order, each window within the slice maximum, then a job)
+   * - N14
+     - A reset lands after a nibble's gate coarse write and before its fine
+       write. The pair record is reset, so no cleanup replays the pair, and
+       the PHY keeps a gate up to one cycle off until the nibble is trained
+       again. The specification said only that no record is set after reset.
+     - low
+     - Documented in the Reset section next to the scratch codes of an
+       interrupted sweep. Firmware retrains read gate and write leveling
+       after a reset.
+     - none. The reset tests of the acknowledges are kept with the handshake
+       work

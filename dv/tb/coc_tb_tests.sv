@@ -1602,12 +1602,100 @@ package coc_tb_tests_pkg;
       report_misses("read centering after the reset");
     endtask
 
+    // A cleanup after reset much longer than a slice runs one kind and rank at a time over
+    // several windows, each inside the slice maximum, and the job queued behind it then runs
+    task test_reset_cleanup_pieces();
+      int unsigned pre_ranks[$];
+      int unsigned windows;
+      int unsigned victim;
+      int unsigned exit_wait;
+      int unsigned expected;
+      longint rise;
+      longint longest;
+      longint start;
+      logic [31:0] data;
+      bit clean;
+      monitor.cycle_budget = 600000;
+      choose_addresses();
+      victim = pick_victim();
+      focus = victim;
+      start_run(0);
+      for (int s = 0; s < num_subch; s++) make_plain_eyes(s);
+      program_tables(DLY_RD_DQ);
+
+      // every other kind closes with a precharge and the exit MRW, 200 cycles each
+      exit_wait = 200;
+      for (int kind = 0; kind < NumKinds; kind++) begin
+        if (kind == KIND_RD_CENTER) continue;
+        write_step(kind, 0, step_epilogue());
+        write_step(kind, 1, step_cmd(CMD_PRE, 1'b1, 0, 0, exit_wait));
+        write_step(kind, 2, step_mrw(setup.exit_index, exit_wait));
+        write_step(kind, 3, step_end());
+      end
+      apb.write(page_addr(victim, PageSliceMax), 32'd1024);
+      apb.write(page_addr(victim, PageDataTimeout), 32'd128);
+      apb.write(page_addr(victim, PageCtrl), 32'h3);
+      tlm.job_begin(victim);
+      submit(victim, MaxRanks'(1));
+      apb.write(GlbCtrl, 32'h1);
+
+      // windows and precharges of the victim until its record is clean
+      expected = NumKinds * num_ranks;
+      windows = 0;
+      longest = 0;
+      rise = -1;
+      clean = 1'b0;
+      start = now;
+      fork
+        begin
+          while (!clean) begin
+            @(posedge vif.clk);
+            #1;
+            if (vif.phymstr_req[victim] && rise < 0) rise = now;
+            if (!vif.phymstr_req[victim] && rise >= 0) begin
+              windows++;
+              if (now - rise > longest) longest = now - rise;
+              rise = -1;
+            end
+            if (vif.cmd_valid && vif.cmd_ready && vif.cmd.subch == victim &&
+                pre_ranks.size() < expected) begin
+              if (vif.cmd.kind == CMD_PRE) pre_ranks.push_back(vif.cmd.rank);
+              else if (vif.cmd.kind != CMD_MRW)
+                tb_fail($sformatf("cycle %0d: %s during the cleanup", now, vif.cmd.kind.name()));
+            end
+          end
+        end
+        begin
+          wait_clean(MaxSubch'(1 << victim), 200000);
+          clean = 1'b1;
+        end
+      join
+      $display("cleanup of %0d pieces in %0d windows, longest %0d cycles, %0d cycles in all",
+               pre_ranks.size(), windows, longest, now - start);
+      if (pre_ranks.size() != expected)
+        tb_fail($sformatf("%0d precharges in the cleanup, expected %0d", pre_ranks.size(),
+                          expected));
+      foreach (pre_ranks[i])
+        if (pre_ranks[i] != i % num_ranks)
+          tb_fail($sformatf("cleanup piece %0d on rank %0d, expected rank %0d", i, pre_ranks[i],
+                            i % num_ranks));
+      if (windows < 2) tb_fail($sformatf("cleanup ran in %0d windows", windows));
+      if (longest > 1024) tb_fail($sformatf("cleanup window of %0d cycles", longest));
+
+      wait_jobs(MaxSubch'(1 << victim), 1, 200000);
+      check_commits(victim, 0, '0);
+      read_field(victim, PageStatus, data);
+      if (data[StDirty] || data[StFenced] || !data[StTrained])
+        tb_fail($sformatf("status 0x%08h after the job", data));
+      report_misses("read centering after a long cleanup");
+    endtask
+
     task run(string name);
       case (name)
         "iso_mstr_stuck_low", "iso_mstr_stuck_high", "iso_upd_stuck_low", "iso_upd_stuck_high",
         "upd_refused_long", "recover_with_job", "recover_no_job", "crossed_grant",
         "backpressure_r11", "fairness_top", "fairness_weighted", "enable_refused", "empty_eye", "dead_nibble_rd",
-        "kinds_order", "reset_first_window": begin
+        "kinds_order", "reset_first_window", "reset_cleanup_pieces": begin
           fork
             monitor.run();
             observer();
@@ -1628,6 +1716,7 @@ package coc_tb_tests_pkg;
             "dead_nibble_rd": test_empty_eye(1'b1);
             "kinds_order": test_kinds_order();
             "reset_first_window": test_reset_first_window();
+            "reset_cleanup_pieces": test_reset_cleanup_pieces();
             default: test_enable_refused();
           endcase
           if (fences.error != "") tb_fail(fences.error);

@@ -150,3 +150,12 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   leaves an acknowledge high in the first cycle after reset, which fences that
   subchannel. The specification therefore asks for a reset of at least the
   release timeout while a window may be open, and nothing checks it.
+- The cleanup runs in pieces of one kind and one rank, and a piece costlier
+  than the slice limit is never run, so the subchannel is granted again and
+  again without progress. The specification asks firmware to program
+  `slice_min` at least as large as the costliest piece (`clean_max`), but
+  nothing in the design checks `slice_min` against the step tables.
+- A reset that lands between the two writes of a gate or leveling pair leaves
+  that pair split in the PHY until the nibble is trained again, because the
+  pair record is reset with everything else. The specification documents it,
+  and no test covers it.
