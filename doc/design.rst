@@ -360,9 +360,9 @@ costs 67 cycles, so at the default build ``clean_max`` is
 value of 256, so these tables need a larger ``SLICE_MIN``. Their cleanup after
 reset costs about 28 * 143 = 4,004 cycles at 4 ranks, so with a 1,024-cycle
 quantum and a 200-cycle acknowledge wait it runs five pieces a slice over six
-slices. A
-wait field holds up to 65,535 cycles, so a single entry can make a piece
-larger than the 4,096-cycle slice maximum, and such a table cannot be used.
+slices. A wait field holds up to 65,535 cycles, so a single entry can make a
+piece larger than the 4,096-cycle slice maximum, and such a table cannot be
+used.
 
 Two commits come in pairs that live traffic must never see split: read gate
 coarse with read gate fine, and write DQS from write leveling with the
