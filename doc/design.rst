@@ -538,12 +538,59 @@ subchannel, rank and nibble, which each count streams through one nibble a
 cycle. A baseline count writes its words. A measured count reads them, and the
 read also writes the word back with any landed move added, because a landing
 arrives one write a cycle from the delay port and cannot wait for the read
-port. A flag per word marks a landed move not yet added, and a word holds at
-most one, because the next move of that word needs a read first. Another flag
-per word marks an applied correction of zero, which a baseline count or a
-write commit sets for the whole rank in one cycle without touching the RAM.
-Counts come from MRRs, so the next count of any rank arrives after the stream
-of the last one has ended.
+port. Counts come from MRRs, so the next count of any rank arrives after the
+stream of the last one has ended.
+
+Each word has two flags in flops beside the RAM. The zero flag marks an
+applied correction of zero whatever the RAM holds, and the landed flag marks
+a move that has landed and is not yet added. The amount of a pending move is
+kept per word as well, replaced by the issued value when its write is issued.
+A word owes at most one landed move, because the next move of that word needs
+a read first. The events act on a word as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Zero flag
+     - Landed flag
+     - Pending move
+   * - write issued to the delay port
+     - kept
+     - kept
+     - amount becomes the issued value
+   * - write DQS delta lands
+     - kept
+     - set, and the amount is kept until the next read
+     - cleared
+   * - measured count reads the word
+     - cleared, the RAM takes the sum
+     - cleared, the amount is added to the applied correction
+     - replaced by the new result
+   * - write DQS or write DQ commit of the rank
+     - set
+     - cleared
+     - cleared
+   * - baseline count of the rank
+     - set
+     - cleared
+     - cleared
+   * - tracking disabled or fenced
+     - kept
+     - kept
+     - cleared, the amount kept
+
+A landing always sets the landed flag, even when a disable or fence has
+cleared the pending move while its write was in flight, because the PHY took
+the move. For example, a +1 move that lands on rank 0, nibble 2 and is
+followed by a write-centering commit and the epilogue baseline is not added
+to the fresh correction of zero, so a later count equal to the baseline moves
+nothing. A +1 that lands just before the update acknowledge falls and fences
+the subchannel is added at the first count read after recovery, so the same
+drift is not applied twice. Commits and baselines come in PHY-master windows
+and landings in PHY-update windows of the same subchannel, so they never meet
+on a word in one cycle. A commit or landing on a rank whose count is
+streaming drops the rest of that count.
 
 A subchannel with pending moves raises its own PHY-update request. Requests of
 different subchannels are independent. A batch is at most
@@ -558,14 +605,19 @@ one cycle the last batch ends within
 default build, 1,353 at the maximum). Each cycle in which the PHY holds
 ``dly_ready_i`` low adds one. The PHY-update type must cover this bound.
 
-The step limit is applied again when each write is issued to the delay port,
-against the page's step limit in the issue cycle, because firmware can lower
-it while moves are pending. A move computed as +3 under a step limit of 3
-therefore lands as +1 when the limit is 1 by the time it is issued. The
-issued move is what joins a write-drift applied correction, and a read DQS
-move keeps the issued value for its later ranks. A limit lowered in the
-middle of a batch can therefore leave the ranks of a nibble apart by the
-difference until the nibble is next committed.
+The step limit of a move is taken once, when the first write of the move is
+issued to the delay port, because firmware can change the limit while moves
+are pending. A move computed as +3 under a step limit of 3 therefore lands as
++1 when the limit is 1 by the time its first write is issued. The later ranks
+of a read DQS move carry the value issued to the first one, even when the
+limit falls in the middle of the batch, so the ranks of a nibble always move
+together. With a step limit of 3, a +3 for nibble 4 that is issued to rank 0
+before firmware writes a limit of 1 also moves rank 1 by 3. A write DQS move
+is one write, and the issued value is what joins the applied correction. We
+read the requirement that tracking moves a code by at most the programmed
+step per update in this sense: no write moves its code by more than the step
+limit that was in force when the first write of its move was issued. The
+step proof in ``make formal`` checks exactly that.
 
 The NumPy model of the loop (``dv/unit/pi_model.py``) replays a sequence file
 written by a testbench and checks every read DQS move in it. It runs as
@@ -589,7 +641,7 @@ decimal fields separated by spaces:
    * - ``E cycle s kp ki dead_band step D0 ... D(n-1)``
      - interval expiry with the page settings in force and the sum ``D`` of every nibble
    * - ``M cycle s r n field move step``
-     - a tracking write that landed, with the step limit in force when it was issued
+     - a tracking write that landed, with the step limit in force when the first write of its move was issued
    * - ``Z cycle``
      - end of the sequence, last line
 

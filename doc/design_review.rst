@@ -254,3 +254,53 @@ Code review findings
        because the other ranks still hold the code the move was computed
        against. The specification and both models now say so.
      - tracking unit test ``retrain_wins`` (subchannel 3), passes
+
+Third review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run, status
+   * - N12
+     - The specification gave write drift a landed flag per word and did not
+       say where the amount lives or what a commit, a baseline or a fence
+       does to it. (a) A +1 lands on rank 0, nibble 2, a write-centering
+       commit and the epilogue baseline follow, and the next read adds the
+       stale +1, so write DQS is pushed one step off the trained point. (b) A
+       +1 lands and a fence clears the pending moves with its amount, so the
+       next drift job applies it again. The unit already cleared the landed
+       flag on a commit or baseline and kept the amount through a fence, so
+       (a) and (b) did not happen as written. It did lose the amount when
+       tracking was disabled or fenced between the transfer of the write and
+       its landing, because a landing was counted only while the move was
+       still pending, and the next count moved write DQS by +1 again.
+     - medium
+     - A write DQS landing always sets the landed flag, and the amount stays
+       per word in state that a disable or fence does not clear. A commit or
+       baseline of the rank sets the zero flag and clears the landed flags.
+       The specification gives the effect of every event on the flags and
+       the amount.
+     - tracking unit test ``drift_landed``: the commit and baseline case,
+       tracking disabled in the cycle after the transfer, and a fence after
+       rank 0 landed and before rank 1. Passes, and fails on the unit before
+       the fix with a second +1 after the disable
+   * - N13
+     - Step limit 3, +3 computed for nibble 4, rank 0 is issued +3, firmware
+       writes a step of 1 and rank 1 is issued +1. The specification said
+       both that later ranks keep the issued value and that the ranks can be
+       left apart. The unit limited each write again, so rank 1 stayed two
+       steps off rank 0 until its next commit.
+     - low
+     - The step limit is taken once per move, at the issue of its first
+       write, and every later rank of a read DQS move uses it. The invariant
+       and the step proof speak of the step in force when the first write of
+       the move was issued, and the proof build now has two ranks.
+     - tracking unit test ``step_lower`` (subchannels 3 and 4) and the step
+       proof in ``make formal``. ``step_lower`` fails on the unit before the
+       fix with rank 1 moved -1 against -6

@@ -96,7 +96,7 @@ are named in the known-issues list beside it, with their reasons.
      - class queues, fairness at equal and unequal weights, quantum clamp, budgets, slice limits, cleanup grants
      - in regression
    * - tracking unit tests
-     - the loop against a NumPy model, step limit and dead band, the step limit lowered while moves wait, holds, retrain wins, refused windows, fence and dirty, write drift, batches
+     - the loop against a NumPy model, step limit and dead band, the step limit lowered while moves wait, holds, retrain wins, refused windows, fence and dirty, write drift, landed write-drift moves through a commit, a disable and a fence, batches
      - in regression
    * - ``budget_straddle``
      - slices crossing budget-window boundaries while the budget limits them, slow acknowledges, occupancy per window, eligibility margin, grant wait
@@ -143,7 +143,7 @@ assertions, never assumed.
      - k-induction, and abc pdr on the units
      - k = 4, unbounded on the units
    * - every tracking move within the page's step limit
-     - ``coc_track``, page writes in any cycle, each write against the step in force at its issue
+     - ``coc_track`` with two ranks, page writes in any cycle, each write against the step in force when the first write of its move was issued
      - abc pdr
      - unbounded
    * - at most one PHY-master request, commands only to the owner while its request and acknowledge are high

@@ -216,6 +216,8 @@ module coc_track
   logic [NumSubch-1:0][NumNibbles-1:0][NumRanks-1:0] committed_q;
   logic [NumSubch-1:0][NumNibbles-1:0][NumRanks-1:0] pend_rank_q;
   logic [NumSubch-1:0][NumNibbles-1:0][MoveWidth-1:0] pend_move_q;
+  logic [NumSubch-1:0][NumNibbles-1:0] pend_issued_q;
+  logic [NumSubch-1:0][NumNibbles-1:0][StepWidth-1:0] pend_step_q;
   integ_t [NumSubch-1:0][NumNibbles-1:0] integ_q;
   logic [NumSubch-1:0][NumNibbles-1:0] integ_we;
 
@@ -363,20 +365,25 @@ module coc_track
       committed_q <= '0;
       pend_rank_q <= '0;
       pend_move_q <= '0;
+      pend_issued_q <= '0;
+      pend_step_q <= '0;
       integ_q <= '0;
     end else begin
       for (int unsigned s = 0; s < NumSubch; s++) begin
         for (int unsigned n = 0; n < NumNibbles; n++) begin
-          // Later ranks of the nibble carry the move as issued
+          // Later ranks of the nibble carry the move and step of its first write
           if (issue_rd && req_next.write.subch == subch_id_t'(s) && issue_nibble == NibbleSel'(n)) begin
-            pend_move_q[s][n] <= $unsigned(issue_move);
+            pend_move_q[s][n]   <= $unsigned(issue_move);
+            pend_issued_q[s][n] <= 1'b1;
+            pend_step_q[s][n]   <= issue_limit;
           end
 
           if (integ_we[s][n]) begin
             integ_q[s][n] <= pi_out_integ;
             if (pi_out_move != '0) begin
-              pend_rank_q[s][n] <= committed_q[s][n];
-              pend_move_q[s][n] <= $unsigned(pi_out_move);
+              pend_rank_q[s][n]   <= committed_q[s][n];
+              pend_move_q[s][n]   <= $unsigned(pi_out_move);
+              pend_issued_q[s][n] <= 1'b0;
             end
           end
 
@@ -396,6 +403,7 @@ module coc_track
 
           if (!enabled[s]) begin
             pend_rank_q[s][n] <= '0;
+            pend_issued_q[s][n] <= 1'b0;
             integ_q[s][n] <= '0;
           end
         end
@@ -557,8 +565,10 @@ module coc_track
     end
   end
 
-  // Firmware can lower the step limit while a move waits, so each write is
-  // limited again by the step in force in the cycle it is issued.
+  // Firmware can lower the step limit while a move waits, so a move is limited
+  // again by the step in force when its first write is issued. The later
+  // ranks of a read DQS move keep that step, so the ranks of a nibble never
+  // drift apart.
   // At CodeWidth 4 the move's top bit is dropped, and the step clamp keeps it
   // equal to the bit below.
   // verilator lint_off UNUSEDSIGNAL
@@ -566,18 +576,22 @@ module coc_track
     move_t pending;
     logic [MoveWidth-1:0] magnitude;
     logic [StepWidth-1:0] step;
+    logic carried;
     req_next = '0;
     if (32'(slot) < NumNibbles) begin
       issue_nibble = NibbleSel'(slot);
       pending = $signed(pend_move_q[drain_subch_q][issue_nibble]);
+      carried = pend_issued_q[drain_subch_q][issue_nibble];
       req_next.write.field = DLY_RD_DQS;
     end else begin
       issue_nibble = NibbleSel'(32'(slot) - NumNibbles);
       pending = $signed(wr_pend_move[drain_subch_q][drain_rank_q][issue_nibble]);
+      carried = 1'b0;
       req_next.write.field = DLY_WR_DQS;
     end
 
-    step = page_cfg_i[drain_subch_q].track_step;
+    step = carried ? pend_step_q[drain_subch_q][issue_nibble] :
+        page_cfg_i[drain_subch_q].track_step;
     issue_limit = (32'(step) > MoveMax) ? StepWidth'(MoveMax) : step;
     magnitude = pending[MoveWidth-1] ? $unsigned(-pending) : $unsigned(pending);
     if (magnitude > MoveWidth'(issue_limit)) begin

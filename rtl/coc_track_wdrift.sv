@@ -444,10 +444,11 @@ module coc_track_wdrift
               pend_move_q[s][r][n]  <= $unsigned(move);
             end
 
-            // Landed move is owed to the applied correction
+            // Landed move is owed to the applied correction. A disable or
+            // fence may already have cleared the pending flag while the write
+            // was in flight, and the PHY still took the move.
             if (land_valid && event_i.subch == subch_id_t'(s) &&
-                event_i.rank == rank_id_t'(r) && event_i.nibble == nibble_id_t'(n) &&
-                pend_valid_q[s][r][n]) begin
+                event_i.rank == rank_id_t'(r) && event_i.nibble == nibble_id_t'(n)) begin
               pend_valid_q[s][r][n] <= 1'b0;
               landed_q[s][r][n] <= 1'b1;
             end
@@ -489,12 +490,9 @@ module coc_track_wdrift
   assign pend_move_o  = pend_move_q;
 
   logic osc_in_range;
-  logic land_pending;
   logic land_owed;
 
   // A word owes at most one landed move, because a new move needs a read first
-  assign land_pending = pend_valid_q[event_i.subch[SubchSel-1:0]][event_i.rank[RankSel-1:0]]
-                                    [event_i.nibble[NibbleSel-1:0]];
   assign land_owed = landed_q[event_i.subch[SubchSel-1:0]][event_i.rank[RankSel-1:0]]
                              [event_i.nibble[NibbleSel-1:0]];
 
@@ -503,7 +501,7 @@ module coc_track_wdrift
   // Oscillator bytes come from MRRs many cycles apart
   `COC_ASSERT(osc_spacing_a, stream_active_q |-> !(osc_valid_i && osc_tag_i.high_byte))
   `COC_ASSERT(ram_ports_a, !(stream_active_q && stream_base_q && fold))
-  `COC_ASSERT(owed_once_a, land_valid && land_pending |-> !land_owed)
+  `COC_ASSERT(owed_once_a, land_valid |-> !land_owed)
   `COC_ASSERT(osc_tag_range_a, osc_valid_i |-> osc_in_range)
   `COC_ASSERT(move_limit_a, want_valid_q |-> move_mag <= step)
 

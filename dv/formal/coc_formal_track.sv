@@ -1,11 +1,11 @@
-// Formal wrapper of coc_track: every tracking move within the page's step limit when issued
+// Formal wrapper of coc_track: every tracking write within the step limit of its move
 
 module coc_formal_track
   import coc_pkg::*;
 #(
   parameter int unsigned NumSubch = 2,
   parameter int unsigned NumNibbles = 2,
-  parameter int unsigned NumRanks = 1,
+  parameter int unsigned NumRanks = 2,
   parameter int unsigned CodeWidth = 4
 ) (
   input  logic clk_i,
@@ -125,24 +125,59 @@ module coc_formal_track
 
   // A write is issued in the cycle before it is first offered and then held
   // while the port is not ready, so its limit is the page's step in that
-  // cycle, kept for as long as the write waits.
+  // cycle, kept for as long as the write waits. A read DQS move writes every
+  // rank, and its later writes keep the limit of its first write. The move
+  // starts when the PI result becomes pending, taken from inside the unit.
   logic held_q;
   logic [3:0] held_limit_q;
   logic [3:0] issue_limit;
+  logic read_dqs;
+  logic [NumSubch-1:0][NumNibbles-1:0] open_q;
+  logic [NumSubch-1:0][NumNibbles-1:0][3:0] open_limit_q;
+  logic [3:0] move_limit;
 
-  assign issue_limit = held_q ? held_limit_q : limit;
+  assign read_dqs = dly_req.write.field == DLY_RD_DQS;
+
+  always_comb begin
+    move_limit = limit;
+    for (int s = 0; s < NumSubch; s++) begin
+      for (int n = 0; n < NumNibbles; n++) begin
+        if (read_dqs && open_q[s][n] && dly_req.write.subch == subch_id_t'(s) &&
+            dly_req.write.nibble == nibble_id_t'(n)) begin
+          move_limit = open_limit_q[s][n];
+        end
+      end
+    end
+  end
+
+  assign issue_limit = held_q ? held_limit_q : move_limit;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       held_q <= 1'b0;
       held_limit_q <= '0;
+      open_q <= '0;
+      open_limit_q <= '0;
     end else begin
       held_q <= dly_valid && !dly_ready_i;
       held_limit_q <= issue_limit;
+      for (int s = 0; s < NumSubch; s++) begin
+        for (int n = 0; n < NumNibbles; n++) begin
+          if (dly_valid && !held_q && read_dqs && dly_req.write.subch == subch_id_t'(s) &&
+              dly_req.write.nibble == nibble_id_t'(n)) begin
+            open_q[s][n] <= 1'b1;
+            open_limit_q[s][n] <= issue_limit;
+          end
+          if ((u_dut.integ_we[s][n] && u_dut.pi_out_move != '0) ||
+              !page_cfg_i[s].track_enable || fenced_i[s]) begin
+            open_q[s][n] <= 1'b0;
+          end
+        end
+      end
     end
   end
 
-  // Every tracking write is a delta within the step limit in force at its issue
+  // Every tracking write is a delta within the step limit of its move
   always_comb begin
     assert (!dly_valid || (subch_ok && dly_req.op == DLY_OP_DELTA &&
                            32'(move_mag) <= 32'(issue_limit) &&

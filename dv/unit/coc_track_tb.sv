@@ -225,6 +225,8 @@ module coc_track_tb;
   bit [NumRanks-1:0] pend_rd_rank[NumSubch][NumNibbles];
   longint pend_rd_since[NumSubch][NumNibbles];
   int pend_wr[NumSubch][NumRanks][NumNibbles];
+  int pend_rd_limit[NumSubch][NumNibbles];
+  int issued_wr[NumSubch][NumRanks][NumNibbles];
   bit committed_rd[NumSubch][NumRanks][NumNibbles];
   bit committed_wr[NumSubch][NumRanks][NumNibbles];
   int applied[NumSubch][NumRanks][NumNibbles];
@@ -320,6 +322,7 @@ module coc_track_tb;
     for (int n = 0; n < NumNibbles; n++) begin
       integ[s][n] = 0;
       pend_rd[s][n] = 0;
+      pend_rd_limit[s][n] = 0;
       for (int r = 0; r < NumRanks; r++) begin
         pend_rd_rank[s][n][r] = 1'b0;
         pend_wr[s][r][n] = 0;
@@ -367,6 +370,7 @@ module coc_track_tb;
       end
       if (any) begin
         pend_rd[s][n] = move;
+        pend_rd_limit[s][n] = 0;
         pend_rd_since[s][n] = cycle;
       end
     end
@@ -389,6 +393,7 @@ module coc_track_tb;
         baseline[s][r][n] = count[n];
         applied[s][r][n] = 0;
         pend_wr[s][r][n] = 0;
+        issued_wr[s][r][n] = 0;
       end
       return;
     end
@@ -412,7 +417,10 @@ module coc_track_tb;
           pend_rd_rank[s][n][r] = 1'b0;
           if (pend_rd_rank[s][n] == '0) pend_rd[s][n] = 0;
         end else if (dly_event.field == DLY_WR_DQS) begin
-          applied[s][r][n] += pend_wr[s][r][n];
+          // The move as issued, even when a disable or fence has since
+          // cleared what was pending
+          applied[s][r][n] += issued_wr[s][r][n];
+          issued_wr[s][r][n] = 0;
           pend_wr[s][r][n] = 0;
         end
         restart(s);
@@ -431,6 +439,7 @@ module coc_track_tb;
             for (int q = 0; q < NumNibbles; q++) begin
               applied[s][r][q] = 0;
               pend_wr[s][r][q] = 0;
+              issued_wr[s][r][q] = 0;
             end
             if (dly_event.field == DLY_WR_DQS || WriteDqRestarts) restart(s);
           end
@@ -546,6 +555,10 @@ module coc_track_tb;
       int r = int'(req.write.rank);
       int n = int'(req.write.nibble);
       int move = move_of(req.write.code);
+      int move_limit = offer_limit;
+      if (s < NumSubch && n < NumNibbles && req.write.field == DLY_RD_DQS &&
+          pend_rd_limit[s][n] != 0)
+        move_limit = pend_rd_limit[s][n];
       if (s >= NumSubch || r >= NumRanks || n >= NumNibbles) begin
         fail($sformatf("write outside the build: subchannel %0d rank %0d nibble %0d", s, r, n));
       end else begin
@@ -556,9 +569,9 @@ module coc_track_tb;
           fail($sformatf("tracking write with op %0d, not a delta", int'(req.op)));
         if (!upd_win[s] || win_state[s] != WIN_OPEN)
           fail($sformatf("subchannel %0d tracking write outside its update window", s));
-        if (move == 0 || move > offer_limit || -move > offer_limit)
-          fail($sformatf("subchannel %0d move %0d outside 1 to the step limit %0d at its issue", s,
-                         move, offer_limit));
+        if (move == 0 || move > move_limit || -move > move_limit)
+          fail($sformatf("subchannel %0d move %0d outside 1 to the step limit %0d of its move", s,
+                         move, move_limit));
         if (win_seq[s] < last_write_seq)
           fail($sformatf("subchannel %0d writes after a later-granted window (grant order)", s));
         last_write_seq = win_seq[s];
@@ -583,10 +596,14 @@ module coc_track_tb;
           if (pend_rd[s][n] == 0 || !pend_rd_rank[s][n][r])
             fail($sformatf("subchannel %0d rank %0d nibble %0d unexpected read DQS move %0d", s, r,
                            n, move));
-          else if (move != limit_move(pend_rd[s][n], offer_limit))
+          else if (move != limit_move(pend_rd[s][n], move_limit))
             fail($sformatf("subchannel %0d rank %0d nibble %0d read DQS move %0d, expected %0d", s,
-                           r, n, move, limit_move(pend_rd[s][n], offer_limit)));
-          else pend_rd[s][n] = move;
+                           r, n, move, limit_move(pend_rd[s][n], move_limit)));
+          else begin
+            // Later ranks keep the step of the first issue
+            pend_rd[s][n] = move;
+            pend_rd_limit[s][n] = move_limit;
+          end
           if (win_had_rd[s][n] && r == 0)
             fail($sformatf("subchannel %0d nibble %0d two read DQS moves in one window", s, n));
           win_had_rd[s][n] = 1'b1;
@@ -599,7 +616,10 @@ module coc_track_tb;
           else if (move != limit_move(pend_wr[s][r][n], offer_limit))
             fail($sformatf("subchannel %0d rank %0d nibble %0d write DQS move %0d, expected %0d", s,
                            r, n, move, limit_move(pend_wr[s][r][n], offer_limit)));
-          else pend_wr[s][r][n] = move;
+          else begin
+            pend_wr[s][r][n] = move;
+            issued_wr[s][r][n] = move;
+          end
           if (win_had_wr[s][r][n])
             fail($sformatf("subchannel %0d rank %0d nibble %0d two write DQS moves in one window",
                            s, r, n));
@@ -610,7 +630,7 @@ module coc_track_tb;
           fail($sformatf("tracking write to field %0d", int'(req.write.field)));
         end
         flight.push_back('{req: req, land_cycle: cycle + LandLatency - 1, low: 0,
-                           limit: offer_limit});
+                           limit: move_limit});
       end
     end
   endtask
@@ -741,6 +761,7 @@ module coc_track_tb;
       0: dly_ready <= 1'b1;
       1: dly_ready <= cycle[0];
       2: dly_ready <= ($urandom % 2) == 0;
+      4: dly_ready <= 1'b0;
       default: dly_ready <= ($urandom % 4) != 0;
     endcase
   endtask
@@ -1694,6 +1715,14 @@ module coc_track_tb;
     while (!(win_state[3] == WIN_OPEN && win_writes[3] >= 3)) @(negedge clk);
     page_cfg[3].track_step = 4'(lowered[3]);
     wait_cycles(3000);
+    for (int r = 0; r < NumRanks; r++)
+    for (int n = 0; n < NumNibbles; n++)
+      if (shadow_rd[3][r][n] != shadow_rd[3][0][n])
+        fail($sformatf("subchannel 3 nibble %0d read DQS of rank %0d moved %0d, rank 0 moved %0d",
+                       n, r, shadow_rd[3][r][n] - 64, shadow_rd[3][0][n] - 64));
+    if (shadow_rd[3][0][0] - 64 != -6)
+      fail($sformatf("subchannel 3 nibble 0 read DQS moved %0d, issued at a step of 6",
+                     shadow_rd[3][0][0] - 64));
     expect_shift(0, DLY_RD_DQS, 2);
     expect_shift(0, DLY_WR_DQS, 2);
     expect_shift(1, DLY_RD_DQS, -1);
@@ -1701,9 +1730,32 @@ module coc_track_tb;
     expect_shift(2, DLY_RD_DQS, 6);
     expect_shift(2, DLY_WR_DQS, 5);
     for (int n = 0; n < NumNibbles; n++)
-      if (shadow_rd[3][NumRanks-1][n] - 64 != -1 || shadow_wr[3][NumRanks-1][n] - 64 != 1)
-        fail($sformatf("subchannel 3 nibble %0d last rank moved %0d and %0d after its step fell to 1",
-                       n, shadow_rd[3][NumRanks-1][n] - 64, shadow_wr[3][NumRanks-1][n] - 64));
+      if (shadow_wr[3][NumRanks-1][n] - 64 != 1)
+        fail($sformatf("subchannel 3 nibble %0d last rank write DQS moved %0d after its step fell to 1",
+                       n, shadow_wr[3][NumRanks-1][n] - 64));
+
+    // A read DQS move of +3 keeps its step when the limit falls to 1 between
+    // its rank 0 and rank 1 writes
+    set_gains(4, 64, 0, 0, 3, 2048);
+    commit_all(4, DLY_RD_DQS, 64);
+    refuse[4] = 1'b1;
+    wait_count(4, Guard + 4);
+    set_fixed(4, 4, 15);
+    wait_expiry(4);
+    set_fixed(4, 4, 0);
+    wait_cycles(20);
+    if (pend_rd[4][4] != 3) fail("bench: subchannel 4 nibble 4 has no move of 3 waiting");
+    refuse[4] = 1'b0;
+    while (!(dly_valid && dly_ready && dly_req.write.subch == 4 && dly_req.write.rank == 0 &&
+             dly_req.write.nibble == 4 && dly_req.write.field == DLY_RD_DQS))
+      @(negedge clk);
+    page_cfg[4].track_step = 4'd1;
+    wait_cycles(1000);
+    for (int r = 0; r < NumRanks; r++)
+    for (int n = 0; n < NumNibbles; n++)
+      if (shadow_rd[4][r][n] - 64 != ((n == 4) ? 3 : 0))
+        fail($sformatf("subchannel 4 rank %0d nibble %0d read DQS moved %0d, expected %0d", r, n,
+                       shadow_rd[4][r][n] - 64, (n == 4) ? 3 : 0));
 
     // The same drift again: subchannel 0 still owes 3 steps, two at a time
     for (int round = 1; round <= 2; round++) begin
@@ -1716,6 +1768,102 @@ module coc_track_tb;
       expect_shift(0, DLY_WR_DQS, (round == 1) ? 4 : 5);
     end
     drain(20_000);
+  endtask
+
+  function automatic void expect_wr(int r, int n, int shift, int moves, string when);
+    if (shadow_wr[0][r][n] - 64 != shift || wr_moves_of[0][r][n] != moves)
+      fail($sformatf("%s: rank %0d nibble %0d write DQS at %0d after %0d moves, expected %0d after %0d",
+                     when, r, n, shadow_wr[0][r][n] - 64, wr_moves_of[0][r][n], shift, moves));
+  endfunction
+
+  function automatic void clear_wr_moves();
+    for (int r = 0; r < NumRanks; r++)
+    for (int n = 0; n < NumNibbles; n++) wr_moves_of[0][r][n] = 0;
+  endfunction
+
+  // A landed write DQS move is owed to its word until the next read. A write
+  // commit and a baseline drop it, a disable or a fence keeps it.
+  task automatic test_drift_landed();
+    int base[NumRanks][NumNibbles];
+    int count[NumNibbles];
+    int other[NumNibbles];
+    longint deadline;
+    cycle_budget = 200_000;
+    set_gains(0, 16, 0, 0, 1, 4096);
+    commit_all(0, DLY_WR_DQS, 64);
+    for (int r = 0; r < NumRanks; r++) begin
+      for (int n = 0; n < NumNibbles; n++) base[r][n] = 3000 + 50 * n + 400 * r;
+      send_count(0, r, 1'b1, base[r]);
+    end
+
+    // +1 lands on rank 0 nibble 2, then a write retrain at the moved code
+    count = base[0];
+    count[2] += 1;
+    send_count(0, 0, 1'b0, count);
+    end_job(0);
+    wait_cycles(400);
+    expect_wr(0, 2, 1, 1, "drift of one step");
+    quiesce();
+    for (int n = 0; n < NumNibbles; n++) commit(0, 0, n, DLY_WR_DQS, shadow_wr[0][0][n]);
+    hold_grants = 1'b0;
+    send_count(0, 0, 1'b1, count);
+    clear_wr_moves();
+    send_count(0, 0, 1'b0, count);
+    end_job(0);
+    wait_cycles(400);
+    for (int n = 0; n < NumNibbles; n++)
+      expect_wr(0, n, (n == 2) ? 1 : 0, 0, "count at the new baseline");
+
+    // Tracking disabled in the cycle after the move transfers
+    count[2] += 1;
+    clear_wr_moves();
+    send_count(0, 0, 1'b0, count);
+    deadline = cycle + 2000;
+    while (!(dly_valid && dly_ready && dly_req.write.subch == 0 &&
+             dly_req.write.field == DLY_WR_DQS) && cycle < deadline)
+      @(negedge clk);
+    @(negedge clk);
+    page_cfg[0].track_enable = 1'b0;
+    wait_cycles(40);
+    expect_wr(0, 2, 2, 1, "move landed while tracking was disabled");
+    page_cfg[0].track_enable = 1'b1;
+    wait_cycles(Guard);
+    clear_wr_moves();
+    send_count(0, 0, 1'b0, count);
+    end_job(0);
+    wait_cycles(400);
+    expect_wr(0, 2, 2, 0, "same count after the disable");
+
+    // Fence after rank 0 landed and before rank 1 is written
+    count[2] += 1;
+    other = base[1];
+    other[2] += 1;
+    clear_wr_moves();
+    refuse[0] = 1'b1;
+    send_count(0, 0, 1'b0, count);
+    send_count(0, 1, 1'b0, other);
+    wait_cycles(20);
+    refuse[0] = 1'b0;
+    deadline = cycle + 2000;
+    while (!(dly_valid && dly_ready && dly_req.write.subch == 0 && dly_req.write.rank == 0 &&
+             dly_req.write.field == DLY_WR_DQS) && cycle < deadline)
+      @(negedge clk);
+    ready_mode = 4;
+    wait_cycles(10);
+    expect_wr(0, 2, 3, 1, "rank 0 before the fence");
+    expect_wr(1, 2, 0, 0, "rank 1 before the fence");
+    fence_edge(0, 1'b1);
+    ready_mode = 0;
+    fence_edge(0, 1'b0);
+    clear_wr_moves();
+    send_count(0, 0, 1'b0, count);
+    send_count(0, 1, 1'b0, other);
+    end_job(0);
+    wait_cycles(400);
+    expect_wr(0, 2, 3, 0, "rank 0 after the fence");
+    expect_wr(1, 2, 1, 1, "rank 1 after the fence");
+    wait_expiry(0);
+    drain(10_000);
   endtask
 
   initial begin
@@ -1741,6 +1889,7 @@ module coc_track_tb;
       "write_drift": test_write_drift();
       "batch": test_batch();
       "step_lower": test_step_lower();
+      "drift_landed": test_drift_landed();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

@@ -40,6 +40,8 @@ class Loop:
         self.pending = np.zeros((subch, nibbles), dtype=int)
         self.pending_ranks = np.zeros((subch, nibbles, ranks), dtype=bool)
         self.pending_since = np.zeros((subch, nibbles), dtype=np.int64)
+        # Step limit of each pending move, taken at its first write (0 before it)
+        self.pending_limit = np.zeros((subch, nibbles), dtype=int)
         self.committed = np.zeros((subch, ranks, nibbles), dtype=bool)
         self.figures = {"updates": 0, "moves": 0, "bound_checks": 0, "worst_rounding": 0.0,
                         "holds": 0, "largest_integrator": 0.0}
@@ -50,11 +52,13 @@ class Loop:
             self.pending_ranks[s, n, r] = False
             if not self.pending_ranks[s, n].any():
                 self.pending[s, n] = 0
+                self.pending_limit[s, n] = 0
 
     def clear(self, s):
         self.integ[s, :] = 0.0
         self.pending[s, :] = 0
         self.pending_ranks[s, :, :] = False
+        self.pending_limit[s, :] = 0
 
     def expire(self, cycle, s, kp, ki, dead_band, step, counts):
         """One interval expiry. Returns the mismatches against the stated error bound."""
@@ -94,22 +98,31 @@ class Loop:
                 self.pending[s, n] = move
                 self.pending_ranks[s, n, :] = self.committed[s, :, n]
                 self.pending_since[s, n] = cycle
+                self.pending_limit[s, n] = 0
         return errors
 
     def land(self, cycle, s, r, n, move, limit):
-        """A read DQS write that landed, issued under the given step limit."""
+        """A read DQS write that landed. The limit is the step in force when
+        the first write of its move was issued, and every rank of the move
+        lands the same value."""
         self.figures["moves"] += 1
         if self.pending[s, n] == 0 or not self.pending_ranks[s, n, r]:
             return [f"cycle {cycle} subchannel {s} rank {r} nibble {n}: move {move} not predicted"]
         errors = []
-        expected = limit_move(self.pending[s, n], step_limit(limit, self.move_max))
+        if self.pending_limit[s, n] == 0:
+            self.pending_limit[s, n] = step_limit(limit, self.move_max)
+            self.pending[s, n] = limit_move(self.pending[s, n], self.pending_limit[s, n])
+        elif step_limit(limit, self.move_max) != self.pending_limit[s, n]:
+            errors.append(f"cycle {cycle} subchannel {s} rank {r} nibble {n}: step limit "
+                          f"{limit}, the move's first write had {self.pending_limit[s, n]}")
+        expected = int(self.pending[s, n])
         if move != expected:
             errors.append(f"cycle {cycle} subchannel {s} rank {r} nibble {n}: move {move}, "
                           f"model {expected}")
-        self.pending[s, n] = move
         self.pending_ranks[s, n, r] = False
         if not self.pending_ranks[s, n].any():
             self.pending[s, n] = 0
+            self.pending_limit[s, n] = 0
         return errors
 
     def unlanded(self):

@@ -112,9 +112,6 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   PHY-update window held open by port backpressure, because the engine waits
   for that candidate instead of passing over it (found by the bounded grant
   check with the batch drain left free).
-- A tracking step limit lowered in the middle of a batch limits only the
-  writes issued after it, so the read DQS codes of a nibble's ranks can end up
-  apart by the difference until the nibble is next committed.
 - The budget per window and the grant bound are checked only by bounded model
   checking (48 and 88 cycles at small register values). Their unbounded proofs
   are undecided.
