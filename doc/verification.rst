@@ -143,7 +143,7 @@ assertions, never assumed.
      - k-induction, and abc pdr on the units
      - k = 4, unbounded on the units
    * - every tracking move within the page's step limit
-     - ``coc_track`` with two ranks, page writes in any cycle, each write against the step in force when the first write of its move was issued
+     - ``coc_track`` with two ranks, page writes in any cycle, each write against the step in force when the first write of its move was issued (the wrapper takes the issue of a write and a newly pending move from inside the unit)
      - abc pdr
      - unbounded
    * - at most one PHY-master request, commands only to the owner while its request and acknowledge are high
@@ -169,7 +169,7 @@ unit depends on timing and is covered by the top-level isolation tests. Each
 proof was shown to fail on a copy of the RTL with one planted fault, except
 the step limit inside the PI datapath, whose fault needs a deeper trace than
 the engines reached. With the limit at issue removed, the step-limit proof
-fails at step 10 with the page's step lowered while a move waits.
+fails at step 21 with the page's step lowered while a move waits.
 
 Cover points
 ------------

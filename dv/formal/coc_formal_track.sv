@@ -1,4 +1,4 @@
-// Formal wrapper of coc_track: every tracking write within the step limit of its move
+// Formal wrapper of coc_track: every tracking write within the step limit of its move, page writes in any cycle
 
 module coc_formal_track
   import coc_pkg::*;
@@ -84,13 +84,6 @@ module coc_formal_track
     end
   end
 
-  // Page writes can come in any cycle
-  page_cfg_t [NumSubch-1:0] page_cfg_q;
-
-  always_ff @(posedge clk_i) begin
-    page_cfg_q <= page_cfg_i;
-  end
-
   // The delay unit reports events only for subchannels, ranks and nibbles of
   // the build, and the sequencer tags counts the same way
   always_comb begin
@@ -101,70 +94,62 @@ module coc_formal_track
                              32'(osc_tag_i.rank) < NumRanks));
   end
 
-  // Move carried by the write, and its page's limit in the cycle before
+  // Move carried by the write
   logic signed [CodeWidth-1:0] move;
   logic [CodeWidth-1:0] move_mag;
-  logic [3:0] step;
-  logic [3:0] limit;
   logic subch_ok;
 
   assign move = $signed(dly_req.write.code[CodeWidth-1:0]);
   assign move_mag = move[CodeWidth-1] ? CodeWidth'(-move) : CodeWidth'(move);
   assign subch_ok = 32'(dly_req.write.subch) < NumSubch;
 
+  // Limit of the write the unit issues in this cycle. The unit issues a write
+  // one cycle before it is first offered and holds it while the port is not
+  // ready. A read DQS move writes every rank and keeps the limit of its first
+  // write, from the cycle its PI result becomes pending. Issue and pending
+  // result are taken from inside the unit.
+  logic [NumSubch-1:0][NumNibbles-1:0] open_q;
+  logic [NumSubch-1:0][NumNibbles-1:0][3:0] open_limit_q;
+  logic [3:0] offer_limit_q;
+  logic [3:0] step;
+  logic [3:0] issue_limit;
+  logic issue;
+  logic issue_rd;
+
+  assign issue = u_dut.req_load;
+  assign issue_rd = u_dut.issue_rd;
+
   always_comb begin
     step = '0;
     for (int s = 0; s < NumSubch; s++) begin
-      if (dly_req.write.subch == subch_id_t'(s)) begin
-        step = page_cfg_q[s].track_step;
+      if (u_dut.req_next.write.subch == subch_id_t'(s)) begin
+        step = page_cfg_i[s].track_step;
       end
     end
-  end
-
-  assign limit = (32'(step) > CodeMoveMax) ? 4'(CodeMoveMax) : step;
-
-  // A write is issued in the cycle before it is first offered and then held
-  // while the port is not ready, so its limit is the page's step in that
-  // cycle, kept for as long as the write waits. A read DQS move writes every
-  // rank, and its later writes keep the limit of its first write. The move
-  // starts when the PI result becomes pending, taken from inside the unit.
-  logic held_q;
-  logic [3:0] held_limit_q;
-  logic [3:0] issue_limit;
-  logic read_dqs;
-  logic [NumSubch-1:0][NumNibbles-1:0] open_q;
-  logic [NumSubch-1:0][NumNibbles-1:0][3:0] open_limit_q;
-  logic [3:0] move_limit;
-
-  assign read_dqs = dly_req.write.field == DLY_RD_DQS;
-
-  always_comb begin
-    move_limit = limit;
+    issue_limit = (32'(step) > CodeMoveMax) ? 4'(CodeMoveMax) : step;
     for (int s = 0; s < NumSubch; s++) begin
       for (int n = 0; n < NumNibbles; n++) begin
-        if (read_dqs && open_q[s][n] && dly_req.write.subch == subch_id_t'(s) &&
-            dly_req.write.nibble == nibble_id_t'(n)) begin
-          move_limit = open_limit_q[s][n];
+        if (issue_rd && open_q[s][n] && u_dut.req_next.write.subch == subch_id_t'(s) &&
+            u_dut.req_next.write.nibble == nibble_id_t'(n)) begin
+          issue_limit = open_limit_q[s][n];
         end
       end
     end
   end
 
-  assign issue_limit = held_q ? held_limit_q : move_limit;
-
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      held_q <= 1'b0;
-      held_limit_q <= '0;
       open_q <= '0;
       open_limit_q <= '0;
+      offer_limit_q <= '0;
     end else begin
-      held_q <= dly_valid && !dly_ready_i;
-      held_limit_q <= issue_limit;
+      if (issue) begin
+        offer_limit_q <= issue_limit;
+      end
       for (int s = 0; s < NumSubch; s++) begin
         for (int n = 0; n < NumNibbles; n++) begin
-          if (dly_valid && !held_q && read_dqs && dly_req.write.subch == subch_id_t'(s) &&
-              dly_req.write.nibble == nibble_id_t'(n)) begin
+          if (issue_rd && u_dut.req_next.write.subch == subch_id_t'(s) &&
+              u_dut.req_next.write.nibble == nibble_id_t'(n)) begin
             open_q[s][n] <= 1'b1;
             open_limit_q[s][n] <= issue_limit;
           end
@@ -180,7 +165,7 @@ module coc_formal_track
   // Every tracking write is a delta within the step limit of its move
   always_comb begin
     assert (!dly_valid || (subch_ok && dly_req.op == DLY_OP_DELTA &&
-                           32'(move_mag) <= 32'(issue_limit) &&
+                           32'(move_mag) <= 32'(offer_limit_q) &&
                            (32'(dly_req.write.code) >> CodeWidth) == 0));
   end
 
