@@ -608,16 +608,16 @@ default build, 1,353 at the maximum). Each cycle in which the PHY holds
 The step limit of a move is taken once, when the first write of the move is
 issued to the delay port, because firmware can change the limit while moves
 are pending. A move computed as +3 under a step limit of 3 therefore lands as
-+1 when the limit is 1 by the time its first write is issued. The later ranks
-of a read DQS move carry the value issued to the first one, even when the
-limit falls in the middle of the batch, so the ranks of a nibble always move
-together. With a step limit of 3, a +3 for nibble 4 that is issued to rank 0
-before firmware writes a limit of 1 also moves rank 1 by 3. A write DQS move
-is one write, and the issued value is what joins the applied correction. We
-read the requirement that tracking moves a code by at most the programmed
-step per update in this sense: no write moves its code by more than the step
-limit that was in force when the first write of its move was issued. The
-step proof in ``make formal`` checks exactly that.
+a move of 1 when the limit is 1 by the time its first write is issued. The
+later ranks of a read DQS move carry the value issued to the first one, even
+when the limit falls in the middle of the batch, so a change of the limit
+never leaves the ranks of a nibble apart. With a step limit of 3, a +3 for
+nibble 4 that is issued to rank 0 before firmware writes a limit of 1 also
+moves rank 1 by 3. A write DQS move is one write, and the issued value is what
+joins the applied correction. We read the requirement that tracking moves a
+code by at most the programmed step per update in this sense: no write moves
+its code by more than the step limit that was in force when the first write
+of its move was issued. The step proof in ``make formal`` checks this.
 
 The NumPy model of the loop (``dv/unit/pi_model.py``) replays a sequence file
 written by a testbench and checks every read DQS move in it. It runs as
