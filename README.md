@@ -137,3 +137,7 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   S3 (no tracking offset on DQ sweeps) are in the design, but their directed
   top-level tests are not written yet.
 - Reset in mid-traffic (mid-slice, mid-batch, mid-APB) has no test yet.
+- Tracking disabled or fenced in the middle of a batch drops the read DQS
+  moves not yet written, so the ranks of a nibble can stay apart by one move
+  (at most the step limit) until the nibble is next committed. This was found
+  by reasoning and has no test.
