@@ -130,9 +130,6 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   `slice_min` (and with it the quantum) or lower the data timeout for the
   rule's bound to hold. A job that ends inside a slice can also give up up to
   `q - e` cycles of credit, which the rule does not count.
-- A tracking step limit lowered in the middle of a batch limits only the
-  writes issued after it, so the read DQS codes of a nibble's ranks can end up
-  apart by the difference until the nibble is next committed.
 - The grant bound is checked only by bounded model checking (88 cycles at
   small register values). Its unbounded proof is undecided: abc pdr ran 25
   minutes without a result, and k-induction with helper invariants still
@@ -161,3 +158,7 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   that pair split in the PHY until the nibble is trained again, because the
   pair record is reset with everything else. The specification documents it,
   and no test covers it.
+- Tracking disabled or fenced in the middle of a batch drops the read DQS
+  moves not yet written, so the ranks of a nibble can stay apart by one move
+  (at most the step limit) until the nibble is next committed. This was found
+  by reasoning and has no test.
