@@ -416,8 +416,19 @@ Third review
      - Documented in the Reset section next to the scratch codes of an
        interrupted sweep. Firmware retrains read gate and write leveling
        after a reset.
-     - none. The reset tests of the acknowledges are kept with the handshake
-       work
+     - none for the split pair
+   * - N14b
+     - A reset pulse of three cycles inside an open window, with a controller
+       that drops its acknowledge 20 cycles later as the release rule allows.
+       In the first cycle after reset the acknowledge is still high, counts
+       as an acknowledge with no request, and fences a healthy subchannel.
+     - low
+     - After reset both handshakes wait as in a release. An acknowledge high
+       when the reset ends is not a fault, no request rises until both
+       acknowledges are low, and one still high after the release timeout
+       fences as a stuck acknowledge.
+     - top-level ``reset_ack_held``, ``reset_mstr_ack``, ``reset_upd_ack``
+       and their ``_rise`` forms, pass
    * - N12
      - The specification gave write drift a landed flag per word and did not
        say where the amount lives or what a commit, a baseline or a fence
@@ -455,3 +466,48 @@ Third review
      - tracking unit test ``step_lower`` (subchannels 3 and 4) and the step
        proof in ``make formal``. ``step_lower`` fails on the unit before the
        fix with rank 1 moved -1 against -6
+   * - N1
+     - Write Vref 2D on rank 0. The MRW of the chosen row transfers and clears
+       the Vref bit, the write DQ commits of nibbles 0 to 5 land, and the
+       acknowledge falls before nibble 6. The cleanup restores only the swept
+       field, so nibbles 6 to 9 return to their old offsets while the DRAM
+       keeps the new Vref, and recovery reports a healthy subchannel. Read
+       Vref 2D has the same gap between the host Vref and the read DQS
+       commits.
+     - high
+     - not fixed. The Vref and the timing commits of a rank must be one group
+       that the cleanup rolls forward from the kept fold result, as the pair
+       record does for gate and leveling pairs, with the Vref bit cleared only
+       when the last write of the group has transferred
+     - no test yet, listed in the known issues
+   * - N2
+     - A read Vref 2D job runs on a subchannel whose host Vref was never
+       committed. Every slice end skips the restore of the uncommitted field,
+       so live reads between slices run at the scratch Vref of the last row,
+       and a job that fails with an empty region leaves it there.
+     - medium
+     - not fixed. A default host Vref per page, used by every restore and by
+       the reset cleanup while nothing is committed, would close it
+     - no test yet, listed in the known issues
+   * - N3
+     - Hysteresis and ``codes_per_row`` 4, a diamond eye symmetric about row
+       3.5. The stacks of rows 1 to 4 and 2 to 5 tie at side 16, the smaller
+       top row wins, and the trained row is 2 instead of 3 or 4. With every
+       row passing the same interval the fold picks a row 1.5 rows from the
+       bottom of the region.
+     - medium
+     - not fixed. On equal sides the fold should prefer the larger stack
+       (``k*K`` plus the length of ``J``) and take the middle row of the
+       tallest stack whose interval is at least the side long
+     - the eye unit's fold tests follow the current rule, so no test shows it
+   * - N15
+     - A table set with no ``OP_VREF`` in its write Vref 2D table leaves
+       ``mr_index`` undefined, and the reset cleanup can then write entry 0 of
+       the mode-register table as the DRAM Vref. After a reset that did not
+       cut a Vref sweep, the cleanup replaces a trained Vref with the table
+       default while the write DQ codes stay trained for the old one.
+     - low
+     - not fixed. The cleanup should restore the DRAM Vref only when the cut
+       kind could have moved it, and the case with no ``OP_VREF`` needs a
+       stated outcome
+     - no test yet, listed in the known issues

@@ -1325,7 +1325,8 @@ package coc_tb_train_pkg;
       recover_and_clean(victim);
       check_pair_shadow(victim, DLY_GATE_COARSE, SlotGateCoarse, DLY_GATE_FINE, SlotGateFine, 1,
                         "gate after the cleanup");
-      // nibbles up to the split one hold the edge, the later ones the coarse stage's pair
+      // nibbles up to the split one hold the edge, the later ones their old pair, because
+      // nothing is committed between the gate stages
       for (int n = 0; n < num_nibbles; n++) begin
         int coarse;
         int fine;
@@ -1340,10 +1341,10 @@ package coc_tb_train_pkg;
           misses.push_back($sformatf("gate nibble %0d: pair (%0d, %0d) after the cleanup, committed pair (%0d, %0d)%s",
                                      n, coarse, fine, edge_coarse[n], edge_fine[n],
                                      (n == int'(split)) ? " rolled forward" : ""));
-        if (n > int'(split) && (coarse != coarse_edge || fine != int'(num_codes / 2)))
-          misses.push_back($sformatf("gate nibble %0d: pair (%0d, %0d) after the cleanup, coarse stage pair (%0d, %0d), old pair (%0d, %0d)",
-                                     n, coarse, fine, coarse_edge, num_codes / 2,
-                                     old_coarse[0][n], old_fine[0][n]));
+        if (n > int'(split) && (coarse != int'(old_coarse[0][n]) || fine != int'(old_fine[0][n])))
+          misses.push_back($sformatf("gate nibble %0d: pair (%0d, %0d) after the cleanup, old pair (%0d, %0d), coarse edge %0d",
+                                     n, coarse, fine, old_coarse[0][n], old_fine[0][n],
+                                     coarse_edge));
       end
       read_field(victim, PageStatus, data);
       if (data[StDirty] || data[StFenced]) misses.push_back($sformatf("status 0x%08h after the cleanup", data));
