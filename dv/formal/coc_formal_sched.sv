@@ -321,6 +321,14 @@ module coc_formal_sched
                           u_sched.owner_q == slice_subch_q));
   end
 
+  // A handshake settling after reset (state 5) waits out an acknowledge that
+  // no request of this run raised, so nothing is open there
+  for (genvar s = 0; s < NumSubch; s++) begin : g_settle
+    always_comb begin
+      assert (32'(u_dfi.g_subch[s].u_mstr.state_q) != 5 || !open_q[s]);
+    end
+  end
+
   // Occupancy within the page budget in every window
   always_comb begin
     for (int s = 0; s < NumSubch; s++) begin
