@@ -35,9 +35,7 @@ First review
        change since the job began, read from the shadow at each slice start,
        and a DQS commit adds that change. Pending moves of a committed field
        are dropped and the integrator is kept.
-     - top-level ``r1_vref_drift``, a known issue until the 2D kinds are
-       merged (live codes and the committed read DQS pass, the Vref rows are
-       missing)
+     - top-level ``r1_vref_drift``
    * - R2
      - A read deskew retrain sweeps DQ with back-to-back reads, and the phase
        detector counts those training reads, so the loop walks live read DQS

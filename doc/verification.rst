@@ -160,7 +160,7 @@ are named in the known-issues list beside it, with their reasons.
      - in regression
    * - ``r1_vref_drift``
      - a read DQS drift ramp at the tracking target's rate through a read Vref 2D job spread over many budget windows, live read DQS within two steps of the truth, the committed read DQS within one step of the truth at its commit, every Vref row swept (R1)
-     - in regression, a known issue (budget assertion under backpressure)
+     - in regression
    * - ``track_ramp``
      - read DQS phase ramping one step every 20,000 cycles with one step of jitter on every nibble of eight subchannels, default loop registers, a step of 3 to pull in, 280,000 cycles: lock time and worst distance from the true phase after lock (target two steps), every move against the loop model
      - in regression

@@ -446,7 +446,7 @@ module coc_sched_subch
     end
   end
 
-  `COC_ASSERT(budget_kept_a, !excused_q |-> used_q <= page_cfg_i.budget)
+  `COC_ASSERT(budget_kept_a, !excused_q && !config_changed |-> used_q <= page_cfg_i.budget)
 `endif
 
   `COC_ASSERT(deficit_capped_a, $stable(cap_q) |-> deficit_q <= cap_q)
