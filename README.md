@@ -112,6 +112,12 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   keeps the last row's scratch Vref after the slice end, because a restore
   skips uncommitted fields. After a reset the trained DRAM Vref is forgotten,
   and the reset cleanup writes the mode-register table's default instead.
+- A window lost inside the commit group of a Vref 2D kind leaves the Vref and
+  the timing codes of a rank apart. The Vref bit is cleared once the Vref
+  commit has transferred, so a cleanup after the window is lost restores only
+  the swept field from the shadow. Nibbles whose timing commit had not landed
+  keep their old codes against the new Vref, and recovery reports a healthy
+  subchannel. No test yet.
 - `top_gate_off_cycle_s2`: the first gate job gives no pair for one nibble at
   a noisy DQS edge of this seed (fine step 1 not measured). The cause is not
   yet found.
