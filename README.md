@@ -71,12 +71,15 @@ See the known issues below for what is not built or not yet shown by a test.
 | tracked read DQS distance from the true phase after lock | 2 steps | 2 steps at the top level (`track_ramp`, seeds 1 and 2, eight subchannels, default loop registers, a detector of 4 net counts per cycle and step, lock within 12,580 cycles); 1.25 and 1.22 steps in the tracking unit test (`pi_numpy`, lock within 30,319 cycles) | `make test` |
 | the four invariants at the proof build | proved | window and ownership proved by induction, step limit proved unbounded, budget per window proved by k-induction (k = 33), grant bound checked to 88 cycles only, with the tracking batch drain left free | `make formal` |
 | RTL line and branch coverage, default build, first seed of every default-build test that passes | 90% | 92.7% of line points, 93.8% of branch points, no exclusion | `make coverage` |
-| setup slack at 333 MHz, slow corner, after synthesis | 0 ps or more | +754 ps (176,031 cells, 26,411 um2 with 8 RAM macros) | `make synth` |
+| setup slack at 333 MHz, slow corner, after synthesis | 0 ps or more | +742 ps, worst hold slack +1.7 ps at the fast corner (205,041 cells, 32,644 um2 with 19 RAM macros) | `make synth` |
 
 `make synth` runs the OpenROAD flow's synthesis step on the default build and
 times the netlist with OpenSTA at the slow corner for setup and the fast corner
-for hold. This is before placement, with ideal clocks and no wire delay, and it
-was run on the RTL before the last scheduler and tracking changes.
+for hold. This is before placement, with ideal clocks and no wire delay. It
+was last run before the final scheduler turn rule and the budget assertion
+change, which add little logic. The largest units are the tracking unit
+(64,455 cells) and the register block (43,204 cells, most of it the setting
+rules of `coc_regs_check`).
 
 ## Use
 
@@ -140,10 +143,6 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   small register values). Its unbounded proof is undecided: abc pdr ran 25
   minutes without a result, and k-induction with helper invariants still
   fails on unreachable states of the sequencer stand-in.
-- `make synth` was not rerun after the setting-rule unit (`coc_regs_check`),
-  whose fairness evaluation holds two wide multipliers, nor after the
-  write-drift state of the tracking unit moved into a RAM. The tracking unit
-  was the largest unit at the last synthesis (84,564 of about 176,000 cells).
 - Mutants: of the 30 rows, 21 are killed by their tests and run in CI
   (`make mutants-ci`). M01, M08, M22, M28 and M30 survive the tracking unit
   tests, so each needs a new test. M17, M21, M24 and M26 look equivalent (a
