@@ -139,7 +139,8 @@ A subchannel is eligible when all of these hold:
 * the page is enabled and the engine is enabled in the global page,
 * it is not fenced,
 * it has an active job, or its dirty record asks for a cleanup window,
-* its deficit is positive,
+* its deficit plus one quantum is positive, because the visit's credit comes
+  before the test,
 * its budget left in the current budget window is at least
   ``release_allowance + mstr_ack_timeout + slice_min``,
 * ``coc_dfi`` can raise its PHY-master request (no PHY-update window open).
@@ -159,20 +160,38 @@ round-robin pointer that is eligible apart from its PHY-master readiness, and
 owner's slice has ended and its busy flag has fallen, or once the owner is
 fenced, because a stuck acknowledge must not block the others. A different
 candidate's request rises two cycles after the old acknowledge falls. Each
-grant moves the pointer to the subchannel after the one granted. The deficit
-is credited at each grant, and a subchannel passed over only for lack of
-deficit is credited once per pass. When no subchannel can be granted and some
-that can raise their requests lack deficit, they are all credited, again
-until one of them can be granted. Weight 0 is never granted.
+grant moves the pointer to the subchannel after the one granted.
+
+The deficit is credited once per turn, as in classic deficit round robin. At
+its turn a subchannel gets one quantum (capped at ``q + e``) and is granted
+in the same turn if the credited deficit is positive. A subchannel whose
+deficit is still not positive after the credit is passed over and keeps the
+credit. A slice charges at most its limit plus the release timeout plus 64
+cycles, so a deficit never falls below ``-(release_timeout + 64)``. The
+no-progress rule below keeps every quantum above that, so one credit always
+makes the deficit positive, and at legal settings every subchannel that has
+work is granted at each of its turns and no turn is skipped. For example, at
+weights 2,1,...,1, quantum unit 392 and release timeout 200, a slice of
+page 0 that runs to its limit of 784 and releases in 150 cycles leaves a
+deficit of -150, and its next turn credits 634 and grants it. When no
+subchannel can be granted and some that can raise their requests lack
+deficit, they are all credited, again until one of them can be granted.
+Weight 0 is never granted.
 
 When the engine is free and the candidate cannot raise its PHY-master request,
 the scheduler does not wait for it, because a PHY-update window held open by
-delay-port backpressure has no bound. From the next cycle the first eligible
-subchannel at or after the pointer that can raise its request is announced
-and granted instead, and the pointer moves past it. The candidate loses that
-turn and keeps its deficit. In normal operation this is rare, because the
-candidate is announced a whole slice before the handoff and its update window
-drains in the meantime. A fenced subchannel takes no submits, and each one
+delay-port backpressure has no bound. From the next cycle a stand-in is
+announced and granted for one slice: the first eligible subchannel that can
+raise its request, at or after a second pointer that starts at the candidate
+and moves past each stand-in. The round-robin pointer stays on the candidate
+and passes are not credited for a stand-in grant, so the candidate keeps its
+turn and its deficit, and it is granted at the next handoff at which its
+request can rise. While a stand-in runs, the candidate stays announced, so
+``coc_dfi`` holds off its new update requests and only the window already
+open must drain. For example, at the defaults with eight pages, a window of
+page 7 acknowledged when page 6 is granted may stay open about 900 cycles,
+past the end of page 6's visit. Page 0 then stands in for one slice and page 7
+is granted after it. A fenced subchannel takes no submits, and each one
 sets submit-dropped. The periodic timer runs only while the page is enabled
 and unfenced. ``coc_dfi`` withdraws an unacknowledged PHY-update request of
 the next candidate and holds off new ones until its PHY-master request has
@@ -229,7 +248,19 @@ one page a cycle, so the flag follows a write within ``2*NumSubch + 6`` cycles.
 
 The default registers (``quantum_unit`` 128, weight 4, ``slice_min`` 128,
 release timeout 200, slice maximum 4,096) give ``q`` 512 and ``e`` 408 on
-every page, and the rule holds at eight enabled pages with a bound of 4.7%. A
+every page, and the rule's bound at eight enabled pages is 4.7%. That
+``slice_min`` does not cover the costliest work of real tables, though. A
+write-leveling commit group at ``NumNibbles`` 10 needs a ``slice_min`` of at
+least 198, and a code step at the default data timeout of 256 needs 294. At
+the default acknowledge and release timeouts of 200 and eight equal pages, no
+quantum that the no-progress rule accepts meets the fairness rule once
+``slice_min`` is 186 or more. The best bound is
+5.1% at ``slice_min`` 198 (quantum 464) and 6.2% at ``slice_min`` 294
+(quantum 560, the smallest the no-progress rule then accepts), so the 5%
+target is not met at the default timeouts with a legal ``slice_min``. It is
+met at ``slice_min`` 294 and quantum 560 when the release timeout is 52 cycles
+or less (4.8% at 32), where the memory controller releases that fast. These figures
+are the rule's, computed from its formula, and not measured. A
 share of only a few minimum slices per window cannot be held to 5% by any
 slicing scheduler, and the rule says how few is too few. At the default slice
 minimum, release allowance and timeouts, the widest weight spread the rule
@@ -242,10 +273,11 @@ accepts at weight 1). The top-level weighted fairness test runs at weights
 Grant bound and job wait
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-A subchannel with budget left that can raise its request is granted before
-the pointer passes it, so at most one visit of every other enabled page comes
-first, the owner's visit in progress included. One visit of page ``j`` takes
-at most
+A subchannel with budget left that can raise its request is granted at its
+turn, because one credit always makes its deficit positive and the pointer
+never moves past a candidate that cannot raise its request. So at most one
+visit of every other enabled page comes first, the owner's visit in progress
+included. One visit of page ``j`` takes at most
 
 ``v_j = slice_max_j + release_timeout_j + response_window_j + 64``
 
@@ -260,7 +292,12 @@ grant bound of subchannel ``s`` is the sum of ``v_j`` over the other enabled
 pages. It also bounds the wait of an active job for the engine, from the job
 becoming active to its first slice and between any two of its slices, as long
 as its budget lasts. A job whose budget is spent waits for the next budget
-window by design, and that wait is not a wait for the engine.
+window by design, and that wait is not a wait for the engine. The bound
+assumes that a candidate's update window, opened before it was announced,
+closes within the visit in progress. Each stand-in slice granted while it is
+still open adds one visit of the stand-in to the wait. The batch drain is not
+stopped at the announcement, so this part of the bound depends on the
+delay port and is not enforced.
 
 Grant rule. The grant bound of every enabled page must be at most 40,000
 cycles, the wait target. At the register limits the bound would be
@@ -277,7 +314,10 @@ costliest indivisible code step plus the release allowance can grant a
 subchannel forever without progress. Firmware programs ``slice_min`` at least
 as large as the costliest code step of its tables. Every enabled page must
 have ``weight * quantum_unit`` and ``slice_max`` both at least
-``mstr_ack_timeout + slice_min + release_allowance``.
+``mstr_ack_timeout + slice_min + release_allowance``. Its quantum, clamped at
+its slice maximum, must also be greater than ``release_timeout + 64``, so that
+one credit lifts the deficit of any slice that overran its limit above zero
+and no turn is skipped (Scheduling).
 
 Checked writes
 ~~~~~~~~~~~~~~

@@ -65,6 +65,7 @@ module coc_regs_check
   localparam int unsigned WaitTarget = 40_000;
   localparam int unsigned VisitMargin = 64;
   localparam int unsigned SwingMargin = 80;
+  localparam int unsigned OverrunMargin = 64;
   localparam int unsigned HandoffGap = 8;
   localparam int unsigned FairSlack = 13_107;
 
@@ -101,6 +102,7 @@ module coc_regs_check
     logic [QuantumWidth-1:0] quantum;
     logic [SliceWidth-1:0] share;
     logic [TermWidth-1:0] threshold;
+    logic [TermWidth-1:0] overrun;
     logic [TermWidth-1:0] visit;
     logic [TermWidth-1:0] swing;
     logic [SliceWidth-1:0] slice_max;
@@ -212,6 +214,7 @@ module coc_regs_check
         term_q[s].threshold <= TermWidth'(page_src_q[s].ack_timeout) +
                                TermWidth'(glb_src_q.slice_min) +
                                TermWidth'(glb_src_q.release_allowance);
+        term_q[s].overrun <= TermWidth'(page_src_q[s].release_timeout) + TermWidth'(OverrunMargin);
         term_q[s].visit <= TermWidth'(page_src_q[s].slice_max) +
                            TermWidth'(page_src_q[s].release_timeout) +
                            TermWidth'(page_src_q[s].response_window) + TermWidth'(VisitMargin);
@@ -237,9 +240,11 @@ module coc_regs_check
     round     = '0;
     swing_sum = '0;
     for (int s = 0; s < NumSubch; s++) begin
+      // One credit must always lift an overrun deficit above zero
       short[s] = term_q[s].enable &&
                  ((term_q[s].quantum < QuantumWidth'(term_q[s].threshold)) ||
-                  (TermWidth'(term_q[s].slice_max) < term_q[s].threshold));
+                  (TermWidth'(term_q[s].slice_max) < term_q[s].threshold) ||
+                  (TermWidth'(term_q[s].share) <= term_q[s].overrun));
       if (term_q[s].enable) begin
         visit_sum = visit_sum + SumWidth'(term_q[s].visit);
         if (term_q[s].visit < visit_min) begin

@@ -6,9 +6,9 @@
 // pipeline to settle on the final deficit and budget of the old slice. The
 // slice limit is the smallest of the slice maximum, the credited deficit and
 // the budget left less the release allowance. A candidate whose PHY-master
-// request cannot rise when the engine is free loses its turn to the first
-// ready subchannel after it, because an update window held open by delay-port
-// backpressure has no bound. It keeps its deficit.
+// request cannot rise when the engine is free is not waited for, because an
+// update window held open by delay-port backpressure has no bound. Ready
+// subchannels after it stand in, one slice each, and it keeps its turn.
 
 `include "coc_assert.svh"
 
@@ -104,6 +104,8 @@ module coc_sched
   logic fallback_valid_q, fallback_valid_d;
   index_t fallback_q, fallback_d;
   logic pass_q, pass_d;
+  index_t stand_in_pointer_q, stand_in_pointer_d;
+  logic [NumSubch-1:0] at_or_after_stand_in;
   logic use_fallback;
   logic chosen_valid;
   index_t chosen;
@@ -183,14 +185,20 @@ module coc_sched
     end
   end
 
-  // Stand-in pick, first eligible and ready at or after the pointer, which is
-  // the first one after a candidate that is not ready
+  // Stand-in pick, first eligible and ready at or after the stand-in pointer.
+  // That pointer moves past each stand-in while the round-robin pointer stays
+  // on the candidate, so stand-ins take turns and the candidate is granted
+  // as soon as its request can rise.
   always_comb begin
     logic [NumSubch-1:0] usable;
     logic [NumSubch-1:0] ahead;
 
+    for (int s = 0; s < NumSubch; s++) begin
+      at_or_after_stand_in[s] = (index_t'(s) >= stand_in_pointer_q);
+    end
+
     usable           = eligible & ready_q;
-    ahead            = usable & at_or_after_pointer;
+    ahead            = usable & at_or_after_stand_in;
     fallback_valid_d = (usable != '0);
     fallback_d       = '0;
     for (int s = NumSubch - 1; s >= 0; s--) begin
@@ -240,20 +248,23 @@ module coc_sched
     credit = '0;
     if (grant_fire) begin
       grant[chosen] = 1'b1;
-      credit = skipped & short_ready;
+      if (!use_fallback) begin
+        credit = skipped & short_ready;
+      end
     end else if (credit_pass) begin
       credit = short_ready;
     end
   end
 
   always_comb begin
-    state_d       = state_q;
-    settle_d      = settle_q;
-    done_seen_d   = done_seen_q;
-    pointer_d     = pointer_q;
-    grant_d       = grant_q;
-    owner_valid_d = owner_valid_q;
-    owner_d       = owner_q;
+    state_d            = state_q;
+    settle_d           = settle_q;
+    done_seen_d        = done_seen_q;
+    pointer_d          = pointer_q;
+    stand_in_pointer_d = stand_in_pointer_q;
+    grant_d            = grant_q;
+    owner_valid_d      = owner_valid_q;
+    owner_d            = owner_q;
 
     unique case (state_q)
       ENG_IDLE: begin
@@ -284,50 +295,55 @@ module coc_sched
     // A candidate other than the old owner has settled values already, so it
     // is granted in the cycle the engine becomes free
     if (grant_fire) begin
-      state_d         = ENG_SLICE;
-      done_seen_d     = 1'b0;
-      owner_valid_d   = 1'b1;
-      owner_d         = chosen;
-      grant_d.subch   = subch_id_t'(chosen);
-      grant_d.job     = active_job[chosen];
-      grant_d.new_job = new_job[chosen];
-      grant_d.cleanup = dirty_i[chosen];
-      grant_d.limit   = limit[chosen];
-      pointer_d       = (chosen == index_t'(NumSubch - 1)) ? '0 : chosen + 1'b1;
+      state_d            = ENG_SLICE;
+      done_seen_d        = 1'b0;
+      owner_valid_d      = 1'b1;
+      owner_d            = chosen;
+      grant_d.subch      = subch_id_t'(chosen);
+      grant_d.job        = active_job[chosen];
+      grant_d.new_job    = new_job[chosen];
+      grant_d.cleanup    = dirty_i[chosen];
+      grant_d.limit      = limit[chosen];
+      stand_in_pointer_d = (chosen == index_t'(NumSubch - 1)) ? '0 : chosen + 1'b1;
+      if (!use_fallback) begin
+        pointer_d = stand_in_pointer_d;
+      end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q           <= ENG_IDLE;
-      settle_q          <= '0;
-      done_seen_q       <= 1'b0;
-      pointer_q         <= '0;
-      candidate_valid_q <= 1'b0;
-      candidate_q       <= '0;
-      ready_q           <= '0;
-      fallback_valid_q  <= 1'b0;
-      fallback_q        <= '0;
-      pass_q            <= 1'b0;
-      start_q           <= 1'b0;
-      grant_q           <= '0;
-      owner_valid_q     <= 1'b0;
-      owner_q           <= '0;
+      state_q            <= ENG_IDLE;
+      settle_q           <= '0;
+      done_seen_q        <= 1'b0;
+      pointer_q          <= '0;
+      stand_in_pointer_q <= '0;
+      candidate_valid_q  <= 1'b0;
+      candidate_q        <= '0;
+      ready_q            <= '0;
+      fallback_valid_q   <= 1'b0;
+      fallback_q         <= '0;
+      pass_q             <= 1'b0;
+      start_q            <= 1'b0;
+      grant_q            <= '0;
+      owner_valid_q      <= 1'b0;
+      owner_q            <= '0;
     end else begin
-      state_q           <= state_d;
-      settle_q          <= settle_d;
-      done_seen_q       <= done_seen_d;
-      pointer_q         <= pointer_d;
-      candidate_valid_q <= candidate_valid_d;
-      candidate_q       <= candidate_d;
-      ready_q           <= mstr_ready_i;
-      fallback_valid_q  <= fallback_valid_d;
-      fallback_q        <= fallback_d;
-      pass_q            <= pass_d;
-      start_q           <= grant_fire;
-      grant_q           <= grant_d;
-      owner_valid_q     <= owner_valid_d;
-      owner_q           <= owner_d;
+      state_q            <= state_d;
+      settle_q           <= settle_d;
+      done_seen_q        <= done_seen_d;
+      pointer_q          <= pointer_d;
+      stand_in_pointer_q <= stand_in_pointer_d;
+      candidate_valid_q  <= candidate_valid_d;
+      candidate_q        <= candidate_d;
+      ready_q            <= mstr_ready_i;
+      fallback_valid_q   <= fallback_valid_d;
+      fallback_q         <= fallback_d;
+      pass_q             <= pass_d;
+      start_q            <= grant_fire;
+      grant_q            <= grant_d;
+      owner_valid_q      <= owner_valid_d;
+      owner_q            <= owner_d;
     end
   end
 
@@ -389,7 +405,8 @@ module coc_sched
   `COC_ASSERT(announced_at_grant_a, grant_fire |-> next_candidate_o[chosen])
   `COC_ASSERT(
       pointer_past_grant_a,
-      grant_fire |=> pointer_q == ((owner_q == index_t'(NumSubch - 1)) ? '0 : owner_q + 1'b1))
+      grant_fire && !use_fallback |=> pointer_q == ((owner_q == index_t'(NumSubch - 1)) ? '0 : owner_q + 1'b1))
+  `COC_ASSERT(stand_in_keeps_pointer_a, grant_fire && use_fallback |=> $stable(pointer_q))
   `COC_COVER(credit_pass_c, credit_pass)
   `COC_COVER(direct_handoff_c, handoff && grant_fire)
   `COC_COVER(fallback_grant_c, grant_fire && use_fallback)

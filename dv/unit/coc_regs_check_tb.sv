@@ -79,9 +79,12 @@ module coc_regs_check_tb;
   function automatic bit no_progress_ok(glb_cfg_t g, page_cfg_t p[NumSubch]);
     for (int s = 0; s < NumSubch; s++) begin
       longint needed = longint'(p[s].mstr_ack_timeout) + g.slice_min + g.release_allowance;
+      longint quantum = longint'(p[s].weight) * g.quantum_unit;
       if (!p[s].enable) continue;
-      if (longint'(p[s].weight) * g.quantum_unit < needed || longint'(p[s].slice_max) < needed)
-        return 1'b0;
+      if (quantum < needed || longint'(p[s].slice_max) < needed) return 1'b0;
+      // one credit lifts a deficit overrun by a release and the margin
+      if (quantum > p[s].slice_max) quantum = p[s].slice_max;
+      if (quantum <= longint'(p[s].release_timeout) + 64) return 1'b0;
     end
     return 1'b1;
   endfunction

@@ -131,6 +131,10 @@ module coc_sched_tb;
     int unsigned tail_max = 0;
     // One subchannel whose PHY-update window is held open, whatever its turn
     int held_subch = -1;
+    // A subchannel whose update window stays open this long from each turn
+    // of the subchannel before it, so it is never ready at its own turn
+    int turn_victim = -1;
+    int unsigned turn_hold = 0;
     longint held_until = -1;
     int unsigned held_grants = 0;
 
@@ -167,6 +171,8 @@ module coc_sched_tb;
     bit slot_started[NumSubch];
     longint deficit[NumSubch];
     int rr_last = NumSubch - 1;
+    int stand_in_last = NumSubch - 1;
+    int unsigned stand_in_grants = 0;
     longint used[NumSubch][NumPhases];
     longint window_of[NumSubch][NumPhases];
     bit phase_ok[NumPhases];
@@ -296,6 +302,10 @@ module coc_sched_tb;
 
     function automatic bit waiting(int s);
       return enabled(s) && has_work(s) && budget_ok(s, BudgetPhaseSpan) && ready_q[s];
+    endfunction
+
+    function automatic bit waiting_apart_ready(int s);
+      return enabled(s) && has_work(s) && budget_ok(s, BudgetPhaseSpan);
     endfunction
 
     function automatic bit deficit_ok(int s);
@@ -515,6 +525,7 @@ module coc_sched_tb;
     // A grant against the model
     task check_grant();
       int j = slice_grant.subch;
+      int candidate;
       int steps = 0;
       int s = rr_last;
       longint expected;
@@ -566,24 +577,64 @@ module coc_sched_tb;
         end
       end
 
-      // Round-robin scan from the last grant, crediting passes
-      forever begin
-        s = (s + 1) % NumSubch;
-        steps++;
-        if (steps > 256 * NumSubch) break;
-        if (s != j && !waiting(s)) continue;
-        if (!deficit_ok(s)) begin
-          credit(s);
-          order_passes++;
-          continue;
+      // The candidate is the first subchannel after the last turn that waits
+      // apart from readiness. One that could not raise its request keeps its
+      // turn, and ready subchannels after the last stand-in are granted in
+      // its place, without crediting passes. The grant seen here was decided
+      // the cycle before on readiness registered one more cycle earlier.
+      candidate = -1;
+      for (int k = 1; k <= NumSubch; k++) begin
+        int c = (rr_last + k) % NumSubch;
+        if (waiting_apart_ready(c) && deficit_ok(c)) begin
+          candidate = c;
+          break;
         end
-        if (s == j) break;
-        if (order_check)
-          fail(cycle, $sformatf("grant to subch %0d passes over eligible subch %0d after %0d", j, s,
-                                rr_last));
       end
-      rr_last = j;
-      credit(j);
+      if (candidate >= 0 && candidate != j && !(ready_prev[candidate] && ready_prev2[candidate]))
+      begin
+        int expected_stand_in = -1;
+        for (int k = 1; k <= NumSubch; k++) begin
+          int c = (stand_in_last + k) % NumSubch;
+          if (waiting_apart_ready(c) && ready_at_prev(c) && deficit_ok(c)) begin
+            expected_stand_in = c;
+            break;
+          end
+        end
+        if (order_check && expected_stand_in != j)
+          fail(cycle, $sformatf("stand-in grant to subch %0d for candidate %0d, model %0d", j,
+                                candidate, expected_stand_in));
+        stand_in_grants++;
+        stand_in_last = j;
+        credit(j);
+      end else begin
+        // Round-robin scan from the last turn, crediting passes
+        forever begin
+          s = (s + 1) % NumSubch;
+          steps++;
+          if (steps > 256 * NumSubch) break;
+          if (s != j && !waiting(s)) continue;
+          if (!deficit_ok(s)) begin
+            credit(s);
+            order_passes++;
+            continue;
+          end
+          if (s == j) break;
+          if (order_check)
+            fail(cycle, $sformatf("grant to subch %0d passes over eligible subch %0d after %0d", j, s,
+                                  rr_last));
+        end
+        rr_last = j;
+        stand_in_last = j;
+        credit(j);
+
+        // The victim's update window is acknowledged with the turn before its
+        // own, before it is announced. Once announced, coc_dfi holds off its
+        // requests, so a stand-in grant opens no window.
+        if (turn_victim >= 0 && (j + 1) % NumSubch == turn_victim) begin
+          ready_q[turn_victim] = 1'b0;
+          ready_at[turn_victim] = cycle + 1 + turn_hold;
+        end
+      end
 
       // Limit against every budget phase still in the running
       for (int slack = 0; slack <= int'(clear_slack[j]) && matching == '0; slack++) begin
@@ -670,6 +721,7 @@ module coc_sched_tb;
     endtask
 
     bit ready_prev[NumSubch];
+    bit ready_prev2[NumSubch];
 
     function automatic bit ready_at_prev(int s);
       return ready_prev[s];
@@ -704,7 +756,10 @@ module coc_sched_tb;
     // Next cycle's inputs from the stand-ins
     task plan_next();
       longint next = cycle + 1;
-      for (int s = 0; s < NumSubch; s++) ready_prev[s] = ready_q[s];
+      for (int s = 0; s < NumSubch; s++) begin
+        ready_prev2[s] = ready_prev[s];
+        ready_prev[s]  = ready_q[s];
+      end
 
       if (slice_active) begin
         int s = slice_subch;
@@ -775,6 +830,14 @@ module coc_sched_tb;
         if (slice_active && slice_subch != held_subch && slice_rise == next && !ready_q[held_subch] &&
             has_work(held_subch))
           held_grants++;
+      end
+
+      // End of the victim's update window
+      if (turn_victim >= 0) begin
+        if (ready_at[turn_victim] == next) begin
+          ready_q[turn_victim] = 1'b1;
+          ready_at[turn_victim] = -1;
+        end
       end
 
       // coc_dfi holds off updates of the candidate, so only others lose readiness
@@ -943,6 +1006,7 @@ module coc_sched_tb;
         if (q[s] + e[s] > page_next[s].slice_max || lhs > 13_107 * q[s]) ok = 1'b0;
         if (q[s] < longint'(page_next[s].mstr_ack_timeout) + glb_next.slice_min +
                    glb_next.release_allowance) ok = 1'b0;
+        if (q[s] <= longint'(page_next[s].release_timeout) + OverrunMax) ok = 1'b0;
       end
       return ok;
     endfunction
@@ -1200,6 +1264,68 @@ module coc_sched_tb;
       report_common();
     endtask
 
+    // Slices run to their limit and every release takes 150 cycles, so each
+    // slice overruns its credited deficit. The first case is the widest
+    // weight spread at quantum unit 392, the second the largest quantum, and
+    // a slice that stops 10 cycles short. One credit must always make the
+    // deficit positive, so every subchannel is granted once a round.
+    task test_overrun(bit large_quantum);
+      int unsigned weights[NumSubch];
+      real bound;
+      order_check = 1'b1;
+      early_end_percent = 0;
+      overrun_percent = 0;
+      slices_per_job_max = 1000;
+      release_latency_min = 150;
+      release_latency_max = 150;
+      for (int s = 0; s < NumSubch; s++) begin
+        weights[s] = large_quantum ? 4 : ((s == 0 && NumSubch > 1) ? 2 : 1);
+        page_next[s].weight = 8'(weights[s]);
+      end
+      glb_next.quantum_unit = large_quantum ? 1024 : 392;
+      if (large_quantum) tail_max = 11;
+      if (!large_quantum && !fairness_rule(weights, bound))
+        fail(cycle, "test settings outside the fairness rule of the specification");
+      run(4);
+      start_all_busy(JOB_FIRMWARE);
+      record_charge = 1'b1;
+      run(large_quantum ? 400_000 : 700_000);
+      check_waits();
+      check_shares(weights, !large_quantum);
+      report_common();
+    endtask
+
+    // The victim's update window is acknowledged with the grant of the
+    // subchannel before it and stays open 897 cycles, longer than that
+    // subchannel's visit. The victim keeps its turn and is granted after one
+    // stand-in slice.
+    task test_candidate_turn();
+      order_check = 1'b1;
+      measure_grant_wait = 1'b1;
+      early_end_percent = 0;
+      overrun_percent = 0;
+      grant_bound = longint'(NumSubch - 1) * (SliceMaxCycles + 200 + 8 + VisitMargin);
+      if (grant_bound == 0) grant_bound = SliceMaxCycles + 200 + 8 + VisitMargin;
+      turn_victim = NumSubch > 1 ? NumSubch - 1 : -1;
+      turn_hold = 897;
+      run(4);
+      start_all_busy(JOB_FIRMWARE);
+      run(200_000);
+      check_waits();
+      $display("stand-in grants %0d, victim grants %0d", stand_in_grants,
+               turn_victim >= 0 ? grants[turn_victim] : 0);
+      if (NumSubch > 1 && stand_in_grants == 0) fail(cycle, "no stand-in grant seen");
+      report_common();
+    endtask
+
+    // Active jobs still waiting at the end of a run
+    task check_waits();
+      for (int s = 0; s < NumSubch; s++)
+        if (wait_from[s] >= 0 && cycle - wait_from[s] > WaitBound)
+          fail(cycle, $sformatf("subch %0d active job still waiting after %0d cycles", s,
+                                cycle - wait_from[s]));
+    endtask
+
     task test_clamp();
       int unsigned weights[NumSubch];
       longint cap_worst = 0;
@@ -1319,6 +1445,9 @@ module coc_sched_tb;
       "limits": bench.test_limits();
       "held_update": bench.test_held_update(1'b0);
       "held_short": bench.test_held_update(1'b1);
+      "overrun": bench.test_overrun(1'b0);
+      "overrun_wait": bench.test_overrun(1'b1);
+      "candidate_turn": bench.test_candidate_turn();
       default: fail(0, $sformatf("unknown test %s", test_name));
     endcase
     finish_test();
