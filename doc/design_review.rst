@@ -271,3 +271,102 @@ rules they led to are in the design specification (Scheduling).
        previous RTL. The formal grant bound with the batch drain left free
        passes to its stated depth, and did not reach the fault on the
        previous RTL at that depth
+
+Third review
+------------
+
+A third round worked cases through the scheduling rules of the specification
+(fairness relative to each share, the grant rule, the stand-in for a candidate
+that cannot raise its request, the deficit cap) and through the slice limits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run, status
+   * - N7
+     - Weights 2,1,...,1, quantum unit 392, ``slice_min`` 128, release
+       timeout 200. Page 0 runs to its limit of 784 and releases 150 cycles
+       late, so its deficit is -150. Read as written (eligible only with a
+       positive deficit), its next turn is skipped with a credit and the turn
+       after is credited again under the cap, so it gets 1,342 cycles per two
+       rounds against 784 per round for each light page, 11.5% under its
+       share.
+     - high
+     - The specification now states classic deficit round robin, which the
+       RTL already did: one credit at the turn, then the test in the same
+       turn. The no-progress rule also asks for a quantum (clamped) above
+       ``release_timeout + 64``, and ``coc_regs_check`` refuses settings
+       without it, so one credit always makes an overrun deficit positive and
+       no turn is skipped.
+     - scheduler unit test ``overrun`` (this case, every slice to its limit,
+       150-cycle releases), passes with a worst error of 1.3% of each share.
+       On a copy of the RTL that tests the deficit before the credit it fails,
+       with page 0 12.2% off its share. Setting-rule unit tests ``random`` and
+       ``directed`` pass with the new condition. Fixed
+   * - N8
+     - Eight pages at weight 4, quantum unit 1,024, other registers at
+       default. Page 0 stops 10 cycles short and releases in 150 cycles, so
+       its deficit is -140. Read as written, it is passed over at its next
+       turn and its job waits 14 visits (54,656 cycles).
+     - high
+     - The N7 fix. No turn is skipped at legal settings, so the grant bound
+       of one visit of every other page holds.
+     - scheduler unit test ``overrun_wait`` (this case), passes with a
+       largest wait of 29,694 cycles. On the same copy it fails with 87
+       grant mismatches, though its largest wait there stays at 29,720
+       cycles. Fixed
+   * - N10
+     - Defaults, eight pages. Page 7's update window is acknowledged when
+       page 6 is granted and stays open about 900 cycles, longer than page
+       6's visit. Page 7 cannot raise its request at its turn, the pointer
+       moves past it, and the same happens every round with no bound.
+     - medium
+     - A candidate that cannot raise its request keeps its turn. Stand-ins
+       are taken one slice each from a second pointer, the round-robin
+       pointer stays on the candidate, and passes are not credited at a
+       stand-in grant. The candidate stays announced, so ``coc_dfi`` holds
+       off its new update requests. Stopping batch issue at the announcement,
+       which would bound the open window itself, is not built, so the grant
+       bound assumes that window closes within the visit in progress.
+     - scheduler unit test ``candidate_turn`` (this case at eight and two
+       subchannels), passes with the victim granted after one stand-in and a
+       largest wait of 4,169 cycles. It fails on the previous RTL, where the
+       victim is never granted. ``held_update`` and ``held_short`` pass with
+       the model's new turn rule. Fixed in the scheduler, batch stop not
+       fixed
+   * - N11
+     - Budget with 600 cycles left, so the limit is 536. The PHY holds
+       ``cmd_ready`` low for 3,000 cycles in the epilogue (legal
+       backpressure), and the slice runs to the 4,096-cycle watchdog, about
+       3,560 cycles over budget. The budget invariant and the deficit swing
+       ``e`` break, and a visit can last 4,096 plus the release and response
+       windows plus 64 cycles, so the grant rule's sum is 43,176 at its
+       accepted limits. The same holds for ``dly_ready`` stalls.
+     - medium
+     - Not fixed. Cutting the slice at its limit needs the sequencer to
+       abandon its pending valids and leave the dirty record set, and the
+       sequencer is being changed elsewhere. A watchdog at the slice limit in
+       ``coc_dfi`` would fence a subchannel for legal backpressure, because
+       the fit checks do not cost command-port stalls, and the top-level
+       tests with backpressure were not run against it.
+     - none yet, listed in the README known issues
+   * - N9
+     - The defaults are said to meet the fairness rule with a bound of 4.7%,
+       at ``slice_min`` 128. The costliest work needs 198 (a write-leveling
+       commit group at ``NumNibbles`` 10) or 294 (a code step at data
+       timeout 256). At 198 and quantum 512 the bound is 5.27%, and at the
+       default timeouts no accepted quantum meets the rule from
+       ``slice_min`` 186 on.
+     - medium
+     - The specification (Fairness) now gives the rule's figures at a legal
+       ``slice_min``: 5.1% at 198, 6.2% at 294, and 4.8% at 294 with a
+       release timeout of 32. The defaults and the costliest pieces of work
+       are not changed, so the 5% target is missed at the default timeouts
+       with a legal ``slice_min``.
+     - figures computed from the rule's formula, not measured. Not fixed,
+       listed in the README known issues as a missed target

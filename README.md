@@ -158,3 +158,19 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   S3 (no tracking offset on DQ sweeps) are in the design, but their directed
   top-level tests are not written yet.
 - Reset in mid-traffic (mid-slice, mid-batch, mid-APB) has no test yet.
+- Missed target: fairness within 5% of each share is not met by the
+  fairness rule at the default acknowledge and release timeouts (200) with a
+  `slice_min` that covers the costliest work of real tables (198 for a
+  write-leveling commit group, 294 for a code step at data timeout 256). The
+  rule's best bound at eight equal pages is 5.1% at `slice_min` 198 and 6.2%
+  at 294. It holds only with a release timeout of 52 cycles or less at 294.
+  These figures come from the rule's formula, not from a run.
+- A PHY that stalls the command port or the delay port during a slice can
+  hold it past its limit up to the 4,096-cycle ownership watchdog, beyond
+  the budget and the deficit swing, and a visit can then outlast the grant
+  rule's slice maximum. Cutting the slice at its limit needs a sequencer
+  change that is not made.
+- A candidate's PHY-update window that is already open when it is announced
+  is not cut short, so the grant bound assumes it closes within the visit in
+  progress. Each stand-in slice granted while it stays open adds one visit to
+  the candidate's wait.
