@@ -56,7 +56,7 @@ See the known issues below for what is not built or not yet shown by a test.
 |---|---|---|---|
 | trained read centers within one step of the plant's true center | 99% | 100% (0 misses in 80 centers per default run, 160 at the maximum build, 91 of them wrapped eyes in `rd_center_wrap`) | `make test` |
 | worst share error over sliding 262,144-cycle windows, eight subchannels, relative to each subchannel's own share | 5% of the share | 1.7% top level at equal weights (0.0021 of the window against a 0.125 share, `top_fairness_top_s1`); scheduler unit test 1.77% at equal weights, 1.75% at weights 16,7,7,7,7,7,7,7 (about the widest spread the fairness rule accepts), 1.52% at weights 28,3 on two subchannels | `make test` |
-| largest wait of an active job for the engine, budget left | 40,000 cycles | 3,994 top level (`top_fairness_top_s1`); 4,414 in the scheduler unit test with one update window held open for 150,000 cycles (`sched_held_update_s1`), 9,420 with random slice limits, fences and readiness (`sched_limits_s1`) | `make test` |
+| largest wait of an active job for the engine, budget left | 40,000 cycles | 3,994 top level (`top_fairness_top_s1`); 5,794 in the scheduler unit test with one update window held open for 150,000 cycles (`sched_held_update_s1`), 7,033 with random slice limits, fences and readiness (`sched_limits_s1`), 29,694 with every slice of a 4,096-cycle quantum overrunning by a 150-cycle release (`sched_overrun_wait_s1`) | `make test` |
 | fence after a stuck acknowledge | 2,048 cycles | 2,000 (the programmed timeout) on every handshake | `make test` |
 | tracking updates lost by the other seven subchannels | under 1% | none lost in the isolation tests | `make test` |
 | tracked read DQS distance from the true phase after lock | 2 steps | 1.96 and 2.01 steps (two seeds, tracking unit test) | `make test` |
