@@ -166,11 +166,15 @@ The deficit is credited once per turn, as in classic deficit round robin. At
 its turn a subchannel gets one quantum (capped at ``q + e``) and is granted
 in the same turn if the credited deficit is positive. A subchannel whose
 deficit is still not positive after the credit is passed over and keeps the
-credit. A slice charges at most its limit plus the release timeout plus 64
-cycles, so a deficit never falls below ``-(release_timeout + 64)``. The
-no-progress rule below keeps every quantum above that, so one credit always
-makes the deficit positive, and at legal settings every subchannel that has
-work is granted at each of its turns and no turn is skipped. For example, at
+credit. A slice whose acknowledge comes within its limit charges at most its
+limit plus the release timeout plus 64 cycles, so its deficit does not fall
+below ``-(release_timeout + 64)``. The no-progress rule below keeps every
+quantum above that, so one credit makes such a deficit positive, and every
+subchannel that has work is granted at each of its turns. An acknowledge that
+comes after the limit is not covered. That slice charges the acknowledge wait
+and the release, the deficit falls further, and turns can be skipped. It
+cannot happen while every quantum is at least ``mstr_ack_timeout +
+release_timeout + 64``, which the rules do not require. For example, at
 weights 2,1,...,1, quantum unit 392 and release timeout 200, a slice of
 page 0 that runs to its limit of 784 and releases in 150 cycles leaves a
 deficit of -150, and its next turn credits 634 and grants it. When no
@@ -274,8 +278,8 @@ Grant bound and job wait
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 A subchannel with budget left that can raise its request is granted at its
-turn, because one credit always makes its deficit positive and the pointer
-never moves past a candidate that cannot raise its request. So at most one
+turn, because one credit makes its deficit positive and the pointer never
+moves past a candidate that cannot raise its request. So at most one
 visit of every other enabled page comes first, the owner's visit in progress
 included. One visit of page ``j`` takes at most
 
@@ -293,7 +297,8 @@ pages. It also bounds the wait of an active job for the engine, from the job
 becoming active to its first slice and between any two of its slices, as long
 as its budget lasts. A job whose budget is spent waits for the next budget
 window by design, and that wait is not a wait for the engine. The bound
-assumes that a candidate's update window, opened before it was announced,
+assumes that acknowledges come within the slice limit (Scheduling), and
+that a candidate's update window, opened before it was announced,
 closes within the visit in progress. Each stand-in slice granted while it is
 still open adds one visit of the stand-in to the wait. The batch drain is not
 stopped at the announcement, so this part of the bound depends on the

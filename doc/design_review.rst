@@ -319,7 +319,14 @@ that cannot raise its request, the deficit cap) and through the slice limits.
      - scheduler unit test ``overrun_wait`` (this case), passes with a
        largest wait of 29,694 cycles. On the same copy it fails with 87
        grant mismatches, though its largest wait there stays at 29,720
-       cycles. Fixed
+       cycles. Fixed for this case. The top-level test ``top_wait_worst_s1``
+       (slice maximum 3,642, both PHY-master timeouts 2,000, acknowledges
+       and releases two cycles inside them) still fails with a wait of
+       56,128 cycles, because an acknowledge later than the credited deficit
+       makes the slice overrun by the acknowledge wait. Requiring every
+       quantum to be at least ``mstr_ack_timeout + release_timeout + 64``
+       would close it, but would refuse every setting with both timeouts
+       near 2,000, which the isolation tests use, so it is not fixed
    * - N10
      - Defaults, eight pages. Page 7's update window is acknowledged when
        page 6 is granted and stays open about 900 cycles, longer than page
