@@ -160,7 +160,8 @@ round-robin pointer that is eligible apart from its PHY-master readiness, and
 owner's slice has ended and its busy flag has fallen, or once the owner is
 fenced, because a stuck acknowledge must not block the others. A different
 candidate's request rises two cycles after the old acknowledge falls. Each
-grant moves the pointer to the subchannel after the one granted.
+grant other than a stand-in grant (below) moves the pointer to the subchannel
+after the one granted.
 
 The deficit is credited once per turn, as in classic deficit round robin. At
 its turn a subchannel gets one quantum (capped at ``q + e``) and is granted
@@ -170,15 +171,16 @@ credit. A slice whose acknowledge comes within its limit charges at most its
 limit plus the release timeout plus 64 cycles, so its deficit does not fall
 below ``-(release_timeout + 64)``. The no-progress rule below keeps every
 quantum above that, so one credit makes such a deficit positive, and every
-subchannel that has work is granted at each of its turns. An acknowledge that
-comes after the limit is not covered. That slice charges the acknowledge wait
-and the release, the deficit falls further, and turns can be skipped. It
-cannot happen while every quantum is at least ``mstr_ack_timeout +
-release_timeout + 64``, which the rules do not require. For example, at
-weights 2,1,...,1, quantum unit 392 and release timeout 200, a slice of
-page 0 that runs to its limit of 784 and releases in 150 cycles leaves a
-deficit of -150, and its next turn credits 634 and grants it. When no
-subchannel can be granted and some that can raise their requests lack
+subchannel that has work is granted at each of its turns. For example, at
+weights 2,1,...,1, quantum unit 392 and release timeout 200, a slice of page 0
+that runs to its limit of 784 and releases in 150 cycles leaves a deficit of
+-150, and its next turn credits 634 and grants it.
+
+An acknowledge that comes after the limit is not covered. That slice charges
+the whole acknowledge wait and the release, its deficit falls further, and
+its turns can be skipped. This cannot happen while every quantum is at least
+``mstr_ack_timeout + release_timeout + 64``, which the rules do not require.
+When no subchannel can be granted and some that can raise their requests lack
 deficit, they are all credited, again until one of them can be granted.
 Weight 0 is never granted.
 
@@ -258,13 +260,13 @@ write-leveling commit group at ``NumNibbles`` 10 needs a ``slice_min`` of at
 least 198, and a code step at the default data timeout of 256 needs 294. At
 the default acknowledge and release timeouts of 200 and eight equal pages, no
 quantum that the no-progress rule accepts meets the fairness rule once
-``slice_min`` is 186 or more. The best bound is
-5.1% at ``slice_min`` 198 (quantum 464) and 6.2% at ``slice_min`` 294
-(quantum 560, the smallest the no-progress rule then accepts), so the 5%
-target is not met at the default timeouts with a legal ``slice_min``. It is
-met at ``slice_min`` 294 and quantum 560 when the release timeout is 52 cycles
-or less (4.8% at 32), where the memory controller releases that fast. These figures
-are the rule's, computed from its formula, and not measured. A
+``slice_min`` is 186 or more. The best bound is 5.1% at ``slice_min`` 198
+(quantum 464) and 6.2% at ``slice_min`` 294 (quantum 560, the smallest the
+no-progress rule then accepts), so the 5% target is not met at the default
+timeouts with a legal ``slice_min``. It is met at ``slice_min`` 294 and
+quantum 560 when the release timeout is 52 cycles or less (4.8% at 32), where
+the memory controller releases that fast. These figures are the rule's,
+computed from its formula, and not measured. A
 share of only a few minimum slices per window cannot be held to 5% by any
 slicing scheduler, and the rule says how few is too few. At the default slice
 minimum, release allowance and timeouts, the widest weight spread the rule
@@ -321,8 +323,8 @@ as large as the costliest code step of its tables. Every enabled page must
 have ``weight * quantum_unit`` and ``slice_max`` both at least
 ``mstr_ack_timeout + slice_min + release_allowance``. Its quantum, clamped at
 its slice maximum, must also be greater than ``release_timeout + 64``, so that
-one credit lifts the deficit of any slice that overran its limit above zero
-and no turn is skipped (Scheduling).
+one credit lifts the deficit left by any slice acknowledged within its limit
+above zero and no turn is skipped (Scheduling).
 
 Checked writes
 ~~~~~~~~~~~~~~
