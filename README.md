@@ -170,7 +170,7 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   the budget and the deficit swing, and a visit can then outlast the grant
   rule's slice maximum. Cutting the slice at its limit needs a sequencer
   change that is not made.
-- `top_wait_worst_s1` (the vshare sharing tests): at slice maximum 3,642
+- The top-level sharing test `top_wait_worst_s1`: at slice maximum 3,642
   with both PHY-master timeouts at 2,000 and acknowledges two cycles inside
   them, an acknowledge later than the credited deficit makes each slice
   overrun by the acknowledge wait, turns are skipped for lack of deficit and a
@@ -178,6 +178,10 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   `mstr_ack_timeout + release_timeout + 64` would prevent it, but the rules do
   not require it, because that would refuse every setting with both timeouts
   near 2,000.
+- The top-level sharing test `top_grant_upd_held` checks grants against the
+  earlier stand-in rule, in which the pointer moves past the stand-in. The
+  Scheduling section now keeps the candidate's turn, so the test fails until
+  its model follows that rule.
 - A candidate's PHY-update window that is already open when it is announced
   is not cut short, so the grant bound assumes it closes within the visit in
   progress. Each stand-in slice granted while it stays open adds one visit to
