@@ -307,7 +307,8 @@ that cannot raise its request, the deficit cap) and through the slice limits.
        150-cycle releases), passes with a worst error of 1.3% of each share.
        On a copy of the RTL that tests the deficit before the credit it fails,
        with page 0 12.2% off its share. Setting-rule unit tests ``random`` and
-       ``directed`` pass with the new condition. Fixed
+       ``directed`` pass with the new condition and fail on the previous
+       ``coc_regs_check`` (77 and 7 mismatches at seed 1). Fixed
    * - N8
      - Eight pages at weight 4, quantum unit 1,024, other registers at
        default. Page 0 stops 10 cycles short and releases in 150 cycles, so
