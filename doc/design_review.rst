@@ -359,9 +359,14 @@ that cannot raise its request, the deficit cap) and through the slice limits.
      - Not fixed. Cutting the slice at its limit needs the sequencer to
        abandon its pending valids and leave the dirty record set, and the
        sequencer is being changed elsewhere. A watchdog at the slice limit in
-       ``coc_dfi`` would fence a subchannel for legal backpressure, because
-       the fit checks do not cost command-port stalls, and the top-level
-       tests with backpressure were not run against it.
+       ``coc_dfi`` fences a subchannel for backpressure that the interface
+       allows, because the fit checks do not cost port stalls, and it also
+       fences a window acknowledged after its limit, which the rules allow.
+       Such a watchdog (limit plus 64 cycles) was tried on a copy of the RTL
+       only: ``top_rd_center_s1``, ``top_fairness_top_s1``,
+       ``top_fairness_weighted_s1``, ``top_r6_last_step_s1``,
+       ``top_budget_straddle_s1`` and ``top_share_equal_s1`` passed with it,
+       and the rest of the regression was not run.
      - none yet, listed in the README known issues
    * - N9
      - The defaults are said to meet the fairness rule with a bound of 4.7%,
