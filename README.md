@@ -121,18 +121,16 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   the swept field from the shadow. Nibbles whose timing commit had not landed
   keep their old codes against the new Vref, and recovery reports a healthy
   subchannel. No test yet.
+- On equal square sides the 2D fold prefers the stack with the smaller top
+  row, so a region symmetric about a Vref row between two stacks trains one
+  row low, and a region of equal rows trains 1.5 rows from its bottom edge
+  (third review case N3). The fold tests follow the current rule.
+- A write Vref 2D table set with no `OP_VREF` leaves the cleanup's Vref entry
+  undefined, and a reset cleanup that did not cut a Vref sweep still writes
+  the table default over a trained DRAM Vref (third review case N15).
 - `top_gate_off_cycle_s2`: the first gate job gives no pair for one nibble at
   a noisy DQS edge of this seed (fine step 1 not measured). The cause is not
   yet found.
-- `top_wait_worst_s1`: at the worst settings the grant rule accepts (slice
-  maximum 3,642, both PHY-master timeouts 2,000, every acknowledge one cycle
-  before its timeout) each visit charges about 4,000 cycles of acknowledge wait
-  and release against a quantum of 3,642. A subchannel passed over for lack of
-  deficit then waits 56,128 cycles against the 40,000-cycle target.
-- `top_grant_upd_held_s1` and `_s3`: when the candidate cannot raise its
-  request because its PHY-update window is held open, the scheduler gives it
-  its turn back at the next free engine instead of moving the pointer past the
-  subchannel granted, and the handoff past it takes 6 cycles against 3.
 - The fairness rule assumes that `slice_min` covers the costliest code step of
   the tables. At the default data timeout of 256 cycles a per-bit code step
   costs more than the default `slice_min` of 128, so firmware must raise
@@ -167,3 +165,31 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   moves not yet written, so the ranks of a nibble can stay apart by one move
   (at most the step limit) until the nibble is next committed. This was found
   by reasoning and has no test.
+- Missed target: fairness within 5% of each share is not met by the
+  fairness rule at the default acknowledge and release timeouts (200) with a
+  `slice_min` that covers the costliest work of real tables (198 for a
+  write-leveling commit group, 294 for a code step at data timeout 256). The
+  rule's best bound at eight equal pages is 5.1% at `slice_min` 198 and 6.2%
+  at 294. It holds only with a release timeout of 52 cycles or less at 294.
+  These figures come from the rule's formula, not from a run.
+- A PHY that stalls the command port or the delay port during a slice can
+  hold it past its limit up to the 4,096-cycle ownership watchdog, beyond
+  the budget and the deficit swing, and a visit can then outlast the grant
+  rule's slice maximum. Cutting the slice at its limit needs a sequencer
+  change that is not made.
+- The top-level sharing test `top_wait_worst_s1`: at slice maximum 3,642
+  with both PHY-master timeouts at 2,000 and acknowledges two cycles inside
+  them, an acknowledge later than the credited deficit makes each slice
+  overrun by the acknowledge wait, turns are skipped for lack of deficit and a
+  job waits 56,128 cycles against 40,000. A quantum of at least
+  `mstr_ack_timeout + release_timeout + 64` would prevent it, but the rules do
+  not require it, because that would refuse every setting with both timeouts
+  near 2,000.
+- The top-level sharing test `top_grant_upd_held` checks grants against the
+  earlier stand-in rule, in which the pointer moves past the stand-in. The
+  Scheduling section now keeps the candidate's turn, so the test fails until
+  its model follows that rule.
+- A candidate's PHY-update window that is already open when it is announced
+  is not cut short, so the grant bound assumes it closes within the visit in
+  progress. Each stand-in slice granted while it stays open adds one visit to
+  the candidate's wait.
