@@ -63,7 +63,8 @@ package coc_tb_share_pkg;
     return "";
   endfunction
 
-  // No-progress rule: quantum and slice maximum cover acknowledge, minimum slice and allowance
+  // No-progress rule: quantum and slice maximum cover acknowledge, minimum slice and allowance,
+  // and the clamped quantum exceeds the release timeout plus 64
   function automatic string progress_rule_issue(share_settings_t cfg, int unsigned subchs);
     for (int s = 0; s < subchs; s++) begin
       longint needed;
@@ -74,6 +75,11 @@ package coc_tb_share_pkg;
       if (quantum < needed || cfg.slice_max[s] < needed)
         return $sformatf("subch %0d quantum %0d and slice maximum %0d against %0d", s, quantum,
                          cfg.slice_max[s], needed);
+      // one credit must lift the deficit left by a slice acknowledged within its limit
+      if (quantum > cfg.slice_max[s]) quantum = cfg.slice_max[s];
+      if (quantum <= longint'(cfg.release_timeout[s]) + 64)
+        return $sformatf("subch %0d clamped quantum %0d not above release timeout %0d plus 64",
+                         s, quantum, cfg.release_timeout[s]);
     end
     return "";
   endfunction

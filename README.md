@@ -48,6 +48,11 @@ the others. One clock, the 333 MHz DFI clock.
 - Write leveling with the matching write DQ move, the two-stage read gate
   search, write centering and paired commits that a lost window cannot leave
   split, each checked at the top level against the transaction-level model.
+- Read Vref 2D and write Vref 2D: host Vref rows through the delay port and
+  DRAM Vref rows by MRW, the fold to the center of the largest square in the
+  eye unit, a shared DRAM Vref per rank, and the final per-bit deskew, checked
+  at the top level (`rd_vref2d`, `wr_vref2d`, and `r1_vref_drift` under a DQS
+  drift ramp).
 - Closed-loop read DQS tracking under a drift ramp with jitter, held to a
   NumPy model of the loop at the top level, and write drift from oscillator
   counts.
@@ -64,13 +69,13 @@ See the known issues below for what is not built or not yet shown by a test.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | trained read and write centers within one step of the plant's true center | 99% | 100% in `train_accuracy` (640 read and 640 write centers over eight subchannels and two ranks in each of two default-build runs, 640 and 640 on the first and last of four ranks at the maximum build, 20 and 20 at the minimum build); 100% in `rd_center` (80 centers per default run, 91 wrapped eyes in `rd_center_wrap`) and in `wr_center` and `wr_center_wrap` (80 centers per default run) | `make test` |
-| worst share error over sliding 262,144-cycle windows, eight subchannels, relative to each weight's share | 5% | top level: 2.3% at equal weights (`fairness_top`), 1.6% at the longest round the fairness rule accepts (`share_equal`), 3.8% at weights 2,1,1,1,1,1,1,1 (`fairness_weighted`), 2.0% at weights 7,5,6,5,7,5,6,5 (`share_unequal`), 3.1% at the widest accepted spread 16,7,7,7,7,7,7,7 (`share_spread`); 1.8% in the scheduler unit tests at equal and unequal weights | `make test` |
-| largest wait of an active job for the engine | 40,000 cycles | 4,542 top level at the longest accepted equal round; 56,128 at the worst settings the grant rule accepts, with acknowledges one cycle before each timeout (`wait_worst`, a known issue); 4,168 in the scheduler unit test | `make test` |
+| worst share error over sliding 262,144-cycle windows, eight subchannels, relative to each weight's share | 5% | top level: 1.5% at equal weights (`fairness_top`), 1.6% at the longest round the fairness rule accepts (`share_equal`), 3.8% at weights 2,1,1,1,1,1,1,1 (`fairness_weighted`), 2.1% at weights 7,5,6,5,7,5,6,5 (`share_unequal`), 2.9% at the widest accepted spread 16,7,7,7,7,7,7,7 (`share_spread`); 1.8% in the scheduler unit tests at equal and unequal weights, 1.3% with every slice overrunning its limit (`overrun`). The fairness rule's own bound misses 5% at the default timeouts with a `slice_min` that covers real tables (known issues) | `make test` |
+| largest wait of an active job for the engine | 40,000 cycles | 4,536 top level in the fairness and sharing tests; 56,128 at the worst settings the grant rule accepts, with acknowledges one cycle before each timeout (`wait_worst`, a known issue); 9,023 in the scheduler unit tests, 29,694 with every slice overrunning (`overrun_wait`) | `make test` |
 | fence after a stuck acknowledge | 2,048 cycles | 2,000 (the programmed timeout) on every handshake | `make test` |
 | tracking updates lost by the other seven subchannels | under 1% | none lost in the isolation tests | `make test` |
 | tracked read DQS distance from the true phase after lock | 2 steps | 2 steps at the top level (`track_ramp`, seeds 1 and 2, eight subchannels, default loop registers, a detector of 4 net counts per cycle and step, lock within 12,580 cycles); 1.25 and 1.22 steps in the tracking unit test (`pi_numpy`, lock within 30,319 cycles) | `make test` |
 | the four invariants at the proof build | proved | window and ownership proved by induction, step limit proved unbounded, budget per window proved by k-induction (k = 33), grant bound checked to 88 cycles only, with the tracking batch drain left free | `make formal` |
-| RTL line and branch coverage, default build, first seed of every default-build test that passes | 90% | 92.7% of line points, 93.8% of branch points, no exclusion | `make coverage` |
+| RTL line and branch coverage, default build, first seed of every default-build test that passes | 90% | 92.7% of line points, 93.8% of branch points, no exclusion, measured before the 2D kinds, the read gate rework and the scheduler turn rule were added and not rerun since | `make coverage` |
 | setup slack at 333 MHz, slow corner, after synthesis | 0 ps or more | +742 ps, worst hold slack +1.7 ps at the fast corner (205,041 cells, 32,644 um2 with 19 RAM macros) | `make synth` |
 
 `make synth` runs the OpenROAD flow's synthesis step on the default build and
@@ -149,7 +154,8 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   not conclusive. Three earlier rows left the table because their lines were
   rewritten, and three new rows were drawn in their place.
 - `make coverage` counts lines and branches only, not the cover points of the
-  test plan, and leaves out the tests on this list. `make pnr` is not built,
+  test plan, leaves out the tests on this list, and is not part of the CI
+  command. `make pnr` is not built,
   so reset recovery and removal, wire delay and the gate-level test are not
   yet run.
 - The cleanup runs in pieces of one kind and one rank, and a piece costlier
