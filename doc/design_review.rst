@@ -230,8 +230,9 @@ to are in the design specification.
        so every edge in the coarse bracket gets its H passing steps. The
        committed pair is the edge itself, by the rule in the specification
        (Eye search).
-     - top-level ``top_gate_offsets`` (edges at every offset around a coarse
-       point and the fine wrap, a gate one cycle off), planned
+     - top-level ``gate_offsets`` (edges at every offset around a coarse
+       point and the fine wrap) and ``gate_off_cycle`` (a gate one cycle
+       off), pass except ``gate_off_cycle`` seed 2, a known issue
    * - C2
      - The acknowledge falls after a nibble's gate coarse commit has landed
        and before its fine commit, or between write leveling's write DQS
@@ -242,9 +243,9 @@ to are in the design specification.
      - Pairs are committed one nibble at a time under a pair record in the
        dirty record. A record still set after a lost window is replayed as
        commits by the cleanup window, which rolls the pair forward. The
-       coarse stage commits a matched pair (its result with fine ``N/2``).
-     - top-level ``top_pair_split`` (window lost between the halves, the
-       plant's codes checked before traffic resumes), planned
+       coarse stage commits nothing (third review case N4).
+     - top-level ``pair_split`` (window lost between the halves, the
+       plant's codes checked before traffic resumes), passes
    * - C-S1
      - Eight subchannels at equal weights and the old defaults (quantum 1,024,
        slice minimum 256). The top-level share of subchannel 1 was off by
@@ -259,8 +260,9 @@ to are in the design specification.
        bound of 4.7%.
      - scheduler unit tests ``fair_equal`` and ``fair_weighted`` (weights
        16,7,7,7,7,7,7,7, and 28,3 at two subchannels) print the worst
-       relative error of every subchannel, pass. ``fairness_top`` passes
-       against the older measure, the top-level relative measure is planned
+       relative error of every subchannel, pass. Top-level ``fairness_top``,
+       ``fairness_weighted`` and ``share_*`` measure relative to each share,
+       pass
    * - C-S2
      - With controllers that acknowledge and release late but inside their
        timeouts, seven slices at the register limits make a grant wait of
@@ -272,7 +274,7 @@ to are in the design specification.
        are refused with ``pslverr``.
      - unit test of the setting rules (``sched_check_random``,
        ``sched_check_directed``), pass, and the formal grant bound at the new
-       formula. A top-level refusal test is planned
+       formula. Top-level ``setting_rules``, passes
    * - C-S3
      - Writes of weight, quantum unit, slice limits and timeouts while the
        engine is enabled were not checked, so a quantum could be made too
@@ -282,8 +284,7 @@ to are in the design specification.
        and the grant rule on the settings it would leave, in four pipelined
        cycles, and a register write takes four wait states.
      - unit test of the setting rules with random writes while enabled,
-       pass. ``enable_refused`` still passes. A top-level test of refused
-       writes while enabled is planned
+       pass. ``enable_refused`` and top-level ``setting_rules`` pass
    * - C-S4
      - The next candidate's PHY-update window is held open by delay-port
        backpressure, and the others end their slices short of deficit
