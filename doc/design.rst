@@ -686,6 +686,14 @@ and ``H = 3`` an edge at ``E = 1000`` (coarse 7, fine 104) gives ``c1 = 8``
 (7, 104) is committed. The coarse stage stops after step 10 and the fine
 stage after step 42.
 
+Fine step 0 writes the sample point of coarse step ``c1 - 1`` again, because
+``c1*N - N/2 = (c1 - 1)*N + N/2``. Every step is decided on its own samples,
+so at a noisy edge the two measurements of that position can differ, and the
+coarse edge stays the one that the coarse stage found. For example, when
+coarse step ``c1 - 1`` fails on the samples 0, 1, 0 and fine step 0 passes on
+0, 1, 1 with the next ``H - 1`` steps passing too, the fine edge is ``k = 0``
+and the pair of ``P0`` is committed.
+
 A write-leveling step counts ``bursts*g`` once.
 
 For the 2D kinds, each Vref row's composite per-nibble interval goes into a row
