@@ -1407,9 +1407,23 @@ again by the job that firmware submits after reset.
 
 A reset can also land inside a paired commit, after a nibble's gate coarse
 write has landed and before its fine write, or between write leveling's write
-DQS and its write DQ. The pair record is reset with everything else, so no
-cleanup replays that pair. The PHY then keeps a gate pair up to one cycle off,
-or a write DQS without its matching write DQ, until the nibble is trained
-again, in the same way as it keeps the scratch codes of an interrupted sweep.
-Firmware must therefore retrain read gate and write leveling after a reset
-before it relies on reads or writes of the subchannel.
+DQS and its write DQ. No cleanup can repair such a pair, because the block
+keeps no delay code across a reset. The pair record is control state and is
+reset with everything else, and the initialization sweep clears the shadow,
+so neither holds a code of either half afterwards. Rewriting the pairs from
+the shadow in the reset cleanup would write nothing, since no field is
+committed then. A record kept through the reset would need state whose meaning
+does not depend on the reset, which a block with one reset cannot have. The
+PHY therefore keeps a gate pair up to one cycle off, or a write DQS without its
+matching write DQ, in the same way as it keeps the scratch codes of an
+interrupted sweep.
+
+At the ports the split pair stays as it is until the nibble is trained again.
+The cleanup windows after the reset issue no delay write. The next read-gate
+job writes both gate fields at every step of both stages and commits a whole
+pair for every nibble with an edge, whatever the PHY held. Write leveling
+after a reset commits write DQS alone, because write DQ has not been
+committed since the reset, so the write DQ codes stay apart from it until
+write centering commits them. Firmware must therefore run read gate, write
+leveling and write centering after a reset before it relies on reads or
+writes of the subchannel.

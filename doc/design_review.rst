@@ -420,10 +420,15 @@ slice limits and the tracking loop.
        the PHY keeps a gate up to one cycle off until the nibble is trained
        again. The specification said only that no record is set after reset.
      - low
-     - Documented in the Reset section next to the scratch codes of an
-       interrupted sweep. Firmware retrains read gate and write leveling
+     - None in the design, because the block keeps no delay code across a
+       reset. The record is reset, and the shadow is cleared by the
+       initialization sweep, so a replay from either would write nothing,
+       and a record kept through the reset would need state that does not
+       depend on the reset. The Reset section states the outcome at the
+       ports. Firmware runs read gate, write leveling and write centering
        after a reset.
-     - none for the split pair
+     - ``top_reset_keeps_codes`` shows that the cleanup windows after reset
+       write no delay code. No test yet for the split pair
    * - N14b
      - A reset pulse of three cycles inside an open window, with a controller
        that drops its acknowledge 20 cycles later as the release rule allows.
