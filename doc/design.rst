@@ -1419,7 +1419,8 @@ matching write DQ, in the same way as it keeps the scratch codes of an
 interrupted sweep.
 
 At the ports the split pair stays as it is until the nibble is trained again.
-The cleanup windows after the reset issue no delay write. The next read-gate
+The cleanup windows after the reset write no gate, write DQS or write DQ
+code, because they restore only committed fields. The next read-gate
 job writes both gate fields at every step of both stages and commits a whole
 pair for every nibble with an edge, whatever the PHY held. Write leveling
 after a reset commits write DQS alone, because write DQ has not been

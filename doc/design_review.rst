@@ -428,7 +428,7 @@ slice limits and the tracking loop.
        ports. Firmware runs read gate, write leveling and write centering
        after a reset.
      - ``top_reset_keeps_codes`` shows that the cleanup windows after reset
-       write no delay code. No test yet for the split pair
+       leave every PHY code as it was. No test yet for the split pair
    * - N14b
      - A reset pulse of three cycles inside an open window, with a controller
        that drops its acknowledge 20 cycles later as the release rule allows.
