@@ -1412,9 +1412,9 @@ keeps no delay code across a reset. The pair record is control state and is
 reset with everything else, and the initialization sweep clears the shadow,
 so neither holds a code of either half afterwards. Rewriting the pairs from
 the shadow in the reset cleanup would write nothing, since no field is
-committed then. A record kept through the reset would need state whose meaning
-does not depend on the reset, which a block with one reset cannot have. The
-PHY therefore keeps a gate pair up to one cycle off, or a write DQS without its
+committed then. Keeping the record through the reset would need flops that
+the reset leaves alone, and with a single reset their content after power-on
+would mean nothing. The PHY therefore keeps a gate pair up to one cycle off, or a write DQS without its
 matching write DQ, in the same way as it keeps the scratch codes of an
 interrupted sweep.
 
