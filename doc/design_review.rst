@@ -232,9 +232,9 @@ to are in the design specification.
        (Eye search).
      - top-level ``gate_offsets`` (edges at every offset around a coarse
        point and the fine wrap) and ``gate_off_cycle`` (a gate one cycle
-       off), pass except ``gate_off_cycle`` seed 2, a known issue of the
-       test's model, which lets fine step 0 replace the coarse result of the
-       same position. The design follows Eye search there
+       off), pass. ``gate_off_cycle`` seed 2 needs the test model that keeps
+       each stage's own samples, because fine step 0 measures the sample
+       point of coarse step ``c1 - 1`` again
    * - C2
      - The acknowledge falls after a nibble's gate coarse commit has landed
        and before its fine commit, or between write leveling's write DQS

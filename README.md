@@ -133,13 +133,9 @@ missed target or a weakness found by a probe, a proof or by reasoning.
 - A write Vref 2D table set with no `OP_VREF` leaves the cleanup's Vref entry
   undefined, and a reset cleanup that did not cut a Vref sweep still writes
   the table default over a trained DRAM Vref (third review case N15).
-- `top_gate_off_cycle_s2`: the test's gate model keys its samples by
-  position. Fine step 0 measures the sample point of coarse step `c1 - 1`
-  again, and at a noisy edge of this seed its result replaces the coarse
-  one, so the model rebuilds a coarse edge one lower than the design found
-  and reports fine steps as not measured. The design follows the Eye search
-  section, which decides every step on its own samples. The model must keep
-  the two stages' samples apart.
+- `top_gate_off_cycle_s2`: the first gate job gives no pair for one nibble at
+  a noisy DQS edge of this seed (fine step 1 not measured). The cause is not
+  yet found.
 - The fairness rule assumes that `slice_min` covers the costliest code step of
   the tables. At the default data timeout of 256 cycles a per-bit code step
   costs more than the default `slice_min` of 128, so firmware must raise
