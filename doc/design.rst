@@ -511,9 +511,10 @@ used.
 Two commits come in pairs that live traffic must never see split: read gate
 coarse with read gate fine, and write DQS from write leveling with the
 matching write DQ move. The sequencer commits a pair one nibble at a time,
-with the nibble's writes back to back (coarse and fine, or write DQS and then
-the four write DQ codes), and it starts the next nibble only after every
-write of the last one has landed or been dropped. At most one pair of a
+with the nibble's writes back to back (the stage's own gate field and then
+the other, or write DQS and then the four write DQ codes), and it starts the
+next nibble only after every write of the last one has landed or been
+dropped. At most one pair of a
 subchannel can therefore be open. Its pair record holds the rank, the nibble,
 the fields and every code of the pair. The record is set when the first write
 of the nibble is issued and cleared once every write of it has landed.
@@ -639,6 +640,8 @@ record and cleanup).
 A read-gate table holds two ``OP_SWEEP`` entries, ``DLY_GATE_COARSE`` first
 and then ``DLY_GATE_FINE``. Each step of either stage writes both gate fields
 of every nibble, and a write-back or cleanup of a gate field restores both.
+A nibble's two writes go back to back, the stage's own field first, so the
+fine stage writes and commits fine before coarse.
 A gate step has ``W = 2*NumNibbles``. We describe a gate by its position
 ``P = coarse*N + fine`` in fine codes, one coarse code being one cycle of
 ``N`` fine codes. ``gate_dqs_i[n]`` is one when the gate opens at or after the
@@ -1407,10 +1410,10 @@ windows of each subchannel run the exit entries of every kind on every rank
 before any job, so no DRAM stays in a training mode. The PHY codes are trained
 again by the job that firmware submits after reset.
 
-A reset can also land inside a paired commit, after a nibble's gate coarse
-write has landed and before its fine write, or between write leveling's write
-DQS and its write DQ. No cleanup can repair such a pair, because the block
-keeps no delay code across a reset. The pair record is control state and is
+A reset can also land inside a paired commit, after the first write of a
+nibble's gate pair has landed and before the second (fine, then coarse), or
+between write leveling's write DQS and its write DQ. No cleanup can repair
+such a pair, because the block keeps no delay code across a reset. The pair record is control state and is
 reset with everything else, and the initialization sweep clears the shadow,
 so neither holds a code of either half afterwards. Rewriting the pairs from
 the shadow in the reset cleanup would write nothing, since no field is
