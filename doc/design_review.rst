@@ -427,8 +427,9 @@ slice limits and the tracking loop.
        depend on the reset. The Reset section states the outcome at the
        ports. Firmware runs read gate, write leveling and write centering
        after a reset.
-     - ``top_reset_keeps_codes`` shows that the cleanup windows after reset
-       leave every PHY code as it was. No test yet for the split pair
+     - ``top_reset_pair_split`` (a reset between the halves of a gate pair
+       and of a leveling pair, the split pair kept through the cleanup, then
+       made whole by a gate, leveling and write-centering job), passes
    * - N14b
      - A reset pulse of three cycles inside an open window, with a controller
        that drops its acknowledge 20 cycles later as the release rule allows.

@@ -164,9 +164,11 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   `slice_min` at least as large as the costliest piece (`clean_max`), but
   nothing in the design checks `slice_min` against the step tables.
 - A reset that lands between the two writes of a gate or leveling pair leaves
-  that pair split in the PHY until the nibble is trained again, because the
-  pair record is reset with everything else. The specification documents it,
-  and no test covers it.
+  that pair split in the PHY until the nibble is trained again. No cleanup can
+  repair it, because the block keeps no delay code across a reset (the pair
+  record is reset and the shadow is cleared), so firmware must run read gate,
+  write leveling and write centering after a reset. `top_reset_pair_split`
+  shows the split pair kept through the cleanup and made whole by that job.
 - Tracking disabled or fenced in the middle of a batch drops the read DQS
   moves not yet written, so the ranks of a nibble can stay apart by one move
   (at most the step limit) until the nibble is next committed. This was found
