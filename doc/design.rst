@@ -532,7 +532,8 @@ committed between the two read-gate stages (see Eye search). The coarse edges
 stay in the job context until the fine stage commits the final pair, and every
 write-back in between restores the old pair from the shadow, so a job that
 stops between the stages leaves the old working gate. After reset no record is
-set (see Reset for a pair that the reset splits).
+set and the reset cleanup replays no pair, because nothing in the block holds
+the codes of a pair that the reset split (see Reset).
 
 The wait for the landing costs 8 cycles per nibble on top of the writes, so
 a read-gate commit group costs ``13*NumNibbles + 8`` cycles and a
