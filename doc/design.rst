@@ -696,9 +696,7 @@ so at a noisy edge the two measurements of that position can differ, and the
 coarse edge stays the one that the coarse stage found. For example, when
 coarse step ``c1 - 1`` fails on the samples 0, 1, 0 and fine step 0 passes on
 0, 1, 1 with the next ``H - 1`` steps passing too, the fine edge is ``k = 0``
-and the pair of ``P0`` is committed. A step whose window is lost before its
-result reaches the search, in the cycle of the handover included, is
-measured again in the next slice and counts once.
+and the pair of ``P0`` is committed.
 
 A write-leveling step counts ``bursts*g`` once.
 

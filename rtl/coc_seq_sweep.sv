@@ -363,8 +363,7 @@ module coc_seq_sweep
     endcase
 
     // A lost window stops the sweep. Codes whose eye command is loaded are
-    // kept, and a sweep lost during its commits starts over. A gate step lost
-    // with its result is measured again, so the gate search must not count it.
+    // kept, and a sweep lost during its commits starts over.
     if (abort_i) begin
       state_d = SW_IDLE;
       walk_start_o = 1'b0;
@@ -373,8 +372,6 @@ module coc_seq_sweep
       eye_load_start = 1'b0;
       eye_load_code = 1'b0;
       eye_load_finish = 1'b0;
-      gate_clear_o = 1'b0;
-      gate_step_o = 1'b0;
       result_clear_o = 1'b0;
       done_o = 1'b0;
       yield_o = 1'b0;
@@ -531,7 +528,6 @@ module coc_seq_sweep
   // Assertions
   `COC_ASSERT(eye_stable_a, eye_valid_o && !eye_ready_i |=> eye_valid_o && $stable(eye_cmd_o))
   `COC_ASSERT(eye_load_free_a, (eye_load_start || eye_load_code || eye_load_finish) |-> eye_slot)
-  `COC_ASSERT(gate_not_lost_a, abort_i |-> !gate_step_o && !gate_clear_o)
   `COC_ASSERT(start_when_idle_a, start_i |-> state_q == SW_IDLE)
   `COC_ASSERT(code_in_range_a, code_q <= CodeSpan + (CodeWidth + 1)'(7))
   `COC_ASSERT(gate_no_eye_a, gate_pair && state_q != SW_IDLE |-> !eye_valid_q)
