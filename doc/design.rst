@@ -1412,13 +1412,14 @@ again by the job that firmware submits after reset.
 A reset can also land inside a paired commit, after the first write of a
 nibble's gate pair has landed and before the second (fine, then coarse), or
 between write leveling's write DQS and its write DQ. No cleanup can repair
-such a pair, because the block keeps no delay code across a reset. The pair record is control state and is
-reset with everything else, and the initialization sweep clears the shadow,
-so neither holds a code of either half afterwards. Rewriting the pairs from
-the shadow in the reset cleanup would write nothing, since no field is
-committed then. Keeping the record through the reset would need flops that
-the reset leaves alone, and with a single reset their content after power-on
-would mean nothing. The PHY therefore keeps a gate pair up to one cycle off, or a write DQS without its
+such a pair, because the block keeps no delay code across a reset. The pair
+record is control state and is reset with everything else, and the
+initialization sweep clears the shadow, so neither holds a code of either
+half afterwards. Rewriting the pairs from the shadow in the reset cleanup
+would write nothing, since no field is committed then. Keeping the record
+through the reset would need flops that the reset leaves alone, and with a
+single reset their content after power-on would mean nothing. The PHY
+therefore keeps a gate pair up to one cycle off, or a write DQS without its
 matching write DQ, in the same way as it keeps the scratch codes of an
 interrupted sweep.
 
