@@ -666,7 +666,7 @@ its last step, and a nibble with no edge is a dead lane.
    stage.
 3. The fine stage starts half a cycle ahead of that sample point, at
    ``P0 = c1*N - N/2``, and step ``k`` writes position ``P0 + k`` for ``k``
-   from 0 to ``N + H - 1``. In codes, steps below ``N/2`` borrow from coarse
+   from 0 to ``N + 2*H - 2``. In codes, steps below ``N/2`` borrow from coarse
    (coarse ``c1 - 1``, fine ``k + N/2``), and from ``N/2`` on the fine code
    has wrapped and carried into coarse (coarse ``c1``, fine ``k - N/2``).
 4. The fine stage commits the pair of position ``P0 + k`` at its edge ``k``,
@@ -677,8 +677,27 @@ On a clean plant the coarse stage brackets the edge,
 ``N``) and the committed pair is the edge itself: coarse ``E / N`` and fine
 ``E mod N``. This holds for every ``E`` from ``N/2 + 1`` to
 ``(N - H)*N + N/2``, wherever the edge lies against a coarse sample point or
-the fine wrap. The fine stage runs ``N + H`` steps because an edge at the far
-end of the bracket still needs ``H - 1`` passing steps behind it. Both stages
+the fine wrap. An edge at the far end of the bracket needs ``N + H`` fine
+steps, because it still needs ``H - 1`` passing steps behind it.
+
+The fine stage runs ``N + 2*H - 1`` steps, so that an edge up to ``H - 1``
+codes past the sample point ``c1*N + N/2`` is still found with its ``H``
+passing steps. Such an edge comes from a noisy plant. The sample point of
+coarse step ``c1`` lies just short of the edge and passes on noise, so the
+coarse edge is one step early. The search tolerates glitches shorter than
+``H``, so that sample point lies at most ``H - 1`` codes short of the edge,
+and the fine edge ``k = E - P0`` lies from ``N + 1`` to ``N + H - 1``. For
+example, at ``N = 128`` and ``H = 3`` an edge at ``E = 1,089`` is sampled by
+coarse step 8 at 1,088, which passes on the samples 1, 0, 1, so ``c1 = 8``
+and ``P0 = 960``. When fine step 128 (position 1,088) fails on its own
+samples (0, 0, 1), the steps 129 to 131 pass, the fine edge is ``k = 129``
+and the pair (8, 65) is committed. When it passes, the fine edge is
+``k = 128`` and the pair (8, 64) is committed, one code early as at any noisy
+edge. With only ``N + H`` steps, step 131 would never run and the nibble
+would be a dead lane. The extra steps run only while some nibble has no
+edge, because a stage ends once its last nibble has found its edge.
+
+Both stages
 start from their step 0 whatever pair was committed before, so a gate that
 is one cycle off ends at the cycle of the edge. For example, at ``N = 128``
 and ``H = 3`` an edge at ``E = 1000`` (coarse 7, fine 104) gives ``c1 = 8``
