@@ -173,12 +173,13 @@ module coc_seq_sweep
   assign follow = write_only && (sweep_q.field == DLY_WR_DQS);
   assign paced = gate_pair || follow;
 
-  // The fine gate stage runs H steps past the code range, so that an edge at
-  // the end of its bracket still gets its H passing steps
+  // The fine gate stage runs 2H - 1 steps past the code range. An edge at the
+  // end of its bracket needs H of them, and the other H - 1 cover an edge just
+  // past a coarse sample point that passed on noise.
   always_comb begin
     sweep_end = CodeSpan;
     if (sweep_q.field == DLY_GATE_FINE) begin
-      sweep_end = CodeSpan + (CodeWidth + 1)'(hysteresis_o);
+      sweep_end = CodeSpan + (CodeWidth + 1)'({hysteresis_o, 1'b0} - 4'd1);
     end
   end
 
@@ -529,7 +530,7 @@ module coc_seq_sweep
   `COC_ASSERT(eye_stable_a, eye_valid_o && !eye_ready_i |=> eye_valid_o && $stable(eye_cmd_o))
   `COC_ASSERT(eye_load_free_a, (eye_load_start || eye_load_code || eye_load_finish) |-> eye_slot)
   `COC_ASSERT(start_when_idle_a, start_i |-> state_q == SW_IDLE)
-  `COC_ASSERT(code_in_range_a, code_q <= CodeSpan + (CodeWidth + 1)'(7))
+  `COC_ASSERT(code_in_range_a, code_q <= CodeSpan + (CodeWidth + 1)'(13))
   `COC_ASSERT(gate_no_eye_a, gate_pair && state_q != SW_IDLE |-> !eye_valid_q)
   `COC_ASSERT(
       burst_hold_a,
