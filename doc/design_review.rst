@@ -611,3 +611,25 @@ slice limits and the tracking loop.
        with a legal ``slice_min``.
      - figures computed from the rule's formula, not measured. Not fixed,
        listed in the README known issues as a missed target
+   * - P11
+     - ``N`` 128, ``H`` 3, a gate edge at ``E`` = 1,089. Coarse step 8
+       samples 1,088, one code short of the edge, and passes on noise
+       (samples 1, 0, 1), so ``c1`` is 8 instead of 9. The fine stage
+       covers 960 to 1,090, and the edge needs steps 129 to 131, but only
+       ``N + H`` = 131 steps run (0 to 130). Fine step 128 fails on its own
+       samples (0, 0, 1), so the nibble has no edge and a healthy subchannel
+       is fenced as a dead lane.
+     - medium
+     - The fine stage runs ``N + 2*H - 1`` steps, so an edge up to ``H - 1``
+       codes past the sample point of ``c1`` is still found with its ``H``
+       passing steps. This needs no new state. The per-step fit cost is
+       unchanged, and the extra steps run only while a nibble has no edge,
+       so they cost time only on a noisy or dead nibble. A retry of the fine
+       stage from ``c1 + 1`` would cover an edge further out, but needs a
+       per-nibble retry flag and up to ``N + H`` more steps. An edge more
+       than ``H - 1`` codes past a coarse sample point that passed on noise
+       is still a dead lane, because the search tolerates only glitches
+       shorter than ``H``.
+     - the top-level gate test with a noisy pass one code short of the edge
+       at a coarse sample point, written against the model's new step count,
+       see the README known issues for its status
