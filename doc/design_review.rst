@@ -630,6 +630,10 @@ slice limits and the tracking loop.
        than ``H - 1`` codes past a coarse sample point that passed on noise
        is still a dead lane, because the search tolerates only glitches
        shorter than ``H``.
-     - the top-level gate test with a noisy pass one code short of the edge
-       at a coarse sample point, written against the model's new step count,
-       see the README known issues for its status
+     - top-level ``gate_late_pass`` (a coarse sample point one code short
+       of the edge passing on noise, at ``E`` = 1,089 and at random coarse
+       steps on every rank), default and minimum builds. It fails on the
+       previous RTL with the subchannel fenced as a dead lane, and passes
+       with the fix, as do ``gate_offsets``, ``gate_off_cycle``,
+       ``pair_split``, ``reset_pair_split``, ``train_accuracy`` and
+       ``wr_level``
