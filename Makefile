@@ -123,6 +123,18 @@ elab-%: | $(BUILD)
 synth: | $(BUILD)
 	syn/run_synth.sh $(BUILD)/synth
 
+# Layout on ASAP7 and the gate-level test, outside CI. Even the minimum
+# build is past 40,000 cells, so its four largest units are laid out one by
+# one, and the gate-level test runs on the whole synthesized build. A unit
+# named top lays out the whole build.
+
+PNR_BUILD ?= min
+PNR_UNITS ?= eye seq regs track
+
+.PHONY: pnr
+pnr: | $(BUILD)
+	syn/run_pnr.sh $(BUILD)/layout $(PNR_BUILD) "$(PARAMS_$(PNR_BUILD))" "$(PNR_UNITS)"
+
 # SymbiYosys proofs of the invariants at the proof build
 
 formal: | $(BUILD)
