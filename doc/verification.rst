@@ -411,3 +411,44 @@ finish under abc pdr within a few minutes.
 
 The five tracking rows (M01, M08, M22, M28 and M30) survive the tracking
 unit tests and wait for new cases in that testbench.
+
+Layout and gate-level test
+--------------------------
+
+``make pnr`` takes one build through the OpenROAD flow on ASAP7, from the
+same ``syn/config.mk`` and ``syn/coc_top.sdc`` as ``make synth``, with the
+floorplan settings and the build parameters added in ``syn/pnr.mk``. The
+build is chosen with ``PNR_BUILD`` (a build name of the Makefile) and the
+units with ``PNR_UNITS``. Even the minimum build synthesizes to about 72,000
+cells, too many to lay out whole on our machines, so the units are laid out
+one by one, each as its own top with the unit's own build parameters. The
+unit named ``top`` lays out the whole build. The SDC gives every data input
+and output its own minimum and maximum delay against the 3.0 ns clock, and
+only the reset input is a false path, because its release is retimed by the
+synchronizer. In a unit layout the reset is an input port, so recovery and
+removal of the reset tree are timed only when the whole build is laid out.
+
+The target fails on any of these, read from the flow's own results after
+the final stage: a flow stage that fails, a net of two or more pins with no
+routed wire in the final database, a detailed-router violation in the
+router's metrics, negative worst setup or hold slack at the slow (WC) or the
+fast (BC) corner with the extracted parasitics and propagated clocks, and a
+gate-level test that fails or prints no result. Recovery and removal checks
+of the reset are on. A missing result file or summary line is a failure.
+
+The gate-level test (``dv/gl``) runs the synthesized netlist of the whole
+build, and the routed netlist when the whole build is laid out, in Icarus
+with the RVT cell models of the platform and our own models of the fakeram
+and fakeregfile macros, which register read data in the cycle after a read
+and leave it unchanged on a write. Every flop and RAM word starts unknown.
+The testbench holds reset for 20 cycles with every input quiet, then reads
+the identifier, the build parameters and every register of the global page
+and of the first and last subchannel page against the reset values of the
+interface specification, writes and reads back one register, reads a
+step-table word, a mode-register entry and a shadow slot, and leaves the
+engine idle for 2,000 cycles. From the second reset cycle on, every
+request, valid, interrupt, status and APB output must be known in every
+cycle, and requests and valids must stay low. Register reads must complete
+with one wait state and writes with four. To check the bench itself, we ran
+it on the RTL of the minimum build in Verilator with ``COC_GL_RTL`` defined,
+where it passes. ``make pnr`` does not run that form.

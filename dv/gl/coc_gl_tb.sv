@@ -142,6 +142,8 @@ module coc_gl_tb;
   always @(negedge clk) begin
     if (checking_outputs) begin
       checks++;
+      // Icarus 13 reports a concatenation of known nets as unknown in
+      // $isunknown, so we test the XOR reduction instead.
       if ((^{handshake_outputs, status_outputs, apb_outputs, cmd_valid, dly_valid}) === 1'bx) begin
         fail($sformatf("control output unknown: handshake %b status %b apb %b cmd_valid %b dly_valid %b",
                        handshake_outputs, status_outputs, apb_outputs, cmd_valid, dly_valid));
