@@ -77,6 +77,8 @@ See the known issues below for what is not built or not yet shown by a test.
 | the four invariants at the proof build | proved | window and ownership proved by induction, step limit proved unbounded, budget per window proved by k-induction (k = 33), grant bound checked to 88 cycles only, with the tracking batch drain left free | `make formal` |
 | RTL line and branch coverage, default build, first seed of every default-build test that passes | 90% | 92.7% of line points, 93.8% of branch points, no exclusion, measured before the 2D kinds, the read gate rework and the scheduler turn rule were added and not rerun since | `make coverage` |
 | setup slack at 333 MHz, slow corner, after synthesis | 0 ps or more | +742 ps, worst hold slack +1.7 ps at the fast corner (205,041 cells, 32,644 um2 with 19 RAM macros) | `make synth` |
+| layout at 333 MHz, slow and fast corners: worst setup and hold slack, unrouted nets, router violations | 0 ps or more, none, none | handshake unit of the minimum build (`PNR_UNITS=dfi`, 991 cells): +777.6 ps setup and +14.4 ps hold at the slow corner, +1,007.7 ps and +33.5 ps at the fast corner, no unrouted net, no router violation. The four largest units did not finish (known issues) | `make pnr` |
+| gate-level test of the synthesized minimum build from X: control outputs known after reset, reset values, idle engine | passes | passes (71,915 cells, 2,489 checked cycles) | `make pnr` |
 
 `make synth` runs the OpenROAD flow's synthesis step on the default build and
 times the netlist with OpenSTA at the slow corner for setup and the fast corner
@@ -85,6 +87,35 @@ was last run before the final scheduler turn rule and the budget assertion
 change, which add little logic. The largest units are the tracking unit
 (64,455 cells) and the register block (43,204 cells, most of it the setting
 rules of `coc_regs_check`).
+
+`make pnr` lays out on ASAP7 with the OpenROAD flow, from the same
+`syn/config.mk` and SDC as `make synth` plus the floorplan settings of
+`syn/pnr.mk` (40% core utilization, placement density 0.6). The minimum build
+synthesizes to 71,915 cells and one RAM macro (10,589 um2), past the 40,000
+cells that we can lay out on our machines, so `make pnr` lays out its four
+largest units one by one, each as its own top with the SDC's clock and port
+budgets on its own ports. The units of the minimum build are the eye unit
+(22,867 cells), the sequencer (16,297), the register block (12,319), the
+tracking unit (11,379), the compare unit (6,433), the delay unit (4,909 and
+the RAM macro), the scheduler (3,466) and the handshake unit (860).
+`PNR_UNITS=top` lays out the whole build instead. The gate-level test runs
+the whole synthesized minimum build in Icarus from X.
+
+| Unit, minimum build | Cells | Area, utilization | Setup slack, slow / fast | Hold slack, slow / fast | Unrouted nets, router violations | Wall time |
+|---|---|---|---|---|---|---|
+| handshake (`dfi`) | 991 after layout | 112.6 um2, 43.8% | +777.6 / +1,007.7 ps | +14.4 / +33.5 ps | 0, 0 | 43 min |
+| eye | 22,867 after synthesis | not finished | +1,258 ps after clock tree synthesis | +0.3 ps after clock tree synthesis | stopped in global routing | 105 min |
+| sequencer (`seq`) | 16,297 after synthesis | not finished | +866 ps after clock tree synthesis | +0.02 ps after clock tree synthesis | stopped in global routing | 105 min |
+| register block (`regs`) | 12,319 after synthesis | not finished | +1,128 ps after global routing | +7.1 ps after global routing | stopped in detailed routing | 105 min |
+| tracking (`track`) | 11,379 after synthesis | not finished | +783 ps after global routing | +12.8 ps after global routing | stopped in detailed routing | 105 min |
+
+The slack of an unfinished unit is the flow's own figure at the last stage
+it completed, the worst over both corners, with estimated parasitics. The
+four large units ran at the same time, one core each, on a shared machine,
+and each spent most of its time in the router's pin access. We stopped
+them before they finished, so `make pnr` with its default units fails
+today. The handshake unit was run alone with `make pnr PNR_UNITS=dfi`, which
+passes, to check the flow and the checks end to end.
 
 ## Use
 
@@ -97,6 +128,7 @@ make synth    # ASAP7 synthesis and OpenSTA timing of the default build (needs F
 make model    # Murphi models of the handshakes and the delay pipeline (needs rumur)
 make mutants  # one-line RTL faults against their catching tests (mutants-ci: the rows marked for CI)
 make coverage # line and branch coverage of the RTL over a stated subset of the regression, outside CI
+make pnr      # ASAP7 layout of the minimum build's largest units and the gate-level test (needs FLOW_HOME)
 ```
 
 The CI test command is `make lint test elab formal mutants-ci`, run by `.ci/run`.
@@ -108,7 +140,7 @@ The CI test command is `make lint test elab formal mutants-ci`, run by `.ci/run`
 | `rtl/` | the RTL, `coc.f` file list, `coc_pkg.sv` shared types |
 | `dv/` | testbenches, models, the regression list and the mutant table |
 | `doc/` | design and interface specifications, verification plan, design review, protocol models |
-| `syn/` | elaboration and synthesis scripts |
+| `syn/` | elaboration, synthesis and layout scripts |
 | `sw/` | the C register header |
 
 ## Known issues
@@ -155,9 +187,7 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   rewritten, and three new rows were drawn in their place.
 - `make coverage` counts lines and branches only, not the cover points of the
   test plan, leaves out the tests on this list, and is not part of the CI
-  command. `make pnr` is not built,
-  so reset recovery and removal, wire delay and the gate-level test are not
-  yet run.
+  command.
 - The cleanup runs in pieces of one kind and one rank, and a piece costlier
   than the slice limit is never run, so the subchannel is granted again and
   again without progress. The specification asks firmware to program
@@ -199,3 +229,18 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   is not cut short, so the grant bound assumes it closes within the visit in
   progress. Each stand-in slice granted while it stays open adds one visit to
   the candidate's wait.
+- `make pnr` does not lay out the whole design. The minimum build is
+  71,915 cells after synthesis, so only units are laid out, each with the
+  reset as an input port. Recovery and removal of the reset tree, the wiring
+  between the units and the RAM macro of the delay unit in a floorplan are
+  therefore not timed after layout, and the routed netlist of the whole
+  build gets no gate-level test. The compare unit, the delay unit, the
+  scheduler and the reset synchronizer are not laid out at all.
+- `make pnr` fails today. Its default units (eye, sequencer, register block
+  and tracking unit) did not finish in the time we had, so after layout only
+  the handshake unit is shown free of unrouted nets, router violations and
+  negative slack. The others got as far as given under the measured results.
+- The gate-level test checks reset values, control outputs known after
+  reset and an idle engine. It runs no training or tracking traffic, and the
+  fakeram models are our own, written from the macros' pin lists and the RAM
+  wrappers, not from a vendor model.
