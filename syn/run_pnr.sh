@@ -112,7 +112,7 @@ for unit in "${units[@]}"; do
   # Only the build parameters that the unit declares
   unit_params=""
   for i in 0 1 2 3; do
-    if grep -qE "parameter int unsigned ${names[i]}\b" "$source_file"; then
+    if grep -qE "^ *parameter int unsigned ${names[i]}\b" "$source_file"; then
       unit_params+="${unit_params:+ }${names[i]} ${values[i]}"
     fi
   done
