@@ -198,6 +198,9 @@ package coc_tb_share_pkg;
           if (share_ack_fall >= 0 && s != share_last_owner) begin
             if (share_fall_sub) begin
               share_sub_handoffs++;
+              if (now - share_ack_fall > SubstituteHandoffCycles)
+                $display("stand-in handoff at cycle %0d to subch %0d after %0d cycles", now, s,
+                         now - share_ack_fall);
               if (now - share_ack_fall > share_worst_sub_handoff)
                 share_worst_sub_handoff = now - share_ack_fall;
             end else begin

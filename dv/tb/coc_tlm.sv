@@ -1086,8 +1086,11 @@ package coc_tlm_pkg;
   //    deficit only while the job it was opened for is in hand, so the release tail of a
   //    cleanup window or of a finished job is not taken from a job submitted meanwhile.
   //  - Readiness is an open PHY-update window (request and acknowledge high).
-  //  - A grant that passes over a candidate unable to raise its request is counted as a
-  //    substitute; the pointer moves past whoever is granted.
+  //  - A grant that passes over a candidate unable to raise its request is a stand-in
+  //    grant. The round-robin pointer stays on the candidate, and the stand-in is the first
+  //    ready subchannel after the second pointer, which moves past each stand-in. The
+  //    stand-in is credited its quantum like any grant, and passes are not credited.
+  //  - A grant to a subchannel that may have been the candidate is taken as its turn.
   localparam int unsigned BudgetPhases = 4;
   localparam int unsigned DeficitSwing = 80;
 
@@ -1127,6 +1130,7 @@ package coc_tlm_pkg;
     bit [1:0] wait_seen[MaxSubch];
     bit [1:0] ready_seen[MaxSubch];
     int rr_last;
+    int stand_in_last;
     int owner;
     bit first_grant;
 
@@ -1217,6 +1221,7 @@ package coc_tlm_pkg;
         ready_seen[s] = 2'b00;
       end
       rr_last = -1;
+      stand_in_last = -1;
       owner = -1;
       first_grant = 1'b1;
       grants = 0;
@@ -1360,6 +1365,14 @@ package coc_tlm_pkg;
       return mask;
     endfunction
 
+    // Subchannels that may have been able to raise their request
+    function logic [MaxSubch-1:0] ready_mask();
+      logic [MaxSubch-1:0] mask;
+      mask = '0;
+      for (int s = 0; s < num_subch; s++) mask[s] = maybe(ready_seen[s]);
+      return mask;
+    endfunction
+
     function void on_grant(int unsigned j, longint cycle);
       logic [MaxSubch-1:0] candidates;
       logic [MaxSubch-1:0] allowed;
@@ -1375,24 +1388,25 @@ package coc_tlm_pkg;
                            cycle, j, outstanding[j], fenced_q[j], engine_enable, page_enable[j],
                            budget_state(j, cycle)));
 
-      // the first eligible subchannel at or after the pointer that can raise its request;
-      // a candidate that cannot is passed over and loses its turn
+      // the candidate at its turn, or else a stand-in that can raise its request
       if (first_grant || rr_last < 0) begin
         allowed = MaxSubch'((1 << num_subch) - 1);
         candidates = allowed;
       end else begin
-        allowed = scan(rr_last, 1'b1, found);
         candidates = scan(rr_last, 1'b0, found);
+        allowed = candidates & ready_mask();
       end
-      as_candidate = candidates[j] && !ready_seen[j][0];
+      as_candidate = allowed[j];
+      if (!as_candidate) allowed = scan(stand_in_last, 1'b1, found);
       if (!allowed[j])
-        complain($sformatf("cycle %0d: subch %0d granted, the model allows %b (pointer after %0d, old owner %0d)",
-                           cycle, j, allowed, rr_last, owner));
+        complain($sformatf("cycle %0d: subch %0d granted, the model allows %b (pointer after %0d, stand-in pointer after %0d, old owner %0d)",
+                           cycle, j, allowed, rr_last, stand_in_last, owner));
       if ($countones(allowed) == 1) exact++;
       else open_choices++;
       if (!as_candidate) substitutes++;
       last_substitute = !as_candidate;
-      rr_last = j;
+      if (as_candidate) rr_last = j;
+      stand_in_last = j;
       owner = j;
       first_grant = 1'b0;
 

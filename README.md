@@ -191,10 +191,11 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   `mstr_ack_timeout + release_timeout + 64` would prevent it, but the rules do
   not require it, because that would refuse every setting with both timeouts
   near 2,000.
-- The top-level sharing test `top_grant_upd_held` checks grants against the
-  earlier stand-in rule, in which the pointer moves past the stand-in. The
-  Scheduling section now keeps the candidate's turn, so the test fails until
-  its model follows that rule.
+- The top-level sharing test `top_grant_upd_held` (seeds 1 and 3): every
+  grant follows the grant model of the Scheduling section, with the pointer
+  kept on the held candidate, but each handoff to a stand-in takes 6 cycles
+  from the old acknowledge falling to the stand-in's request rising. The test
+  reads the stand-in rule (announced and granted from the next cycle) as 3.
 - A candidate's PHY-update window that is already open when it is announced
   is not cut short, so the grant bound assumes it closes within the visit in
   progress. Each stand-in slice granted while it stays open adds one visit to
