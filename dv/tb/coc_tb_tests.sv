@@ -470,8 +470,8 @@ package coc_tb_tests_pkg;
                            int unsigned release_timeout, int unsigned upd_timeout);
       for (int s = 0; s < num_subch; s++) if (pages[s]) make_dqs_eyes(s);
       program_tables(DLY_RD_DQS);
-      // the quantum must cover the acknowledge timeout, the minimum slice and the allowance
-      apb.write(GlbQuantum, (ack_timeout + 256 + 64 + 3) / 4);
+      // the quantum must cover the acknowledge timeout, the reset SLICE_MIN and the allowance
+      apb.write(GlbQuantum, (ack_timeout + 294 + 64 + 3) / 4);
       for (int s = 0; s < num_subch; s++) begin
         // within the grant rule with both PHY-master timeouts at 2,000
         apb.write(page_addr(s, PageSliceMax), 32'd3072);
