@@ -150,10 +150,12 @@ package coc_tb_mut_pkg;
       focus = victim;
       start_run(0);
       make_dqs_eyes(victim);
+      // An acknowledge held across a reset meets the reset release timeout of 32, which
+      // no register write can raise in time, and a later release fences by design.
       mstr_mc[victim].release_min = 24;
-      mstr_mc[victim].release_max = 80;
+      mstr_mc[victim].release_max = 30;
       upd_mc[victim].release_min = 24;
-      upd_mc[victim].release_max = 80;
+      upd_mc[victim].release_max = 30;
 
       // reset inside the second window of a job
       tracking_page(victim);
