@@ -415,7 +415,8 @@ package coc_tb_share_pkg;
 
     // Eight subchannels retraining without a break at the given weights and quantum
     // unit, every share against its weight's share over sliding 262,144-cycle windows
-    task test_share(string label, int unsigned weights[MaxSubch], int unsigned unit);
+    task test_share(string label, int unsigned weights[MaxSubch], int unsigned unit,
+                    int unsigned slice_min = 294);
       share_settings_t cfg;
       logic [31:0] data;
       longint start;
@@ -432,35 +433,40 @@ package coc_tb_share_pkg;
       for (int s = 0; s < num_subch; s++) make_plain_eyes(s);
       program_tables(DLY_RD_DQ);
 
-      // the minimum slice covers a code step at this data timeout
+      // the register defaults apart from the quantum unit and, where a test needs it, the
+      // minimum slice, which covers a code step at this data timeout either way
       cfg.engine_enable = 1'b1;
       cfg.quantum_unit = unit;
-      cfg.slice_min = 128;
+      cfg.slice_min = slice_min;
       cfg.release_allow = 64;
       for (int s = 0; s < MaxSubch; s++) begin
         cfg.enable[s] = s < num_subch;
         cfg.weight[s] = weights[s];
         cfg.slice_max[s] = 4096;
         cfg.ack_timeout[s] = 200;
-        cfg.release_timeout[s] = 200;
+        cfg.release_timeout[s] = 32;
         cfg.response_window[s] = 8;
         fair_weight[s] = weights[s];
       end
       for (int s = 0; s < num_subch; s++)
         if (fairness_unmet(cfg, s, num_subch))
           tb_fail($sformatf("%s: subch %0d settings outside the fairness rule", label, s));
+      if (progress_rule_issue(cfg, num_subch) != "" || grant_rule_issue(cfg, num_subch) != "")
+        tb_fail($sformatf("%s: settings outside the rules: %s%s", label,
+                          progress_rule_issue(cfg, num_subch), grant_rule_issue(cfg, num_subch)));
       apb.write(GlbQuantum, unit);
       apb.write(GlbSliceMin, cfg.slice_min);
       apb.write(GlbReleaseAllow, cfg.release_allow);
       for (int s = 0; s < num_subch; s++) begin
         apb.write(page_addr(s, PageWeight), weights[s]);
         apb.write(page_addr(s, PageSliceMax), 32'd4096);
-        apb.write(page_addr(s, PageMstrTimeout), {4'h0, 12'd200, 4'h0, 12'd200});
+        apb.write(page_addr(s, PageMstrTimeout), {4'h0, 12'd32, 4'h0, 12'd200});
         apb.write(page_addr(s, PageDataTimeout), 32'd24);
         apb.write(page_addr(s, PageIrqEnable), 32'h2);
         apb.write(page_addr(s, PageCtrl), 32'h1);
       end
       apb.write(GlbCtrl, 32'h1);
+      apb.check(GlbCtrl, 32'h1, 32'h1, "engine enable inside the setting rules");
       wait_clean(MaxSubch'((1 << num_subch) - 1), 60000);
       grant_check.active = 1'b1;
 
@@ -510,7 +516,8 @@ package coc_tb_share_pkg;
         ticks(32);
       end
       fair_on = 1'b0;
-      $display("FAIR_RUN %s unit=%0d slice_min=%0d", label, unit, cfg.slice_min);
+      $display("FAIR_RUN %s unit=%0d slice_min=%0d release_timeout=%0d", label, unit,
+               cfg.slice_min, cfg.release_timeout[0]);
       report_fairness(start);
     endtask
 
@@ -1071,17 +1078,19 @@ package coc_tb_share_pkg;
             // the longest round the fairness rule accepts at equal weights
             "share_equal": begin
               foreach (weights[s]) weights[s] = 4;
-              test_share(name, weights, 156);
+              test_share(name, weights, 184);
             end
-            // three weight levels, each share inside the rule
+            // Three weight levels, each share inside the rule. At the reset SLICE_MIN of
+            // 294 the no-progress rule needs a unit of 112 at weight 5, where the fairness
+            // rule fails, so the minimum slice is lowered to 128.
             "share_unequal": begin
               foreach (weights[s]) weights[s] = (s % 4 == 0) ? 7 : ((s % 2 == 0) ? 6 : 5);
-              test_share(name, weights, 79);
+              test_share(name, weights, 79, 128);
             end
-            // the widest spread the fairness rule accepts at these settings
+            // the widest spread the fairness rule accepts at the register defaults
             default: begin
-              foreach (weights[s]) weights[s] = (s == 0) ? 16 : 7;
-              test_share(name, weights, 56);
+              foreach (weights[s]) weights[s] = (s == 0) ? 60 : 31;
+              test_share(name, weights, 18);
             end
           endcase
           if (fences.error != "") tb_fail(fences.error);

@@ -228,7 +228,8 @@ package coc_tb_tests_pkg;
       mask = 0;
       for (int s = 0; s < num_subch; s++) begin
         bit busy_engine;
-        busy_engine = vif.phymstr_req[s] || vif.phymstr_ack[s];
+        // a share counts the cycles charged to the deficit, the request alone
+        busy_engine = vif.phymstr_req[s];
         if (busy_engine) mask |= byte'(1 << s);
 
         // waits of active jobs, to the first slice and between slices

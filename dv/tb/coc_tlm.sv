@@ -1083,8 +1083,8 @@ package coc_tlm_pkg;
   //    few cycles. Each of BudgetPhases origins is kept, and a limit is checked against
   //    the largest one.
   //  - While a subchannel has no job its deficit stays 0, and a window is charged to the
-  //    deficit only while the job it was opened for is in hand, so the release tail of a
-  //    cleanup window or of a finished job is not taken from a job submitted meanwhile.
+  //    deficit only while the job it was opened for is in hand, so a cleanup window is not
+  //    taken from a job submitted meanwhile.
   //  - Readiness is an open PHY-update window (request and acknowledge high).
   //  - A grant that passes over a candidate unable to raise its request is a stand-in
   //    grant. The round-robin pointer stays on the candidate, and the stand-in is the first
@@ -1092,7 +1092,8 @@ package coc_tlm_pkg;
   //    stand-in is credited its quantum like any grant, and passes are not credited.
   //  - A grant to a subchannel that may have been the candidate is taken as its turn.
   localparam int unsigned BudgetPhases = 4;
-  localparam int unsigned DeficitSwing = 80;
+  // swing past slice_min: the 16-cycle tail margin and the 16-cycle overrun margin
+  localparam int unsigned DeficitSwing = 32;
 
   class grant_model;
     int unsigned num_subch;
@@ -1164,9 +1165,9 @@ package coc_tlm_pkg;
       defer = 1'b0;
       reset_release = 0;
       engine_enable = 1'b0;
-      quantum_unit = 256;
+      quantum_unit = 140;
       budget_window = 65536;
-      slice_min = 256;
+      slice_min = 294;
       release_allow = 64;
       for (int s = 0; s < MaxSubch; s++) begin
         page_enable[s] = 1'b0;
@@ -1174,7 +1175,7 @@ package coc_tlm_pkg;
         budget[s] = 65536;
         slice_max[s] = 4096;
         ack_timeout[s] = 200;
-        release_timeout[s] = 200;
+        release_timeout[s] = 32;
         irq_job_only[s] = 1'b0;
         req_q[s] = 1'b0;
         ack_q[s] = 1'b0;
@@ -1189,9 +1190,9 @@ package coc_tlm_pkg;
     // Fresh state at a reset; the settings return to their reset values
     function void on_reset(longint cycle);
       engine_enable = 1'b0;
-      quantum_unit = 256;
+      quantum_unit = 140;
       budget_window = 65536;
-      slice_min = 256;
+      slice_min = 294;
       release_allow = 64;
       for (int s = 0; s < MaxSubch; s++) begin
         page_enable[s] = 1'b0;
@@ -1199,7 +1200,7 @@ package coc_tlm_pkg;
         budget[s] = 65536;
         slice_max[s] = 4096;
         ack_timeout[s] = 200;
-        release_timeout[s] = 200;
+        release_timeout[s] = 32;
         irq_job_only[s] = 1'b0;
       end
       reset_release = cycle;
@@ -1255,9 +1256,9 @@ package coc_tlm_pkg;
       return (q > slice_max[s]) ? slice_max[s] : q;
     endfunction
 
-    // one quantum plus the deficit swing of the page
+    // one quantum plus the deficit swing
     function longint deficit_cap(int unsigned s);
-      return quantum(s) + slice_min + release_timeout[s] + DeficitSwing;
+      return quantum(s) + slice_min + DeficitSwing;
     endfunction
 
     function longint window_of(longint cycle, int unsigned phase);
@@ -1280,7 +1281,9 @@ package coc_tlm_pkg;
       ok_seen = 1'b0;
       bad_seen = 1'b0;
       for (int p = 0; p < BudgetPhases; p++) begin
-        if (budget_left(s, p, cycle) >= longint'(release_allow) + ack_timeout[s] + slice_min)
+        // every term signed, so that an overspent budget compares below the need
+        if (budget_left(s, p, cycle) >=
+            longint'(release_allow) + longint'(ack_timeout[s]) + longint'(slice_min))
           ok_seen = 1'b1;
         else bad_seen = 1'b1;
       end
@@ -1416,7 +1419,7 @@ package coc_tlm_pkg;
       limit = 0;
       for (int p = 0; p < BudgetPhases; p++) begin
         longint term;
-        term = budget_left(j, p, cycle) - release_allow;
+        term = budget_left(j, p, cycle) - longint'(release_allow);
         if (term > limit) limit = term;
       end
       budget_term = limit;
@@ -1427,6 +1430,10 @@ package coc_tlm_pkg;
       if (trace)
         $display("grant model: cycle %0d grant %0d limit %0d deficit %0d allowed %b%s", cycle,
                  j, limit, deficit[j], allowed, as_candidate ? "" : " substitute");
+      if (trace)
+        for (int s = 0; s < num_subch; s++)
+          $display("grant model:   subch %0d jobs %0d budget state %0d seen %b ready %b", s,
+                   outstanding[s], budget_state(s, cycle), wait_seen[s], ready_seen[s]);
 
       // a new decision window opens
       for (int s = 0; s < MaxSubch; s++) begin
@@ -1467,10 +1474,10 @@ package coc_tlm_pkg;
         end
       end
 
-      // charges to deficits and budget windows
+      // the deficit pays for the request, the budget for the request and the release
       for (int s = 0; s < num_subch; s++) begin
+        if (mstr_req[s] && outstanding[s] > 0 && window_for_job[s]) deficit[s]--;
         if (mstr_req[s] || mstr_ack[s]) begin
-          if (outstanding[s] > 0 && window_for_job[s]) deficit[s]--;
           for (int p = 0; p < BudgetPhases; p++) begin
             longint w;
             w = window_of(cycle, p);
