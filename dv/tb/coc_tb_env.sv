@@ -840,9 +840,9 @@ package coc_tb_env_pkg;
       global_resets = '{
           '{GlbCtrl, 32'h0000_0001, 32'h0, "CTRL"},
           '{GlbStatus, 32'h0000_0013, 32'h0000_0003, "STATUS"},
-          '{GlbQuantum, 32'h0000_0FFF, 32'd128, "QUANTUM"},
+          '{GlbQuantum, 32'h0000_0FFF, 32'd140, "QUANTUM"},
           '{GlbBudgetWindow, 32'h000F_FFFF, 32'd65536, "BUDGET_WINDOW"},
-          '{GlbSliceMin, 32'h0000_0FFF, 32'd128, "SLICE_MIN"},
+          '{GlbSliceMin, 32'h0000_0FFF, 32'd294, "SLICE_MIN"},
           '{GlbReleaseAllow, 32'h0000_03FF, 32'd64, "RELEASE_ALLOW"},
           '{GlbIrqSummary, 32'h0000_00FF, 32'h0, "IRQ_SUMMARY"}};
       page_resets = '{
@@ -851,7 +851,7 @@ package coc_tb_env_pkg;
           '{PageWeight, 32'h0000_00FF, 32'd4, "WEIGHT"},
           '{PageBudget, 32'h000F_FFFF, 32'd65536, "BUDGET"},
           '{PageSliceMax, 32'h0000_1FFF, 32'd4096, "SLICE_MAX"},
-          '{PageMstrTimeout, 32'h0FFF_0FFF, 32'h00C8_00C8, "MSTR_TIMEOUT"},
+          '{PageMstrTimeout, 32'h0FFF_0FFF, 32'h0020_00C8, "MSTR_TIMEOUT"},
           '{PageUpdTimeout, 32'hFFFF_0FFF, 32'h0820_00C8, "UPD_TIMEOUT"},
           '{PageRecoverTime, 32'h0000_0FFF, 32'd64, "RECOVER_TIME"},
           '{PageDataTimeout, 32'h0000_FFFF, 32'd256, "DATA_TIMEOUT"},
@@ -920,7 +920,7 @@ package coc_tb_env_pkg;
 
       // partial strobes change nothing
       apb.expect_error(1'b1, GlbQuantum, 32'd512, 4'h3);
-      apb.check(GlbQuantum, 32'h0000_0FFF, 32'd128, "QUANTUM after a partial-strobe write");
+      apb.check(GlbQuantum, 32'h0000_0FFF, 32'd140, "QUANTUM after a partial-strobe write");
 
       apb.collect = 1'b0;
       misses = apb.complaints;

@@ -120,6 +120,45 @@ package coc_tb_regs_pkg;
                            int'(code_width));
     endfunction
 
+    // Reset values as the interface specification's register tables give them, typed in
+    // here so that the header and the design are both held to the document
+    function bit spec_reset(string name, bit page, output logic [31:0] value);
+      value = 32'h0;
+      if (!page) begin
+        case (name)
+          "ID": value = 32'h434F_4331;
+          "PARAMS": return 1'b0;
+          "STATUS": value = 32'h3;
+          "QUANTUM": value = 32'd140;
+          "BUDGET_WINDOW": value = 32'd65536;
+          "SLICE_MIN": value = 32'd294;
+          "RELEASE_ALLOW": value = 32'd64;
+          "CTRL", "IRQ_SUMMARY": value = 32'h0;
+          default: return 1'b0;
+        endcase
+        return 1'b1;
+      end
+      case (name)
+        "WEIGHT": value = 32'd4;
+        "BUDGET": value = 32'd65536;
+        "SLICE_MAX": value = 32'd4096;
+        "MSTR_TIMEOUT": value = {4'h0, 12'd32, 4'h0, 12'd200};
+        "UPD_TIMEOUT": value = {8'd8, 8'd32, 4'h0, 12'd200};
+        "RECOVER_TIME": value = 32'd64;
+        "DATA_TIMEOUT": value = 32'd256;
+        "TRACK_GAIN": value = {16'h0, 8'd2, 8'd16};
+        "TRACK_CTRL": value = {16'd4096, 8'h0, 4'd1, 4'd1};
+        "WR_DRIFT_GAIN": value = 32'd256;
+        "STATUS": value = 32'h10;
+        "CTRL", "JOB_INITIAL", "JOB_FIRMWARE", "JOB_PERIODIC", "PERIODIC_TIMER", "MSTR_CFG",
+            "ERROR", "ERROR_INFO", "IRQ_ENABLE", "IRQ_STATUS", "FENCE_COUNT", "REFUSAL_COUNT",
+            "UPDATE_COUNT", "JOB_COUNT", "MISSED_COUNT", "DROPPED_COUNT":
+          value = 32'h0;
+        default: return 1'b0;
+      endcase
+      return 1'b1;
+    endfunction
+
     function string hdr_what(int index, int unsigned subch);
       if (coc_hdr_is_page(index) != 0)
         return $sformatf("subch %0d %s", subch, coc_hdr_name(index));
@@ -214,7 +253,19 @@ package coc_tb_regs_pkg;
       if ({vif.fenced, vif.busy, vif.trained, vif.tracking, vif.irq} !== '0)
         misses.push_back("a status output is high after reset");
 
-      // reset values, every page
+      // the header's reset values against the specification's, then every page
+      for (int i = 0; i < coc_hdr_count(); i++) begin
+        logic [31:0] value;
+        checked++;
+        if (!spec_reset(coc_hdr_name(i), coc_hdr_is_page(i) != 0, value)) begin
+          if (coc_hdr_name(i) != "PARAMS")
+            misses.push_back($sformatf("%s: no reset value typed from the specification",
+                                       hdr_what(i, 0)));
+        end else if (hdr_reset(i) !== value) begin
+          misses.push_back($sformatf("%s: header reset 0x%08h, specification 0x%08h",
+                                     hdr_what(i, 0), hdr_reset(i), value));
+        end
+      end
       for (int i = 0; i < coc_hdr_count(); i++) begin
         if (coc_hdr_is_page(i) != 0) begin
           for (int unsigned s = 0; s < num_subch; s++)

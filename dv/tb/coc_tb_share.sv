@@ -64,7 +64,7 @@ package coc_tb_share_pkg;
   endfunction
 
   // No-progress rule: quantum and slice maximum cover acknowledge, minimum slice and allowance,
-  // and the clamped quantum exceeds the release timeout plus 64
+  // and the clamped quantum covers acknowledge, minimum slice and the 16-cycle overrun margin
   function automatic string progress_rule_issue(share_settings_t cfg, int unsigned subchs);
     for (int s = 0; s < subchs; s++) begin
       longint needed;
@@ -75,39 +75,47 @@ package coc_tb_share_pkg;
       if (quantum < needed || cfg.slice_max[s] < needed)
         return $sformatf("subch %0d quantum %0d and slice maximum %0d against %0d", s, quantum,
                          cfg.slice_max[s], needed);
-      // one credit must lift the deficit left by a slice acknowledged within its limit
+      // one credit must lift the deficit left by any slice to a limit past the acknowledge
       if (quantum > cfg.slice_max[s]) quantum = cfg.slice_max[s];
-      if (quantum <= longint'(cfg.release_timeout[s]) + 64)
-        return $sformatf("subch %0d clamped quantum %0d not above release timeout %0d plus 64",
-                         s, quantum, cfg.release_timeout[s]);
+      if (quantum < longint'(cfg.ack_timeout[s]) + cfg.slice_min + 16)
+        return $sformatf("subch %0d clamped quantum %0d below acknowledge timeout %0d, slice_min %0d and 16",
+                         s, quantum, cfg.ack_timeout[s], cfg.slice_min);
     end
     return "";
   endfunction
 
   function automatic longint swing_of(share_settings_t cfg, int unsigned s);
-    return longint'(cfg.slice_min) + cfg.release_timeout[s] + 80;
+    return longint'(cfg.slice_min) + 32;
+  endfunction
+
+  // Time of a visit charged to nobody: the release and the handoff
+  function automatic longint uncharged_of(share_settings_t cfg, int unsigned s);
+    return longint'(cfg.release_timeout[s]) + cfg.response_window[s] + 8;
   endfunction
 
   // Fairness rule, page by page; the flag of a page is set when it fails
   function automatic bit fairness_unmet(share_settings_t cfg, int unsigned s, int unsigned subchs);
     longint round;
     longint swings;
+    longint uncharged;
     longint quantum;
     if (!cfg.enable[s]) return 1'b0;
     round = 0;
     swings = 0;
+    uncharged = 0;
     // a clamped quantum takes its slice maximum each round
     for (int j = 0; j < subchs; j++)
       if (cfg.enable[j]) begin
         quantum = longint'(cfg.weight[j]) * cfg.quantum_unit;
         if (quantum > cfg.slice_max[j]) quantum = cfg.slice_max[j];
-        round += quantum + 8;
+        round += quantum + uncharged_of(cfg, j);
         swings += swing_of(cfg, j);
+        uncharged += uncharged_of(cfg, j);
       end
     quantum = longint'(cfg.weight[s]) * cfg.quantum_unit;
     if (quantum + swing_of(cfg, s) > cfg.slice_max[s]) return 1'b1;
     return (round - quantum) * (quantum + 2 * swing_of(cfg, s)) +
-           quantum * (swings - swing_of(cfg, s)) > FairSlack * quantum;
+           quantum * (swings - swing_of(cfg, s) + uncharged) > FairSlack * quantum;
   endfunction
 
   class tb_share_tests extends tb_track_tests;
