@@ -529,6 +529,14 @@ package coc_tb_share_pkg;
       report_fairness(start);
     endtask
 
+    // Even pages run read-centering jobs of many slices, so that the wait between two
+    // slices of one job is measured, and odd pages write-drift jobs of one slice each,
+    // which end within the run
+    task submit_wait_job(int unsigned subch);
+      if (subch % 2 == 0) submit(subch, MaxRanks'(1));
+      else submit_kind(subch, KIND_WR_DRIFT, 1);
+    endtask
+
     // Every active job's wait for the engine at the worst settings the grant rule
     // accepts, with every controller acknowledging one cycle before its timeout and
     // releasing one cycle before the release timeout
@@ -556,7 +564,7 @@ package coc_tb_share_pkg;
       // the largest slice maximum that keeps every grant bound within the wait target
       cfg.engine_enable = 1'b1;
       cfg.quantum_unit = 0;
-      cfg.slice_min = 256;
+      cfg.slice_min = 294;
       cfg.release_allow = 64;
       for (int s = 0; s < MaxSubch; s++) begin
         cfg.enable[s] = s < num_subch;
@@ -584,6 +592,7 @@ package coc_tb_share_pkg;
         mstr_mc[s].release_max = timeout - 2;
       end
       program_tables(DLY_RD_DQ);
+      program_quiet_drift_table(DriftWait);
       apb.write(GlbQuantum, cfg.quantum_unit);
       apb.write(GlbSliceMin, cfg.slice_min);
       apb.write(GlbReleaseAllow, cfg.release_allow);
@@ -605,7 +614,7 @@ package coc_tb_share_pkg;
       share_skip = '0;
       share_clear();
       share_watch_on = 1'b1;
-      for (int s = 0; s < num_subch; s++) submit(s, MaxRanks'(1));
+      for (int s = 0; s < num_subch; s++) submit_wait_job(s);
 
       // six wait targets of continuous retraining; the controller's answer is timed once
       start = now;
@@ -614,7 +623,7 @@ package coc_tb_share_pkg;
         for (int s = 0; s < num_subch; s++)
           if (data[s]) begin
             apb.write(page_addr(s, PageIrqStatus), 32'h2);
-            submit(s, MaxRanks'(1));
+            submit_wait_job(s);
           end
         if (vif.fenced != '0) tb_fail($sformatf("fenced %b", vif.fenced));
         ticks(16);
@@ -648,7 +657,7 @@ package coc_tb_share_pkg;
         if (share_rises[s] < 4) tb_fail($sformatf("subch %0d had %0d slices", s, share_rises[s]));
       if (worst > WaitTarget)
         tb_fail($sformatf("subch %0d job waited %0d cycles for the engine", worst_subch, worst));
-      for (int s = 0; s < num_subch; s++)
+      for (int s = 1; s < num_subch; s += 2)
         if (jobs_done[s] == 0)
           tb_fail($sformatf("subch %0d finished no job in %0d cycles", s, 6 * WaitTarget));
       if (grant_check.deferred != 0)
