@@ -149,6 +149,7 @@ package coc_tb_pkg;
 
   // Ready override for directed cases: 0 random, 1 held low, 2 held high
   int unsigned dly_ready_force = 0;
+  int unsigned cmd_ready_force = 0;
   rng_stream backpressure_rng = new(1);
 
   // Eye rule on the circle of codes

@@ -25,6 +25,14 @@ package coc_tb_share_pkg;
   localparam int unsigned HoldCycles = 24000;
   localparam int unsigned DriftWait = 600;
 
+  // Slice cut under a port stall: budget left at the slice, stall, and where it starts
+  localparam int unsigned CutBudget = 600;
+  localparam int unsigned CutWindow = 8192;
+  localparam int unsigned CutHold = 3000;
+  localparam int unsigned CutInto = 200;
+  localparam int unsigned StopCases = 6;
+  localparam longint StopLimit = 300000;
+
   // Settings that the Scheduling section's rules read
   typedef struct {
     bit engine_enable;
@@ -665,6 +673,442 @@ package coc_tb_share_pkg;
                           grant_check.deferred, grant_check.first_deferred));
     endtask
 
+    // Budget per window and request time of one subchannel, for each budget-window
+    // origin the grant model keeps
+    int unsigned cut_subch;
+    bit cut_watch_on;
+    longint cut_used[BudgetPhases];
+    longint cut_window[BudgetPhases];
+    longint cut_worst[BudgetPhases];
+    longint cut_rise;
+    longint cut_longest;
+    longint cut_over_limit;
+    bit cut_req_q;
+
+    task cut_watch();
+      forever begin
+        @(posedge vif.clk);
+        #2;
+        if (!(cut_watch_on && vif.rst_n)) continue;
+        if (vif.phymstr_req[cut_subch] || vif.phymstr_ack[cut_subch]) begin
+          for (int p = 0; p < BudgetPhases; p++) begin
+            longint w;
+            w = (now - run_origin - p) / longint'(CutWindow);
+            if (w != cut_window[p]) begin
+              cut_window[p] = w;
+              cut_used[p] = 0;
+            end
+            cut_used[p]++;
+            if (cut_used[p] > cut_worst[p]) cut_worst[p] = cut_used[p];
+          end
+        end
+        if (vif.phymstr_req[cut_subch] && !cut_req_q) cut_rise = now;
+        if (!vif.phymstr_req[cut_subch] && cut_req_q) begin
+          if (now - cut_rise > cut_longest) cut_longest = now - cut_rise;
+          if (now - cut_rise > grant_check.limit_high[cut_subch]) cut_over_limit++;
+        end
+        cut_req_q = vif.phymstr_req[cut_subch];
+      end
+    endtask
+
+    function longint cut_budget_worst();
+      longint best;
+      best = cut_worst[0];
+      for (int p = 1; p < BudgetPhases; p++) if (cut_worst[p] < best) best = cut_worst[p];
+      return best;
+    endfunction
+
+    // Resubmit the finished jobs of the pages in `pages`
+    task resubmit_done(logic [MaxSubch-1:0] pages, train_kind_e kind = KIND_RD_CENTER);
+      logic [31:0] data;
+      apb.read(GlbIrqSummary, data);
+      for (int s = 0; s < num_subch; s++)
+        if (data[s] && pages[s]) begin
+          apb.write(page_addr(s, PageIrqStatus), 32'h2);
+          submit_kind(s, kind, MaxRanks'(1));
+        end
+    endtask
+
+    // The PHY holds cmd_ready_i (or dly_ready_i) low for 3,000 cycles from the middle of
+    // a slice that had 600 cycles of budget left. The slice is cut at its limit, the
+    // budget holds, the next window is a cleanup that leaves the committed codes in the
+    // PHY, and every grant of the others follows the model.
+    task test_slice_cut(bit hold_delay);
+      logic [MaxSubch-1:0] pages;
+      logic [MaxSubch-1:0] others;
+      logic [31:0] data;
+      longint start;
+      longint held_from;
+      longint cut_fall;
+      longint slice_rise;
+      int unsigned victim;
+      int unsigned rises;
+      int unsigned scratch_left;
+      int unsigned limit;
+      string port;
+
+      monitor.cycle_budget = 600000;
+      port = hold_delay ? "dly_ready" : "cmd_ready";
+      choose_addresses();
+      set_backpressure(100, 100);
+      victim = pick_victim();
+      focus = victim;
+      pages = MaxSubch'((1 << num_subch) - 1);
+      others = pages & ~(MaxSubch'(1) << victim);
+      start_run(0);
+      grant_check_start();
+      for (int s = 0; s < num_subch; s++) make_plain_eyes(s);
+      program_tables(DLY_RD_DQ);
+      apb.write(GlbBudgetWindow, CutWindow);
+      for (int s = 0; s < num_subch; s++) begin
+        apb.write(page_addr(s, PageDataTimeout), 32'd128);
+        apb.write(page_addr(s, PageIrqEnable), 32'h2);
+        apb.write(page_addr(s, PageCtrl), 32'h1);
+      end
+      apb.write(GlbCtrl, 32'h1);
+      apb.check(GlbCtrl, 32'h1, 32'h1, "engine enable at the register defaults");
+      wait_clean(pages, 60000);
+      grant_check.active = 1'b1;
+
+      // a first job commits every read DQ code of rank 0 of the victim
+      submit(victim, MaxRanks'(1));
+      wait_jobs(MaxSubch'(1 << victim), 1, 200000);
+      apb.write(page_addr(victim, PageIrqStatus), 32'h2);
+      for (int d = 0; d < num_bits; d++) begin
+        apb.read(shadow_addr(victim, 0, d / BitsPerNibble, d % BitsPerNibble), data);
+        if (!data[8]) tb_fail($sformatf("dq %0d not committed by the first job", d));
+        committed[d] = data[7:0];
+      end
+
+      // every slice of the victim now starts with 600 cycles of budget left
+      apb.write(page_addr(victim, PageBudget), CutBudget);
+      cut_subch = victim;
+      foreach (cut_used[p]) begin
+        cut_used[p] = 0;
+        cut_window[p] = -1;
+        cut_worst[p] = 0;
+      end
+      cut_longest = 0;
+      cut_over_limit = 0;
+      cut_req_q = vif.phymstr_req[victim];
+      cut_watch_on = 1'b1;
+      for (int s = 0; s < num_subch; s++) if (others[s]) submit(s, MaxRanks'(1));
+      submit(victim, MaxRanks'(1));
+
+      // the stall starts in the middle of the victim's second slice of the job
+      rises = mstr_rise_count[victim];
+      start = now;
+      while (mstr_rise_count[victim] < rises + 2 || !vif.phymstr_ack[victim]) begin
+        tick();
+        if (now - start > 100000) tb_fail("no second slice of the victim's job");
+      end
+      while (now - cut_rise < CutInto) tick();
+      if (!(vif.phymstr_req[victim] && vif.phymstr_ack[victim]))
+        tb_fail("the victim's slice ended before the stall");
+      limit = grant_check.limit_high[victim];
+      if (limit != CutBudget - 64)
+        tb_fail($sformatf("the victim's slice has limit %0d, not its budget less the allowance",
+                          limit));
+      if (hold_delay) dly_ready_force = 1;
+      else cmd_ready_force = 1;
+      held_from = now;
+      slice_rise = cut_rise;
+      $display("%s held low at cycle %0d, %0d cycles into a slice of subch %0d with limit %0d",
+               port, now, now - cut_rise, victim, limit);
+      cut_fall = -1;
+      scratch_left = 0;
+      while (now - held_from < CutHold || cut_fall < 0) begin
+        tick();
+        if (now - held_from == CutHold) begin
+          if (hold_delay) dly_ready_force = 0;
+          else cmd_ready_force = 0;
+        end
+        if (cut_fall < 0 && !vif.phymstr_req[victim]) begin
+          cut_fall = now;
+          for (int d = 0; d < num_bits; d++)
+            if (plants[victim].phy_code(0, d / BitsPerNibble, d % BitsPerNibble, DLY_RD_DQ) !=
+                int'(committed[d]))
+              scratch_left++;
+        end
+        if (now - held_from > CutHold + SliceMaxCycles)
+          tb_fail("the victim's request still high a slice maximum after the stall");
+      end
+      $display("SLICE_CUT_FALL port=%s request_high=%0d limit=%0d scratch_codes=%0d", port,
+               cut_fall - slice_rise, limit, scratch_left);
+      if (cut_fall - slice_rise > limit)
+        tb_fail($sformatf("request high %0d cycles with %s low, limit %0d", cut_fall - slice_rise,
+                          port, limit));
+      read_field(victim, PageStatus, data);
+      if (!data[StDirty]) tb_fail($sformatf("subch %0d not dirty after a cut slice, status 0x%08h",
+                                            victim, data));
+
+      // the next window of the victim is its cleanup
+      rises = mstr_rise_count[victim];
+      window_closed = 1'b0;
+      fork
+        begin
+          while (!(mstr_rise_count[victim] > rises && !vif.phymstr_req[victim] &&
+                   !vif.phymstr_ack[victim]))
+            tick();
+          for (int d = 0; d < num_bits; d++)
+            window_end_code[d] = plants[victim].phy_code(0, d / BitsPerNibble,
+                                                         d % BitsPerNibble, DLY_RD_DQ);
+          window_in_training = plants[victim].in_training(0);
+          window_closed = 1'b1;
+        end
+      join_none
+      start = now;
+      while (!window_closed) begin
+        resubmit_done(others);
+        ticks(16);
+        if (now - start > 60000) tb_fail("no window of the victim after the stall");
+      end
+      for (int d = 0; d < num_bits; d++) begin
+        apb.read(shadow_addr(victim, 0, d / BitsPerNibble, d % BitsPerNibble), data);
+        if (window_end_code[d] != int'(data[7:0]) || data[7:0] != committed[d])
+          tb_fail($sformatf("dq %0d after the cleanup window: PHY %0d, shadow %0d, committed %0d",
+                            d, window_end_code[d], data[7:0], committed[d]));
+      end
+      if (window_in_training) tb_fail("DRAM left in read training mode after the cleanup window");
+
+      // the job goes on to its end with the budget back
+      apb.write(page_addr(victim, PageBudget), 32'd65536);
+      start = now;
+      do begin
+        resubmit_done(others);
+        ticks(64);
+        read_field(victim, PageJobCount, data);
+        if (now - start > 200000) tb_fail("the victim's job did not end after the cut");
+      end while (data[15:0] < 2);
+      cut_watch_on = 1'b0;
+
+      $display("SLICE_CUT port=%s subch=%0d limit=%0d request_high=%0d stall_to_fall=%0d scratch_codes=%0d longest_request=%0d over_model_limit=%0d budget=%0d worst_window_use=%0d",
+               port, victim, limit, cut_fall - slice_rise, cut_fall - held_from, scratch_left,
+               cut_longest, cut_over_limit, CutBudget, cut_budget_worst());
+      grant_check.report("cut");
+      if (cut_over_limit != 0)
+        tb_fail($sformatf("%0d requests of subch %0d high past their limit", cut_over_limit,
+                          victim));
+      if (cut_budget_worst() > CutBudget)
+        tb_fail($sformatf("subch %0d used %0d cycles of a budget window, budget %0d", victim,
+                          cut_budget_worst(), CutBudget));
+      if (scratch_left == 0) tb_fail("the cut left no scratch code, nothing to clean");
+      if (vif.fenced != '0) tb_fail($sformatf("fenced %b", vif.fenced));
+    endtask
+
+    // A candidate's update window open at the turn before its own: the visit in progress
+    // outlasts the batch stop and the release, so the candidate is granted at its turn
+    int unsigned stop_subch;
+    bit stop_watch_on;
+    int unsigned stop_last_other;
+    longint stop_other_rise;
+    bit stop_open_at_rise;
+    longint stop_upd_fall;
+    longint stop_ack_fall;
+    int unsigned stop_cases;
+    longint stop_worst_fall;
+    longint stop_worst_close;
+    int unsigned stop_long_stand_ins;
+    longint stop_pred_fall;
+    bit stop_pred_long;
+    longint stop_upd_open;
+    longint stop_windows[$];
+
+    // Batch stop bound of the Tracking section plus the default release timeout of 32
+    function longint stop_settle();
+      return 2 * (longint'(num_nibbles) * (num_ranks - 1) + 1) + num_ranks + 9 + 32;
+    endfunction
+
+    task stop_watch();
+      bit req_q[MaxSubch];
+      bit upd_req_q;
+      bit upd_ack_q;
+      foreach (req_q[s]) req_q[s] = 1'b0;
+      upd_req_q = 1'b0;
+      upd_ack_q = 1'b0;
+      forever begin
+        @(posedge vif.clk);
+        #2;
+        if (!(stop_watch_on && vif.rst_n)) continue;
+        for (int s = 0; s < num_subch; s++) begin
+          if (vif.phymstr_req[s] && !req_q[s]) begin
+            // a stand-in in place of the victim after a visit that outlasted its batch stop
+            if (s != stop_subch && stop_pred_long && grant_check.last_substitute)
+              stop_long_stand_ins++;
+            stop_pred_long = 1'b0;
+            if (s != stop_subch) begin
+              // the victim may be announced from this grant on
+              stop_last_other = s;
+              stop_other_rise = now;
+              stop_open_at_rise = vif.phyupd_req[stop_subch] && vif.phyupd_ack[stop_subch];
+              stop_upd_fall = -1;
+              stop_ack_fall = -1;
+            end else begin
+              if (stop_open_at_rise && stop_other_rise >= 0) begin
+                stop_cases++;
+                if (stop_upd_fall - stop_other_rise > stop_worst_fall)
+                  stop_worst_fall = stop_upd_fall - stop_other_rise;
+                if (stop_ack_fall - stop_other_rise > stop_worst_close)
+                  stop_worst_close = stop_ack_fall - stop_other_rise;
+              end
+              stop_open_at_rise = 1'b0;
+              stop_other_rise = -1;
+            end
+          end
+          // The batch stop and the release take at most stop_settle() cycles of the visit. We
+          // take the announcement to come with the grant of the turn before the victim's,
+          // and allow as much again for it.
+          if (!vif.phymstr_req[s] && req_q[s] && s != stop_subch && s == stop_last_other &&
+              (s + 1) % num_subch == stop_subch && stop_other_rise >= 0)
+            stop_pred_long = now - stop_other_rise > 2 * stop_settle();
+          req_q[s] = vif.phymstr_req[s];
+        end
+        if (!vif.phyupd_req[stop_subch] && upd_req_q && stop_upd_fall < 0) stop_upd_fall = now;
+        if (!vif.phyupd_ack[stop_subch] && upd_ack_q && !vif.phyupd_req[stop_subch] &&
+            stop_ack_fall < 0)
+          stop_ack_fall = now;
+        if (vif.phyupd_req[stop_subch] && vif.phyupd_ack[stop_subch] && !(upd_req_q && upd_ack_q))
+          stop_upd_open = now;
+        if (!(vif.phyupd_req[stop_subch] && vif.phyupd_ack[stop_subch]) && upd_req_q && upd_ack_q)
+          stop_windows.push_back(stop_upd_open);
+        upd_req_q = vif.phyupd_req[stop_subch];
+        upd_ack_q = vif.phyupd_ack[stop_subch];
+      end
+    endtask
+
+    task test_batch_stop();
+      share_settings_t cfg;
+      logic [MaxSubch-1:0] pages;
+      run_record rec;
+      int unsigned victim;
+      int unsigned split_moves;
+      int unsigned tracking_writes;
+      longint grant_bound;
+
+      monitor.cycle_budget = 600000;
+      choose_addresses();
+      set_backpressure(100, 90);
+      victim = pick_victim();
+      focus = victim;
+      pages = MaxSubch'((1 << num_subch) - 1);
+      if (num_subch < 3) tb_fail("the test needs at least three subchannels");
+      start_run(0);
+      grant_check_start();
+
+      // read DQS trained on the victim, so that its tracking can move; every page runs
+      // write-drift jobs with no delay write, one slice each
+      make_dqs_eyes(victim);
+      program_tables(DLY_RD_DQS);
+      program_quiet_drift_table(DriftWait);
+      for (int s = 0; s < num_subch; s++) begin
+        apb.write(page_addr(s, PageSliceMax), 32'd2048);
+        apb.write(page_addr(s, PageDataTimeout), 32'd128);
+        apb.write(page_addr(s, PageIrqEnable), 32'h2);
+        apb.write(page_addr(s, PageTrackGain), {16'h0, 8'd0, 8'd64});
+        apb.write(page_addr(s, PageTrackCtrl), {16'd256, 8'h00, 4'd1, 4'd0});
+        apb.write(page_addr(s, PageCtrl), (s == victim) ? 32'h3 : 32'h1);
+      end
+      cfg.engine_enable = 1'b1;
+      cfg.quantum_unit = 140;
+      cfg.slice_min = 294;
+      cfg.release_allow = 64;
+      for (int s = 0; s < MaxSubch; s++) begin
+        cfg.enable[s] = s < num_subch;
+        cfg.weight[s] = 4;
+        cfg.slice_max[s] = 2048;
+        cfg.ack_timeout[s] = 200;
+        cfg.release_timeout[s] = 32;
+        cfg.response_window[s] = 8;
+      end
+      grant_bound = grant_bound_of(cfg, victim, num_subch);
+      apb.write(GlbCtrl, 32'h1);
+      apb.check(GlbCtrl, 32'h1, 32'h1, "engine enable at the register defaults");
+      wait_clean(pages, 60000);
+      grant_check.active = 1'b1;
+      submit(victim, MaxRanks'((1 << num_ranks) - 1));
+      wait_jobs(MaxSubch'(1 << victim), 1, 300000);
+      apb.write(page_addr(victim, PageIrqStatus), 32'h2);
+
+      // the victim's phase detector always reports late, so every interval asks for a move
+      plants[victim].drift_period = 0;
+      plants[victim].pd_force = PD_LATE;
+
+      stop_subch = victim;
+      stop_last_other = victim;
+      stop_other_rise = -1;
+      stop_open_at_rise = 1'b0;
+      stop_cases = 0;
+      stop_worst_fall = 0;
+      stop_worst_close = 0;
+      stop_long_stand_ins = 0;
+      stop_pred_long = 1'b0;
+      stop_windows.delete();
+      rec = new();
+      record = rec;
+      share_skip = '0;
+      share_clear();
+      share_watch_on = 1'b1;
+      stop_watch_on = 1'b1;
+      for (int s = 0; s < num_subch; s++) submit_kind(s, KIND_WR_DRIFT, 1);
+      keep_busy(pages, KIND_WR_DRIFT, 4000);
+
+      // run until the victim's window has been open at the turn before its own often enough
+      begin
+        longint start;
+        start = now;
+        while (stop_cases < StopCases && now - start < StopLimit) begin
+          resubmit_done(pages, KIND_WR_DRIFT);
+          if (vif.fenced != '0) tb_fail($sformatf("fenced %b", vif.fenced));
+          ticks(16);
+        end
+      end
+      keep_busy(pages, KIND_WR_DRIFT, 2000);
+      stop_watch_on = 1'b0;
+      share_watch_on = 1'b0;
+      record = null;
+
+      // every read DQS move of one update window reaches every rank of its nibble
+      split_moves = 0;
+      tracking_writes = 0;
+      foreach (stop_windows[w]) begin
+        int unsigned ranks_of[MaxNibbles];
+        longint close_at;
+        close_at = (w + 1 < stop_windows.size()) ? stop_windows[w + 1] : now;
+        foreach (ranks_of[n]) ranks_of[n] = 0;
+        foreach (rec.writes[victim][i]) begin
+          port_write_t write;
+          write = rec.writes[victim][i];
+          if (!write.tracking || write.field != DLY_RD_DQS) continue;
+          if (write.cycle < stop_windows[w] || write.cycle >= close_at) continue;
+          ranks_of[write.nibble]++;
+          tracking_writes++;
+        end
+        for (int n = 0; n < num_nibbles; n++)
+          if (ranks_of[n] != 0 && ranks_of[n] != num_ranks) split_moves++;
+      end
+
+      $display("BATCH_STOP victim=%0d cases=%0d worst_request_fall=%0d worst_window_close=%0d settle_bound=%0d stand_ins_after_long_visits=%0d substitutes=%0d update_windows=%0d tracking_writes=%0d split_moves=%0d",
+               victim, stop_cases, stop_worst_fall, stop_worst_close, stop_settle(),
+               stop_long_stand_ins, grant_check.substitutes, stop_windows.size(),
+               tracking_writes, split_moves);
+      $display("BATCH_STOP_WAIT victim_wait=%0d worst_other_wait=%0d grant_bound=%0d",
+               share_largest_wait[victim], largest_other_wait(), grant_bound);
+      grant_check.report("stop");
+      if (stop_cases < StopCases)
+        tb_fail($sformatf("the victim's update window was open at the turn before its own %0d times",
+                          stop_cases));
+      if (stop_long_stand_ins != 0)
+        tb_fail($sformatf("%0d stand-in grants in the victim's turn after a visit longer than twice the batch stop and release",
+                          stop_long_stand_ins));
+      if (split_moves != 0)
+        tb_fail($sformatf("%0d read DQS moves written to only some ranks of their nibble",
+                          split_moves));
+      if (largest_other_wait() > grant_bound)
+        tb_fail($sformatf("a job waited %0d cycles for the engine, grant bound %0d",
+                          largest_other_wait(), grant_bound));
+      if (vif.fenced != '0) tb_fail($sformatf("fenced %b", vif.fenced));
+    endtask
+
     // Registers read by the setting rules, with their clamps and read masks
     function automatic logic [31:0] rules_reg_value(share_settings_t cfg, int kind,
                                                     int unsigned subch);
@@ -1110,6 +1554,27 @@ package coc_tb_share_pkg;
               test_share(name, weights, 18);
             end
           endcase
+          if (fences.error != "") tb_fail(fences.error);
+          if (observe_error != "") tb_fail(observe_error);
+        end
+        "slice_cut_cmd", "slice_cut_dly": begin
+          fork
+            monitor.run();
+            observer();
+            cut_watch();
+          join_none
+          test_slice_cut(name == "slice_cut_dly");
+          if (fences.error != "") tb_fail(fences.error);
+          if (observe_error != "") tb_fail(observe_error);
+        end
+        "batch_stop": begin
+          fork
+            monitor.run();
+            observer();
+            share_watch();
+            stop_watch();
+          join_none
+          test_batch_stop();
           if (fences.error != "") tb_fail(fences.error);
           if (observe_error != "") tb_fail(observe_error);
         end

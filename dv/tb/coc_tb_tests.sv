@@ -356,6 +356,7 @@ package coc_tb_tests_pkg;
       end
       backpressure_rng.reseed(test_seed * 17 + 5);
       dly_ready_force = 0;
+      cmd_ready_force = 0;
       fences.clear();
       clear_observations();
       record = null;

@@ -161,7 +161,8 @@ module coc_tb_top
 
   // Backpressure
   always @(posedge clk) begin
-    cmd_ready <= backpressure_rng.percent(cmd_ready_pct);
+    if (cmd_ready_force == 1) cmd_ready <= 1'b0;
+    else cmd_ready <= backpressure_rng.percent(cmd_ready_pct);
     if (dly_ready_force == 1) dly_ready <= 1'b0;
     else if (dly_ready_force == 2) dly_ready <= 1'b1;
     else dly_ready <= backpressure_rng.percent(dly_ready_pct);
