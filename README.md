@@ -69,8 +69,8 @@ See the known issues below for what is not built or not yet shown by a test.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | trained read and write centers within one step of the plant's true center | 99% | 100% in `train_accuracy` (640 read and 640 write centers over eight subchannels and two ranks in each of two default-build runs, 640 and 640 on the first and last of four ranks at the maximum build, 20 and 20 at the minimum build); 100% in `rd_center` (80 centers per default run, 91 wrapped eyes in `rd_center_wrap`) and in `wr_center` and `wr_center_wrap` (80 centers per default run) | `make test` |
-| worst share error over sliding 262,144-cycle windows, eight subchannels, relative to each weight's share | 5% | top level: 1.5% at equal weights (`fairness_top`), 1.6% at the longest round the fairness rule accepts (`share_equal`), 3.8% at weights 2,1,1,1,1,1,1,1 (`fairness_weighted`), 2.1% at weights 7,5,6,5,7,5,6,5 (`share_unequal`), 2.9% at the widest accepted spread 16,7,7,7,7,7,7,7 (`share_spread`); 1.8% in the scheduler unit tests at equal and unequal weights, 1.3% with every slice overrunning its limit (`overrun`). The fairness rule's own bound misses 5% at the default timeouts with a `slice_min` that covers real tables (known issues) | `make test` |
-| largest wait of an active job for the engine | 40,000 cycles | 4,536 top level in the fairness and sharing tests; 56,128 at the worst settings the grant rule accepts, with acknowledges one cycle before each timeout (`wait_worst`, a known issue); 9,023 in the scheduler unit tests, 29,694 with every slice overrunning (`overrun_wait`) | `make test` |
+| worst share error over sliding 262,144-cycle windows, eight subchannels, relative to each weight's share, counted over PHY-master request cycles | 5% | top level: 2.0% at equal weights (`fairness_top`), 2.0% at the longest round the fairness rule accepts at the register defaults, quantum unit 184 (`share_equal`), 4.4% at weights 2,1,1,1,1,1,1,1 with quantum unit 400 and `SLICE_MIN` 128 (`fairness_weighted`), 1.7% at weights 7,5,6,5,7,5,6,5 with quantum unit 79 and `SLICE_MIN` 128 (`share_unequal`), missed with 5.5% and 6.9% at the widest spread the rule accepts at the defaults, 60,31,31,31,31,31,31,31 with quantum unit 18 (`share_spread`, a known issue); 1.8% in the scheduler unit tests at equal and unequal weights, 1.3% with every slice overrunning its limit (`overrun`). The fairness rule's own bound misses 5% at the default timeouts with a `slice_min` that covers real tables (known issues) | `make test` |
+| largest wait of an active job for the engine | 40,000 cycles | 5,574 top level in the fairness and sharing tests; 35,382 at the worst settings the grant rule accepts (slice maximum 3,642, both PHY-master timeouts 2,000), with acknowledges and releases one cycle before each timeout (`wait_worst`); 9,023 in the scheduler unit tests, 29,694 with every slice overrunning (`overrun_wait`) | `make test` |
 | fence after a stuck acknowledge | 2,048 cycles | 2,000 (the programmed timeout) on every handshake | `make test` |
 | tracking updates lost by the other seven subchannels | under 1% | none lost in the isolation tests | `make test` |
 | tracked read DQS distance from the true phase after lock | 2 steps | 2 steps at the top level (`track_ramp`, seeds 1 and 2, eight subchannels, default loop registers, a detector of 4 net counts per cycle and step, lock within 12,580 cycles); 1.25 and 1.22 steps in the tracking unit test (`pi_numpy`, lock within 30,319 cycles) | `make test` |
@@ -183,20 +183,18 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   the budget and the deficit swing, and a visit can then outlast the grant
   rule's slice maximum. Cutting the slice at its limit needs a sequencer
   change that is not made.
-- The top-level sharing test `top_wait_worst_s1`: at slice maximum 3,642
-  with both PHY-master timeouts at 2,000 and acknowledges two cycles inside
-  them, an acknowledge later than the credited deficit makes each slice
-  overrun by the acknowledge wait, turns are skipped for lack of deficit and a
-  job waits 56,128 cycles against 40,000. A quantum of at least
-  `mstr_ack_timeout + release_timeout + 64` would prevent it, but the rules do
-  not require it, because that would refuse every setting with both timeouts
-  near 2,000.
-- The top-level sharing test `top_grant_upd_held` (seeds 1 and 3): every
-  grant follows the grant model of the Scheduling section, with the pointer
-  kept on the held candidate, but each handoff to a stand-in takes 6 cycles
-  from the old acknowledge falling to the stand-in's request rising. The test
-  reads the stand-in rule (announced and granted from the next cycle) as 3.
 - A candidate's PHY-update window that is already open when it is announced
   is not cut short, so the grant bound assumes it closes within the visit in
   progress. Each stand-in slice granted while it stays open adds one visit to
   the candidate's wait.
+- Missed target: `top_share_spread` (seeds 1 and 2) runs at the widest weight
+  spread that the fairness rule accepts at the register defaults, weights
+  60,31,31,31,31,31,31,31 with quantum unit 18. The heavy page misses its
+  weight's share by 5.5% and 6.9%, while the rule's bound is 4.997%. Each job
+  end can give up to `q - e` cycles of credit, which the rule does not count,
+  and the heavy page ends about five jobs in a window.
+- `top_slice_cut_cmd_s1` and `top_slice_cut_dly_s1`: with 600 cycles of
+  budget left (limit 536), a PHY that holds `cmd_ready_i` or `dly_ready_i` low
+  for 3,000 cycles keeps the PHY-master request high until the stall ends,
+  about 3,200 cycles, because the sequencer does not yet cut a slice at its
+  limit.
