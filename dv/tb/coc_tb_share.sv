@@ -498,7 +498,9 @@ package coc_tb_share_pkg;
         base.job_active[s] = 1'b0;
         base.wait_start[s] = -1;
       end
+      // a second job waits in every queue, so that no page is ever without work
       for (int s = 0; s < num_subch; s++) begin
+        submit(s, MaxRanks'(1));
         submit(s, MaxRanks'(1));
         base.job_active[s] = 1'b1;
         base.wait_start[s] = now;
@@ -744,6 +746,7 @@ package coc_tb_share_pkg;
       int unsigned victim;
       int unsigned rises;
       int unsigned scratch_left;
+      bit left_in_training;
       int unsigned limit;
       string port;
 
@@ -802,7 +805,17 @@ package coc_tb_share_pkg;
         tick();
         if (now - start > 100000) tb_fail("no second slice of the victim's job");
       end
-      while (now - cut_rise < CutInto) tick();
+      // A command stall inside a code step is a data timeout by design (Compare
+      // datapath), so the command port stalls from the epilogue's first command on, and
+      // the delay port in the middle of the slice.
+      if (hold_delay) begin
+        while (now - cut_rise < CutInto) tick();
+      end else begin
+        while (!(vif.cmd_valid && vif.cmd.subch == victim && vif.cmd.kind == CMD_PRE)) begin
+          tick();
+          if (!vif.phymstr_req[victim]) tb_fail("the victim's slice ended before its epilogue");
+        end
+      end
       if (!(vif.phymstr_req[victim] && vif.phymstr_ack[victim]))
         tb_fail("the victim's slice ended before the stall");
       limit = grant_check.limit_high[victim];
@@ -817,6 +830,7 @@ package coc_tb_share_pkg;
                port, now, now - cut_rise, victim, limit);
       cut_fall = -1;
       scratch_left = 0;
+      left_in_training = 1'b0;
       while (now - held_from < CutHold || cut_fall < 0) begin
         tick();
         if (now - held_from == CutHold) begin
@@ -825,6 +839,7 @@ package coc_tb_share_pkg;
         end
         if (cut_fall < 0 && !vif.phymstr_req[victim]) begin
           cut_fall = now;
+          left_in_training = plants[victim].in_training(0);
           for (int d = 0; d < num_bits; d++)
             if (plants[victim].phy_code(0, d / BitsPerNibble, d % BitsPerNibble, DLY_RD_DQ) !=
                 int'(committed[d]))
@@ -833,8 +848,8 @@ package coc_tb_share_pkg;
         if (now - held_from > CutHold + SliceMaxCycles)
           tb_fail("the victim's request still high a slice maximum after the stall");
       end
-      $display("SLICE_CUT_FALL port=%s request_high=%0d limit=%0d scratch_codes=%0d", port,
-               cut_fall - slice_rise, limit, scratch_left);
+      $display("SLICE_CUT_FALL port=%s request_high=%0d limit=%0d scratch_codes=%0d training_mode=%0d",
+               port, cut_fall - slice_rise, limit, scratch_left, left_in_training);
       if (cut_fall - slice_rise > limit)
         tb_fail($sformatf("request high %0d cycles with %s low, limit %0d", cut_fall - slice_rise,
                           port, limit));
@@ -892,7 +907,8 @@ package coc_tb_share_pkg;
       if (cut_budget_worst() > CutBudget)
         tb_fail($sformatf("subch %0d used %0d cycles of a budget window, budget %0d", victim,
                           cut_budget_worst(), CutBudget));
-      if (scratch_left == 0) tb_fail("the cut left no scratch code, nothing to clean");
+      if (scratch_left == 0 && !left_in_training)
+        tb_fail("the cut left no scratch code and no training mode, nothing to clean");
       if (vif.fenced != '0) tb_fail($sformatf("fenced %b", vif.fenced));
     endtask
 
