@@ -887,6 +887,7 @@ package coc_tb_share_pkg;
       if (window_in_training) tb_fail("DRAM left in read training mode after the cleanup window");
 
       // the job goes on to its end with the budget back
+      cut_watch_on = 1'b0;
       apb.write(page_addr(victim, PageBudget), 32'd65536);
       start = now;
       do begin
@@ -895,7 +896,6 @@ package coc_tb_share_pkg;
         read_field(victim, PageJobCount, data);
         if (now - start > 200000) tb_fail("the victim's job did not end after the cut");
       end while (data[15:0] < 2);
-      cut_watch_on = 1'b0;
 
       $display("SLICE_CUT port=%s subch=%0d limit=%0d request_high=%0d stall_to_fall=%0d scratch_codes=%0d longest_request=%0d over_model_limit=%0d budget=%0d worst_window_use=%0d",
                port, victim, limit, cut_fall - slice_rise, cut_fall - held_from, scratch_left,
