@@ -87,14 +87,20 @@ are named in the known-issues list beside it, with their reasons.
      - eight subchannels retraining at equal weights and at weights 2,1,1,1,1,1,1,1, each share within 5% of its weight's share (relative to that share) over every sliding 262,144-cycle window, largest active-job wait, every grant against the model
      - in regression
    * - ``share_equal``, ``share_unequal``, ``share_spread``
-     - the same at the longest round the fairness rule accepts at equal weights, at weights 7,5,6,5,7,5,6,5 and at the widest spread it accepts (16 and seven times 7), worst relative error per subchannel
-     - in regression
+     - the same at the register defaults with the longest round the fairness rule accepts at equal weights (quantum unit 184), at weights 7,5,6,5,7,5,6,5 and at the widest spread it accepts (60 and seven times 31, quantum unit 18), a second job always queued, worst relative error per subchannel
+     - in regression, ``share_spread`` a known issue
    * - ``wait_worst``
-     - every active job's wait for the engine at the worst settings the grant rule accepts, with every acknowledge one cycle before its timeout
-     - in regression, known issue
+     - every active job's wait for the engine at the worst settings the grant rule accepts, with every acknowledge and release one cycle before its timeout, multi-slice and single-slice jobs
+     - in regression
    * - ``grant_upd_held``
-     - the candidate's PHY-update window held open by delay-port backpressure: the others granted within the grant bound, handoffs past the candidate, the candidate granted after its window closes
-     - in regression, known issue
+     - the candidate's PHY-update window held open by delay-port backpressure: the others granted within the grant bound, stand-ins with the pointer kept on the candidate, the candidate granted after its window closes
+     - in regression
+   * - ``slice_cut_cmd``, ``slice_cut_dly``
+     - with 600 cycles of budget left, the PHY holds ``cmd_ready_i`` low from the epilogue (or ``dly_ready_i`` low from the middle of the slice) for 3,000 cycles: the request high at most the slice limit, the budget per window kept, no fence, the next window a cleanup that leaves the committed codes in the PHY and the DRAM out of training mode, every grant against the model
+     - in regression
+   * - ``batch_stop``
+     - a candidate's PHY-update window open at the grant of the turn before its own: the window closes, no stand-in after a visit longer than twice the batch-stop bound and release, every read DQS move of a window on every rank of its nibble, the candidate's wait within the grant bound
+     - in regression
    * - ``setting_rules``
      - engine enable and writes while enabled against the grant and no-progress rules (``pslverr`` and nothing changed exactly when a rule breaks), ``STATUS.fairness_unmet`` against the fairness rule, directed and random writes near both edges
      - in regression, known issue
