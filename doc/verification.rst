@@ -88,7 +88,7 @@ are named in the known-issues list beside it, with their reasons.
      - in regression
    * - ``share_equal``, ``share_unequal``, ``share_spread``
      - the same at the register defaults with the longest round the fairness rule accepts at equal weights (quantum unit 184), at weights 7,5,6,5,7,5,6,5 and at the widest spread it accepts (60 and seven times 31, quantum unit 18), a second job always queued, worst relative error per subchannel
-     - in regression, ``share_spread`` a known issue
+     - in regression
    * - ``wait_worst``
      - every active job's wait for the engine at the worst settings the grant rule accepts, with every acknowledge and release one cycle before its timeout, multi-slice and single-slice jobs
      - in regression
