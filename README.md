@@ -187,8 +187,3 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   is not cut short, so the grant bound assumes it closes within the visit in
   progress. Each stand-in slice granted while it stays open adds one visit to
   the candidate's wait.
-- `top_slice_cut_cmd_s1` and `top_slice_cut_dly_s1`: with 600 cycles of
-  budget left (limit 536), a PHY that holds `cmd_ready_i` or `dly_ready_i` low
-  for 3,000 cycles keeps the PHY-master request high until the stall ends,
-  about 3,200 cycles, because the sequencer does not yet cut a slice at its
-  limit.
