@@ -228,7 +228,8 @@ package coc_tb_tests_pkg;
       mask = 0;
       for (int s = 0; s < num_subch; s++) begin
         bit busy_engine;
-        busy_engine = vif.phymstr_req[s] || vif.phymstr_ack[s];
+        // a share counts the cycles charged to the deficit, the request alone
+        busy_engine = vif.phymstr_req[s];
         if (busy_engine) mask |= byte'(1 << s);
 
         // waits of active jobs, to the first slice and between slices
@@ -355,6 +356,7 @@ package coc_tb_tests_pkg;
       end
       backpressure_rng.reseed(test_seed * 17 + 5);
       dly_ready_force = 0;
+      cmd_ready_force = 0;
       fences.clear();
       clear_observations();
       record = null;
@@ -470,8 +472,8 @@ package coc_tb_tests_pkg;
                            int unsigned release_timeout, int unsigned upd_timeout);
       for (int s = 0; s < num_subch; s++) if (pages[s]) make_dqs_eyes(s);
       program_tables(DLY_RD_DQS);
-      // the quantum must cover the acknowledge timeout, the minimum slice and the allowance
-      apb.write(GlbQuantum, (ack_timeout + 256 + 64 + 3) / 4);
+      // the quantum must cover the acknowledge timeout, the reset SLICE_MIN and the allowance
+      apb.write(GlbQuantum, (ack_timeout + 294 + 64 + 3) / 4);
       for (int s = 0; s < num_subch; s++) begin
         // within the grant rule with both PHY-master timeouts at 2,000
         apb.write(page_addr(s, PageSliceMax), 32'd3072);

@@ -1083,13 +1083,17 @@ package coc_tlm_pkg;
   //    few cycles. Each of BudgetPhases origins is kept, and a limit is checked against
   //    the largest one.
   //  - While a subchannel has no job its deficit stays 0, and a window is charged to the
-  //    deficit only while the job it was opened for is in hand, so the release tail of a
-  //    cleanup window or of a finished job is not taken from a job submitted meanwhile.
+  //    deficit only while the job it was opened for is in hand, so a cleanup window is not
+  //    taken from a job submitted meanwhile.
   //  - Readiness is an open PHY-update window (request and acknowledge high).
-  //  - A grant that passes over a candidate unable to raise its request is counted as a
-  //    substitute; the pointer moves past whoever is granted.
+  //  - A grant that passes over a candidate unable to raise its request is a stand-in
+  //    grant. The round-robin pointer stays on the candidate, and the stand-in is the first
+  //    ready subchannel after the second pointer, which moves past each stand-in. The
+  //    stand-in is credited its quantum like any grant, and passes are not credited.
+  //  - A grant to a subchannel that may have been the candidate is taken as its turn.
   localparam int unsigned BudgetPhases = 4;
-  localparam int unsigned DeficitSwing = 80;
+  // swing past slice_min: the 16-cycle tail margin and the 16-cycle overrun margin
+  localparam int unsigned DeficitSwing = 32;
 
   class grant_model;
     int unsigned num_subch;
@@ -1127,6 +1131,7 @@ package coc_tlm_pkg;
     bit [1:0] wait_seen[MaxSubch];
     bit [1:0] ready_seen[MaxSubch];
     int rr_last;
+    int stand_in_last;
     int owner;
     bit first_grant;
 
@@ -1160,9 +1165,9 @@ package coc_tlm_pkg;
       defer = 1'b0;
       reset_release = 0;
       engine_enable = 1'b0;
-      quantum_unit = 256;
+      quantum_unit = 140;
       budget_window = 65536;
-      slice_min = 256;
+      slice_min = 294;
       release_allow = 64;
       for (int s = 0; s < MaxSubch; s++) begin
         page_enable[s] = 1'b0;
@@ -1170,7 +1175,7 @@ package coc_tlm_pkg;
         budget[s] = 65536;
         slice_max[s] = 4096;
         ack_timeout[s] = 200;
-        release_timeout[s] = 200;
+        release_timeout[s] = 32;
         irq_job_only[s] = 1'b0;
         req_q[s] = 1'b0;
         ack_q[s] = 1'b0;
@@ -1185,9 +1190,9 @@ package coc_tlm_pkg;
     // Fresh state at a reset; the settings return to their reset values
     function void on_reset(longint cycle);
       engine_enable = 1'b0;
-      quantum_unit = 256;
+      quantum_unit = 140;
       budget_window = 65536;
-      slice_min = 256;
+      slice_min = 294;
       release_allow = 64;
       for (int s = 0; s < MaxSubch; s++) begin
         page_enable[s] = 1'b0;
@@ -1195,7 +1200,7 @@ package coc_tlm_pkg;
         budget[s] = 65536;
         slice_max[s] = 4096;
         ack_timeout[s] = 200;
-        release_timeout[s] = 200;
+        release_timeout[s] = 32;
         irq_job_only[s] = 1'b0;
       end
       reset_release = cycle;
@@ -1217,6 +1222,7 @@ package coc_tlm_pkg;
         ready_seen[s] = 2'b00;
       end
       rr_last = -1;
+      stand_in_last = -1;
       owner = -1;
       first_grant = 1'b1;
       grants = 0;
@@ -1250,9 +1256,9 @@ package coc_tlm_pkg;
       return (q > slice_max[s]) ? slice_max[s] : q;
     endfunction
 
-    // one quantum plus the deficit swing of the page
+    // one quantum plus the deficit swing
     function longint deficit_cap(int unsigned s);
-      return quantum(s) + slice_min + release_timeout[s] + DeficitSwing;
+      return quantum(s) + slice_min + DeficitSwing;
     endfunction
 
     function longint window_of(longint cycle, int unsigned phase);
@@ -1275,7 +1281,9 @@ package coc_tlm_pkg;
       ok_seen = 1'b0;
       bad_seen = 1'b0;
       for (int p = 0; p < BudgetPhases; p++) begin
-        if (budget_left(s, p, cycle) >= longint'(release_allow) + ack_timeout[s] + slice_min)
+        // every term signed, so that an overspent budget compares below the need
+        if (budget_left(s, p, cycle) >=
+            longint'(release_allow) + longint'(ack_timeout[s]) + longint'(slice_min))
           ok_seen = 1'b1;
         else bad_seen = 1'b1;
       end
@@ -1360,6 +1368,14 @@ package coc_tlm_pkg;
       return mask;
     endfunction
 
+    // Subchannels that may have been able to raise their request
+    function logic [MaxSubch-1:0] ready_mask();
+      logic [MaxSubch-1:0] mask;
+      mask = '0;
+      for (int s = 0; s < num_subch; s++) mask[s] = maybe(ready_seen[s]);
+      return mask;
+    endfunction
+
     function void on_grant(int unsigned j, longint cycle);
       logic [MaxSubch-1:0] candidates;
       logic [MaxSubch-1:0] allowed;
@@ -1375,24 +1391,25 @@ package coc_tlm_pkg;
                            cycle, j, outstanding[j], fenced_q[j], engine_enable, page_enable[j],
                            budget_state(j, cycle)));
 
-      // the first eligible subchannel at or after the pointer that can raise its request;
-      // a candidate that cannot is passed over and loses its turn
+      // the candidate at its turn, or else a stand-in that can raise its request
       if (first_grant || rr_last < 0) begin
         allowed = MaxSubch'((1 << num_subch) - 1);
         candidates = allowed;
       end else begin
-        allowed = scan(rr_last, 1'b1, found);
         candidates = scan(rr_last, 1'b0, found);
+        allowed = candidates & ready_mask();
       end
-      as_candidate = candidates[j] && !ready_seen[j][0];
+      as_candidate = allowed[j];
+      if (!as_candidate) allowed = scan(stand_in_last, 1'b1, found);
       if (!allowed[j])
-        complain($sformatf("cycle %0d: subch %0d granted, the model allows %b (pointer after %0d, old owner %0d)",
-                           cycle, j, allowed, rr_last, owner));
+        complain($sformatf("cycle %0d: subch %0d granted, the model allows %b (pointer after %0d, stand-in pointer after %0d, old owner %0d)",
+                           cycle, j, allowed, rr_last, stand_in_last, owner));
       if ($countones(allowed) == 1) exact++;
       else open_choices++;
       if (!as_candidate) substitutes++;
       last_substitute = !as_candidate;
-      rr_last = j;
+      if (as_candidate) rr_last = j;
+      stand_in_last = j;
       owner = j;
       first_grant = 1'b0;
 
@@ -1402,7 +1419,7 @@ package coc_tlm_pkg;
       limit = 0;
       for (int p = 0; p < BudgetPhases; p++) begin
         longint term;
-        term = budget_left(j, p, cycle) - release_allow;
+        term = budget_left(j, p, cycle) - longint'(release_allow);
         if (term > limit) limit = term;
       end
       budget_term = limit;
@@ -1413,6 +1430,10 @@ package coc_tlm_pkg;
       if (trace)
         $display("grant model: cycle %0d grant %0d limit %0d deficit %0d allowed %b%s", cycle,
                  j, limit, deficit[j], allowed, as_candidate ? "" : " substitute");
+      if (trace)
+        for (int s = 0; s < num_subch; s++)
+          $display("grant model:   subch %0d jobs %0d budget state %0d seen %b ready %b", s,
+                   outstanding[s], budget_state(s, cycle), wait_seen[s], ready_seen[s]);
 
       // a new decision window opens
       for (int s = 0; s < MaxSubch; s++) begin
@@ -1453,10 +1474,10 @@ package coc_tlm_pkg;
         end
       end
 
-      // charges to deficits and budget windows
+      // the deficit pays for the request, the budget for the request and the release
       for (int s = 0; s < num_subch; s++) begin
+        if (mstr_req[s] && outstanding[s] > 0 && window_for_job[s]) deficit[s]--;
         if (mstr_req[s] || mstr_ack[s]) begin
-          if (outstanding[s] > 0 && window_for_job[s]) deficit[s]--;
           for (int p = 0; p < BudgetPhases; p++) begin
             longint w;
             w = window_of(cycle, p);
