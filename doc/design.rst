@@ -483,8 +483,9 @@ A cleanup is split into pieces of one kind and one rank. A lost window leaves
 one piece, the recorded kind and rank. The cleanup after reset has a piece for
 every kind and every rank of the build (7 kinds on 4 ranks give 28), run in
 kind order and then rank order. A piece is the pair replay if a pair record is
-set, the restore of the swept field, the kind's exit entries, and the DRAM Vref
-restore of that rank where the kind sets DRAM Vref. Each piece is fit-checked
+set, the restore of the swept field, the kind's exit entries, and for the
+two Vref kinds the Vref restore of that rank, after the roll-forward of a
+group record (Two-dimensional eyes). Each piece is fit-checked
 like any other work, and the slice runs as many pieces as fit. The dirty
 record keeps the next kind and rank, so the next grant continues there. Each
 piece is indivisible, so the no-progress rule of Scheduling must count the
@@ -495,13 +496,16 @@ kinds of the programmed tables of
 
 cycles, that is the table walk and shadow reads, the kind's epilogue, the
 write-back of its swept field with the most writes, a pair replay and the
-margin. Firmware programs ``slice_min`` at least as large as ``clean_max`` as
+margin. A Vref kind adds its Vref restore and its fold commit group, which a
+roll-forward costs. Firmware programs ``slice_min`` at least as large as ``clean_max`` as
 well as the costliest code step. A piece that does not fit in a whole slice is
 never run, and the subchannel is granted again and again without progress.
 For example, an epilogue of a PRE and an MRW, each with a 32-cycle wait,
 costs 67 cycles, so at the default build ``clean_max`` is
 76 + 67 + 80 + 34 = 257 cycles. That is just above the ``SLICE_MIN`` reset
-value of 256, so these tables need a larger ``SLICE_MIN``. Their cleanup after
+value of 256, so these tables need a larger ``SLICE_MIN``. A write Vref 2D
+table with the same epilogue and a Vref wait of 32 cycles adds 33 for the
+restore MRW and 131 for the commit group, so its piece costs 421 cycles. Their cleanup after
 reset costs about 28 * 143 = 4,004 cycles at 4 ranks, so with a 1,024-cycle
 quantum and a 200-cycle acknowledge wait it runs five pieces a slice over six
 slices. A wait field holds up to 65,535 cycles, so a single entry can make a
@@ -861,8 +865,8 @@ the fold result and commits in this order.
   read centering does, which aligns every bit's sampling point to its own eye
   relative to the nibble's DQS, wrap included.
 * Write Vref 2D: one MRW of ``v(row)`` to the rank, whose value becomes the
-  rank's trained DRAM Vref, then the write DQ of every bit in nibble order at
-  ``q_b + center - N/2``.
+  rank's trained DRAM Vref when the MRW transfers at the command port, then
+  the write DQ of every bit in nibble order at ``q_b + center - N/2``.
 
 A nibble with an empty region keeps its codes. The other nibbles of a read
 Vref 2D are committed, and then the job fails with ``ERR_EMPTY_EYE``, recorded
@@ -870,7 +874,37 @@ with the kind, the rank, the lowest empty nibble and bit 0, after the restore
 and epilogue, without the final deskew. An empty write Vref 2D region commits
 nothing and fails the same way, with the lowest nibble flagged empty. The
 sequencer keeps the trained DRAM Vref of every subchannel and rank in flops,
-with none after reset.
+with none after reset. The flops change only when a commit MRW transfers, so
+they hold what the DRAM holds outside a row sweep.
+
+The Vref commit and the timing commits of the rank form one commit group,
+because live traffic must never see a new Vref with old timing codes or the
+reverse. Each subchannel has a group record, beside its pair record. The
+record is set when the first Vref commit of the group is issued (the first
+host Vref commit or the MRW) and cleared once the last timing commit has
+transferred. It holds the position of the last timing commit that has
+transferred so far, a nibble for read DQS and a nibble and bit for write DQ,
+and the rank and kind are those of the dirty record. Timing commits transfer
+in issue order, and a window loss or a drop ends the transfers of the
+owner, so the commits up to that position have landed and none after it has.
+A record still set when a window is lost keeps the subchannel dirty and
+survives a fence.
+
+The cleanup rolls such a group forward. It asks the eye for the kept fold
+result again, writes the Vref commit again (the host Vref of every nibble
+whose region is not empty, or the MRW of the chosen row), issues the timing
+commits after the recorded position with the codes the commit group would have
+written, and then restores the Vref as any cleanup does. Commits up to the
+position are not repeated, because a write DQ commit is computed from the
+shadow code that it replaces and a read DQS commit from the tracking change,
+and both have moved for a landed commit. Tracking moves nothing while the
+record is dirty, so the codes of the later commits come out as in the cut
+group. When the cleanup's own window is lost, the record keeps the position
+reached and the next cleanup continues from there. For example, when the
+acknowledge falls after the write DQ commits of nibbles 0 to 5 of rank 0 have
+landed, the cleanup sends the MRW of the chosen row, commits the write DQ of
+nibbles 6 to 9 at ``q_b + center - N/2`` from their unchanged shadow codes,
+and the rank ends with the new Vref and every new write DQ code.
 
 Slices, restore and cleanup
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -878,24 +912,44 @@ Slices, restore and cleanup
 The job context holds the row index and the code within the row. A slice that
 resumes a row sweep first writes that row's Vref again and waits, then
 continues at the stored code, because the last slice end restored the Vref.
-The eye keeps the row's search state and the fold across slices. A sweep whose
-window is lost during the commit group repeats the commit group from the kept
-fold result.
+The eye keeps the row's search state and the fold across slices. A window
+lost during the commit group leaves the group record set, and the cleanup
+rolls the group forward from the kept fold result (Commits above).
 
 Every slice end inside a Vref sweep restores, next to the swept field, the
-Vref: restore writes of ``DLY_HOST_VREF`` for every nibble of the rank (a
-nibble with no committed Vref is skipped, as for any restore), or one MRW of
-the rank's trained DRAM Vref, or of the data of entry ``mr_index`` when the rank
-has none, issued before the first epilogue entry and followed by
-``wait_cycles``.
+Vref. For the host Vref these are writes of ``DLY_HOST_VREF`` to every nibble
+of the rank in nibble order: a restore of the shadow code where the nibble's
+host Vref has been committed, and otherwise a scratch write of the page's
+default host Vref (``HOST_VREF``, 64 after reset, of which the low
+``CodeWidth`` bits are used). A subchannel whose host Vref was never committed
+therefore runs live reads between slices, and after a job that fails, at the
+default rather than at a row's scratch Vref. For the DRAM Vref the restore is
+one MRW of the rank's trained DRAM Vref, or of the data of entry ``mr_index``
+when the rank has none, issued before the first epilogue entry and followed
+by ``wait_cycles``.
 
 The dirty record has a Vref bit. It is set before the first Vref write of a
-slice and cleared by the slice end's Vref restore or by the commit of the
-Vref. A cleanup of a record with the Vref bit restores the Vref as a slice end
-does, along with the swept field and the exit entries. The reset cleanup
-restores the Vref of both Vref kinds for every rank as well, which writes the
-DRAM Vref from entry ``mr_index`` and no host Vref, because nothing is
-committed after reset.
+slice and cleared by the slice end's Vref restore, or once the commit group
+has transferred when no nibble of it is empty. While a group record is set the
+bit stays set. A cleanup of a record with the Vref bit restores the Vref as a
+slice end does, after rolling the group forward if its group record is set,
+along with the swept field and the exit entries.
+
+The reset cleanup writes the default host Vref to every nibble of every rank
+in its read Vref 2D pieces, because nothing is committed after reset. It
+writes no DRAM Vref. The block cannot tell after a reset whether the reset cut
+a write Vref 2D sweep, and writing the table's default would replace a trained
+DRAM Vref that the write DQ codes in the PHY still match. A DRAM keeps its
+Vref through the reset, as the PHY keeps its codes, so a reset that cuts a
+write Vref 2D sweep leaves the rank at a row's Vref until write Vref 2D runs
+again (see Reset). A lost-window cleanup writes the DRAM Vref only when its
+record has the Vref bit, which only a write Vref 2D row sweep or commit group
+sets.
+
+A Vref kind whose table has no ``OP_VREF`` entry runs no rows. Each of its
+``OP_SWEEP`` entries is passed over, its other entries run as written, and the
+kind completes with nothing committed. No slice end or cleanup of that kind
+writes a Vref, so ``mr_index`` is never read without an ``OP_VREF``.
 
 The costs of the fit checks, with the terms of the cost table above:
 
@@ -914,6 +968,8 @@ The costs of the fit checks, with the terms of the cost table above:
      - ``4*NumNibbles + NumNibbles + 8`` (host), ``1 + wait_cycles + 2*4*NumNibbles + NumNibbles + 8`` (DRAM)
    * - Vref restore, added to the write-back
      - ``2*NumNibbles`` (host), ``1 + wait_cycles`` (DRAM)
+   * - roll-forward of a group record in a cleanup, added to the Vref restore
+     - the fold commit group cost
 
 Tracking
 --------
@@ -1395,7 +1451,12 @@ After reset the PHY keeps whatever codes it held, including scratch codes of
 an interrupted sweep. Because every dirty record is set, the first PHY-master
 windows of each subchannel run the exit entries of every kind on every rank
 before any job, so no DRAM stays in a training mode. The PHY codes are trained
-again by the job that firmware submits after reset.
+again by the job that firmware submits after reset. The reset cleanup sets
+the host Vref of every nibble and rank to the page default and leaves the DRAM
+Vref alone (Two-dimensional eyes), so firmware must run write Vref 2D again
+after a reset that may have cut one. The group record of a Vref commit group
+is reset like the pair record, so a reset inside a commit group leaves the
+rank's Vref and timing codes apart until the kind runs again.
 
 A reset can also land inside a paired commit, after a nibble's gate coarse
 write has landed and before its fine write, or between write leveling's write

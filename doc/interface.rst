@@ -514,6 +514,11 @@ Subchannel page
      - W1C
      - 0
      - [0] fence, [1] job done, [2] error, [3] recovered
+   * - ``0x54``
+     - ``HOST_VREF``
+     - RW
+     - 64
+     - [7:0] default host Vref, written by a host Vref restore to a nibble whose host Vref was never committed. The low ``CodeWidth`` bits are used
    * - ``0x60``
      - ``FENCE_COUNT``
      - RO
