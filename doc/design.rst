@@ -483,9 +483,9 @@ A cleanup is split into pieces of one kind and one rank. A lost window leaves
 one piece, the recorded kind and rank. The cleanup after reset has a piece for
 every kind and every rank of the build (7 kinds on 4 ranks give 28), run in
 kind order and then rank order. A piece is the pair replay if a pair record is
-set, the restore of the swept field, the kind's exit entries, and for the
-two Vref kinds the Vref restore of that rank, after the roll-forward of a
-group record (Two-dimensional eyes). Each piece is fit-checked
+set, the restore of the swept field, the kind's exit entries, and for a Vref
+kind whose record has the Vref bit the Vref restore of that rank, after the
+roll-forward of a group record (Two-dimensional eyes). Each piece is fit-checked
 like any other work, and the slice runs as many pieces as fit. The dirty
 record keeps the next kind and rank, so the next grant continues there. Each
 piece is indivisible, so the no-progress rule of Scheduling must count the
@@ -923,7 +923,9 @@ host Vref has been committed, and otherwise a scratch write of the page's
 default host Vref (``HOST_VREF``, 64 after reset, of which the low
 ``CodeWidth`` bits are used). A subchannel whose host Vref was never committed
 therefore runs live reads between slices, and after a job that fails, at the
-default rather than at a row's scratch Vref. For the DRAM Vref the restore is
+default rather than at a row's scratch Vref. Firmware sets the default to the
+host Vref the PHY holds before its first read Vref 2D, usually its power-on
+value. For the DRAM Vref the restore is
 one MRW of the rank's trained DRAM Vref, or of the data of entry ``mr_index``
 when the rank has none, issued before the first epilogue entry and followed
 by ``wait_cycles``.
@@ -935,16 +937,15 @@ bit stays set. A cleanup of a record with the Vref bit restores the Vref as a
 slice end does, after rolling the group forward if its group record is set,
 along with the swept field and the exit entries.
 
-The reset cleanup writes the default host Vref to every nibble of every rank
-in its read Vref 2D pieces, because nothing is committed after reset. It
-writes no DRAM Vref. The block cannot tell after a reset whether the reset cut
-a write Vref 2D sweep, and writing the table's default would replace a trained
-DRAM Vref that the write DQ codes in the PHY still match. A DRAM keeps its
-Vref through the reset, as the PHY keeps its codes, so a reset that cuts a
-write Vref 2D sweep leaves the rank at a row's Vref until write Vref 2D runs
-again (see Reset). A lost-window cleanup writes the DRAM Vref only when its
-record has the Vref bit, which only a write Vref 2D row sweep or commit group
-sets.
+The reset cleanup writes no Vref, neither host nor DRAM. The block cannot
+tell after a reset whether the reset cut a Vref sweep, and writing a default
+would replace a trained Vref that the read DQS or write DQ codes in the PHY
+still match. The PHY keeps its host Vref and the DRAM its Vref through the
+reset, as the PHY keeps its codes, so a reset that cuts a Vref 2D sweep leaves
+the rank at a row's Vref until the kind runs again (see Reset). A cleanup
+writes a Vref only when its record has the Vref bit, which only a Vref 2D row
+sweep or commit group sets, so the DRAM Vref is written only by a cleanup
+after a write Vref 2D sweep was cut.
 
 A Vref kind whose table has no ``OP_VREF`` entry runs no rows. Each of its
 ``OP_SWEEP`` entries is passed over, its other entries run as written, and the
@@ -1451,10 +1452,9 @@ After reset the PHY keeps whatever codes it held, including scratch codes of
 an interrupted sweep. Because every dirty record is set, the first PHY-master
 windows of each subchannel run the exit entries of every kind on every rank
 before any job, so no DRAM stays in a training mode. The PHY codes are trained
-again by the job that firmware submits after reset. The reset cleanup sets
-the host Vref of every nibble and rank to the page default and leaves the DRAM
-Vref alone (Two-dimensional eyes), so firmware must run write Vref 2D again
-after a reset that may have cut one. The group record of a Vref commit group
+again by the job that firmware submits after reset. The reset cleanup writes
+no host or DRAM Vref (Two-dimensional eyes), so firmware must run the Vref 2D
+kinds again after a reset that may have cut one. The group record of a Vref commit group
 is reset like the pair record, so a reset inside a commit group leaves the
 rank's Vref and timing codes apart until the kind runs again.
 
