@@ -373,6 +373,7 @@ package coc_pkg;
     logic [3:0] track_step;
     logic [15:0] track_interval;
     logic [15:0] wr_drift_gain;
+    logic [7:0] host_vref;
   } page_cfg_t;
 
   typedef struct packed {

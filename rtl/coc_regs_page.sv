@@ -71,6 +71,7 @@ module coc_regs_page
     REG_ERROR_INFO     = 6'h12,
     REG_IRQ_ENABLE     = 6'h13,
     REG_IRQ_STATUS     = 6'h14,
+    REG_HOST_VREF      = 6'h15,
     REG_FENCE_COUNT    = 6'h18,
     REG_REFUSAL_COUNT  = 6'h19,
     REG_UPDATE_COUNT   = 6'h1A,
@@ -220,7 +221,8 @@ module coc_regs_page
       track_dead_band: 4'd1,
       track_step: 4'd1,
       track_interval: 16'd4096,
-      wr_drift_gain: 16'd256
+      wr_drift_gain: 16'd256,
+      host_vref: 8'd64
   };
 
   page_cfg_t cfg_d, cfg_q;
@@ -333,6 +335,7 @@ module coc_regs_page
           cfg_d.track_interval = wr_track_ctrl.interval;
         end
         REG_WR_DRIFT_GAIN: cfg_d.wr_drift_gain = wdata_i[15:0];
+        REG_HOST_VREF: cfg_d.host_vref = wdata_i[7:0];
         REG_IRQ_ENABLE: irq_enable_d = irq_t'(wdata_i[IrqWidth-1:0]);
         default: ;
       endcase
@@ -595,6 +598,7 @@ module coc_regs_page
       REG_ERROR_INFO: rdata_o = rd_error_info;
       REG_IRQ_ENABLE: rdata_o[IrqWidth-1:0] = irq_enable_q;
       REG_IRQ_STATUS: rdata_o[IrqWidth-1:0] = irq_status_q;
+      REG_HOST_VREF: rdata_o[7:0] = cfg_q.host_vref;
       REG_FENCE_COUNT: rdata_o[EventCountWidth-1:0] = count_q[CNT_FENCE];
       REG_REFUSAL_COUNT: rdata_o[EventCountWidth-1:0] = count_q[CNT_REFUSAL];
       REG_UPDATE_COUNT: rdata_o[EventCountWidth-1:0] = count_q[CNT_UPDATE];
