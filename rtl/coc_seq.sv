@@ -294,6 +294,18 @@ module coc_seq
   logic vref_end_need;
   logic vref_clean_need;
   logic [CostWidth-1:0] vref_restore_cost;
+  logic [CostWidth-1:0] vref_clean_cost;
+  logic vref_walk_offset;
+  logic [BitsPerNibble-1:0] vref_result_landed;
+  logic [NumSubch-1:0] vref_group_dirty;
+  eye_result_t dly_result;
+  logic vref_kind;
+  logic sweep_skip;
+  logic skip_done_q;
+  logic ctx_dirty;
+  logic [CodeWidth-1:0] default_vref;
+  logic dly_xfer;
+  logic mrw_xfer;
   logic vref_done;
   logic vref_yield;
   logic vref_fail;
@@ -338,7 +350,8 @@ module coc_seq
 
   // The row sweep of a Vref kind is the sweep entry right after its Vref entry,
   // and the kind fixes its swept field
-  assign vref_valid = vref_found && (cur_kind == KIND_RD_VREF || cur_kind == KIND_WR_VREF);
+  assign vref_kind = (cur_kind == KIND_RD_VREF || cur_kind == KIND_WR_VREF);
+  assign vref_valid = vref_found && vref_kind;
   assign vref_shared = (cur_kind == KIND_WR_VREF);
   assign row_sweep = vref_valid && (step == vref_index + 1'b1) && (entry.op == OP_SWEEP);
 
@@ -351,8 +364,19 @@ module coc_seq
     pass_entry = '{op: entry.op, args: StepArgWidth'(args)};
   end
 
+  // A Vref kind whose table has no Vref entry passes over its sweep entries
+  assign sweep_skip = sweep_start && vref_kind && !vref_found;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skip_done_q <= 1'b0;
+    end else begin
+      skip_done_q <= sweep_skip && !lost;
+    end
+  end
+
   // Sweep results of the pass come from the row loop while it runs
-  assign pass_done = vref_run ? vref_done : sweep_done;
+  assign pass_done = vref_run ? vref_done : (sweep_done || skip_done_q);
   assign pass_yield = vref_run ? vref_yield : sweep_yield;
   assign pass_fail = vref_run ? vref_fail : sweep_fail;
   assign pass_fail_cause = vref_run ? vref_fail_cause : sweep_fail_cause;
@@ -367,6 +391,8 @@ module coc_seq
     end
   end
   assign end_cost = epi_cost + swept_cost;
+  assign ctx_dirty = ctx_rec_all || ctx_rec_swept || ctx_rec_mode || pair_valid ||
+                     vref_group_dirty[owner_index];
 
   coc_seq_slice #(
     .NumSubch  (NumSubch),
@@ -399,7 +425,7 @@ module coc_seq
     .fit_ok_o           (fit_ok),
     .ctx_save_o         (ctx_save),
     .ctx_active_i       (ctx_active),
-    .ctx_dirty_i        (ctx_rec_all || ctx_rec_swept || ctx_rec_mode || pair_valid),
+    .ctx_dirty_i        (ctx_dirty),
     .rec_all_i          (rec_all),
     .rec_swept_i        (rec_swept),
     .rec_field_i        (rec_field),
@@ -453,7 +479,7 @@ module coc_seq
     .sweep_walk_follow_i(sweep_walk_follow),
     .vref_end_need_i    (vref_end_need),
     .vref_clean_need_i  (vref_clean_need),
-    .vref_cost_i        (vref_restore_cost),
+    .vref_cost_i        (vref_clean_cost),
     .vref_busy_i        (vref_restore_busy),
     .vref_start_o       (vref_restore_start),
     .slice_done_o       (slice_done_o),
@@ -600,7 +626,7 @@ module coc_seq
     .job_failed_i  (ctx_save && state == ST_DRAIN && end_fail),
     .err_i         (end_err),
     .fenced_i      (fenced_i),
-    .pair_dirty_i  (pair_dirty),
+    .pair_dirty_i  (pair_dirty | vref_group_dirty),
     .dirty_o       (dirty_o),
     .status_o      (status_o)
   );
@@ -712,7 +738,7 @@ module coc_seq
     .shadow_rd_data_i (shadow_rd_data_i),
     .result_clear_i   (result_clear || vref_result_clear),
     .result_valid_i   (eye_result_valid_i && (result_capture || vref_result_capture)),
-    .result_i         (eye_result_i),
+    .result_i         (dly_result),
     .walk_start_i     (walk_start || vref_walk_start),
     .walk_op_i        (vref_walk_start ? vref_walk_op : walk_op),
     .walk_field_i     (vref_walk_start ? vref_walk_field : walk_field),
@@ -720,7 +746,7 @@ module coc_seq
     .walk_follow_i    (walk_follow && !vref_walk_start),
     .walk_replay_i    (walk_replay && !vref_walk_start),
     .walk_vref_i      (vref_walk_start && vref_walk_vref),
-    .walk_offset_i    (vref_run && vref_shared),
+    .walk_offset_i    (vref_walk_offset),
     .vref_codes_i     (vref_codes),
     .walk_idle_o      (walk_idle),
     .empty_found_o    (empty_found),
@@ -755,7 +781,7 @@ module coc_seq
     .source_i        (cur_info.source),
     .transition_i    (cur_info.transition_search),
     .data_timeout_i  (data_timeout),
-    .start_i         ((sweep_start && !row_sweep) || vref_sweep_start),
+    .start_i         ((sweep_start && !row_sweep && !sweep_skip) || vref_sweep_start),
     .entry_i         (vref_run ? vref_sweep_entry : entry),
     .start_code_i    (vref_run ? vref_sweep_code : (sweep ? code : '0)),
     .row_mode_i      (vref_run),
@@ -841,8 +867,19 @@ module coc_seq
     .dirty_o      (pair_dirty)
   );
 
+  // Results that a roll-forward passes over reach the delay walks as empty
+  always_comb begin
+    dly_result = eye_result_i;
+    dly_result.empty = eye_result_i.empty | vref_result_landed;
+  end
+
   assign eye_valid_o = sweep_eye_valid || vref_eye_valid;
-  assign eye_cmd_o   = vref_eye_valid ? vref_eye_cmd : sweep_eye_cmd;
+
+  // Commit group record and default host Vref of the owner
+  assign default_vref = page_cfg_i[owner_index].host_vref[CodeWidth-1:0];
+  assign dly_xfer = dly_valid_o && dly_ready_i;
+  assign mrw_xfer = cmd_valid_o && cmd_ready_i && cmd_o.kind == CMD_MRW;
+  assign eye_cmd_o = vref_eye_valid ? vref_eye_cmd : sweep_eye_cmd;
 
   coc_seq_vref #(
     .NumSubch  (NumSubch),
@@ -876,11 +913,17 @@ module coc_seq
     .eye_idle_o        (vref_eye_idle),
     .restore_cost_o    (vref_restore_cost),
     .clean_begin_i     (state == ST_CLEAN_BEGIN),
-    .rec_all_i         (rec_all),
+    .default_vref_i    (default_vref),
     .end_need_o        (vref_end_need),
     .clean_need_o      (vref_clean_need),
+    .clean_cost_o      (vref_clean_cost),
     .restore_start_i   (vref_restore_start),
     .restore_busy_o    (vref_restore_busy),
+    .xfer_i            (dly_xfer),
+    .xfer_req_i        (dly_req_o),
+    .mrw_xfer_i        (mrw_xfer),
+    .result_landed_o   (vref_result_landed),
+    .group_dirty_o     (vref_group_dirty),
     .sweep_start_o     (vref_sweep_start),
     .sweep_entry_o     (vref_sweep_entry),
     .sweep_code_o      (vref_sweep_code),
@@ -894,6 +937,7 @@ module coc_seq
     .walk_field_o      (vref_walk_field),
     .walk_code_o       (vref_walk_code),
     .walk_vref_o       (vref_walk_vref),
+    .walk_offset_o     (vref_walk_offset),
     .vref_codes_o      (vref_codes),
     .walk_idle_i       (walk_idle),
     .result_clear_o    (vref_result_clear),

@@ -362,6 +362,10 @@ module coc_seq_dly
     lane = walk_per_bit_q ? bit_id_t'(walk_lane_q) : '0;
     lane_field = walk_field_q;
     lane_op = walk_op_q;
+    // A host Vref never committed is restored to the page default
+    if (walk_vref_q && walk_op_q == DLY_OP_RESTORE && !committed_q[walk_nibble_q][walk_field_q]) begin
+      lane_op = DLY_OP_SCRATCH;
+    end
     if (walk_lane_q != '0) begin
       if ((walk_replay_q && !pair_i.gate) || walk_follow_q) begin
         lane_field = DLY_WR_DQ;
@@ -410,7 +414,7 @@ module coc_seq_dly
     end else if (walk_pair_q || walk_follow_q) begin
       walk_code = lane_code[walk_lane_q];
     end else begin
-      unique case (walk_op_q)
+      unique case (lane_op)
         DLY_OP_SCRATCH: walk_code = walk_code_q[CodeWidth-1:0] + offset;
         DLY_OP_COMMIT: walk_code = center_q[walk_nibble_q][lane] + offset;
         default: walk_code = '0;

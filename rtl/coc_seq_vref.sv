@@ -4,8 +4,9 @@
 // (host Vref by scratch writes, DRAM Vref by MRW), runs the code steps through
 // coc_seq_sweep in row mode and hands the row to the eye fold. After the last
 // row it asks the eye for the fold result and commits the Vref and the timing
-// centers. It also restores the Vref at slice ends and cleanups, and keeps the
-// row context, the Vref bit of the dirty record and the trained DRAM Vref.
+// centers as one group, whose record lets a cleanup roll a cut group forward.
+// It also restores the Vref at slice ends and cleanups, and keeps the row
+// context, the Vref bit of the dirty record and the trained DRAM Vref.
 
 `include "coc_assert.svh"
 
@@ -60,11 +61,22 @@ module coc_seq_vref
 
   // Slice-end and cleanup restore of the Vref
   input  logic clean_begin_i,
-  input  logic rec_all_i,
+  input  logic [CodeWidth-1:0] default_vref_i,
   output logic end_need_o,
   output logic clean_need_o,
+  output logic [CostWidth-1:0] clean_cost_o,
   input  logic restore_start_i,
   output logic restore_busy_o,
+
+  // Commit group record
+  input  logic xfer_i,
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the operation, field, nibble and bit of a transfer are needed here
+  input  dly_req_t xfer_req_i,
+  // verilator lint_on UNUSEDSIGNAL
+  input  logic mrw_xfer_i,
+  output logic [BitsPerNibble-1:0] result_landed_o,
+  output logic [NumSubch-1:0] group_dirty_o,
 
   // coc_seq_sweep in row mode
   output logic sweep_start_o,
@@ -82,6 +94,7 @@ module coc_seq_vref
   output dly_field_e walk_field_o,
   output logic [CodeWidth-1:0] walk_code_o,
   output logic walk_vref_o,
+  output logic walk_offset_o,
   output logic [NumNibbles-1:0][CodeWidth-1:0] vref_codes_o,
   input  logic walk_idle_i,
   output logic result_clear_o,
@@ -115,10 +128,12 @@ module coc_seq_vref
   localparam logic [CostWidth-1:0] HostWrites = CostWidth'(NumNibbles);
   localparam logic [CostWidth-1:0] BitWrites = CostWidth'(BitsPerNibble * NumNibbles);
   localparam logic [CostWidth-1:0] FixedCost = CostWidth'(8);
+  localparam int unsigned PositionWidth = $clog2(BitsPerNibble * NumNibbles + 1);
 
   typedef logic [RowCountWidth-1:0] row_count_t;
+  typedef logic [PositionWidth-1:0] position_t;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     VR_IDLE,
     VR_ROW_CHECK,
     VR_SET,
@@ -134,7 +149,8 @@ module coc_seq_vref
     VR_COMMIT_TIMING,
     VR_COMMIT_DONE,
     VR_RESTORE,
-    VR_RESTORE_WAIT
+    VR_RESTORE_WAIT,
+    VR_ROLL
   } vref_state_e;
 
   vref_state_e state_q, state_d;
@@ -150,6 +166,12 @@ module coc_seq_vref
   logic [NumSubch-1:0] dirty_q;
   logic [NumSubch-1:0][NumRanks-1:0] trained_valid_q;
   logic [NumSubch-1:0][NumRanks-1:0][MrDataWidth-1:0] trained_q;
+
+  // Commit group record: open group and the position after the last timing
+  // commit that transferred
+  logic [NumSubch-1:0] group_q;
+  position_t [NumSubch-1:0] position_q;
+  logic rolling_q;
 
   // Fold result of the commit group
   logic [NumNibbles-1:0][CodeWidth-1:0] vref_codes_q;
@@ -178,9 +200,14 @@ module coc_seq_vref
   logic fit_row_fold;
   logic fit_commit;
   logic eye_slot;
-  logic mrw_accept;
   logic set_dirty;
   logic clear_dirty;
+  logic group_open;
+  logic group_close;
+  logic timing_landed;
+  position_t landed_position;
+  position_t result_base;
+  dly_field_e timing_field;
   logic row_advance;
   logic commit_dram;
   logic host;
@@ -232,6 +259,9 @@ module coc_seq_vref
 
   assign restore_cost_o = restore_cost;
 
+  // A cleanup rolls an open group forward before it restores the Vref
+  assign clean_cost_o   = group_q[owner] ? restore_cost + commit_cost : restore_cost;
+
   always_ff @(posedge clk_i) begin
     row_start_need_q <= (CostWidth + 1)'(row_start_cost) + (CostWidth + 1)'(restore_cost) +
                         (CostWidth + 1)'(end_cost_i) + (CostWidth + 1)'(EndMargin);
@@ -268,6 +298,8 @@ module coc_seq_vref
     fail_cause_o = ERR_NONE;
     set_dirty = 1'b0;
     clear_dirty = 1'b0;
+    group_open = 1'b0;
+    group_close = 1'b0;
 
     unique case (state_q)
       VR_IDLE: begin
@@ -363,6 +395,7 @@ module coc_seq_vref
         end
       end
       VR_COMMIT_VREF: begin
+        group_open = !rolling_q && (host || commit_dram);
         if (host) begin
           walk_start_o = 1'b1;
           walk_op_o = DLY_OP_COMMIT;
@@ -381,9 +414,6 @@ module coc_seq_vref
       end
       VR_COMMIT_WAIT: begin
         if (walk_idle_i && cmd_idle_i) begin
-          // A nibble left empty still has its scratch Vref, so the record
-          // stays for the slice-end restore
-          clear_dirty = !empty_found_q;
           state_d = VR_COMMIT_TIMING;
         end
       end
@@ -395,23 +425,36 @@ module coc_seq_vref
         end
         state_d = VR_COMMIT_DONE;
       end
+      // The group closes once its last timing commit has landed. A nibble
+      // left empty still has its scratch Vref, so the Vref bit then stays for
+      // the slice-end restore.
       VR_COMMIT_DONE: begin
         if (walk_idle_i) begin
-          state_d = VR_IDLE;
-          if (empty_found_q) begin
-            fail_o = 1'b1;
-            fail_cause_o = ERR_EMPTY_EYE;
+          group_close = 1'b1;
+          if (rolling_q) begin
+            state_d = VR_RESTORE;
           end else begin
-            done_o = 1'b1;
+            clear_dirty = !empty_found_q;
+            state_d = VR_IDLE;
+            if (empty_found_q) begin
+              fail_o = 1'b1;
+              fail_cause_o = ERR_EMPTY_EYE;
+            end else begin
+              done_o = 1'b1;
+            end
           end
         end
       end
 
-      // Restore of the swept Vref from the shadow or the trained DRAM value
+      // Restore of the swept Vref from the shadow, the page default or the
+      // trained DRAM value, after rolling an open group forward
       VR_RESTORE: begin
-        if (host) begin
+        if (group_q[owner] && !rolling_q) begin
+          state_d = VR_ROLL;
+        end else if (host) begin
           walk_start_o = 1'b1;
           walk_op_o = DLY_OP_RESTORE;
+          walk_vref_o = 1'b1;
           state_d = VR_RESTORE_WAIT;
         end else begin
           cmd_valid_o = 1'b1;
@@ -426,6 +469,15 @@ module coc_seq_vref
         if (walk_idle_i && cmd_idle_i) begin
           clear_dirty = 1'b1;
           state_d = VR_IDLE;
+        end
+      end
+
+      // Roll-forward of the group from the fold result that the eye keeps
+      VR_ROLL: begin
+        if (eye_slot) begin
+          eye_load_fold = 1'b1;
+          result_clear_o = 1'b1;
+          state_d = VR_RESULT;
         end
       end
       default: state_d = VR_IDLE;
@@ -444,10 +496,11 @@ module coc_seq_vref
       fail_o = 1'b0;
       set_dirty = 1'b0;
       clear_dirty = 1'b0;
+      group_open = 1'b0;
+      group_close = 1'b0;
     end
   end
 
-  assign mrw_accept  = cmd_valid_o && cmd_ready_i;
   assign row_advance = eye_valid_q && eye_ready_i && eye_cmd_q.op == EYE_OP_ROW;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -495,18 +548,61 @@ module coc_seq_vref
         codes_valid_q[owner] <= 1'b0;
       end
 
-      if (set_dirty) begin
+      if (set_dirty || group_open) begin
         dirty_q[owner] <= 1'b1;
       end else if (clear_dirty) begin
         dirty_q[owner] <= 1'b0;
       end
 
-      if (state_q == VR_COMMIT_VREF && commit_dram && mrw_accept) begin
+      // The trained Vref follows the DRAM, so it changes when the MRW transfers
+      if (mrw_xfer_i && commit_dram && (state_q inside {VR_COMMIT_VREF, VR_COMMIT_WAIT})) begin
         trained_valid_q[owner][rank] <= 1'b1;
         trained_q[owner][rank] <= shared_value_q;
       end
     end
   end
+
+  // Commit group record, kept through a fence like the dirty record
+  assign timing_field = host ? DLY_RD_DQS : DLY_WR_DQ;
+  assign timing_landed = xfer_i && group_q[owner] && xfer_req_i.op == DLY_OP_COMMIT &&
+                         xfer_req_i.write.field == timing_field;
+  assign landed_position = position_t'(BitsPerNibble * xfer_req_i.write.nibble) +
+                           position_t'(xfer_req_i.write.bit_sel) + position_t'(1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      group_q <= '0;
+      position_q <= '0;
+      rolling_q <= 1'b0;
+    end else begin
+      if (group_open) begin
+        group_q[owner] <= 1'b1;
+        position_q[owner] <= '0;
+      end else if (group_close) begin
+        group_q[owner] <= 1'b0;
+      end
+      if (timing_landed) begin
+        position_q[owner] <= landed_position;
+      end
+
+      if (state_q == VR_RESTORE && state_d == VR_ROLL) begin
+        rolling_q <= 1'b1;
+      end else if (state_d == VR_IDLE) begin
+        rolling_q <= 1'b0;
+      end
+    end
+  end
+
+  // Timing commits up to the recorded position have landed, so a roll-forward
+  // passes them over as if their regions were empty
+  assign result_base = position_t'(BitsPerNibble * eye_result_i.nibble);
+  always_comb begin
+    for (int b = 0; b < BitsPerNibble; b++) begin
+      result_landed_o[b] = rolling_q && ((result_base + position_t'(b)) < position_q[owner]);
+    end
+  end
+
+  assign group_dirty_o = group_q;
 
   // Fold result: Vref value per nibble and the lowest empty nibble
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -585,16 +681,20 @@ module coc_seq_vref
     sweep_entry_o = '{op: OP_SWEEP, args: StepArgWidth'(args)};
   end
 
-  assign walk_code_o = row_value[CodeWidth-1:0];
+  assign walk_code_o = (state_q == VR_RESTORE) ? default_vref_i : row_value[CodeWidth-1:0];
+  assign walk_offset_o = shared_i && (run_o || rolling_q);
   assign vref_codes_o = vref_codes_q;
   assign sweep_code_o = code_q;
-  assign restore_busy_o = (state_q inside {VR_RESTORE, VR_RESTORE_WAIT}) || restore_start_i;
-  assign run_o = (state_q != VR_IDLE) && !(state_q inside {VR_RESTORE, VR_RESTORE_WAIT});
+  assign restore_busy_o = (state_q inside {VR_RESTORE, VR_RESTORE_WAIT, VR_ROLL}) || rolling_q ||
+                          restore_start_i;
+  assign run_o = (state_q != VR_IDLE) && !(state_q inside {VR_RESTORE, VR_RESTORE_WAIT, VR_ROLL}) &&
+                 !rolling_q;
 
-  // A slice end restores a Vref left dirty. A cleanup restores it too, and a
-  // cleanup after reset restores the Vref of every rank once per kind.
+  // A slice end restores a Vref left dirty, and a cleanup does too. The
+  // cleanup after reset writes no Vref, because it cannot tell whether the
+  // reset cut a Vref sweep and would overwrite a Vref that the codes match.
   assign end_need_o = vref_valid_i && dirty_q[owner];
-  assign clean_need_o = vref_valid_i && !clean_done_q && (rec_all_i || dirty_q[owner]);
+  assign clean_need_o = vref_valid_i && !clean_done_q && (dirty_q[owner] || group_q[owner]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -619,5 +719,8 @@ module coc_seq_vref
   `COC_ASSERT_KNOWN(eye_valid_known_a, eye_valid_o)
   `COC_ASSERT_KNOWN(cmd_valid_known_a, cmd_valid_o)
   `COC_ASSERT_KNOWN(end_need_known_a, end_need_o)
+  `COC_ASSERT(group_keeps_dirty_a, group_q[owner] |-> dirty_q[owner])
+  `COC_ASSERT(roll_with_flag_a, state_q == VR_ROLL |-> rolling_q)
+  `COC_ASSERT_KNOWN(group_known_a, group_q)
 
 endmodule

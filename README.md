@@ -116,23 +116,22 @@ The CI test command is `make lint test elab formal mutants-ci`, run by `.ci/run`
 Each line is a missing feature, a failing test kept in the regression, a
 missed target or a weakness found by a probe, a proof or by reasoning.
 
-- A nibble left empty by read Vref 2D, whose host Vref was never committed,
-  keeps the last row's scratch Vref after the slice end, because a restore
-  skips uncommitted fields. After a reset the trained DRAM Vref is forgotten,
-  and the reset cleanup writes the mode-register table's default instead.
-- A window lost inside the commit group of a Vref 2D kind leaves the Vref and
-  the timing codes of a rank apart. The Vref bit is cleared once the Vref
-  commit has transferred, so a cleanup after the window is lost restores only
-  the swept field from the shadow. Nibbles whose timing commit had not landed
-  keep their old codes against the new Vref, and recovery reports a healthy
-  subchannel. No test yet.
+- After a reset the block writes no host or DRAM Vref, so a reset that cuts a
+  Vref 2D sweep leaves the rank at a row's Vref, and a reset inside a Vref
+  commit group leaves the Vref and the timing codes apart, until firmware runs
+  the kind again. The trained DRAM Vref is forgotten at reset.
+- The roll-forward of a Vref commit group cut by a lost window (third review
+  case N1) and the default host Vref (N2) have no top-level test in this
+  regression yet. They were run only as scratch experiments.
+- `top_r1_vref_drift_s1` misses the committed read DQS of one nibble by two
+  steps. The test is sensitive to the random stream: on the code before the
+  Vref commit group, seeds 4, 9 and 10 of 1 to 10 missed, and with it seeds 1
+  to 5, 7 and 8 miss. No cause in the commit group or the restore has been
+  found, and the change in the rate is not yet explained.
 - On equal square sides the 2D fold prefers the stack with the smaller top
   row, so a region symmetric about a Vref row between two stacks trains one
   row low, and a region of equal rows trains 1.5 rows from its bottom edge
   (third review case N3). The fold tests follow the current rule.
-- A write Vref 2D table set with no `OP_VREF` leaves the cleanup's Vref entry
-  undefined, and a reset cleanup that did not cut a Vref sweep still writes
-  the table default over a trained DRAM Vref (third review case N15).
 - `top_gate_off_cycle_s2`: the first gate job gives no pair for one nibble at
   a noisy DQS edge of this seed (fine step 1 not measured). The cause is not
   yet found.
