@@ -882,24 +882,25 @@ because live traffic must never see a new Vref with old timing codes or the
 reverse. Each subchannel has a group record, beside its pair record. The
 record is set when the first Vref commit of the group is issued (the first
 host Vref commit or the MRW) and cleared once the last timing commit has
-transferred. It holds the position of the last timing commit that has
-transferred so far, a nibble for read DQS and a nibble and bit for write DQ,
-and the rank and kind are those of the dirty record. Timing commits transfer
-in issue order, and a window loss or a drop ends the transfers of the
-owner, so the commits up to that position have landed and none after it has.
-A record still set when a window is lost keeps the subchannel dirty and
-survives a fence.
+landed. It counts the timing commits that have landed so far, and the rank
+and kind are those of the dirty record. The delay port reports the writes of
+the sequencer as landed or dropped in issue order, and once one is dropped or
+the window is lost no later one lands, so the commits that landed are the
+first ones issued. The count goes on until every write in flight has been
+reported, after the window is lost too. A record still set when a window is
+lost keeps the subchannel dirty and survives a fence.
 
 The cleanup rolls such a group forward. It asks the eye for the kept fold
 result again, writes the Vref commit again (the host Vref of every nibble
-whose region is not empty, or the MRW of the chosen row), issues the timing
-commits after the recorded position with the codes the commit group would have
-written, and then restores the Vref as any cleanup does. Commits up to the
-position are not repeated, because a write DQ commit is computed from the
+whose region is not empty and whose timing commit had not landed, or the MRW
+of the chosen row), issues the timing commits after the ones that landed, in
+the same order and with the codes the commit group would have written, and
+then restores the Vref as any cleanup does. Commits that landed are not
+repeated, because a write DQ commit is computed from the
 shadow code that it replaces and a read DQS commit from the tracking change,
 and both have moved for a landed commit. Tracking moves nothing while the
 record is dirty, so the codes of the later commits come out as in the cut
-group. When the cleanup's own window is lost, the record keeps the position
+group. When the cleanup's own window is lost, the record keeps the count
 reached and the next cleanup continues from there. For example, when the
 acknowledge falls after the write DQ commits of nibbles 0 to 5 of rank 0 have
 landed, the cleanup sends the MRW of the chosen row, commits the write DQ of
@@ -932,7 +933,7 @@ by ``wait_cycles``.
 
 The dirty record has a Vref bit. It is set before the first Vref write of a
 slice and cleared by the slice end's Vref restore, or once the commit group
-has transferred when no nibble of it is empty. While a group record is set the
+has landed when no nibble of it is empty. While a group record is set the
 bit stays set. A cleanup of a record with the Vref bit restores the Vref as a
 slice end does, after rolling the group forward if its group record is set,
 along with the swept field and the exit entries.
@@ -1454,9 +1455,9 @@ windows of each subchannel run the exit entries of every kind on every rank
 before any job, so no DRAM stays in a training mode. The PHY codes are trained
 again by the job that firmware submits after reset. The reset cleanup writes
 no host or DRAM Vref (Two-dimensional eyes), so firmware must run the Vref 2D
-kinds again after a reset that may have cut one. The group record of a Vref commit group
-is reset like the pair record, so a reset inside a commit group leaves the
-rank's Vref and timing codes apart until the kind runs again.
+kinds again after a reset that may have cut one. The group record of a Vref
+commit group is reset like the pair record, so a reset inside a commit group
+leaves the rank's Vref and timing codes apart until the kind runs again.
 
 A reset can also land inside a paired commit, after a nibble's gate coarse
 write has landed and before its fine write, or between write leveling's write

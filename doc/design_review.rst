@@ -480,20 +480,33 @@ slice limits and the tracking loop.
        Vref 2D has the same gap between the host Vref and the read DQS
        commits.
      - high
-     - not fixed. The Vref and the timing commits of a rank must be one group
-       that the cleanup rolls forward from the kept fold result, as the pair
-       record does for gate and leveling pairs, with the Vref bit cleared only
-       when the last write of the group has transferred
-     - no test yet, listed in the known issues
+     - The Vref commit and the timing commits of a rank are one commit group.
+       A group record per subchannel is set at the first Vref commit and
+       cleared once the last timing commit has landed, and it counts the
+       timing commits that have landed, which are the first ones issued. The
+       Vref bit stays set while it is set. The cleanup rolls the group forward
+       from the fold result that the eye keeps: the Vref commit again, then
+       the timing commits after the ones that landed, then the Vref restore. The piece costs the
+       fold commit group on top of the restore. The trained DRAM Vref changes
+       when the commit MRW transfers at the command port
+     - scratch runs on a copy of the testbench that drops the acknowledge
+       once 0, 13 or 24 write DQ commits (write Vref 2D) or 0, 6 or 9 read
+       DQS commits (read Vref 2D) of rank 0 have landed, then recovers. After
+       the cleanup the DRAM Vref, host Vref and timing codes match the
+       testbench model in the PHY and the shadow. No top-level test in this
+       regression yet
    * - N2
      - A read Vref 2D job runs on a subchannel whose host Vref was never
        committed. Every slice end skips the restore of the uncommitted field,
        so live reads between slices run at the scratch Vref of the last row,
        and a job that fails with an empty region leaves it there.
      - medium
-     - not fixed. A default host Vref per page, used by every restore and by
-       the reset cleanup while nothing is committed, would close it
-     - no test yet, listed in the known issues
+     - A page register ``HOST_VREF`` (reset 64) holds a default host Vref. A
+       host Vref restore writes it as a scratch write to every nibble of the
+       rank whose host Vref was never committed, at every slice end and
+       cleanup of a read Vref 2D sweep. The reset cleanup writes no host Vref,
+       for the reason given under N15
+     - no top-level test in the regression yet
    * - N3
      - Hysteresis and ``codes_per_row`` 4, a diamond eye symmetric about row
        3.5. The stacks of rows 1 to 4 and 2 to 5 tie at side 16, the smaller
@@ -512,10 +525,16 @@ slice limits and the tracking loop.
        cut a Vref sweep, the cleanup replaces a trained Vref with the table
        default while the write DQ codes stay trained for the old one.
      - low
-     - not fixed. The cleanup should restore the DRAM Vref only when the cut
-       kind could have moved it, and the case with no ``OP_VREF`` needs a
-       stated outcome
-     - no test yet, listed in the known issues
+     - A cleanup writes a Vref only when its record has the Vref bit, which
+       only a Vref 2D row sweep or commit group sets. The reset cleanup writes
+       no Vref, because after a reset the block cannot tell whether a sweep
+       was cut. A Vref kind whose table has no ``OP_VREF`` passes over its
+       ``OP_SWEEP`` entries, runs its other entries and completes with nothing
+       committed, so ``mr_index`` is never read without an ``OP_VREF``. A reset
+       that cuts a Vref sweep leaves a row's Vref in place until the kind runs
+       again, which is listed in the known issues
+     - ``top_reset_cleanup_pieces`` and the reset tests pass with it. No test
+       of a table without ``OP_VREF`` yet
    * - N7
      - Weights 2,1,...,1, quantum unit 392, ``slice_min`` 128, release
        timeout 200. Page 0 runs to its limit of 784 and releases 150 cycles

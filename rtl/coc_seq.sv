@@ -304,7 +304,6 @@ module coc_seq
   logic skip_done_q;
   logic ctx_dirty;
   logic [CodeWidth-1:0] default_vref;
-  logic dly_xfer;
   logic mrw_xfer;
   logic vref_done;
   logic vref_yield;
@@ -877,7 +876,6 @@ module coc_seq
 
   // Commit group record and default host Vref of the owner
   assign default_vref = page_cfg_i[owner_index].host_vref[CodeWidth-1:0];
-  assign dly_xfer = dly_valid_o && dly_ready_i;
   assign mrw_xfer = cmd_valid_o && cmd_ready_i && cmd_o.kind == CMD_MRW;
   assign eye_cmd_o = vref_eye_valid ? vref_eye_cmd : sweep_eye_cmd;
 
@@ -919,8 +917,8 @@ module coc_seq
     .clean_cost_o      (vref_clean_cost),
     .restore_start_i   (vref_restore_start),
     .restore_busy_o    (vref_restore_busy),
-    .xfer_i            (dly_xfer),
-    .xfer_req_i        (dly_req_o),
+    .done_i            (dly_done_i),
+    .drop_i            (dly_drop_i),
     .mrw_xfer_i        (mrw_xfer),
     .result_landed_o   (vref_result_landed),
     .group_dirty_o     (vref_group_dirty),

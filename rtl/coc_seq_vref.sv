@@ -69,11 +69,8 @@ module coc_seq_vref
   output logic restore_busy_o,
 
   // Commit group record
-  input  logic xfer_i,
-  // verilator lint_off UNUSEDSIGNAL
-  // Only the operation, field, nibble and bit of a transfer are needed here
-  input  dly_req_t xfer_req_i,
-  // verilator lint_on UNUSEDSIGNAL
+  input  logic done_i,
+  input  logic drop_i,
   input  logic mrw_xfer_i,
   output logic [BitsPerNibble-1:0] result_landed_o,
   output logic [NumSubch-1:0] group_dirty_o,
@@ -128,10 +125,10 @@ module coc_seq_vref
   localparam logic [CostWidth-1:0] HostWrites = CostWidth'(NumNibbles);
   localparam logic [CostWidth-1:0] BitWrites = CostWidth'(BitsPerNibble * NumNibbles);
   localparam logic [CostWidth-1:0] FixedCost = CostWidth'(8);
-  localparam int unsigned PositionWidth = $clog2(BitsPerNibble * NumNibbles + 1);
+  localparam int unsigned CountWidth = $clog2(BitsPerNibble * NumNibbles + 1);
 
   typedef logic [RowCountWidth-1:0] row_count_t;
-  typedef logic [PositionWidth-1:0] position_t;
+  typedef logic [CountWidth-1:0] count_t;
 
   typedef enum logic [4:0] {
     VR_IDLE,
@@ -167,11 +164,13 @@ module coc_seq_vref
   logic [NumSubch-1:0][NumRanks-1:0] trained_valid_q;
   logic [NumSubch-1:0][NumRanks-1:0][MrDataWidth-1:0] trained_q;
 
-  // Commit group record: open group and the position after the last timing
-  // commit that transferred
+  // Commit group record: open group, timing commits under way, and the count
+  // of timing commits that have landed
   logic [NumSubch-1:0] group_q;
-  position_t [NumSubch-1:0] position_q;
+  logic [NumSubch-1:0] timing_q;
+  count_t [NumSubch-1:0] landed_q;
   logic rolling_q;
+  count_t streamed_q;
 
   // Fold result of the commit group
   logic [NumNibbles-1:0][CodeWidth-1:0] vref_codes_q;
@@ -205,9 +204,8 @@ module coc_seq_vref
   logic group_open;
   logic group_close;
   logic timing_landed;
-  position_t landed_position;
-  position_t result_base;
-  dly_field_e timing_field;
+  logic [BitsPerNibble-1:0] result_issued;
+  count_t streamed_next;
   logic row_advance;
   logic commit_dram;
   logic host;
@@ -562,27 +560,32 @@ module coc_seq_vref
     end
   end
 
-  // Commit group record, kept through a fence like the dirty record
-  assign timing_field = host ? DLY_RD_DQS : DLY_WR_DQ;
-  assign timing_landed = xfer_i && group_q[owner] && xfer_req_i.op == DLY_OP_COMMIT &&
-                         xfer_req_i.write.field == timing_field;
-  assign landed_position = position_t'(BitsPerNibble * xfer_req_i.write.nibble) +
-                           position_t'(xfer_req_i.write.bit_sel) + position_t'(1);
+  // Commit group record, kept through a fence like the dirty record. Writes
+  // of the sequencer complete in issue order and a lost window ends the
+  // landings, so the timing commits that landed are the first ones issued.
+  // The count goes on after a lost window until every write in flight is done.
+  assign timing_landed = done_i && !drop_i && group_q[owner] && timing_q[owner];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      group_q <= '0;
-      position_q <= '0;
+      group_q   <= '0;
+      timing_q  <= '0;
+      landed_q  <= '0;
       rolling_q <= 1'b0;
     end else begin
       if (group_open) begin
-        group_q[owner] <= 1'b1;
-        position_q[owner] <= '0;
+        group_q[owner]  <= 1'b1;
+        landed_q[owner] <= '0;
       end else if (group_close) begin
         group_q[owner] <= 1'b0;
+      end else if (timing_landed) begin
+        landed_q[owner] <= landed_q[owner] + 1'b1;
       end
-      if (timing_landed) begin
-        position_q[owner] <= landed_position;
+
+      if (state_q == VR_COMMIT_TIMING) begin
+        timing_q[owner] <= 1'b1;
+      end else if (state_q == VR_COMMIT_VREF || group_close) begin
+        timing_q[owner] <= 1'b0;
       end
 
       if (state_q == VR_RESTORE && state_d == VR_ROLL) begin
@@ -593,12 +596,32 @@ module coc_seq_vref
     end
   end
 
-  // Timing commits up to the recorded position have landed, so a roll-forward
-  // passes them over as if their regions were empty
-  assign result_base = position_t'(BitsPerNibble * eye_result_i.nibble);
+  // A roll-forward passes over the timing commits that landed, the first
+  // ones in issue order, as if their regions were empty. The fold result
+  // streams in nibble order, and the walk issues every lane that is not empty.
   always_comb begin
+    count_t issued_count;
+    result_issued = '0;
+    if (host) begin
+      result_issued[0] = !eye_result_i.empty[0];
+    end else begin
+      result_issued = ~eye_result_i.empty;
+    end
+    issued_count = streamed_q;
     for (int b = 0; b < BitsPerNibble; b++) begin
-      result_landed_o[b] = rolling_q && ((result_base + position_t'(b)) < position_q[owner]);
+      result_landed_o[b] = rolling_q && result_issued[b] && (issued_count < landed_q[owner]);
+      issued_count = issued_count + count_t'(result_issued[b]);
+    end
+    streamed_next = issued_count;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      streamed_q <= '0;
+    end else if (result_clear_o) begin
+      streamed_q <= '0;
+    end else if (eye_result_valid_i && result_capture_o) begin
+      streamed_q <= streamed_next;
     end
   end
 
