@@ -198,12 +198,15 @@ module coc_formal_top
     assert (!u_dut.u_sched.start_q || (seq_idle && !u_dut.u_seq.u_slice.slice_done_q));
     assert (!u_dut.u_sched.done_seen_q || (seq_idle && !u_dut.u_seq.u_slice.slice_done_q));
     assert (!(seq_idle || u_dut.u_seq.u_slice.state_q == ST_ABANDON) || !u_dut.u_seq.u_cmd.pend_q);
-    // The Vref row loop (VR_IDLE 0, VR_RESTORE 14, VR_RESTORE_WAIT 15) runs
+    // The Vref row loop (VR_IDLE 0, VR_RESTORE 14, VR_RESTORE_WAIT 15,
+    // VR_ROLL 16, and the commit states while it rolls a group forward) runs
     // only while the slice waits for it
-    assert (u_dut.u_seq.u_vref.state_q == 4'd0 ||
-            (u_dut.u_seq.u_vref.state_q >= 4'd14 ?
+    assert (u_dut.u_seq.u_vref.state_q == 5'd0 ||
+            ((u_dut.u_seq.u_vref.state_q >= 5'd14 || u_dut.u_seq.u_vref.rolling_q) ?
              u_dut.u_seq.u_slice.state_q inside {ST_END_VREF, ST_CLEAN_VREF} :
              u_dut.u_seq.u_slice.state_q == ST_SWEEP));
+    assert (!u_dut.u_seq.u_vref.rolling_q || u_dut.u_seq.u_vref.state_q != 5'd0);
+    assert (u_dut.u_seq.u_vref.state_q != 5'd16 || u_dut.u_seq.u_vref.rolling_q);
     assert (32'(u_dut.u_seq.u_slice.owner_q) < NumSubch);
     assert (!u_dut.u_seq.u_dly.out_valid_q ||
             32'(u_dut.u_seq.u_dly.out_req_q.write.subch) < NumSubch);
