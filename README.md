@@ -52,7 +52,9 @@ the others. One clock, the 333 MHz DFI clock.
   DRAM Vref rows by MRW, the fold to the center of the largest square in the
   eye unit, a shared DRAM Vref per rank, and the final per-bit deskew, checked
   at the top level (`rd_vref2d`, `wr_vref2d`, and `r1_vref_drift` under a DQS
-  drift ramp).
+  drift ramp). The Vref and timing commits of a rank form one group that a
+  cleanup rolls forward after a lost window, and a page default host Vref
+  (`HOST_VREF`) stands in for a host Vref never committed.
 - Closed-loop read DQS tracking under a drift ramp with jitter, held to a
   NumPy model of the loop at the top level, and write drift from oscillator
   counts.
