@@ -901,7 +901,10 @@ shadow code that it replaces and a read DQS commit from the tracking change,
 and both have moved for a landed commit. Tracking moves nothing while the
 record is dirty, so the codes of the later commits come out as in the cut
 group. When the cleanup's own window is lost, the record keeps the count
-reached and the next cleanup continues from there. For example, when the
+reached and the next cleanup continues from there. A cleanup whose Vref table
+no longer holds an ``OP_VREF`` entry, because firmware rewrote the tables in
+between, cannot rebuild the group, so it drops the group record and the Vref
+bit and writes no Vref. For example, when the
 acknowledge falls after the write DQ commits of nibbles 0 to 5 of rank 0 have
 landed, the cleanup sends the MRW of the chosen row, commits the write DQ of
 nibbles 6 to 9 at ``q_b + center - N/2`` from their unchanged shadow codes,

@@ -911,6 +911,7 @@ module coc_seq
     .eye_idle_o        (vref_eye_idle),
     .restore_cost_o    (vref_restore_cost),
     .clean_begin_i     (state == ST_CLEAN_BEGIN),
+    .clean_check_i     (state == ST_CLEAN_CHECK),
     .default_vref_i    (default_vref),
     .end_need_o        (vref_end_need),
     .clean_need_o      (vref_clean_need),

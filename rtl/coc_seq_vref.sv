@@ -61,6 +61,7 @@ module coc_seq_vref
 
   // Slice-end and cleanup restore of the Vref
   input  logic clean_begin_i,
+  input  logic clean_check_i,
   input  logic [CodeWidth-1:0] default_vref_i,
   output logic end_need_o,
   output logic clean_need_o,
@@ -546,9 +547,11 @@ module coc_seq_vref
         codes_valid_q[owner] <= 1'b0;
       end
 
+      // A cleanup whose table lost its Vref entry cannot roll the group
+      // forward, so it drops the record rather than ask for cleanups forever
       if (set_dirty || group_open) begin
         dirty_q[owner] <= 1'b1;
-      end else if (clear_dirty) begin
+      end else if (clear_dirty || (clean_check_i && !vref_valid_i)) begin
         dirty_q[owner] <= 1'b0;
       end
 
@@ -576,7 +579,7 @@ module coc_seq_vref
       if (group_open) begin
         group_q[owner]  <= 1'b1;
         landed_q[owner] <= '0;
-      end else if (group_close) begin
+      end else if (group_close || (clean_check_i && !vref_valid_i)) begin
         group_q[owner] <= 1'b0;
       end else if (timing_landed) begin
         landed_q[owner] <= landed_q[owner] + 1'b1;
