@@ -489,12 +489,10 @@ slice limits and the tracking loop.
        the timing commits after the ones that landed, then the Vref restore. The piece costs the
        fold commit group on top of the restore. The trained DRAM Vref changes
        when the commit MRW transfers at the command port
-     - scratch runs on a copy of the testbench that drops the acknowledge
-       once 0, 13 or 24 write DQ commits (write Vref 2D) or 0, 6 or 9 read
-       DQS commits (read Vref 2D) of rank 0 have landed, then recovers. After
-       the cleanup the DRAM Vref, host Vref and timing codes match the
-       testbench model in the PHY and the shadow. No top-level test in this
-       regression yet
+     - top-level ``top_vref_group_wr`` (cut after 26 of 40 write DQ
+       commits) and ``top_vref_group_rd`` (cut inside the host Vref commits,
+       then inside the read DQS commits of a second job), pass with the fold
+       tie rule of N3 in place
    * - N2
      - A read Vref 2D job runs on a subchannel whose host Vref was never
        committed. Every slice end skips the restore of the uncommitted field,
@@ -506,7 +504,8 @@ slice limits and the tracking loop.
        rank whose host Vref was never committed, at every slice end and
        cleanup of a read Vref 2D sweep. The reset cleanup writes no host Vref,
        for the reason given under N15
-     - no top-level test in the regression yet
+     - top-level ``top_vref_default_host`` (every slice end at the default,
+       then an empty nibble left at the default and uncommitted), passes
    * - N3
      - Hysteresis and ``codes_per_row`` 4, a diamond eye symmetric about row
        3.5. The stacks of rows 1 to 4 and 2 to 5 tie at side 16, the smaller
@@ -533,8 +532,10 @@ slice limits and the tracking loop.
        committed, so ``mr_index`` is never read without an ``OP_VREF``. A reset
        that cuts a Vref sweep leaves a row's Vref in place until the kind runs
        again, which is listed in the known issues
-     - ``top_reset_cleanup_pieces`` and the reset tests pass with it. No test
-       of a table without ``OP_VREF`` yet
+     - top-level ``top_vref_no_entry`` (no Vref MRW, no delay write, nothing
+       committed) and ``top_vref_reset_dram`` (no Vref write in the cleanup
+       after reset, the trained DRAM Vref kept), pass, and so do the reset
+       tests
    * - N7
      - Weights 2,1,...,1, quantum unit 392, ``slice_min`` 128, release
        timeout 200. Page 0 runs to its limit of 784 and releases 150 cycles

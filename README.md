@@ -122,9 +122,6 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   Vref 2D sweep leaves the rank at a row's Vref, and a reset inside a Vref
   commit group leaves the Vref and the timing codes apart, until firmware runs
   the kind again. The trained DRAM Vref is forgotten at reset.
-- The roll-forward of a Vref commit group cut by a lost window (third review
-  case N1) and the default host Vref (N2) have no top-level test in this
-  regression yet. They were run only as scratch experiments.
 - `top_r1_vref_drift` asks for a committed read DQS within one step of the
   true center, but under a drift ramp the committed code moves by the change
   in the tracking error between the row that set the center and the commit,
