@@ -901,12 +901,18 @@ shadow code that it replaces and a read DQS commit from the tracking change,
 and both have moved for a landed commit. Tracking moves nothing while the
 record is dirty, so the codes of the later commits come out as in the cut
 group. When the cleanup's own window is lost, the record keeps the count
-reached and the next cleanup continues from there. A cleanup whose Vref table
-no longer holds an ``OP_VREF`` entry, because firmware rewrote the tables in
-between, cannot rebuild the group, so it drops the group record and the Vref
-bit and writes no Vref. For example, when the
-acknowledge falls after the write DQ commits of nibbles 0 to 5 of rank 0 have
-landed, the cleanup sends the MRW of the chosen row, commits the write DQ of
+reached and the next cleanup continues from there. Firmware may rewrite the
+tables between the lost window and the cleanup, so the group record also keeps
+the ``OP_VREF`` fields that the roll-forward and its restore use (first row,
+row step, ``mr_index``, codes per row and wait) from the group's start, and
+the roll-forward runs with them even when the table no longer holds an
+``OP_VREF`` entry. The MRW takes its address from entry ``mr_index`` of the
+mode-register table when it is issued, so firmware must not change that
+entry while a subchannel is dirty. A Vref bit without a group record, whose
+table has lost its ``OP_VREF`` entry, is cleared by the cleanup without a
+write, like any Vref of a kind without ``OP_VREF`` (Slices, restore and
+cleanup). For example, when the acknowledge falls after the write DQ commits
+of nibbles 0 to 5 of rank 0 have landed, the cleanup sends the MRW of the chosen row, commits the write DQ of
 nibbles 6 to 9 at ``q_b + center - N/2`` from their unchanged shadow codes,
 and the rank ends with the new Vref and every new write DQ code.
 
@@ -924,8 +930,9 @@ Every slice end inside a Vref sweep restores, next to the swept field, the
 Vref. For the host Vref these are writes of ``DLY_HOST_VREF`` to every nibble
 of the rank in nibble order: a restore of the shadow code where the nibble's
 host Vref has been committed, and otherwise a scratch write of the page's
-default host Vref (``HOST_VREF``, 64 after reset, of which the low
-``CodeWidth`` bits are used). A subchannel whose host Vref was never committed
+default host Vref (``HOST_VREF``, ``N/2`` after reset, of which the low
+``CodeWidth`` bits are used). The register is read once per restore, when
+its walk starts, so a write during a restore takes effect at the next one. A subchannel whose host Vref was never committed
 therefore runs live reads between slices, and after a job that fails, at the
 default rather than at a row's scratch Vref. Firmware sets the default to the
 host Vref the PHY holds before its first read Vref 2D, usually its power-on
@@ -954,7 +961,9 @@ after a write Vref 2D sweep was cut.
 A Vref kind whose table has no ``OP_VREF`` entry runs no rows. Each of its
 ``OP_SWEEP`` entries is passed over, its other entries run as written, and the
 kind completes with nothing committed. No slice end or cleanup of that kind
-writes a Vref, so ``mr_index`` is never read without an ``OP_VREF``.
+writes a Vref, except the roll-forward of a group record, which uses the
+fields kept in the record, so ``mr_index`` is never read from a table without
+an ``OP_VREF``.
 
 The costs of the fit checks, with the terms of the cost table above:
 

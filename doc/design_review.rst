@@ -486,7 +486,9 @@ slice limits and the tracking loop.
        timing commits that have landed, which are the first ones issued. The
        Vref bit stays set while it is set. The cleanup rolls the group forward
        from the fold result that the eye keeps: the Vref commit again, then
-       the timing commits after the ones that landed, then the Vref restore. The piece costs the
+       the timing commits after the ones that landed, then the Vref restore.
+       The record keeps the ``OP_VREF`` fields of the group's start, so a
+       table rewritten before the cleanup does not change the roll-forward. The piece costs the
        fold commit group on top of the restore. The trained DRAM Vref changes
        when the commit MRW transfers at the command port
      - top-level ``top_vref_group_wr`` (cut after 26 of 40 write DQ
@@ -499,7 +501,7 @@ slice limits and the tracking loop.
        so live reads between slices run at the scratch Vref of the last row,
        and a job that fails with an empty region leaves it there.
      - medium
-     - A page register ``HOST_VREF`` (reset 64) holds a default host Vref. A
+     - A page register ``HOST_VREF`` (reset ``N/2``) holds a default host Vref. A
        host Vref restore writes it as a scratch write to every nibble of the
        rank whose host Vref was never committed, at every slice end and
        cleanup of a read Vref 2D sweep. The reset cleanup writes no host Vref,

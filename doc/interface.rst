@@ -517,7 +517,7 @@ Subchannel page
    * - ``0x54``
      - ``HOST_VREF``
      - RW
-     - 64
+     - ``2**(CodeWidth-1)``
      - [7:0] default host Vref, written by a host Vref restore to a nibble whose host Vref was never committed. The low ``CodeWidth`` bits are used
    * - ``0x60``
      - ``FENCE_COUNT``

@@ -406,7 +406,8 @@ module coc_regs
 
   for (genvar s = 0; s < NumSubch; s++) begin : g_page
     coc_regs_page #(
-      .NumRanks(NumRanks)
+      .NumRanks (NumRanks),
+      .CodeWidth(CodeWidth)
     ) u_page (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),

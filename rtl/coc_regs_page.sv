@@ -14,6 +14,7 @@ module coc_regs_page
   import coc_pkg::*;
 #(
   parameter int unsigned NumRanks = 2,
+  parameter int unsigned CodeWidth = 7,
   localparam int unsigned OffsetWidth = 6,
   localparam int unsigned WordWidth = 32
 ) (
@@ -222,7 +223,7 @@ module coc_regs_page
       track_step: 4'd1,
       track_interval: 16'd4096,
       wr_drift_gain: 16'd256,
-      host_vref: 8'd64
+      host_vref: 8'(1 << (CodeWidth - 1))
   };
 
   page_cfg_t cfg_d, cfg_q;

@@ -131,6 +131,15 @@ module coc_seq_vref
   typedef logic [RowCountWidth-1:0] row_count_t;
   typedef logic [CountWidth-1:0] count_t;
 
+  // Vref fields of the table, kept with a commit group for its roll-forward
+  typedef struct packed {
+    logic [MrIndexWidth-1:0] mr_index;
+    logic [7:0] first_row;
+    logic [3:0] row_step;
+    logic [7:0] codes_per_row;
+    logic [WaitWidth-1:0] wait_cycles;
+  } group_vref_t;
+
   typedef enum logic [4:0] {
     VR_IDLE,
     VR_ROW_CHECK,
@@ -170,6 +179,11 @@ module coc_seq_vref
   logic [NumSubch-1:0] group_q;
   logic [NumSubch-1:0] timing_q;
   count_t [NumSubch-1:0] landed_q;
+  group_vref_t [NumSubch-1:0] group_vref_q;
+  // verilator lint_off UNUSEDSIGNAL
+  // The kind decides the target, and reserved bits are zero
+  step_vref_t vref;
+  // verilator lint_on UNUSEDSIGNAL
   logic rolling_q;
   count_t streamed_q;
 
@@ -221,38 +235,64 @@ module coc_seq_vref
 
   // Rows of the table: a count of 0 acts as 1, counts above the maximum as the maximum
   always_comb begin
-    if (vref_i.row_count == '0) begin
+    if (vref.row_count == '0) begin
       rows = row_count_t'(1);
-    end else if (32'(vref_i.row_count) > MaxVrefRows) begin
+    end else if (32'(vref.row_count) > MaxVrefRows) begin
       rows = row_count_t'(MaxVrefRows);
     end else begin
-      rows = row_count_t'(vref_i.row_count);
+      rows = row_count_t'(vref.row_count);
     end
   end
 
   assign row = row_q[owner];
+
+  // An open group and its roll-forward use the table's Vref fields of the
+  // group's start, because firmware may rewrite the tables in between
+  always_comb begin
+    vref = vref_i;
+    if (group_q[owner] || rolling_q) begin
+      vref.mr_index = group_vref_q[owner].mr_index;
+      vref.first_row = group_vref_q[owner].first_row;
+      vref.row_step = group_vref_q[owner].row_step;
+      vref.codes_per_row = group_vref_q[owner].codes_per_row;
+      vref.wait_cycles = group_vref_q[owner].wait_cycles;
+    end
+  end
+
+  // Vref fields are datapath, qualified by the group record
+  always_ff @(posedge clk_i) begin
+    if (group_open) begin
+      group_vref_q[owner] <= '{
+          mr_index: vref_i.mr_index,
+          first_row: vref_i.first_row,
+          row_step: vref_i.row_step,
+          codes_per_row: vref_i.codes_per_row,
+          wait_cycles: vref_i.wait_cycles
+      };
+    end
+  end
 
   function automatic logic [MrDataWidth-1:0] vref_value(logic [7:0] first, logic [3:0] step,
                                                         logic [VrefRowWidth-1:0] index);
     vref_value = first + MrDataWidth'(index) * MrDataWidth'(step);
   endfunction
 
-  assign row_value = vref_value(vref_i.first_row, vref_i.row_step, VrefRowWidth'(row));
+  assign row_value = vref_value(vref.first_row, vref.row_step, VrefRowWidth'(row));
   assign result_value = vref_value(
-      vref_i.first_row, vref_i.row_step, eye_result_i.best_row[VrefRowWidth-1:0]
+      vref.first_row, vref.row_step, eye_result_i.best_row[VrefRowWidth-1:0]
   );
 
   // Costs of the pieces of work, each with the slice end behind it
   always_comb begin
     if (host) begin
-      row_start_cost = (HostWrites << 1) + CostWidth'(vref_i.wait_cycles) + FixedCost;
+      row_start_cost = (HostWrites << 1) + CostWidth'(vref.wait_cycles) + FixedCost;
       commit_cost = (HostWrites << 2) + HostWrites + FixedCost;
       restore_cost = HostWrites << 1;
     end else begin
-      row_start_cost = CostWidth'(vref_i.wait_cycles) + CostWidth'(1) + FixedCost;
-      commit_cost = CostWidth'(vref_i.wait_cycles) + CostWidth'(1) + (BitWrites << 1) +
+      row_start_cost = CostWidth'(vref.wait_cycles) + CostWidth'(1) + FixedCost;
+      commit_cost = CostWidth'(vref.wait_cycles) + CostWidth'(1) + (BitWrites << 1) +
                     HostWrites + FixedCost;
-      restore_cost = CostWidth'(vref_i.wait_cycles) + CostWidth'(1);
+      restore_cost = CostWidth'(vref.wait_cycles) + CostWidth'(1);
     end
   end
 
@@ -526,7 +566,7 @@ module coc_seq_vref
       end
 
       if (state_q == VR_SET_WAIT) begin
-        settle_q <= vref_i.wait_cycles;
+        settle_q <= vref.wait_cycles;
       end else if (settle_q != '0) begin
         settle_q <= settle_q - 1'b1;
       end
@@ -547,11 +587,11 @@ module coc_seq_vref
         codes_valid_q[owner] <= 1'b0;
       end
 
-      // A cleanup whose table lost its Vref entry cannot roll the group
-      // forward, so it drops the record rather than ask for cleanups forever
+      // A Vref bit without a group whose table lost its Vref entry is
+      // dropped, because the restore MRW has no mode-register entry then
       if (set_dirty || group_open) begin
         dirty_q[owner] <= 1'b1;
-      end else if (clear_dirty || (clean_check_i && !vref_valid_i)) begin
+      end else if (clear_dirty || (clean_check_i && !vref_valid_i && !group_q[owner])) begin
         dirty_q[owner] <= 1'b0;
       end
 
@@ -579,7 +619,7 @@ module coc_seq_vref
       if (group_open) begin
         group_q[owner]  <= 1'b1;
         landed_q[owner] <= '0;
-      end else if (group_close || (clean_check_i && !vref_valid_i)) begin
+      end else if (group_close) begin
         group_q[owner] <= 1'b0;
       end else if (timing_landed) begin
         landed_q[owner] <= landed_q[owner] + 1'b1;
@@ -673,7 +713,7 @@ module coc_seq_vref
         eye_cmd_q.subch <= owner_i;
         eye_cmd_q.hysteresis <= entry_sweep.hysteresis;
         eye_cmd_q.row <= 8'(row);
-        eye_cmd_q.codes_per_row <= vref_i.codes_per_row;
+        eye_cmd_q.codes_per_row <= vref.codes_per_row;
         eye_cmd_q.vref_shared <= shared_i;
         eye_cmd_q.fold <= eye_load_fold;
       end
@@ -690,12 +730,7 @@ module coc_seq_vref
     cmd_entry_o = '0;
     cmd_entry_o.op = OP_MRW;
     cmd_entry_o.args = StepArgWidth'(step_mr_t
-'{
-        reserved: '0,
-        mrr_dest: MRR_TO_NONE,
-        mr_index: vref_i.mr_index,
-        wait_cycles: vref_i.wait_cycles
-    }
+'{reserved: '0, mrr_dest: MRR_TO_NONE, mr_index: vref.mr_index, wait_cycles: vref.wait_cycles}
     );
   end
 
@@ -720,7 +755,7 @@ module coc_seq_vref
   // cleanup after reset writes no Vref, because it cannot tell whether the
   // reset cut a Vref sweep and would overwrite a Vref that the codes match.
   assign end_need_o = vref_valid_i && dirty_q[owner];
-  assign clean_need_o = vref_valid_i && !clean_done_q && (dirty_q[owner] || group_q[owner]);
+  assign clean_need_o = !clean_done_q && (group_q[owner] || (vref_valid_i && dirty_q[owner]));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -462,7 +462,8 @@
 #define COC_PAGE_IRQ_STATUS_RESET        0x00000000u
 #define COC_PAGE_IRQ_STATUS_WMASK        0x0000000Fu
 #define COC_PAGE_HOST_VREF_ACCESS        COC_ACCESS_RW
-#define COC_PAGE_HOST_VREF_RESET         64u
+/* HOST_VREF resets to half the code range, 1 << (CodeWidth - 1) */
+#define COC_PAGE_HOST_VREF_RESET(code_width) (1u << ((code_width) - 1u))
 #define COC_PAGE_HOST_VREF_WMASK         COC_HOST_VREF_MASK
 #define COC_PAGE_FENCE_COUNT_ACCESS      COC_ACCESS_RO
 #define COC_PAGE_FENCE_COUNT_RESET       0x00000000u

@@ -85,7 +85,7 @@ static const struct reg_desc regs[] = {
    COC_PAGE_DROPPED_COUNT_WMASK},
 };
 
-/* PARAMS depends on the build, see coc_hdr_reset */
+/* PARAMS and HOST_VREF depend on the build, see coc_hdr_reset */
 static const unsigned resets[] = {
   COC_GLB_ID_RESET, 0u, COC_GLB_CTRL_RESET, COC_GLB_STATUS_RESET, COC_GLB_QUANTUM_RESET,
   COC_GLB_BUDGET_WINDOW_RESET, COC_GLB_SLICE_MIN_RESET, COC_GLB_RELEASE_ALLOW_RESET,
@@ -97,7 +97,7 @@ static const unsigned resets[] = {
   COC_PAGE_MSTR_CFG_RESET, COC_PAGE_TRACK_GAIN_RESET, COC_PAGE_TRACK_CTRL_RESET,
   COC_PAGE_WR_DRIFT_GAIN_RESET, COC_PAGE_STATUS_RESET, COC_PAGE_ERROR_RESET,
   COC_PAGE_ERROR_INFO_RESET, COC_PAGE_IRQ_ENABLE_RESET, COC_PAGE_IRQ_STATUS_RESET,
-  COC_PAGE_HOST_VREF_RESET,
+  0u,
   COC_PAGE_FENCE_COUNT_RESET, COC_PAGE_REFUSAL_COUNT_RESET, COC_PAGE_UPDATE_COUNT_RESET,
   COC_PAGE_JOB_COUNT_RESET, COC_PAGE_MISSED_COUNT_RESET, COC_PAGE_DROPPED_COUNT_RESET,
 };
@@ -138,6 +138,9 @@ unsigned coc_hdr_reset(int index, int subchs, int nibbles, int ranks, int width)
            COC_FIELD(COC_PARAMS_NIBBLES, (unsigned)nibbles) |
            COC_FIELD(COC_PARAMS_RANKS, (unsigned)ranks) |
            COC_FIELD(COC_PARAMS_CODE_WIDTH, (unsigned)width);
+  }
+  if (regs[index].page == IN_PAGE && regs[index].offset == COC_PAGE_HOST_VREF) {
+    return COC_PAGE_HOST_VREF_RESET((unsigned)width);
   }
   return resets[index];
 }
