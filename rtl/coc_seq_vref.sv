@@ -4,8 +4,9 @@
 // (host Vref by scratch writes, DRAM Vref by MRW), runs the code steps through
 // coc_seq_sweep in row mode and hands the row to the eye fold. After the last
 // row it asks the eye for the fold result and commits the Vref and the timing
-// centers. It also restores the Vref at slice ends and cleanups, and keeps the
-// row context, the Vref bit of the dirty record and the trained DRAM Vref.
+// centers as one group, whose record lets a cleanup roll a cut group forward.
+// It also restores the Vref at slice ends and cleanups, and keeps the row
+// context, the Vref bit of the dirty record and the trained DRAM Vref.
 
 `include "coc_assert.svh"
 
@@ -60,11 +61,20 @@ module coc_seq_vref
 
   // Slice-end and cleanup restore of the Vref
   input  logic clean_begin_i,
-  input  logic rec_all_i,
+  input  logic clean_check_i,
+  input  logic [CodeWidth-1:0] default_vref_i,
   output logic end_need_o,
   output logic clean_need_o,
+  output logic [CostWidth-1:0] clean_cost_o,
   input  logic restore_start_i,
   output logic restore_busy_o,
+
+  // Commit group record
+  input  logic done_i,
+  input  logic drop_i,
+  input  logic mrw_xfer_i,
+  output logic [BitsPerNibble-1:0] result_landed_o,
+  output logic [NumSubch-1:0] group_dirty_o,
 
   // coc_seq_sweep in row mode
   output logic sweep_start_o,
@@ -82,6 +92,7 @@ module coc_seq_vref
   output dly_field_e walk_field_o,
   output logic [CodeWidth-1:0] walk_code_o,
   output logic walk_vref_o,
+  output logic walk_offset_o,
   output logic [NumNibbles-1:0][CodeWidth-1:0] vref_codes_o,
   input  logic walk_idle_i,
   output logic result_clear_o,
@@ -115,10 +126,21 @@ module coc_seq_vref
   localparam logic [CostWidth-1:0] HostWrites = CostWidth'(NumNibbles);
   localparam logic [CostWidth-1:0] BitWrites = CostWidth'(BitsPerNibble * NumNibbles);
   localparam logic [CostWidth-1:0] FixedCost = CostWidth'(8);
+  localparam int unsigned CountWidth = $clog2(BitsPerNibble * NumNibbles + 1);
 
   typedef logic [RowCountWidth-1:0] row_count_t;
+  typedef logic [CountWidth-1:0] count_t;
 
-  typedef enum logic [3:0] {
+  // Vref fields of the table, kept with a commit group for its roll-forward
+  typedef struct packed {
+    logic [MrIndexWidth-1:0] mr_index;
+    logic [7:0] first_row;
+    logic [3:0] row_step;
+    logic [7:0] codes_per_row;
+    logic [WaitWidth-1:0] wait_cycles;
+  } group_vref_t;
+
+  typedef enum logic [4:0] {
     VR_IDLE,
     VR_ROW_CHECK,
     VR_SET,
@@ -134,7 +156,8 @@ module coc_seq_vref
     VR_COMMIT_TIMING,
     VR_COMMIT_DONE,
     VR_RESTORE,
-    VR_RESTORE_WAIT
+    VR_RESTORE_WAIT,
+    VR_ROLL
   } vref_state_e;
 
   vref_state_e state_q, state_d;
@@ -150,6 +173,19 @@ module coc_seq_vref
   logic [NumSubch-1:0] dirty_q;
   logic [NumSubch-1:0][NumRanks-1:0] trained_valid_q;
   logic [NumSubch-1:0][NumRanks-1:0][MrDataWidth-1:0] trained_q;
+
+  // Commit group record: open group, timing commits under way, and the count
+  // of timing commits that have landed
+  logic [NumSubch-1:0] group_q;
+  logic [NumSubch-1:0] timing_q;
+  count_t [NumSubch-1:0] landed_q;
+  group_vref_t [NumSubch-1:0] group_vref_q;
+  // verilator lint_off UNUSEDSIGNAL
+  // The kind decides the target, and reserved bits are zero
+  step_vref_t vref;
+  // verilator lint_on UNUSEDSIGNAL
+  logic rolling_q;
+  count_t streamed_q;
 
   // Fold result of the commit group
   logic [NumNibbles-1:0][CodeWidth-1:0] vref_codes_q;
@@ -178,9 +214,13 @@ module coc_seq_vref
   logic fit_row_fold;
   logic fit_commit;
   logic eye_slot;
-  logic mrw_accept;
   logic set_dirty;
   logic clear_dirty;
+  logic group_open;
+  logic group_close;
+  logic timing_landed;
+  logic [BitsPerNibble-1:0] result_issued;
+  count_t streamed_next;
   logic row_advance;
   logic commit_dram;
   logic host;
@@ -195,42 +235,71 @@ module coc_seq_vref
 
   // Rows of the table: a count of 0 acts as 1, counts above the maximum as the maximum
   always_comb begin
-    if (vref_i.row_count == '0) begin
+    if (vref.row_count == '0) begin
       rows = row_count_t'(1);
-    end else if (32'(vref_i.row_count) > MaxVrefRows) begin
+    end else if (32'(vref.row_count) > MaxVrefRows) begin
       rows = row_count_t'(MaxVrefRows);
     end else begin
-      rows = row_count_t'(vref_i.row_count);
+      rows = row_count_t'(vref.row_count);
     end
   end
 
   assign row = row_q[owner];
+
+  // An open group and its roll-forward use the table's Vref fields of the
+  // group's start, because firmware may rewrite the tables in between
+  always_comb begin
+    vref = vref_i;
+    if (group_q[owner] || rolling_q) begin
+      vref.mr_index = group_vref_q[owner].mr_index;
+      vref.first_row = group_vref_q[owner].first_row;
+      vref.row_step = group_vref_q[owner].row_step;
+      vref.codes_per_row = group_vref_q[owner].codes_per_row;
+      vref.wait_cycles = group_vref_q[owner].wait_cycles;
+    end
+  end
+
+  // Vref fields are datapath, qualified by the group record
+  always_ff @(posedge clk_i) begin
+    if (group_open) begin
+      group_vref_q[owner] <= '{
+          mr_index: vref_i.mr_index,
+          first_row: vref_i.first_row,
+          row_step: vref_i.row_step,
+          codes_per_row: vref_i.codes_per_row,
+          wait_cycles: vref_i.wait_cycles
+      };
+    end
+  end
 
   function automatic logic [MrDataWidth-1:0] vref_value(logic [7:0] first, logic [3:0] step,
                                                         logic [VrefRowWidth-1:0] index);
     vref_value = first + MrDataWidth'(index) * MrDataWidth'(step);
   endfunction
 
-  assign row_value = vref_value(vref_i.first_row, vref_i.row_step, VrefRowWidth'(row));
+  assign row_value = vref_value(vref.first_row, vref.row_step, VrefRowWidth'(row));
   assign result_value = vref_value(
-      vref_i.first_row, vref_i.row_step, eye_result_i.best_row[VrefRowWidth-1:0]
+      vref.first_row, vref.row_step, eye_result_i.best_row[VrefRowWidth-1:0]
   );
 
   // Costs of the pieces of work, each with the slice end behind it
   always_comb begin
     if (host) begin
-      row_start_cost = (HostWrites << 1) + CostWidth'(vref_i.wait_cycles) + FixedCost;
+      row_start_cost = (HostWrites << 1) + CostWidth'(vref.wait_cycles) + FixedCost;
       commit_cost = (HostWrites << 2) + HostWrites + FixedCost;
       restore_cost = HostWrites << 1;
     end else begin
-      row_start_cost = CostWidth'(vref_i.wait_cycles) + CostWidth'(1) + FixedCost;
-      commit_cost = CostWidth'(vref_i.wait_cycles) + CostWidth'(1) + (BitWrites << 1) +
+      row_start_cost = CostWidth'(vref.wait_cycles) + CostWidth'(1) + FixedCost;
+      commit_cost = CostWidth'(vref.wait_cycles) + CostWidth'(1) + (BitWrites << 1) +
                     HostWrites + FixedCost;
-      restore_cost = CostWidth'(vref_i.wait_cycles) + CostWidth'(1);
+      restore_cost = CostWidth'(vref.wait_cycles) + CostWidth'(1);
     end
   end
 
   assign restore_cost_o = restore_cost;
+
+  // A cleanup rolls an open group forward before it restores the Vref
+  assign clean_cost_o   = group_q[owner] ? restore_cost + commit_cost : restore_cost;
 
   always_ff @(posedge clk_i) begin
     row_start_need_q <= (CostWidth + 1)'(row_start_cost) + (CostWidth + 1)'(restore_cost) +
@@ -268,6 +337,8 @@ module coc_seq_vref
     fail_cause_o = ERR_NONE;
     set_dirty = 1'b0;
     clear_dirty = 1'b0;
+    group_open = 1'b0;
+    group_close = 1'b0;
 
     unique case (state_q)
       VR_IDLE: begin
@@ -363,6 +434,7 @@ module coc_seq_vref
         end
       end
       VR_COMMIT_VREF: begin
+        group_open = !rolling_q && (host || commit_dram);
         if (host) begin
           walk_start_o = 1'b1;
           walk_op_o = DLY_OP_COMMIT;
@@ -381,9 +453,6 @@ module coc_seq_vref
       end
       VR_COMMIT_WAIT: begin
         if (walk_idle_i && cmd_idle_i) begin
-          // A nibble left empty still has its scratch Vref, so the record
-          // stays for the slice-end restore
-          clear_dirty = !empty_found_q;
           state_d = VR_COMMIT_TIMING;
         end
       end
@@ -395,23 +464,36 @@ module coc_seq_vref
         end
         state_d = VR_COMMIT_DONE;
       end
+      // The group closes once its last timing commit has landed. A nibble
+      // left empty still has its scratch Vref, so the Vref bit then stays for
+      // the slice-end restore.
       VR_COMMIT_DONE: begin
         if (walk_idle_i) begin
-          state_d = VR_IDLE;
-          if (empty_found_q) begin
-            fail_o = 1'b1;
-            fail_cause_o = ERR_EMPTY_EYE;
+          group_close = 1'b1;
+          if (rolling_q) begin
+            state_d = VR_RESTORE;
           end else begin
-            done_o = 1'b1;
+            clear_dirty = !empty_found_q;
+            state_d = VR_IDLE;
+            if (empty_found_q) begin
+              fail_o = 1'b1;
+              fail_cause_o = ERR_EMPTY_EYE;
+            end else begin
+              done_o = 1'b1;
+            end
           end
         end
       end
 
-      // Restore of the swept Vref from the shadow or the trained DRAM value
+      // Restore of the swept Vref from the shadow, the page default or the
+      // trained DRAM value, after rolling an open group forward
       VR_RESTORE: begin
-        if (host) begin
+        if (group_q[owner] && !rolling_q) begin
+          state_d = VR_ROLL;
+        end else if (host) begin
           walk_start_o = 1'b1;
           walk_op_o = DLY_OP_RESTORE;
+          walk_vref_o = 1'b1;
           state_d = VR_RESTORE_WAIT;
         end else begin
           cmd_valid_o = 1'b1;
@@ -426,6 +508,15 @@ module coc_seq_vref
         if (walk_idle_i && cmd_idle_i) begin
           clear_dirty = 1'b1;
           state_d = VR_IDLE;
+        end
+      end
+
+      // Roll-forward of the group from the fold result that the eye keeps
+      VR_ROLL: begin
+        if (eye_slot) begin
+          eye_load_fold = 1'b1;
+          result_clear_o = 1'b1;
+          state_d = VR_RESULT;
         end
       end
       default: state_d = VR_IDLE;
@@ -444,10 +535,11 @@ module coc_seq_vref
       fail_o = 1'b0;
       set_dirty = 1'b0;
       clear_dirty = 1'b0;
+      group_open = 1'b0;
+      group_close = 1'b0;
     end
   end
 
-  assign mrw_accept  = cmd_valid_o && cmd_ready_i;
   assign row_advance = eye_valid_q && eye_ready_i && eye_cmd_q.op == EYE_OP_ROW;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -474,7 +566,7 @@ module coc_seq_vref
       end
 
       if (state_q == VR_SET_WAIT) begin
-        settle_q <= vref_i.wait_cycles;
+        settle_q <= vref.wait_cycles;
       end else if (settle_q != '0) begin
         settle_q <= settle_q - 1'b1;
       end
@@ -495,18 +587,88 @@ module coc_seq_vref
         codes_valid_q[owner] <= 1'b0;
       end
 
-      if (set_dirty) begin
+      // A Vref bit without a group whose table lost its Vref entry is
+      // dropped, because the restore MRW has no mode-register entry then
+      if (set_dirty || group_open) begin
         dirty_q[owner] <= 1'b1;
-      end else if (clear_dirty) begin
+      end else if (clear_dirty || (clean_check_i && !vref_valid_i && !group_q[owner])) begin
         dirty_q[owner] <= 1'b0;
       end
 
-      if (state_q == VR_COMMIT_VREF && commit_dram && mrw_accept) begin
+      // The trained Vref follows the DRAM, so it changes when the MRW transfers
+      if (mrw_xfer_i && commit_dram && (state_q inside {VR_COMMIT_VREF, VR_COMMIT_WAIT})) begin
         trained_valid_q[owner][rank] <= 1'b1;
         trained_q[owner][rank] <= shared_value_q;
       end
     end
   end
+
+  // Commit group record, kept through a fence like the dirty record. Writes
+  // of the sequencer complete in issue order and a lost window ends the
+  // landings, so the timing commits that landed are the first ones issued.
+  // The count goes on after a lost window until every write in flight is done.
+  assign timing_landed = done_i && !drop_i && group_q[owner] && timing_q[owner];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      group_q   <= '0;
+      timing_q  <= '0;
+      landed_q  <= '0;
+      rolling_q <= 1'b0;
+    end else begin
+      if (group_open) begin
+        group_q[owner]  <= 1'b1;
+        landed_q[owner] <= '0;
+      end else if (group_close) begin
+        group_q[owner] <= 1'b0;
+      end else if (timing_landed) begin
+        landed_q[owner] <= landed_q[owner] + 1'b1;
+      end
+
+      if (state_q == VR_COMMIT_TIMING) begin
+        timing_q[owner] <= 1'b1;
+      end else if (state_q == VR_COMMIT_VREF || group_close) begin
+        timing_q[owner] <= 1'b0;
+      end
+
+      if (state_q == VR_RESTORE && state_d == VR_ROLL) begin
+        rolling_q <= 1'b1;
+      end else if (state_d == VR_IDLE) begin
+        rolling_q <= 1'b0;
+      end
+    end
+  end
+
+  // A roll-forward passes over the timing commits that landed, the first
+  // ones in issue order, as if their regions were empty. The fold result
+  // streams in nibble order, and the walk issues every lane that is not empty.
+  always_comb begin
+    count_t issued_count;
+    result_issued = '0;
+    if (host) begin
+      result_issued[0] = !eye_result_i.empty[0];
+    end else begin
+      result_issued = ~eye_result_i.empty;
+    end
+    issued_count = streamed_q;
+    for (int b = 0; b < BitsPerNibble; b++) begin
+      result_landed_o[b] = rolling_q && result_issued[b] && (issued_count < landed_q[owner]);
+      issued_count = issued_count + count_t'(result_issued[b]);
+    end
+    streamed_next = issued_count;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      streamed_q <= '0;
+    end else if (result_clear_o) begin
+      streamed_q <= '0;
+    end else if (eye_result_valid_i && result_capture_o) begin
+      streamed_q <= streamed_next;
+    end
+  end
+
+  assign group_dirty_o = group_q;
 
   // Fold result: Vref value per nibble and the lowest empty nibble
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -551,7 +713,7 @@ module coc_seq_vref
         eye_cmd_q.subch <= owner_i;
         eye_cmd_q.hysteresis <= entry_sweep.hysteresis;
         eye_cmd_q.row <= 8'(row);
-        eye_cmd_q.codes_per_row <= vref_i.codes_per_row;
+        eye_cmd_q.codes_per_row <= vref.codes_per_row;
         eye_cmd_q.vref_shared <= shared_i;
         eye_cmd_q.fold <= eye_load_fold;
       end
@@ -568,12 +730,7 @@ module coc_seq_vref
     cmd_entry_o = '0;
     cmd_entry_o.op = OP_MRW;
     cmd_entry_o.args = StepArgWidth'(step_mr_t
-'{
-        reserved: '0,
-        mrr_dest: MRR_TO_NONE,
-        mr_index: vref_i.mr_index,
-        wait_cycles: vref_i.wait_cycles
-    }
+'{reserved: '0, mrr_dest: MRR_TO_NONE, mr_index: vref.mr_index, wait_cycles: vref.wait_cycles}
     );
   end
 
@@ -585,16 +742,20 @@ module coc_seq_vref
     sweep_entry_o = '{op: OP_SWEEP, args: StepArgWidth'(args)};
   end
 
-  assign walk_code_o = row_value[CodeWidth-1:0];
+  assign walk_code_o = (state_q == VR_RESTORE) ? default_vref_i : row_value[CodeWidth-1:0];
+  assign walk_offset_o = shared_i && (run_o || rolling_q);
   assign vref_codes_o = vref_codes_q;
   assign sweep_code_o = code_q;
-  assign restore_busy_o = (state_q inside {VR_RESTORE, VR_RESTORE_WAIT}) || restore_start_i;
-  assign run_o = (state_q != VR_IDLE) && !(state_q inside {VR_RESTORE, VR_RESTORE_WAIT});
+  assign restore_busy_o = (state_q inside {VR_RESTORE, VR_RESTORE_WAIT, VR_ROLL}) || rolling_q ||
+                          restore_start_i;
+  assign run_o = (state_q != VR_IDLE) && !(state_q inside {VR_RESTORE, VR_RESTORE_WAIT, VR_ROLL}) &&
+                 !rolling_q;
 
-  // A slice end restores a Vref left dirty. A cleanup restores it too, and a
-  // cleanup after reset restores the Vref of every rank once per kind.
+  // A slice end restores a Vref left dirty, and a cleanup does too. The
+  // cleanup after reset writes no Vref, because it cannot tell whether the
+  // reset cut a Vref sweep and would overwrite a Vref that the codes match.
   assign end_need_o = vref_valid_i && dirty_q[owner];
-  assign clean_need_o = vref_valid_i && !clean_done_q && (rec_all_i || dirty_q[owner]);
+  assign clean_need_o = !clean_done_q && (group_q[owner] || (vref_valid_i && dirty_q[owner]));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -619,5 +780,8 @@ module coc_seq_vref
   `COC_ASSERT_KNOWN(eye_valid_known_a, eye_valid_o)
   `COC_ASSERT_KNOWN(cmd_valid_known_a, cmd_valid_o)
   `COC_ASSERT_KNOWN(end_need_known_a, end_need_o)
+  `COC_ASSERT(group_keeps_dirty_a, group_q[owner] |-> dirty_q[owner])
+  `COC_ASSERT(roll_with_flag_a, state_q == VR_ROLL |-> rolling_q)
+  `COC_ASSERT_KNOWN(group_known_a, group_q)
 
 endmodule

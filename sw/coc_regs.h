@@ -88,6 +88,7 @@
 #define COC_PAGE_ERROR_INFO       0x48u
 #define COC_PAGE_IRQ_ENABLE       0x4Cu
 #define COC_PAGE_IRQ_STATUS       0x50u
+#define COC_PAGE_HOST_VREF        0x54u
 #define COC_PAGE_FENCE_COUNT      0x60u
 #define COC_PAGE_REFUSAL_COUNT    0x64u
 #define COC_PAGE_UPDATE_COUNT     0x68u
@@ -155,6 +156,9 @@
 
 #define COC_WR_DRIFT_GAIN_SHIFT       0u
 #define COC_WR_DRIFT_GAIN_MASK        0x0000FFFFu
+
+#define COC_HOST_VREF_SHIFT           0u
+#define COC_HOST_VREF_MASK            0x000000FFu
 
 #define COC_STATUS_FENCED_SHIFT         0u
 #define COC_STATUS_FENCED_MASK          0x00000001u
@@ -457,6 +461,10 @@
 #define COC_PAGE_IRQ_STATUS_ACCESS       COC_ACCESS_W1C
 #define COC_PAGE_IRQ_STATUS_RESET        0x00000000u
 #define COC_PAGE_IRQ_STATUS_WMASK        0x0000000Fu
+#define COC_PAGE_HOST_VREF_ACCESS        COC_ACCESS_RW
+/* HOST_VREF resets to half the code range, 1 << (CodeWidth - 1) */
+#define COC_PAGE_HOST_VREF_RESET(code_width) (1u << ((code_width) - 1u))
+#define COC_PAGE_HOST_VREF_WMASK         COC_HOST_VREF_MASK
 #define COC_PAGE_FENCE_COUNT_ACCESS      COC_ACCESS_RO
 #define COC_PAGE_FENCE_COUNT_RESET       0x00000000u
 #define COC_PAGE_FENCE_COUNT_WMASK       0x00000000u

@@ -52,7 +52,9 @@ the others. One clock, the 333 MHz DFI clock.
   DRAM Vref rows by MRW, the fold to the center of the largest square in the
   eye unit, a shared DRAM Vref per rank, and the final per-bit deskew, checked
   at the top level (`rd_vref2d`, `wr_vref2d`, and `r1_vref_drift` under a DQS
-  drift ramp).
+  drift ramp). The Vref and timing commits of a rank form one group that a
+  cleanup rolls forward after a lost window, and a page default host Vref
+  (`HOST_VREF`) stands in for a host Vref never committed.
 - Closed-loop read DQS tracking under a drift ramp with jitter, held to a
   NumPy model of the loop at the top level, and write drift from oscillator
   counts.
@@ -148,23 +150,19 @@ The CI test command is `make lint test elab formal mutants-ci`, run by `.ci/run`
 Each line is a missing feature, a failing test kept in the regression, a
 missed target or a weakness found by a probe, a proof or by reasoning.
 
-- A nibble left empty by read Vref 2D, whose host Vref was never committed,
-  keeps the last row's scratch Vref after the slice end, because a restore
-  skips uncommitted fields. After a reset the trained DRAM Vref is forgotten,
-  and the reset cleanup writes the mode-register table's default instead.
-- A window lost inside the commit group of a Vref 2D kind leaves the Vref and
-  the timing codes of a rank apart. The Vref bit is cleared once the Vref
-  commit has transferred, so a cleanup after the window is lost restores only
-  the swept field from the shadow. Nibbles whose timing commit had not landed
-  keep their old codes against the new Vref, and recovery reports a healthy
-  subchannel. No test yet.
+- After a reset the block writes no host or DRAM Vref, so a reset that cuts a
+  Vref 2D sweep leaves the rank at a row's Vref, and a reset inside a Vref
+  commit group leaves the Vref and the timing codes apart, until firmware runs
+  the kind again. The trained DRAM Vref is forgotten at reset.
+- `top_r1_vref_drift` asks for a committed read DQS within one step of the
+  true center, but under a drift ramp the committed code moves by the change
+  in the tracking error between the row that set the center and the commit,
+  and tracking is held only to two steps. Other seeds and slice schedules
+  miss by two steps, so the bound is not met by the design as specified.
 - On equal square sides the 2D fold prefers the stack with the smaller top
   row, so a region symmetric about a Vref row between two stacks trains one
   row low, and a region of equal rows trains 1.5 rows from its bottom edge
   (third review case N3). The fold tests follow the current rule.
-- A write Vref 2D table set with no `OP_VREF` leaves the cleanup's Vref entry
-  undefined, and a reset cleanup that did not cut a Vref sweep still writes
-  the table default over a trained DRAM Vref (third review case N15).
 - `top_gate_off_cycle_s2`: the first gate job gives no pair for one nibble at
   a noisy DQS edge of this seed (fine step 1 not measured). The cause is not
   yet found.
