@@ -136,7 +136,7 @@ mutants: | $(BUILD)
 mutants-ci: | $(BUILD)
 	python3 dv/mutants/run.py --ci --build $(BUILD)/mutants --parallel 4
 
-# Line and branch coverage of the RTL over dv/coverage/coverage.list, outside CI
+# Line, branch and plan cover-point coverage over dv/coverage/coverage.list
 
 coverage: | $(BUILD)
 	VL_FLAGS="$(VL_SIM_FLAGS)" JOBS=$(JOBS) dv/coverage/run.sh $(BUILD)/coverage

@@ -22,6 +22,38 @@ def points(path):
     return found
 
 
+def cover_points(path):
+    """Plan cover points: module, cover name, then the point's description."""
+    wanted = []
+    with open(path) as text:
+        for line in text:
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            parts = line.split(None, 2)
+            if len(parts) < 3:
+                sys.exit(f"coverage: cover point line not understood: {line}")
+            wanted.append(parts)
+    return wanted
+
+
+def user_counts(path):
+    """Hits of every user cover point, by module and cover name."""
+    counts = {}
+    with open(path) as data:
+        for line in data:
+            if not line.startswith("C '"):
+                continue
+            key, count = line[3:].rstrip("\n").rsplit("' ", 1)
+            fields = dict(item.split("\x02", 1) for item in key.split("\x01") if item)
+            if fields.get("t") != "user":
+                continue
+            module = fields.get("page", "").split("/", 1)[-1]
+            name = (module, fields.get("o", ""))
+            counts[name] = counts.get(name, 0) + int(count)
+    return counts
+
+
 def exclusions(path):
     """Rules of the form: file pattern, line or line range or *, reason."""
     rules = []
@@ -50,7 +82,7 @@ def excluded(rules, name, line_number):
 
 
 def main():
-    data, rules_path, rtl = sys.argv[1:4]
+    data, rules_path, rtl, plan_path = sys.argv[1:5]
     rtl = os.path.realpath(rtl)
     rules = exclusions(rules_path)
     per_file = {}
@@ -90,12 +122,27 @@ def main():
     for place in missed:
         print(f"  {place}")
     verdict = 0
+    counts = user_counts(data)
+    plan = cover_points(plan_path)
+    hit_points = 0
+    for module, name, point in plan:
+        key = (module, name)
+        if key not in counts:
+            print(f"COVER_POINT MISSING {module}.{name}: {point}")
+            verdict = 1
+        elif counts[key] == 0:
+            print(f"COVER_POINT NOT HIT {module}.{name}: {point}")
+            verdict = 1
+        else:
+            hit_points += 1
+            print(f"COVER_POINT hit {counts[key]} {module}.{name}: {point}")
+    print(f"COVERAGE_TOTAL cover points {hit_points} of {len(plan)} hit")
     for kind in ("line", "branch"):
         hit, total = totals[kind]
         percent = 100.0 * hit / total if total else 0.0
         state = "met" if percent >= TARGET else "BELOW TARGET"
         print(f"COVERAGE_TOTAL {kind} {percent:.1f}% ({hit} of {total}) target {TARGET:.0f}% {state}")
-        if total == 0:
+        if total == 0 or percent < TARGET:
             verdict = 1
     return verdict
 

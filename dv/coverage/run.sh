@@ -18,15 +18,24 @@ build() {
     return
   fi
   echo "coverage build: $bench"
-  verilator $flags --coverage-line $files --top-module "$top" \
+  verilator $flags --coverage-line --coverage-user $files --top-module "$top" \
     -Mdir "$out/$bench" -o "V$top" > "$out/$bench.build.log" 2>&1 ||
     { tail -20 "$out/$bench.build.log"; echo "coverage: build of $bench failed"; exit 1; }
 }
+# The benches build side by side. The top-level bench is the longest, so
+# it keeps every build job and the unit benches take one each.
 cd "$root"
-build top_default coc_tb_top "-f rtl/coc.f -f dv/tb/tb.f"
+build top_default coc_tb_top "-f rtl/coc.f -f dv/tb/tb.f" > "$out/build_top.txt" &
+pids=($!)
+flags="${flags/--build-jobs [0-9]*/--build-jobs 1}"
 for unit in eye cmp sched track; do
-  build "${unit}_default" "coc_${unit}_tb" "-f dv/unit/${unit}_tb.f"
+  build "${unit}_default" "coc_${unit}_tb" "-f dv/unit/${unit}_tb.f" > "$out/build_$unit.txt" &
+  pids+=($!)
 done
+failed=0
+for pid in "${pids[@]}"; do wait "$pid" || failed=1; done
+cat "$out"/build_*.txt
+[ "$failed" -eq 0 ] || { echo "coverage: a bench build failed"; exit 1; }
 
 # Tests of the list, one coverage file each. A failing test stops before it writes its
 # data, so the known issues are left out and named.
@@ -59,5 +68,6 @@ if grep -q '^FAIL' "$out/runs.txt"; then echo "coverage: a test left no data"; e
 verilator_coverage -write "$out/merged.dat" "$out"/data/*.dat ||
   { echo "coverage: merge failed"; exit 1; }
 python3 dv/coverage/report.py "$out/merged.dat" dv/coverage/exclusions.txt "$root/rtl" \
+  dv/coverage/cover_points.txt \
   | tee "$out/report.txt"
 exit "${PIPESTATUS[0]}"

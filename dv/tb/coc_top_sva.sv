@@ -139,6 +139,12 @@ module coc_top_sva
     dly_stalled_q |-> dly_held || dly_ack_fell)
     else coc_tb_pkg::tb_fail("assertion dly_stable");
 
+  // Valid withdrawn without a transfer
+  cmd_withdrawn_c: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    cmd_stalled_q && !cmd_valid_i);
+  dly_withdrawn_c: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    dly_stalled_q && !dly_valid_i);
+
   // Known outputs out of reset
   outputs_known: assert property (@(posedge clk_i) disable iff (!rst_ni)
     !$isunknown({cmd_valid_i, dly_valid_i, dfi_phymstr_req_i, dfi_phyupd_req_i, pready_i,

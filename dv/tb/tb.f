@@ -13,5 +13,6 @@ ${COC_ROOT}/dv/tb/coc_tb_share.sv
 ${COC_ROOT}/dv/tb/coc_tb_regs.sv
 ${COC_ROOT}/dv/tb/coc_tb_mut.sv
 ${COC_ROOT}/dv/tb/coc_top_sva.sv
+${COC_ROOT}/dv/tb/coc_cover.sv
 ${COC_ROOT}/dv/tb/coc_tb_top.sv
 ${COC_ROOT}/dv/tb/coc_regs_dpi.c
