@@ -1866,6 +1866,110 @@ module coc_track_tb;
     drain(10_000);
   endtask
 
+  // Write DQS committed on subchannel 0 only, with drift counts on 0 and 1:
+  // only subchannel 0 moves, and a later commit on 1 leaves 0's correction
+  task automatic test_drift_one_subch();
+    int count[NumNibbles];
+    cycle_budget = 200_000;
+    for (int s = 0; s < 2; s++) set_gains(s, 16, 0, 0, 1, 4096);
+    commit_all(0, DLY_WR_DQS, 64);
+    for (int s = 0; s < 2; s++)
+    for (int r = 0; r < NumRanks; r++) begin
+      for (int n = 0; n < NumNibbles; n++) count[n] = 3000 + 50 * n + 400 * r;
+      send_count(s, r, 1'b1, count);
+    end
+
+    for (int r = 0; r < NumRanks; r++) begin
+      drift_round(0, r, 1, 0);
+      drift_round(1, r, 1, 0);
+    end
+    wait_cycles(400);
+    for (int r = 0; r < NumRanks; r++)
+    for (int n = 0; n < NumNibbles; n++) begin
+      if (drift_of(0, r, n) != 0 && wr_moves_of[0][r][n] == 0)
+        fail($sformatf("subchannel 0 rank %0d nibble %0d did not move on its drift", r, n));
+      if (wr_moves_of[1][r][n] != 0)
+        fail($sformatf("uncommitted subchannel 1 rank %0d nibble %0d moved", r, n));
+    end
+
+    // Commit on subchannel 1, then the same counts again on 0
+    commit_all(1, DLY_WR_DQS, 64);
+    for (int r = 0; r < NumRanks; r++)
+    for (int n = 0; n < NumNibbles; n++) wr_moves_of[0][r][n] = 0;
+    for (int r = 0; r < NumRanks; r++) drift_round(0, r, 1, 0);
+    wait_cycles(400);
+    for (int r = 0; r < NumRanks; r++)
+    for (int n = 0; n < NumNibbles; n++) begin
+      int d = drift_of(0, r, n);
+      int magnitude = d < 0 ? -d : d;
+      if (magnitude <= 1 && wr_moves_of[0][r][n] != 0)
+        fail($sformatf("subchannel 0 rank %0d nibble %0d moved again after a commit on 1", r, n));
+    end
+    wait_expiry(0);
+    drain(10_000);
+  endtask
+
+  // Read DQ and read DQS commits keep the applied write drift correction
+  task automatic test_drift_read_commit();
+    int count[NumNibbles];
+    cycle_budget = 200_000;
+    set_gains(0, 16, 0, 0, 3, 4096);
+    commit_all(0, DLY_WR_DQS, 64);
+    for (int r = 0; r < NumRanks; r++) begin
+      for (int n = 0; n < NumNibbles; n++) count[n] = 3000 + 50 * n + 400 * r;
+      send_count(0, r, 1'b1, count);
+    end
+    for (int r = 0; r < NumRanks; r++) drift_round(0, r, 1, 0);
+    wait_cycles(400);
+    for (int r = 0; r < NumRanks; r++)
+    for (int n = 0; n < NumNibbles; n++)
+      if (shadow_wr[0][r][n] - 64 != drift_of(0, r, n))
+        fail($sformatf("rank %0d nibble %0d write DQS moved %0d, expected %0d", r, n,
+                       shadow_wr[0][r][n] - 64, drift_of(0, r, n)));
+
+    commit_all(0, DLY_RD_DQ, 64);
+    commit_all(0, DLY_RD_DQS, 64);
+    for (int r = 0; r < NumRanks; r++)
+    for (int n = 0; n < NumNibbles; n++) wr_moves_of[0][r][n] = 0;
+    for (int r = 0; r < NumRanks; r++) drift_round(0, r, 1, 0);
+    wait_cycles(400);
+    for (int r = 0; r < NumRanks; r++)
+    for (int n = 0; n < NumNibbles; n++)
+      if (wr_moves_of[0][r][n] != 0)
+        fail($sformatf("rank %0d nibble %0d write DQS moved again after read commits", r, n));
+    wait_expiry(0);
+    drain(10_000);
+  endtask
+
+  // Exactly half a step at the first interval after an expiry rounds away
+  // from zero, so the interval must start from an empty accumulator
+  task automatic test_integ_half_step();
+    int net = 8;
+    int span = 1024;
+    cycle_budget = 100_000;
+    set_gains(0, 16, 0, 0, 15, 4096);
+    commit_all(0, DLY_RD_DQS, 64);
+    refuse[0] = 1'b1;
+    wait_expiry(0);
+    wait_count(0, Guard + 4);
+    set_fixed(0, 3, net);
+    wait_cycles(span);
+    set_fixed(0, 3, 0);
+    wait_cycles(4);
+    if (acc[0][3] != longint'(net * span))
+      fail($sformatf("bench: nibble 3 counted %0d, not %0d", acc[0][3], net * span));
+    wait_expiry(0);
+    if (pend_rd[0][3] != 1) fail($sformatf("model: nibble 3 move %0d, expected 1", pend_rd[0][3]));
+    refuse[0] = 1'b0;
+    drain(10_000);
+    for (int r = 0; r < NumRanks; r++)
+    for (int n = 0; n < NumNibbles; n++)
+      if (shadow_rd[0][r][n] - 64 != ((n == 3) ? 1 : 0))
+        fail($sformatf("rank %0d nibble %0d read DQS moved %0d", r, n, shadow_rd[0][r][n] - 64));
+    if (rd_moves_of[0][3] != NumRanks)
+      fail($sformatf("nibble 3 took %0d read DQS writes, expected %0d", rd_moves_of[0][3], NumRanks));
+  endtask
+
   initial begin
     void'($value$plusargs("test=%s", test_name));
     void'($value$plusargs("seed=%d", seed));
@@ -1890,6 +1994,9 @@ module coc_track_tb;
       "batch": test_batch();
       "step_lower": test_step_lower();
       "drift_landed": test_drift_landed();
+      "drift_one_subch": test_drift_one_subch();
+      "drift_read_commit": test_drift_read_commit();
+      "integ_half_step": test_integ_half_step();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
