@@ -316,9 +316,11 @@ statement block and a branch point per arm of an ``if`` or a conditional
 operator. A failing test stops before it writes its data, so tests on the
 known-issues list are left out and named in the output. Exclusions live in
 ``dv/coverage/exclusions.txt``, one rule a line with its reason, and there are
-none today. The target fails when a build, a test's data, the merge or a
-report section is missing. A figure below 90% is printed as such and does
-not fail the target. It runs outside CI.
+none today. The benches build side by side and the tests run ``JOBS`` at a
+time. The target fails when a build, a test's data, the merge or a report
+section is missing, when a figure is below 90%, and when a cover point of
+the plan below is missing from the data or never hit. It is part of the CI
+command.
 
 Cover points
 ------------
@@ -326,10 +328,16 @@ Cover points
 The coverage target counts these points as well as lines and branches. Each
 is written as a ``cover property`` (``COC_COVER``) in the module named, or in
 the top-port assertions for the top ports, so that Verilator's user coverage
-counts it. Today the points of the register block, the register page, the
-quantum clamp, the budget-window boundary, the data timeout and the eye
-merge are written, and the others are not yet. ``make coverage`` counts lines
-and branches only and does not count these points yet.
+counts it. Points inside a unit that has none of its own (the sequencer
+slice, the delay unit and the scheduler queues) are bound in from
+``dv/tb/coc_cover.sv``, so the RTL is unchanged. The benches are built with
+``--coverage-user`` and the counts are read from the merged data file, since
+``get_coverage()`` returns 0 in Verilator. ``dv/coverage/cover_points.txt``
+names the module and cover of each point. Two points are weaker than the
+plan. Verilator merges the covers of a generate loop into one point, so
+every fence cause counts as one point that any cause hits. The extension of
+an eye by raw passes has no cover of its own, and only the merge across code
+zero is counted.
 
 .. list-table::
    :header-rows: 1
@@ -383,7 +391,7 @@ drawn once across the units. ``dv/mutants/run.py`` applies a row to a copy
 of the RTL and runs its test, and ``make mutants-ci`` runs every row marked
 for CI. A row joins CI once its test fails on the copy and passes on the RTL.
 
-Of the 30 rows, 21 are killed and run in CI. Three survivors of the
+Of the 30 rows, 24 are killed and run in CI. Three survivors of the
 top-level tests needed tests of their own. A reset must leave every PHY code
 where it was, so a delay valid left high by reset is caught by
 ``reset_keeps_codes`` (M06). A job submitted after recovery from a lost
@@ -409,5 +417,35 @@ cycle after reset left partitions that its SAT strategy could not decide.
 One partition holding the whole scheduler, started from reset, did not
 finish under abc pdr within a few minutes.
 
-The five tracking rows (M01, M08, M22, M28 and M30) survive the tracking
-unit tests and wait for new cases in that testbench.
+Three of the five tracking survivors have tests of their own in the
+tracking unit testbench, with expected values from its loop model.
+``drift_one_subch`` commits write DQS on subchannel 0 only while drift
+counts arrive on subchannels 0 and 1, so a commit matched to the wrong
+subchannel moves the uncommitted one and leaves the committed one still
+(M01). ``drift_read_commit`` commits read DQ and read DQS after a write
+drift correction has landed and checks that the same counts move nothing
+(M30). ``integ_half_step`` feeds exactly 8,192 net late counts at kp 1.0,
+ki 0 and a dead band of 0 in the interval after an expiry, which is exactly
+half a step and must round away from zero to one step, so an accumulator
+restarted at -1 instead of 0 moves nothing (M28).
+
+M08 and M22 change reset values that, by our reading, nothing reads before
+they are rewritten. M22 resets the tracking stream's nibble index, which is
+read only while the stream is active and is set to zero when a stream
+starts. M08 lets one bogus result through the write-drift pipeline after
+reset. It can only write the pending move of one word, and that value is
+read only under the word's pending flag, which the result clears because no
+word is committed after reset, or after a landing, which always follows an
+issue that rewrites the move. Both rows are waived with these reasons.
+
+``dv/mutants/equiv.py`` repeats the equivalence attempt for a row. It builds
+a SymbiYosys miter of the original module and a renamed mutated copy at the
+proof build (two subchannels, two nibbles, one rank, 4-bit codes), with
+every register starting at zero, every input shared, reset included, and
+every output compared in every cycle, and runs abc pdr on it. M08 is
+compared at ``coc_track``, because the write-drift module shows its pending
+moves at its ports. None of the six rows was proved. M08 and M22 ran out
+of 900 s, and M17, M21 and M24 out of 600 s. The miter of M26 fails at
+``coc_sched_subch`` alone, because there a grant or a credit can come in the
+first cycle after reset, which the scheduler above it does not do, so M26
+needs a miter with that environment.

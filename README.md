@@ -75,7 +75,7 @@ See the known issues below for what is not built or not yet shown by a test.
 | tracking updates lost by the other seven subchannels | under 1% | none lost in the isolation tests | `make test` |
 | tracked read DQS distance from the true phase after lock | 2 steps | 2 steps at the top level (`track_ramp`, seeds 1 and 2, eight subchannels, default loop registers, a detector of 4 net counts per cycle and step, lock within 12,580 cycles); 1.25 and 1.22 steps in the tracking unit test (`pi_numpy`, lock within 30,319 cycles) | `make test` |
 | the four invariants at the proof build | proved | window and ownership proved by induction, step limit proved unbounded, budget per window proved by k-induction (k = 33), grant bound checked to 88 cycles only, with the tracking batch drain left free | `make formal` |
-| RTL line and branch coverage, default build, first seed of every default-build test that passes | 90% | 92.7% of line points, 93.8% of branch points, no exclusion, measured before the 2D kinds, the read gate rework and the scheduler turn rule were added and not rerun since | `make coverage` |
+| RTL line and branch coverage, default build, first seed of every default-build test that passes, and the plan's cover points (22 covers) | 90%, every cover point hit | 92.7% of line points, 93.8% of branch points, no exclusion, measured before the 2D kinds, the read gate rework and the scheduler turn rule were added and not rerun since. The cover points are counted but have not been measured yet, because no run of the target with them has finished | `make coverage` |
 | setup slack at 333 MHz, slow corner, after synthesis | 0 ps or more | +742 ps, worst hold slack +1.7 ps at the fast corner (205,041 cells, 32,644 um2 with 19 RAM macros) | `make synth` |
 
 `make synth` runs the OpenROAD flow's synthesis step on the default build and
@@ -96,10 +96,10 @@ make formal   # SymbiYosys proofs of the invariants at the proof build
 make synth    # ASAP7 synthesis and OpenSTA timing of the default build (needs FLOW_HOME)
 make model    # Murphi models of the handshakes and the delay pipeline (needs rumur)
 make mutants  # one-line RTL faults against their catching tests (mutants-ci: the rows marked for CI)
-make coverage # line and branch coverage of the RTL over a stated subset of the regression, outside CI
+make coverage # line, branch and plan cover-point coverage over a stated subset of the regression
 ```
 
-The CI test command is `make lint test elab formal mutants-ci`, run by `.ci/run`.
+The CI test command is `make lint test elab coverage formal mutants-ci`, run by `.ci/run`.
 
 ## Layout
 
@@ -146,16 +146,20 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   small register values). Its unbounded proof is undecided: abc pdr ran 25
   minutes without a result, and k-induction with helper invariants still
   fails on unreachable states of the sequencer stand-in.
-- Mutants: of the 30 rows, 21 are killed by their tests and run in CI
-  (`make mutants-ci`). M01, M08, M22, M28 and M30 survive the tracking unit
-  tests, so each needs a new test. M17, M21, M24 and M26 look equivalent (a
-  default overwritten whenever it is used, and reset values recomputed before
-  anything can read them) but are not proved so, because the eqy runs were
-  not conclusive. Three earlier rows left the table because their lines were
-  rewritten, and three new rows were drawn in their place.
-- `make coverage` counts lines and branches only, not the cover points of the
-  test plan, leaves out the tests on this list, and is not part of the CI
-  command. `make pnr` is not built,
+- Mutants: of the 30 rows, 24 are killed by their tests and run in CI
+  (`make mutants-ci`). M08 and M22 are waived as equivalent by reasoning
+  (reasons in the table). M17, M21, M24 and M26 look equivalent (a default
+  overwritten whenever it is used, and reset values recomputed before
+  anything can read them) but are not proved so. Neither eqy nor the
+  SymbiYosys miter of `dv/mutants/equiv.py` decided them, and the miter also
+  left M08 and M22 undecided. Three earlier rows left the table because their
+  lines were rewritten, and three new rows were drawn in their place.
+- `make coverage` has not yet finished a run with the cover points, so its
+  figures are old, its cover points unmeasured and its time in CI unknown.
+  It leaves out the tests on this list. Every fence cause counts
+  as one cover point, because Verilator merges the covers of a generate
+  loop, and the eye's extension by raw passes has no cover point.
+  `make pnr` is not built,
   so reset recovery and removal, wire delay and the gate-level test are not
   yet run.
 - The cleanup runs in pieces of one kind and one rank, and a piece costlier
