@@ -127,11 +127,11 @@ The scheduler visits subchannels in round-robin order and credits each visit
 with a quantum of ``weight * quantum_unit`` cycles. The quantum is clamped at
 the slice maximum of the page, and the clamp is shown in the page status. The
 deficit is capped at ``q + e``, one quantum plus the deficit swing
-``e = slice_min + release_timeout + 80`` of the page. The swing covers the
-unused tail of a slice, which is shorter than ``slice_min + 16`` cycles when
-``slice_min`` covers the costliest piece of work of the tables, and an overrun
-of at most the release timeout plus 64 cycles. The cap keeps the deficit
-bounded and still carries every unused tail to the next visit. The deficit is
+``e = slice_min + 32``. The swing covers the unused tail of a slice, which is
+shorter than ``slice_min + 16`` cycles when ``slice_min`` covers the costliest
+piece of work of the tables, and the overrun margin of 16 cycles, the most a
+slice's PHY-master request may stay high past its limit. The cap keeps the
+deficit bounded and still carries every unused tail to the next visit. The deficit is
 cleared whenever the subchannel has neither a job nor a cleanup to run.
 
 A subchannel is eligible when all of these hold:
@@ -147,10 +147,14 @@ A subchannel is eligible when all of these hold:
 
 The slice limit is the smallest of the page's slice maximum (at most 4,096),
 the deficit, and the budget left less the release allowance. The slice is
-counted from the cycle the PHY-master request rises. The deficit and the budget
-are charged one cycle for every cycle from the request rising to the
-acknowledge falling, and each cycle is charged to the budget window in which it
-falls. Budget windows are a free-running count of ``budget_window`` cycles,
+counted from the cycle the PHY-master request rises. The deficit is charged
+one cycle for every cycle from the request rising to the request falling, which
+is the slice itself. The release, from the request falling to the acknowledge
+falling, and the handoff to the next owner are charged to nobody's deficit,
+because a slow memory controller would otherwise cost the subchannel its next
+turn. The budget is charged one cycle for every cycle from the request rising
+to the acknowledge falling (the DFI occupancy), and each cycle is charged to
+the budget window in which it falls. Budget windows are a free-running count of ``budget_window`` cycles,
 common to all subchannels and counted from the release of reset.
 
 The next candidate is chosen while the current slice runs, so a handoff costs
@@ -167,19 +171,20 @@ The deficit is credited once per turn, as in classic deficit round robin. At
 its turn a subchannel gets one quantum (capped at ``q + e``) and is granted
 in the same turn if the credited deficit is positive. A subchannel whose
 deficit is still not positive after the credit is passed over and keeps the
-credit. A slice whose acknowledge comes within its limit charges at most its
-limit plus the release timeout plus 64 cycles, so its deficit does not fall
-below ``-(release_timeout + 64)``. The no-progress rule below keeps every
-quantum above that, so one credit makes such a deficit positive, and every
-subchannel that has work is granted at each of its turns. For example, at
-weights 2,1,...,1, quantum unit 392 and release timeout 200, a slice of page 0
-that runs to its limit of 784 and releases in 150 cycles leaves a deficit of
--150, and its next turn credits 634 and grants it.
+credit. A slice charges at most its limit plus the overrun margin, and its
+limit is at most its credited deficit, so its deficit never falls below -16.
+The no-progress rule below keeps every clamped quantum at least
+``mstr_ack_timeout + slice_min + 16``, so one credit lifts such a deficit to at
+least ``mstr_ack_timeout + slice_min``. The limit of the next slice then holds
+the longest acknowledge wait and a useful slice after it, every acknowledge
+comes within its limit, and every subchannel that has work is granted at each
+of its turns. The budget test of eligibility keeps a budget-limited slice as
+long. For example, at the defaults a slice of page 0 that runs to its limit of
+560 and drops its request 10 cycles late leaves a deficit of -10. Its next
+turn credits 550 and grants it, and an acknowledge after 200 cycles still
+leaves 350 cycles of work. However late the controller releases, the release
+is not charged and cannot cost a turn.
 
-An acknowledge that comes after the limit is not covered. That slice charges
-the whole acknowledge wait and the release, its deficit falls further, and
-its turns can be skipped. This cannot happen while every quantum is at least
-``mstr_ack_timeout + release_timeout + 64``, which the rules do not require.
 When no subchannel can be granted and some that can raise their requests lack
 deficit, they are all credited, again until one of them can be granted.
 Weight 0 is never granted.
@@ -221,22 +226,27 @@ At eight equal weights the target is 0.125, so a subchannel may be off by
 The bound follows from the deficit. Each visit of a subchannel that always has
 work charges its quantum on average, because the deficit carries what a slice
 leaves unused and what it overruns. Before a credit the deficit of page ``j``
-stays within a range of ``e_j``, so one visit charges at most ``q_j + e_j``.
-With ``R = sum(q_j + 8)`` over the enabled pages (8 cycles of each handoff are
-charged to nobody), ``rho_s = q_s / R`` and ``E = sum(e_j)``, subchannel
-``s`` receives ``rho_s`` of any stretch of time give or take
-``(1 - rho_s) * (q_s + 2*e_s)`` for its own visits and deficit, and
-``rho_s * (E - e_s)`` for the deficits of the others, which move its visits in
+stays between -16 and ``slice_min + 16``, a range of ``e_j``, so one visit
+charges at most ``q_j + e_j``. Every visit also takes time that is charged to
+nobody: the release, up to ``release_timeout_j``, and the handoff, up to
+``response_window_j + 8`` cycles. We take that time at its worst,
+``h_j = release_timeout_j + response_window_j + 8``, because it makes the
+round longest and leaves a window the fewest charged cycles. With
+``R = sum(q_j + h_j)`` over the enabled pages, ``rho_s = q_s / R``,
+``E = sum(e_j)`` and ``H = sum(h_j)``, subchannel ``s`` receives ``rho_s`` of
+any stretch of time give or take ``(1 - rho_s) * (q_s + 2*e_s)`` for its own
+visits and deficit, and ``rho_s * (E - e_s + H)`` for the deficits of the
+others and the releases and handoffs of every page, which move its visits in
 time. Dividing by ``rho_s * 262,144`` and asking for 5% at most gives the
 fairness rule. Every enabled page ``s`` must satisfy
 
 * ``q_s + e_s <= slice_max_s``, so the quantum is not clamped and a credited
   deficit fits in one slice, and
-* ``(R - q_s) * (q_s + 2*e_s) + q_s * (E - e_s) <= 13,107 * q_s``,
+* ``(R - q_s) * (q_s + 2*e_s) + q_s * (E - e_s + H) <= 13,107 * q_s``,
 
-with ``q_j = weight_j * quantum_unit`` and ``e_j = slice_min +
-release_timeout_j + 80``. In ``R`` a clamped quantum counts at its slice
-maximum, because that is what its page takes each round. The rule also assumes that ``slice_min`` covers the
+with ``q_j = weight_j * quantum_unit``, ``e_j = slice_min + 32`` and ``h_j``
+as above. In ``R`` a clamped quantum counts at its slice maximum, because
+that is what its page takes each round. The rule also assumes that ``slice_min`` covers the
 costliest code step, commit group or table entry of the tables (firmware owns
 the tables, so this part is not checked) and that no budget runs out, because
 a budget deliberately caps a share below the weight's share. It counts every
@@ -252,29 +262,28 @@ refusal would forbid legal settings such as acknowledge timeouts near their
 a small share. ``coc_regs_check`` evaluates the rule on the current settings,
 one page a cycle, so the flag follows a write within ``2*NumSubch + 6`` cycles.
 
-The default registers (``quantum_unit`` 128, weight 4, ``slice_min`` 128,
-release timeout 200, slice maximum 4,096) give ``q`` 512 and ``e`` 408 on
-every page, and the rule's bound at eight enabled pages is 4.7%. That
-``slice_min`` does not cover the costliest work of real tables, though. A
-write-leveling commit group at ``NumNibbles`` 10 needs a ``slice_min`` of at
-least 198, and a code step at the default data timeout of 256 needs 294. At
-the default acknowledge and release timeouts of 200 and eight equal pages, no
-quantum that the no-progress rule accepts meets the fairness rule once
-``slice_min`` is 186 or more. The best bound is 5.1% at ``slice_min`` 198
-(quantum 464) and 6.2% at ``slice_min`` 294 (quantum 560, the smallest the
-no-progress rule then accepts), so the 5% target is not met at the default
-timeouts with a legal ``slice_min``. It is met at ``slice_min`` 294 and
-quantum 560 when the release timeout is 52 cycles or less (4.8% at 32), where
-the memory controller releases that fast. These figures are the rule's,
-computed from its formula, and not measured. A
-share of only a few minimum slices per window cannot be held to 5% by any
-slicing scheduler, and the rule says how few is too few. At the default slice
-minimum, release allowance and timeouts, the widest weight spread the rule
-accepts is about 2.3 to 1, for example one page at weight 16 and seven at
-weight 7 with quantum unit 56. The widest spread of the form ``k,1,1,1,1,1,1,1`` is 2 to 1, accepted
-with quantum units 392 to 442 (392 is the smallest unit the no-progress rule
-accepts at weight 1). The top-level weighted fairness test runs at weights
-2,1,1,1,1,1,1,1 and quantum unit 400.
+The default registers are chosen so that all three rules hold at eight
+enabled pages of equal weight. ``slice_min`` 294 covers the costliest piece of
+work of the tables, a code step at the default data timeout of 256 (a
+write-leveling commit group at ``NumNibbles`` 10 needs 198). The quantum unit
+140 at weight 4 gives ``q`` 560, the smallest quantum the no-progress rule
+accepts at the default acknowledge timeout of 200 and release allowance of 64.
+The release timeout of 32 suits a memory controller that drops its
+acknowledge a few cycles after the request falls. With the default response
+window of 8 and slice maximum of 4,096 this gives ``e`` 326 and ``h`` 48 on
+every page, and the rule's bound at eight enabled pages is 4.57%. The bound
+passes 5% at a release timeout of 77 or a response window of 64, so at eight
+equal pages a memory controller that needs a longer release timeout leaves its
+pages flagged as outside the rule.
+These figures are the rule's, computed from its formula, and not measured.
+
+A share of only a few minimum slices per window cannot be held to 5% by any
+slicing scheduler, and the rule says how few is too few. At the defaults the
+widest weight spread the rule accepts is about 1.9 to 1, for example one page
+at weight 19 and seven at weight 10 with quantum unit 56 (bounds of 3.7% for
+the heavy page and 4.99% for the light ones). A page at weight 1 needs a
+quantum unit of at least 558 under the no-progress rule, and no spread of the
+form ``k,1,1,1,1,1,1,1`` with ``k`` above 1 is then accepted.
 
 Grant bound and job wait
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -291,16 +300,18 @@ cycles from the engine becoming free to the engine becoming free again. The
 acknowledge wait is inside the slice limit, because the no-progress rule below
 keeps ``slice_max_j`` at least ``mstr_ack_timeout_j + slice_min``, so a
 window opening just before its timeout still ends within the slice maximum.
-The response window appears because a withdrawn update request of the next
-candidate must be allowed its crossed grant before the PHY-master request
-rises, and 64 cycles cover the handoff and the settling of the deficit. The
+The release takes wall-clock time even though it is charged to nobody's
+deficit. The response window appears because a withdrawn update request of the
+next candidate must be allowed its crossed grant before the PHY-master request
+rises, and 64 cycles cover the handoff, the settling of the deficit and the
+16-cycle overrun margin. The
 grant bound of subchannel ``s`` is the sum of ``v_j`` over the other enabled
 pages. It also bounds the wait of an active job for the engine, from the job
 becoming active to its first slice and between any two of its slices, as long
 as its budget lasts. A job whose budget is spent waits for the next budget
 window by design, and that wait is not a wait for the engine. The bound
-assumes that acknowledges come within the slice limit (Scheduling), and
-that a candidate's update window, opened before it was announced,
+needs every acknowledge to come within its slice limit, which the no-progress
+rule guarantees (Scheduling). It also assumes that a candidate's update window, opened before it was announced,
 closes within the visit in progress. Each stand-in slice granted while it is
 still open adds one visit of the stand-in to the wait. The batch drain is not
 stopped at the announcement, so this part of the bound depends on the
@@ -309,9 +320,12 @@ delay port and is not enforced.
 Grant rule. The grant bound of every enabled page must be at most 40,000
 cycles, the wait target. At the register limits the bound would be
 7 * (4,096 + 2,000 + 255 + 64) = 44,905 cycles, so such settings are refused.
-At the defaults it is 7 * (4,096 + 200 + 8 + 64) = 30,576 cycles. With both
-PHY-master timeouts at 2,000, slice maxima up to 3,642 are accepted at eight
-enabled pages.
+At the defaults it is 7 * (4,096 + 32 + 8 + 64) = 29,400 cycles. The widest
+settings it accepts at eight enabled pages have both PHY-master timeouts at
+2,000, the default response window of 8 and slice maxima up to 3,642, which
+gives 7 * (3,642 + 2,000 + 8 + 64) = 39,998 cycles. The no-progress rule then
+needs a quantum of at least 2,358 cycles at the default ``slice_min`` and
+release allowance.
 
 No-progress rule
 ~~~~~~~~~~~~~~~~
@@ -322,9 +336,11 @@ subchannel forever without progress. Firmware programs ``slice_min`` at least
 as large as the costliest code step of its tables. Every enabled page must
 have ``weight * quantum_unit`` and ``slice_max`` both at least
 ``mstr_ack_timeout + slice_min + release_allowance``. Its quantum, clamped at
-its slice maximum, must also be greater than ``release_timeout + 64``, so that
-one credit lifts the deficit left by any slice acknowledged within its limit
-above zero and no turn is skipped (Scheduling).
+its slice maximum, must also be at least ``mstr_ack_timeout + slice_min + 16``,
+so that one credit lifts the deficit left by any slice (at worst -16, the
+overrun margin) to a limit that holds the acknowledge wait and a useful slice,
+and no turn is skipped (Scheduling). With a release allowance of 16 or more
+this part follows from the first.
 
 Checked writes
 ~~~~~~~~~~~~~~

@@ -375,7 +375,7 @@ Global page
    * - ``0x10``
      - ``QUANTUM``
      - RW
-     - 128
+     - 140
      - [11:0] quantum unit in cycles
    * - ``0x14``
      - ``BUDGET_WINDOW``
@@ -385,7 +385,7 @@ Global page
    * - ``0x18``
      - ``SLICE_MIN``
      - RW
-     - 128
+     - 294
      - [11:0] minimum useful slice in cycles
    * - ``0x1C``
      - ``RELEASE_ALLOW``
@@ -447,7 +447,7 @@ Subchannel page
    * - ``0x1C``
      - ``MSTR_TIMEOUT``
      - RW
-     - 200, 200
+     - 200, 32
      - [11:0] PHY-master acknowledge timeout, [27:16] release timeout, each clamped at 2,000
    * - ``0x20``
      - ``UPD_TIMEOUT``
