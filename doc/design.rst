@@ -197,12 +197,17 @@ raise its request, at or after a second pointer that starts at the candidate
 and moves past each stand-in. The round-robin pointer stays on the candidate
 and passes are not credited for a stand-in grant, so the candidate keeps its
 turn and its deficit, and it is granted at the next handoff at which its
-request can rise. While a stand-in runs, the candidate stays announced, so
+request can rise. A stand-in other than the old owner raises its request three
+cycles after the old acknowledge falls. When the old owner is its own
+stand-in, or passes had to be credited first, the stand-in waits for its
+deficit to settle and is granted after the handoff settling of three cycles.
+While a stand-in runs, the candidate stays announced, so
 ``coc_dfi`` holds off its new update requests and only the window already
 open must drain. For example, at the defaults with eight pages, a window of
-page 7 acknowledged when page 6 is granted may stay open about 900 cycles,
-past the end of page 6's visit. Page 0 then stands in for one slice and page 7
-is granted after it. A fenced subchannel takes no submits, and each one
+page 7 acknowledged just before page 7 is announced closes within 65 cycles
+of the announcement at the default build (33 for the batch stop in Tracking
+and the release timeout of 32). If page 6's visit ends sooner, page 0 stands
+in for one slice and page 7 is granted after it. A fenced subchannel takes no submits, and each one
 sets submit-dropped. The periodic timer runs only while the page is enabled
 and unfenced. ``coc_dfi`` withdraws an unacknowledged PHY-update request of
 the next candidate and holds off new ones until its PHY-master request has
@@ -313,9 +318,12 @@ window by design, and that wait is not a wait for the engine. The bound
 needs every acknowledge to come within its slice limit, which the no-progress
 rule guarantees (Scheduling). It also assumes that a candidate's update window, opened before it was announced,
 closes within the visit in progress. Each stand-in slice granted while it is
-still open adds one visit of the stand-in to the wait. The batch drain is not
-stopped at the announcement, so this part of the bound depends on the
-delay port and is not enforced.
+still open adds one visit of the stand-in to the wait. A batch stops at the
+announcement of its subchannel (Tracking), so that window closes within
+``2*(NumNibbles*(NumRanks - 1) + 1) + NumRanks + 9 + release_timeout_s``
+cycles of the announcement, and a stand-in is needed only when the visit in
+progress ends sooner. Each cycle in which the PHY holds ``dly_ready_i`` low
+adds one, so only this part of the bound still depends on the delay port.
 
 Grant rule. The grant bound of every enabled page must be at most 40,000
 cycles, the wait target. At the register limits the bound would be
