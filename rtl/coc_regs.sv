@@ -204,9 +204,9 @@ module coc_regs
 
   localparam glb_cfg_t GlbCfgReset = '{
       engine_enable: 1'b0,
-      quantum_unit: 12'd128,
+      quantum_unit: 12'd140,
       budget_window: BudgetWidth'(65536),
-      slice_min: 12'd128,
+      slice_min: 12'd294,
       release_allowance: 10'd64
   };
 

@@ -64,8 +64,8 @@ module coc_regs_check
   // Rule constants of the design specification
   localparam int unsigned WaitTarget = 40_000;
   localparam int unsigned VisitMargin = 64;
-  localparam int unsigned SwingMargin = 80;
-  localparam int unsigned OverrunMargin = 64;
+  localparam int unsigned SwingMargin = 32;
+  localparam int unsigned OverrunMargin = 16;
   localparam int unsigned HandoffGap = 8;
   localparam int unsigned FairSlack = 13_107;
 
@@ -105,6 +105,7 @@ module coc_regs_check
     logic [TermWidth-1:0] overrun;
     logic [TermWidth-1:0] visit;
     logic [TermWidth-1:0] swing;
+    logic [TermWidth-1:0] handoff;
     logic [SliceWidth-1:0] slice_max;
   } term_t;
 
@@ -214,12 +215,14 @@ module coc_regs_check
         term_q[s].threshold <= TermWidth'(page_src_q[s].ack_timeout) +
                                TermWidth'(glb_src_q.slice_min) +
                                TermWidth'(glb_src_q.release_allowance);
-        term_q[s].overrun <= TermWidth'(page_src_q[s].release_timeout) + TermWidth'(OverrunMargin);
+        term_q[s].overrun <= TermWidth'(page_src_q[s].ack_timeout) +
+                             TermWidth'(glb_src_q.slice_min) + TermWidth'(OverrunMargin);
         term_q[s].visit <= TermWidth'(page_src_q[s].slice_max) +
                            TermWidth'(page_src_q[s].release_timeout) +
                            TermWidth'(page_src_q[s].response_window) + TermWidth'(VisitMargin);
-        term_q[s].swing <= TermWidth'(glb_src_q.slice_min) +
-                           TermWidth'(page_src_q[s].release_timeout) + TermWidth'(SwingMargin);
+        term_q[s].swing <= TermWidth'(glb_src_q.slice_min) + TermWidth'(SwingMargin);
+        term_q[s].handoff <= TermWidth'(page_src_q[s].release_timeout) +
+                             TermWidth'(page_src_q[s].response_window) + TermWidth'(HandoffGap);
         term_q[s].slice_max <= page_src_q[s].slice_max;
       end
       engine_term_q <= glb_src_q.engine_enable;
@@ -227,31 +230,33 @@ module coc_regs_check
     end
   end
 
-  // Sum stage: rule terms over the enabled pages
+  // Sum stage: rule terms over the enabled pages. The shift sum holds every
+  // deficit swing and every uncharged release and handoff, which move a
+  // page's visits in time.
   logic [  NumSubch-1:0] short;
   logic [  SumWidth-1:0] visit_sum;
   logic [ TermWidth-1:0] visit_min;
   logic [RoundWidth-1:0] round;
-  logic [  SumWidth-1:0] swing_sum;
+  logic [  SumWidth-1:0] shift_sum;
 
   always_comb begin
     visit_sum = '0;
     visit_min = '1;
     round     = '0;
-    swing_sum = '0;
+    shift_sum = '0;
     for (int s = 0; s < NumSubch; s++) begin
-      // One credit must always lift an overrun deficit above zero
+      // One credit must always lift an overrun deficit to a useful limit
       short[s] = term_q[s].enable &&
                  ((term_q[s].quantum < QuantumWidth'(term_q[s].threshold)) ||
                   (TermWidth'(term_q[s].slice_max) < term_q[s].threshold) ||
-                  (TermWidth'(term_q[s].share) <= term_q[s].overrun));
+                  (TermWidth'(term_q[s].share) < term_q[s].overrun));
       if (term_q[s].enable) begin
         visit_sum = visit_sum + SumWidth'(term_q[s].visit);
         if (term_q[s].visit < visit_min) begin
           visit_min = term_q[s].visit;
         end
-        round     = round + RoundWidth'(term_q[s].share) + RoundWidth'(HandoffGap);
-        swing_sum = swing_sum + SumWidth'(term_q[s].swing);
+        round     = round + RoundWidth'(term_q[s].share) + RoundWidth'(term_q[s].handoff);
+        shift_sum = shift_sum + SumWidth'(term_q[s].swing) + SumWidth'(term_q[s].handoff);
       end
     end
   end
@@ -260,7 +265,7 @@ module coc_regs_check
   logic [SumWidth-1:0] visit_sum_q;
   logic [TermWidth-1:0] visit_min_q;
   logic [RoundWidth-1:0] round_q;
-  logic [SumWidth-1:0] swing_sum_q;
+  logic [SumWidth-1:0] shift_sum_q;
   term_t [NumSubch-1:0] sum_term_q;
   logic engine_sum_q;
   logic check_sum_q;
@@ -271,7 +276,7 @@ module coc_regs_check
       visit_sum_q  <= '0;
       visit_min_q  <= '0;
       round_q      <= '0;
-      swing_sum_q  <= '0;
+      shift_sum_q  <= '0;
       sum_term_q   <= '0;
       engine_sum_q <= 1'b0;
       check_sum_q  <= 1'b0;
@@ -280,7 +285,7 @@ module coc_regs_check
       visit_sum_q  <= visit_sum;
       visit_min_q  <= visit_min;
       round_q      <= round;
-      swing_sum_q  <= swing_sum;
+      shift_sum_q  <= shift_sum;
       sum_term_q   <= term_q;
       engine_sum_q <= engine_term_q;
       check_sum_q  <= check_term_q;
@@ -313,7 +318,8 @@ module coc_regs_check
 
   // Fairness rule, one page a cycle on snapshots of the current settings
   index_t index_q;
-  // The fairness rule reads neither the threshold nor the visit of a page
+  // The fairness rule reads no threshold, overrun, visit or handoff term of a
+  // page, because the sums already hold what it needs of them
   // verilator lint_off UNUSEDSIGNAL
   term_t page_term;
   // verilator lint_on UNUSEDSIGNAL
@@ -326,7 +332,7 @@ module coc_regs_check
 
   logic [RoundWidth-1:0] others_q;
   logic [FactorWidth-1:0] factor_q;
-  logic [SumWidth-1:0] swing_others_q;
+  logic [SumWidth-1:0] shift_others_q;
   logic [SmallWidth-1:0] quantum_q;
   logic fits_q;
   logic enable_q;
@@ -338,7 +344,7 @@ module coc_regs_check
       index_q        <= '0;
       others_q       <= '0;
       factor_q       <= '0;
-      swing_others_q <= '0;
+      shift_others_q <= '0;
       quantum_q      <= '0;
       fits_q         <= 1'b0;
       enable_q       <= 1'b0;
@@ -348,7 +354,7 @@ module coc_regs_check
       index_q <= (index_q == index_t'(NumSubch - 1)) ? '0 : index_q + 1'b1;
       others_q <= round_q - RoundWidth'(quantum_small);
       factor_q <= FactorWidth'(quantum_small) + {page_term.swing, 1'b0};
-      swing_others_q <= swing_sum_q - SumWidth'(page_term.swing);
+      shift_others_q <= shift_sum_q - SumWidth'(page_term.swing);
       quantum_q <= quantum_small;
       fits_q <= !quantum_large && (FactorWidth'(quantum_small) + FactorWidth'(page_term.swing) <=
                                    FactorWidth'(page_term.slice_max));
@@ -377,7 +383,7 @@ module coc_regs_check
       unfair_q         <= '0;
     end else begin
       lhs_q <= LhsWidth'(others_q) * LhsWidth'(factor_q) +
-               LhsWidth'(quantum_q) * LhsWidth'(swing_others_q);
+               LhsWidth'(quantum_q) * LhsWidth'(shift_others_q);
       rhs_q <= LhsWidth'(quantum_q) * LhsWidth'(FairSlack);
       fits_lhs_q <= fits_q;
       enable_lhs_q <= enable_q;

@@ -205,7 +205,7 @@ module coc_regs_page
       budget: BudgetWidth'(65536),
       slice_max: SliceWidth'(4096),
       mstr_ack_timeout: TimeoutWidth'(200),
-      release_timeout: TimeoutWidth'(200),
+      release_timeout: TimeoutWidth'(32),
       upd_ack_timeout: TimeoutWidth'(200),
       upd_backoff: 8'd32,
       response_window: 8'd8,

@@ -37,6 +37,7 @@ module coc_sched
   // Handshake state from coc_dfi
   input  logic [NumSubch-1:0] fenced_i,
   input  logic [NumSubch-1:0] mstr_busy_i,
+  input  logic [NumSubch-1:0] mstr_req_i,
   input  logic [NumSubch-1:0] mstr_ready_i,
 
   // Cleanup still owed after a lost window or reset
@@ -75,6 +76,7 @@ module coc_sched
 
   engine_state_e state_q, state_d;
   logic [SettleWidth-1:0] settle_q, settle_d;
+  logic credit_settle_q, credit_settle_d;
   logic done_seen_q, done_seen_d;
 
   // Budget windows
@@ -117,6 +119,7 @@ module coc_sched
   logic [NumSubch-1:0] credit;
   logic engine_free;
   logic handoff;
+  logic early_stand_in;
   logic start_q;
   slice_grant_t grant_q, grant_d;
   logic owner_valid_q, owner_valid_d;
@@ -149,6 +152,7 @@ module coc_sched
       .job_i          (job_i[s]),
       .fenced_i       (fenced_i[s]),
       .busy_i         (mstr_busy_i[s]),
+      .request_i      (mstr_req_i[s]),
       .ready_i        (mstr_ready_i[s]),
       .dirty_i        (dirty_i[s]),
       .window_first_i (window_first),
@@ -229,7 +233,12 @@ module coc_sched
   assign engine_free = (done_seen_q || slice_done_i) &&
                        (!mstr_busy_i[owner_q] || fenced_i[owner_q]);
   assign handoff = (state_q == ENG_SLICE) && engine_free && (chosen != owner_q);
-  assign grant_fire = ((state_q == ENG_IDLE) || handoff) && chosen_valid && grantable[chosen];
+  // A stand-in other than the old owner was not charged by its slice, so it
+  // is granted while the old owner settles, unless passes were just credited
+  assign early_stand_in = (state_q == ENG_SETTLE) && !credit_settle_q && use_fallback &&
+                          (chosen != owner_q);
+  assign grant_fire = ((state_q == ENG_IDLE) || handoff || early_stand_in) && chosen_valid &&
+                      grantable[chosen];
 
   // Only a subchannel that could raise its request is passed over for want of
   // deficit. With nobody to grant, every such subchannel is credited, as a
@@ -259,6 +268,7 @@ module coc_sched
   always_comb begin
     state_d            = state_q;
     settle_d           = settle_q;
+    credit_settle_d    = credit_settle_q;
     done_seen_d        = done_seen_q;
     pointer_d          = pointer_q;
     stand_in_pointer_d = stand_in_pointer_q;
@@ -269,8 +279,9 @@ module coc_sched
     unique case (state_q)
       ENG_IDLE: begin
         if (credit_pass) begin
-          state_d  = ENG_SETTLE;
-          settle_d = '0;
+          state_d         = ENG_SETTLE;
+          settle_d        = '0;
+          credit_settle_d = 1'b1;
         end
       end
       ENG_SLICE: begin
@@ -278,9 +289,10 @@ module coc_sched
           done_seen_d = 1'b1;
         end
         if (engine_free) begin
-          state_d       = ENG_SETTLE;
-          settle_d      = '0;
-          owner_valid_d = 1'b0;
+          state_d         = ENG_SETTLE;
+          settle_d        = '0;
+          credit_settle_d = 1'b0;
+          owner_valid_d   = 1'b0;
         end
       end
       ENG_SETTLE: begin
@@ -315,6 +327,7 @@ module coc_sched
     if (!rst_ni) begin
       state_q            <= ENG_IDLE;
       settle_q           <= '0;
+      credit_settle_q    <= 1'b0;
       done_seen_q        <= 1'b0;
       pointer_q          <= '0;
       stand_in_pointer_q <= '0;
@@ -331,6 +344,7 @@ module coc_sched
     end else begin
       state_q            <= state_d;
       settle_q           <= settle_d;
+      credit_settle_q    <= credit_settle_d;
       done_seen_q        <= done_seen_d;
       pointer_q          <= pointer_d;
       stand_in_pointer_q <= stand_in_pointer_d;
@@ -410,6 +424,7 @@ module coc_sched
   `COC_COVER(credit_pass_c, credit_pass)
   `COC_COVER(direct_handoff_c, handoff && grant_fire)
   `COC_COVER(fallback_grant_c, grant_fire && use_fallback)
+  `COC_COVER(early_stand_in_c, grant_fire && early_stand_in)
   `COC_COVER(credit_pass_blocked_c, credit_pass && candidate_valid_q)
 `endif
 

@@ -1,10 +1,11 @@
 // Jobs, deficit and budget of one subchannel
 //
 // Three class queues feed one active job, which keeps the subchannel's job
-// slot until the sequencer reports it done or failed. The deficit and the
-// budget are charged every cycle the PHY-master handshake is busy. Eligibility
-// and the slice limit go through two register stages, so the arbiter reads
-// them settled a few cycles after the engine becomes free.
+// slot until the sequencer reports it done or failed. The deficit is charged
+// every cycle the PHY-master request is high, and the budget every cycle the
+// handshake is busy, release included. Eligibility and the slice limit go
+// through two register stages, so the arbiter reads them settled a few cycles
+// after the engine becomes free.
 
 `include "coc_assert.svh"
 
@@ -31,6 +32,7 @@ module coc_sched_subch
 
   input  logic fenced_i,
   input  logic busy_i,
+  input  logic request_i,
   input  logic ready_i,
   input  logic dirty_i,
   input  logic window_first_i,
@@ -66,8 +68,8 @@ module coc_sched_subch
   localparam int unsigned CalcWidth = BudgetWidth + 2;
   localparam int unsigned TimerWidth = 24;
   // The deficit cap carries an unused slice tail (below slice_min + 16 cycles)
-  // and absorbs an overrun (up to the release timeout plus 64 cycles).
-  localparam int unsigned SwingMargin = 80;
+  // and absorbs a request held up to 16 cycles past the slice limit.
+  localparam int unsigned SwingMargin = 32;
   localparam int unsigned FlushWidth = 3;
 
   localparam logic signed [DeficitWidth-1:0] DeficitMin = {1'b1, {(DeficitWidth - 1) {1'b0}}};
@@ -157,8 +159,7 @@ module coc_sched_subch
       slice_max_q <= slice_max_d;
       quantum_q <= quantum_d;
       clamped_q <= clamped_d;
-      cap_q        <= deficit_t'(quantum_d) + deficit_t'(glb_cfg_i.slice_min) +
-                      deficit_t'(page_cfg_i.release_timeout) + deficit_t'(SwingMargin);
+      cap_q <= deficit_t'(quantum_d) + deficit_t'(glb_cfg_i.slice_min) + deficit_t'(SwingMargin);
       avail_base_q <= calc_t'(page_cfg_i.budget) - calc_t'(glb_cfg_i.release_allowance);
       threshold_q  <= calc_t'(page_cfg_i.budget) - calc_t'(glb_cfg_i.release_allowance) -
                       calc_t'(page_cfg_i.mstr_ack_timeout) - calc_t'(glb_cfg_i.slice_min);
@@ -286,7 +287,9 @@ module coc_sched_subch
   assign timer_fire = timer_run && ((timer_q + 1'b1) >= page_cfg_i.periodic_interval);
   assign timer_d = (timer_run && !timer_fire) ? timer_q + 1'b1 : '0;
 
-  // Deficit, credited at each visit and charged every busy cycle
+  // Deficit, credited at each visit and charged while the request is high.
+  // The release and the handoff are charged to nobody, so a slow release
+  // never costs a turn.
   assign enabled = glb_cfg_i.engine_enable && page_cfg_i.enable && !fenced_i;
   assign work = active_q || dirty_i;
   assign deficit_clear = fenced_i || (!active_q && queues_empty && !dirty_i);
@@ -296,7 +299,7 @@ module coc_sched_subch
 
   always_comb begin
     deficit_d = deficit_base;
-    if (busy_i && deficit_base != DeficitMin) begin
+    if (request_i && deficit_base != DeficitMin) begin
       deficit_d = deficit_base - 1'b1;
     end
     if (deficit_clear) begin

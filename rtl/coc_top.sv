@@ -238,6 +238,7 @@ module coc_top
     .job_i           (job),
     .fenced_i        (fenced),
     .mstr_busy_i     (mstr_busy),
+    .mstr_req_i      (dfi_phymstr_req_o),
     .mstr_ready_i    (mstr_ready),
     .dirty_i         (dirty),
     .slice_start_o   (slice_start),

@@ -113,6 +113,7 @@ module coc_formal_sched
     .job_i           (job_i),
     .fenced_i        (fenced),
     .mstr_busy_i     (mstr_busy),
+    .mstr_req_i      (mstr_req),
     .mstr_ready_i    (mstr_ready),
     .dirty_i         (dirty_i),
     .slice_start_o   (slice_start),

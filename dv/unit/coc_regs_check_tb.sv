@@ -82,9 +82,10 @@ module coc_regs_check_tb;
       longint quantum = longint'(p[s].weight) * g.quantum_unit;
       if (!p[s].enable) continue;
       if (quantum < needed || longint'(p[s].slice_max) < needed) return 1'b0;
-      // one credit lifts a deficit overrun by a release and the margin
+      // one credit lifts a deficit held 16 cycles past its limit to the
+      // acknowledge wait and a useful slice
       if (quantum > p[s].slice_max) quantum = p[s].slice_max;
-      if (quantum <= longint'(p[s].release_timeout) + 64) return 1'b0;
+      if (quantum < longint'(p[s].mstr_ack_timeout) + g.slice_min + 16) return 1'b0;
     end
     return 1'b1;
   endfunction
@@ -106,18 +107,23 @@ module coc_regs_check_tb;
   function automatic bit fair_ok(glb_cfg_t g, page_cfg_t p[NumSubch], int s);
     longint q[NumSubch];
     longint e[NumSubch];
+    longint h[NumSubch];
     longint round = 0;
     longint swings = 0;
+    longint uncharged = 0;
     for (int j = 0; j < NumSubch; j++) begin
       q[j] = longint'(p[j].weight) * g.quantum_unit;
-      e[j] = longint'(g.slice_min) + p[j].release_timeout + 80;
+      e[j] = longint'(g.slice_min) + 32;
+      h[j] = longint'(p[j].release_timeout) + p[j].response_window + 8;
       if (p[j].enable) begin
-        round += (q[j] > p[j].slice_max ? p[j].slice_max : q[j]) + 8;
+        round += (q[j] > p[j].slice_max ? p[j].slice_max : q[j]) + h[j];
         swings += e[j];
+        uncharged += h[j];
       end
     end
     if (q[s] + e[s] > p[s].slice_max) return 1'b0;
-    return (round - q[s]) * (q[s] + 2 * e[s]) + q[s] * (swings - e[s]) <= longint'(FairSlack) * q[s];
+    return (round - q[s]) * (q[s] + 2 * e[s]) + q[s] * (swings - e[s] + uncharged) <=
+        longint'(FairSlack) * q[s];
   endfunction
 
   // Register write of the interface specification
@@ -301,8 +307,8 @@ module coc_regs_check_tb;
     end
 
     // a quantum one short of the no-progress sum, then at it
-    write(1'b1, 0, GlbQuantum, 32'd97);
-    write(1'b1, 0, GlbQuantum, 32'd98);
+    write(1'b1, 0, GlbQuantum, 32'd139);
+    write(1'b1, 0, GlbQuantum, 32'd140);
     settle_and_check_flags("quantum at the no-progress sum");
 
     // disabling the engine is never refused, and enabling it again is checked
@@ -311,7 +317,7 @@ module coc_regs_check_tb;
     write(1'b1, 0, GlbQuantum, 32'd20);
     write(1'b1, 0, GlbCtrl, 32'h1);
     if (!refuse) fail("engine enable with a short quantum accepted");
-    write(1'b1, 0, GlbQuantum, 32'd128);
+    write(1'b1, 0, GlbQuantum, 32'd140);
     write(1'b1, 0, GlbCtrl, 32'h1);
     settle_and_check_flags("enabled again");
   endtask
@@ -336,9 +342,9 @@ module coc_regs_check_tb;
 
     // Reset values of the interface specification
     glb_model = '0;
-    glb_model.quantum_unit = 128;
+    glb_model.quantum_unit = 140;
     glb_model.budget_window = 65_536;
-    glb_model.slice_min = 128;
+    glb_model.slice_min = 294;
     glb_model.release_allowance = 64;
     for (int s = 0; s < NumSubch; s++) begin
       page_model[s] = '0;
@@ -346,7 +352,7 @@ module coc_regs_check_tb;
       page_model[s].budget = 65_536;
       page_model[s].slice_max = 4096;
       page_model[s].mstr_ack_timeout = 200;
-      page_model[s].release_timeout = 200;
+      page_model[s].release_timeout = 32;
       page_model[s].upd_ack_timeout = 200;
       page_model[s].upd_backoff = 32;
       page_model[s].response_window = 8;

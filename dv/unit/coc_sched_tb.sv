@@ -26,7 +26,7 @@ module coc_sched_tb;
   // out the active job. A failed job pulses no job_done. new_job marks the
   // first grant that carries the job, which can be a cleanup grant.
   // The deficit clear at a job end may land in the cycle the slot empties or
-  // the next one, while the release tail is still charged. The event fields of
+  // the next one, while the request may still be high. The event fields of
   // the status are one-cycle pulses, and jobs_flushed carries the count.
   localparam bit FlushCountsActiveJob = 1'b1;
   // Queue levels and flags settle within this many cycles of an event
@@ -34,8 +34,9 @@ module coc_sched_tb;
 
   localparam int unsigned FairWindow = 262_144;
   localparam int unsigned WaitBound = 40_000;
-  localparam int unsigned OverrunMax = 64;
-  localparam int unsigned SwingMargin = 80;
+  localparam int unsigned OverrunMax = 16;
+  localparam int unsigned SwingMargin = 32;
+  localparam int unsigned HandoffAllowance = 8;
   localparam int unsigned VisitMargin = 64;
   localparam real FairTolerance = 0.05;
   localparam int unsigned MaxPrints = 20;
@@ -53,6 +54,7 @@ module coc_sched_tb;
   job_t [NumSubch-1:0] job_in;
   logic [NumSubch-1:0] fenced;
   logic [NumSubch-1:0] mstr_busy;
+  logic [NumSubch-1:0] mstr_req;
   logic [NumSubch-1:0] mstr_ready;
   logic [NumSubch-1:0] dirty;
   logic slice_start;
@@ -76,6 +78,7 @@ module coc_sched_tb;
       .job_i(job_in),
       .fenced_i(fenced),
       .mstr_busy_i(mstr_busy),
+      .mstr_req_i(mstr_req),
       .mstr_ready_i(mstr_ready),
       .dirty_i(dirty),
       .slice_start_o(slice_start),
@@ -260,7 +263,7 @@ module coc_sched_tb;
     endfunction
 
     function automatic longint cap_of(int s);
-      return quantum_of(s) + glb_cfg.slice_min + page_cfg[s].release_timeout + SwingMargin;
+      return quantum_of(s) + glb_cfg.slice_min + SwingMargin;
     endfunction
 
     function automatic longint margin();
@@ -393,6 +396,7 @@ module coc_sched_tb;
         dirty[s] = dirty_q[s];
         mstr_ready[s] = ready_q[s];
         mstr_busy[s] = req[s] || ack[s];
+        mstr_req[s] = req[s];
       end
       slice_done = done_pending;
       slice_result = done_pending ? result_pending : slice_result_t'($urandom);
@@ -440,11 +444,14 @@ module coc_sched_tb;
         fail(cycle, $sformatf("owner %0d/%0d while subch %0d holds the engine",
                               owner_valid, owner, slice_subch));
 
-      // Charges of busy cycles to deficit, budget windows and shares
+      // The slice (request high) is charged to the deficit and the share, the
+      // whole handshake (request rise to acknowledge fall) to the budget
       for (int s = 0; s < NumSubch; s++) begin
-        if (mstr_busy[s]) begin
+        if (mstr_req[s]) begin
           deficit[s]--;
           charged_total[s]++;
+        end
+        if (mstr_busy[s]) begin
           for (int p = 0; p < NumPhases; p++) begin
             longint w = window_index(p);
             if (window_of[s][p] != w) begin
@@ -456,7 +463,7 @@ module coc_sched_tb;
           end
         end
         if (record_charge)
-          prefix[s].push_back((prefix[s].size() == 0 ? 0 : prefix[s][$]) + mstr_busy[s]);
+          prefix[s].push_back((prefix[s].size() == 0 ? 0 : prefix[s][$]) + mstr_req[s]);
       end
 
       // Pulsed status
@@ -593,6 +600,19 @@ module coc_sched_tb;
       if (candidate >= 0 && candidate != j && !(ready_prev[candidate] && ready_prev2[candidate]))
       begin
         int expected_stand_in = -1;
+        // With no ready subchannel that has deficit, every ready one short of
+        // deficit is credited, as a round that found no work would do
+        for (int rounds = 0; rounds < 256; rounds++) begin
+          bit any = 1'b0;
+          for (int c = 0; c < NumSubch; c++)
+            if (waiting_apart_ready(c) && ready_at_prev(c) && deficit_ok(c)) any = 1'b1;
+          if (any) break;
+          for (int c = 0; c < NumSubch; c++)
+            if (waiting_apart_ready(c) && ready_at_prev(c)) begin
+              credit(c);
+              order_passes++;
+            end
+        end
         for (int k = 1; k <= NumSubch; k++) begin
           int c = (stand_in_last + k) % NumSubch;
           if (waiting_apart_ready(c) && ready_at_prev(c) && deficit_ok(c)) begin
@@ -876,9 +896,9 @@ module coc_sched_tb;
     task default_config();
       glb_next = '0;
       glb_next.engine_enable = 1'b1;
-      glb_next.quantum_unit = 128;
+      glb_next.quantum_unit = 140;
       glb_next.budget_window = 65_536;
-      glb_next.slice_min = 128;
+      glb_next.slice_min = 294;
       glb_next.release_allowance = 64;
       for (int s = 0; s < NumSubch; s++) begin
         page_next[s] = page_cfg_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
@@ -888,7 +908,7 @@ module coc_sched_tb;
         page_next[s].budget = 65_536;
         page_next[s].slice_max = 4096;
         page_next[s].mstr_ack_timeout = 200;
-        page_next[s].release_timeout = 200;
+        page_next[s].release_timeout = 32;
         page_next[s].upd_ack_timeout = 200;
         page_next[s].upd_backoff = 32;
         page_next[s].response_window = 8;
@@ -989,24 +1009,31 @@ module coc_sched_tb;
     function automatic bit fairness_rule(int unsigned weights[NumSubch], output real bound);
       longint q[NumSubch];
       longint e[NumSubch];
+      longint h[NumSubch];
       longint round = 0;
       longint swings = 0;
+      longint handoffs_worst = 0;
       bit ok = 1'b1;
       bound = 0.0;
       for (int s = 0; s < NumSubch; s++) begin
         q[s] = longint'(weights[s]) * glb_next.quantum_unit;
-        e[s] = longint'(glb_next.slice_min) + page_next[s].release_timeout + SwingMargin;
-        round += (q[s] > page_next[s].slice_max ? page_next[s].slice_max : q[s]) + 8;
+        e[s] = longint'(glb_next.slice_min) + SwingMargin;
+        h[s] = longint'(page_next[s].release_timeout) + page_next[s].response_window +
+            HandoffAllowance;
+        round += (q[s] > page_next[s].slice_max ? page_next[s].slice_max : q[s]) + h[s];
         swings += e[s];
+        handoffs_worst += h[s];
       end
       for (int s = 0; s < NumSubch; s++) begin
-        longint lhs = (round - q[s]) * (q[s] + 2 * e[s]) + q[s] * (swings - e[s]);
+        longint lhs = (round - q[s]) * (q[s] + 2 * e[s]) + q[s] * (swings - e[s] + handoffs_worst);
+        longint clamped = q[s] > page_next[s].slice_max ? page_next[s].slice_max : q[s];
         real relative = real'(lhs) / real'(q[s]) / real'(FairWindow);
         if (relative > bound) bound = relative;
         if (q[s] + e[s] > page_next[s].slice_max || lhs > 13_107 * q[s]) ok = 1'b0;
         if (q[s] < longint'(page_next[s].mstr_ack_timeout) + glb_next.slice_min +
                    glb_next.release_allowance) ok = 1'b0;
-        if (q[s] <= longint'(page_next[s].release_timeout) + OverrunMax) ok = 1'b0;
+        if (clamped < longint'(page_next[s].mstr_ack_timeout) + glb_next.slice_min + OverrunMax)
+          ok = 1'b0;
       end
       return ok;
     endfunction
@@ -1200,12 +1227,11 @@ module coc_sched_tb;
       early_end_percent = 0;
       overrun_percent = 5;
       if (weighted) begin
-        for (int s = 0; s < NumSubch; s++) weights[s] = (s == 0) ? 16 : 7;
+        for (int s = 0; s < NumSubch; s++) weights[s] = (s == 0) ? 19 : 10;
         glb_next.quantum_unit = 56;
         if (NumSubch == 2) begin
-          weights[0] = 28;
-          weights[1] = 3;
-          glb_next.quantum_unit = 131;
+          weights[0] = 67;
+          weights[1] = 10;
         end
       end else begin
         for (int s = 0; s < NumSubch; s++) weights[s] = 4;
@@ -1240,7 +1266,13 @@ module coc_sched_tb;
       early_end_percent = 20;
       overrun_percent = 0;
       if (short_deficit) begin
-        glb_next.quantum_unit = 16;
+        // A quantum below the overrun margin, so slices held past their
+        // limit leave deficits that take more than one credit. Such a
+        // quantum is outside the no-progress rule, so the grant bound is not
+        // promised and only the grants are checked.
+        glb_next.quantum_unit = 2;
+        overrun_percent = 30;
+        measure_grant_wait = 1'b0;
         for (int s = 0; s < NumSubch; s++) page_next[s].release_timeout = TimeoutWidth'(release_timeout);
         release_latency_min = 200;
         release_latency_max = 480;
@@ -1264,28 +1296,30 @@ module coc_sched_tb;
       report_common();
     endtask
 
-    // Slices run to their limit and every release takes 150 cycles, so each
-    // slice overruns its credited deficit. The first case is the widest
-    // weight spread at quantum unit 392, the second the largest quantum, and
-    // a slice that stops 10 cycles short. One credit must always make the
-    // deficit positive, so every subchannel is granted once a round.
+    // Every release takes 150 cycles against a release timeout of 200. The
+    // first case is weights 2,1,...,1 at quantum unit 392 and slice_min 128,
+    // every slice held up to the overrun margin past its limit. The second is
+    // the largest quantum, with slices that stop 10 cycles short. Releases are
+    // charged to nobody, so one credit always makes the deficit positive and
+    // every subchannel is granted once a round. The fairness rule counts the
+    // 200-cycle release timeout and does not accept the first case, but its
+    // shares are held to 5% all the same.
     task test_overrun(bit large_quantum);
       int unsigned weights[NumSubch];
-      real bound;
       order_check = 1'b1;
       early_end_percent = 0;
-      overrun_percent = 0;
+      overrun_percent = large_quantum ? 0 : 100;
       slices_per_job_max = 1000;
       release_latency_min = 150;
       release_latency_max = 150;
       for (int s = 0; s < NumSubch; s++) begin
         weights[s] = large_quantum ? 4 : ((s == 0 && NumSubch > 1) ? 2 : 1);
         page_next[s].weight = 8'(weights[s]);
+        page_next[s].release_timeout = 200;
       end
       glb_next.quantum_unit = large_quantum ? 1024 : 392;
+      if (!large_quantum) glb_next.slice_min = 128;
       if (large_quantum) tail_max = 11;
-      if (!large_quantum && !fairness_rule(weights, bound))
-        fail(cycle, "test settings outside the fairness rule of the specification");
       run(4);
       start_all_busy(JOB_FIRMWARE);
       record_charge = 1'b1;
