@@ -277,7 +277,7 @@ The release timeout of 32 suits a memory controller that drops its
 acknowledge a few cycles after the request falls. With the default response
 window of 8 and slice maximum of 4,096 this gives ``e`` 326 and ``h`` 48 on
 every page, and the rule's bound at eight enabled pages is 4.57%. The bound
-passes 5% at a release timeout of 77 or a response window of 64, so at eight
+passes 5% at a release timeout of 77 or a response window of 53, so at eight
 equal pages a memory controller that needs a longer release timeout leaves its
 pages flagged as outside the rule.
 These figures are the rule's, computed from its formula, and not measured.

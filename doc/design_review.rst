@@ -525,37 +525,37 @@ slice limits and the tracking loop.
        rounds against 784 per round for each light page, 11.5% under its
        share.
      - high
-     - The specification now states classic deficit round robin, which the
-       RTL already did: one credit at the turn, then the test in the same
-       turn. The no-progress rule also asks for a quantum (clamped) above
-       ``release_timeout + 64``, and ``coc_regs_check`` refuses settings
-       without it, so one credit always makes an overrun deficit positive and
-       no turn is skipped.
-     - scheduler unit test ``overrun`` (this case, every slice to its limit,
-       150-cycle releases), passes with a worst error of 1.3% of each share.
-       On a copy of the RTL that tests the deficit before the credit it fails,
-       with page 0 12.2% off its share. Setting-rule unit tests ``random`` and
-       ``directed`` pass with the new condition and fail on the previous
-       ``coc_regs_check`` (77 and 7 mismatches at seed 1). Fixed
+     - The specification states classic deficit round robin: one credit at
+       the turn, then the test in the same turn. The deficit is now charged
+       only while the PHY-master request is high, so a release is charged to
+       nobody and a slice leaves at worst -16 (the overrun margin). The
+       no-progress rule asks for a clamped quantum of at least
+       ``mstr_ack_timeout + slice_min + 16``, which ``coc_regs_check``
+       enforces, so one credit always gives a limit that holds the
+       acknowledge wait and a useful slice, and no turn is skipped.
+     - scheduler unit test ``overrun`` (this case, every slice held up to 16
+       cycles past its limit, 150-cycle releases against a release timeout
+       of 200), passes. Setting-rule unit tests ``random`` and ``directed``
+       pass with the new rule. Fixed
    * - N8
      - Eight pages at weight 4, quantum unit 1,024, other registers at
        default. Page 0 stops 10 cycles short and releases in 150 cycles, so
        its deficit is -140. Read as written, it is passed over at its next
        turn and its job waits 14 visits (54,656 cycles).
      - high
-     - The N7 fix. No turn is skipped at legal settings, so the grant bound
-       of one visit of every other page holds.
-     - scheduler unit test ``overrun_wait`` (this case), passes with a
-       largest wait of 29,694 cycles. On the same copy it fails with 87
-       grant mismatches, though its largest wait there stays at 29,720
-       cycles. Fixed for this case. The top-level test ``top_wait_worst_s1``
-       (slice maximum 3,642, both PHY-master timeouts 2,000, acknowledges
-       and releases two cycles inside them) still fails with a wait of
-       56,128 cycles, because an acknowledge later than the credited deficit
-       makes the slice overrun by the acknowledge wait. Requiring every
-       quantum to be at least ``mstr_ack_timeout + release_timeout + 64``
-       would close it, but would refuse every setting with both timeouts
-       near 2,000, which the isolation tests use, so it is not fixed
+     - The N7 fix. The release is not charged to the deficit, and the
+       no-progress rule makes every credited deficit at least
+       ``mstr_ack_timeout + slice_min``, so every acknowledge comes within
+       its limit and no turn is skipped at legal settings. The grant bound of
+       one visit of every other page then holds, and the visit still counts
+       the release and response windows, which take wall-clock time.
+     - scheduler unit test ``overrun_wait`` (this case), passes. The
+       top-level test ``top_wait_worst_s1`` (slice maximum 3,642, both
+       PHY-master timeouts 2,000, acknowledges and releases at 1,999 cycles)
+       measured a largest wait of 37,536 cycles against a grant bound of
+       39,998 on the new RTL, and still fails for its own reasons (no job
+       ends in its run, and its grant model charges the release). Fixed in
+       the design
    * - N10
      - Defaults, eight pages. Page 7's update window is acknowledged when
        page 6 is granted and stays open about 900 cycles, longer than page
@@ -604,10 +604,14 @@ slice limits and the tracking loop.
        default timeouts no accepted quantum meets the rule from
        ``slice_min`` 186 on.
      - medium
-     - The specification (Fairness) now gives the rule's figures at a legal
-       ``slice_min``: 5.1% at 198, 6.2% at 294, and 4.8% at 294 with a
-       release timeout of 32. The defaults and the costliest pieces of work
-       are not changed, so the 5% target is missed at the default timeouts
-       with a legal ``slice_min``.
-     - figures computed from the rule's formula, not measured. Not fixed,
-       listed in the README known issues as a missed target
+     - The release and handoff are no longer charged, and the defaults
+       change: ``slice_min`` 294 (the costliest code step at the default
+       data timeout), quantum unit 140 (quantum 560, the smallest the
+       no-progress rule accepts) and release timeout 32. The fairness rule
+       now counts every page's worst release and response window as
+       uncharged time, and its bound at the defaults and eight equal pages
+       is 4.57%. A memory controller that needs a release timeout of 77 or
+       more leaves eight equal pages flagged.
+     - figure computed from the rule's formula, not measured. Setting-rule
+       unit test ``directed`` checks that the defaults enable the engine
+       with no page flagged, passes. Fixed at the defaults

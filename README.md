@@ -69,8 +69,8 @@ See the known issues below for what is not built or not yet shown by a test.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | trained read and write centers within one step of the plant's true center | 99% | 100% in `train_accuracy` (640 read and 640 write centers over eight subchannels and two ranks in each of two default-build runs, 640 and 640 on the first and last of four ranks at the maximum build, 20 and 20 at the minimum build); 100% in `rd_center` (80 centers per default run, 91 wrapped eyes in `rd_center_wrap`) and in `wr_center` and `wr_center_wrap` (80 centers per default run) | `make test` |
-| worst share error over sliding 262,144-cycle windows, eight subchannels, relative to each weight's share | 5% | top level: 1.5% at equal weights (`fairness_top`), 1.6% at the longest round the fairness rule accepts (`share_equal`), 3.8% at weights 2,1,1,1,1,1,1,1 (`fairness_weighted`), 2.1% at weights 7,5,6,5,7,5,6,5 (`share_unequal`), 2.9% at the widest accepted spread 16,7,7,7,7,7,7,7 (`share_spread`); 1.8% in the scheduler unit tests at equal and unequal weights, 1.3% with every slice overrunning its limit (`overrun`). The fairness rule's own bound misses 5% at the default timeouts with a `slice_min` that covers real tables (known issues) | `make test` |
-| largest wait of an active job for the engine | 40,000 cycles | 4,536 top level in the fairness and sharing tests; 56,128 at the worst settings the grant rule accepts, with acknowledges one cycle before each timeout (`wait_worst`, a known issue); 9,023 in the scheduler unit tests, 29,694 with every slice overrunning (`overrun_wait`) | `make test` |
+| worst share error over sliding 262,144-cycle windows, eight subchannels, relative to each weight's share | 5% | top level: 1.5% at equal weights (`fairness_top`), 1.6% at the longest round the fairness rule accepts (`share_equal`), 3.8% at weights 2,1,1,1,1,1,1,1 (`fairness_weighted`), 2.1% at weights 7,5,6,5,7,5,6,5 (`share_unequal`), 2.9% at the widest accepted spread 16,7,7,7,7,7,7,7 (`share_spread`); 2.6% in the scheduler unit tests at equal weights and at weights 19,10,10,10,10,10,10,10, 1.3% with every slice held past its limit and 150-cycle releases (`overrun`). The fairness rule's own bound at the default registers is 4.57% (from its formula, not measured) | `make test` |
+| largest wait of an active job for the engine | 40,000 cycles | 4,536 top level in the fairness and sharing tests; 37,536 at the worst settings the grant rule accepts, with acknowledges and releases at 1,999 cycles (`wait_worst`, which still fails for other reasons, see the known issues); 8,993 in the scheduler unit tests at accepted settings, 29,705 with slices stopping 10 cycles short at quantum 4,096 (`overrun_wait`), 35,829 in `held_short`, which runs outside the no-progress rule | `make test` |
 | fence after a stuck acknowledge | 2,048 cycles | 2,000 (the programmed timeout) on every handshake | `make test` |
 | tracking updates lost by the other seven subchannels | under 1% | none lost in the isolation tests | `make test` |
 | tracked read DQS distance from the true phase after lock | 2 steps | 2 steps at the top level (`track_ramp`, seeds 1 and 2, eight subchannels, default loop registers, a detector of 4 net counts per cycle and step, lock within 12,580 cycles); 1.25 and 1.22 steps in the tracking unit test (`pi_numpy`, lock within 30,319 cycles) | `make test` |
@@ -137,11 +137,10 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   a noisy DQS edge of this seed (fine step 1 not measured). The cause is not
   yet found.
 - The fairness rule assumes that `slice_min` covers the costliest code step of
-  the tables. At the default data timeout of 256 cycles a per-bit code step
-  costs more than the default `slice_min` of 128, so firmware must raise
-  `slice_min` (and with it the quantum) or lower the data timeout for the
-  rule's bound to hold. A job that ends inside a slice can also give up up to
-  `q - e` cycles of credit, which the rule does not count.
+  the tables. The default `slice_min` of 294 covers a code step at the default
+  data timeout of 256 cycles, and a longer data timeout needs a larger
+  `slice_min` and quantum. A job that ends inside a slice can also give up up
+  to `q - e` cycles of credit, which the rule does not count.
 - The grant bound is checked only by bounded model checking (88 cycles at
   small register values). Its unbounded proof is undecided: abc pdr ran 25
   minutes without a result, and k-induction with helper invariants still
@@ -171,26 +170,22 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   moves not yet written, so the ranks of a nibble can stay apart by one move
   (at most the step limit) until the nibble is next committed. This was found
   by reasoning and has no test.
-- Missed target: fairness within 5% of each share is not met by the
-  fairness rule at the default acknowledge and release timeouts (200) with a
-  `slice_min` that covers the costliest work of real tables (198 for a
-  write-leveling commit group, 294 for a code step at data timeout 256). The
-  rule's best bound at eight equal pages is 5.1% at `slice_min` 198 and 6.2%
-  at 294. It holds only with a release timeout of 52 cycles or less at 294.
-  These figures come from the rule's formula, not from a run.
+- The fairness rule holds at the defaults (bound 4.57%) only because the
+  default release timeout is 32 cycles. At eight equal pages it is met up to
+  a release timeout of 76 or a response window of 52, so a memory
+  controller that releases later leaves its pages flagged as outside the rule.
 - A PHY that stalls the command port or the delay port during a slice can
   hold it past its limit up to the 4,096-cycle ownership watchdog, beyond
   the budget and the deficit swing, and a visit can then outlast the grant
   rule's slice maximum. Cutting the slice at its limit needs a sequencer
   change that is not made.
-- The top-level sharing test `top_wait_worst_s1`: at slice maximum 3,642
-  with both PHY-master timeouts at 2,000 and acknowledges two cycles inside
-  them, an acknowledge later than the credited deficit makes each slice
-  overrun by the acknowledge wait, turns are skipped for lack of deficit and a
-  job waits 56,128 cycles against 40,000. A quantum of at least
-  `mstr_ack_timeout + release_timeout + 64` would prevent it, but the rules do
-  not require it, because that would refuse every setting with both timeouts
-  near 2,000.
+- The deficit is now charged only while the PHY-master request is high, but
+  the testbench's grant model still charges it to the acknowledge fall, so
+  `top_fairness_weighted`, `top_share_unequal`, `top_share_spread_s1` and
+  `top_wait_worst_s1` fail on a limit a few cycles above the model's. In
+  `top_wait_worst_s1` the largest wait is now 37,536 cycles against a grant
+  bound of 39,998, and the test also fails because no job ends in its
+  240,000-cycle run.
 - The top-level sharing test `top_grant_upd_held` checks grants against the
   earlier stand-in rule, in which the pointer moves past the stand-in. The
   Scheduling section now keeps the candidate's turn, so the test fails until
