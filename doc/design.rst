@@ -178,12 +178,13 @@ The no-progress rule below keeps every clamped quantum at least
 least ``mstr_ack_timeout + slice_min``. The limit of the next slice then holds
 the longest acknowledge wait and a useful slice after it, every acknowledge
 comes within its limit, and every subchannel that has work is granted at each
-of its turns. The budget test of eligibility keeps a budget-limited slice as
-long. For example, at the defaults a slice of page 0 that runs to its limit of
-560 and drops its request 10 cycles late leaves a deficit of -10. Its next
-turn credits 550 and grants it, and an acknowledge after 200 cycles still
-leaves 350 cycles of work. However late the controller releases, the release
-is not charged and cannot cost a turn.
+of its turns. A slice limited by its budget is as long, because eligibility
+asks for ``release_allowance + mstr_ack_timeout + slice_min`` of budget left.
+For example, at the defaults a slice of page 0 that runs to its limit of 560
+leaves a deficit of 0, or -16 at worst. Its next turn credits at least 544 and
+grants it, and an acknowledge after 200 cycles still leaves at least 344
+cycles of work. However late the controller releases, the release is not
+charged and cannot cost a turn.
 
 When no subchannel can be granted and some that can raise their requests lack
 deficit, they are all credited, again until one of them can be granted.
@@ -218,7 +219,8 @@ Fairness
 
 Fairness is measured per 262,144-cycle window, sliding by one cycle, while
 every enabled subchannel requests retraining without a break. A subchannel's
-share is its charged cycles over all charged cycles in the window, and its
+share is its charged cycles (its PHY-master request high) over all charged
+cycles in the window, and its
 target share is its weight over the sum of the weights of the enabled
 subchannels. The share must lie within 5% of the target share, relative to that
 share, in every window::
