@@ -188,7 +188,7 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   240,000-cycle run.
 - The testbench does not yet follow the new register defaults (`SLICE_MIN`
   294, `QUANTUM` 140, release timeout 32) and the changed no-progress rule.
-  Thirty-four top-level tests that bring up tracking with a quantum computed
+  Forty top-level tests that bring up tracking with a quantum computed
   for a `slice_min` of 128 have their engine enable refused,
   `top_reset_ack_held` holds an acknowledge over reset longer than the new
   release timeout, and `top_setting_rules` and `top_apb_basic` check the
