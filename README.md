@@ -192,9 +192,8 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   for a `slice_min` of 128 have their engine enable refused,
   `top_reset_ack_held` holds an acknowledge over reset longer than the new
   release timeout, and `top_setting_rules` and `top_apb_basic` check the
-  earlier rule and reset values. `top_r1_vref_drift_s1` misses one center by
-  two steps under the changed slice schedule, cause not found. The
-  known-issues list names every test.
+  earlier rule and reset values. The known-issues list names every
+  test.
 - The top-level sharing test `top_grant_upd_held` checks grants against the
   earlier stand-in rule, in which the pointer moves past the stand-in. The
   Scheduling section now keeps the candidate's turn, so the test fails until
