@@ -186,6 +186,12 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   `top_wait_worst_s1` the largest wait is now 37,536 cycles against a grant
   bound of 39,998, and the test also fails because no job ends in its
   240,000-cycle run.
+- Missed target at the widest weight spread the fairness rule accepts: with
+  the sharing testbench's model updated to the new charge, `top_share_spread`
+  (weights 60,31,31,31,31,31,31,31, quantum unit 18) measured 5.5% and 6.9%
+  on the heavy page. Each of its job ends gives up to `q - e` (754) cycles of
+  credit, which the fairness rule does not count, and that page ends about
+  five jobs a window. The light pages stay within 2.3%.
 - The testbench does not yet follow the new register defaults (`SLICE_MIN`
   294, `QUANTUM` 140, release timeout 32) and the changed no-progress rule.
   Forty top-level tests that bring up tracking with a quantum computed
