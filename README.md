@@ -189,9 +189,10 @@ missed target or a weakness found by a probe, a proof or by reasoning.
 - Missed target at the widest weight spread the fairness rule accepts: with
   the sharing testbench's model updated to the new charge, `top_share_spread`
   (weights 60,31,31,31,31,31,31,31, quantum unit 18) measured 5.5% and 6.9%
-  on the heavy page. Each of its job ends gives up to `q - e` (754) cycles of
-  credit, which the fairness rule does not count, and that page ends about
-  five jobs a window. The light pages stay within 2.3%.
+  on the heavy page. Each of its job ends gives up the credit left in that
+  slice (up to about a quantum, 1,080 cycles, because the test submits the
+  next job only after the end), which the fairness rule does not count, and
+  that page ends about five jobs a window. The light pages stay within 2.3%.
 - The testbench does not yet follow the new register defaults (`SLICE_MIN`
   294, `QUANTUM` 140, release timeout 32) and the changed no-progress rule.
   Forty top-level tests that bring up tracking with a quantum computed
