@@ -184,8 +184,8 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   `top_fairness_weighted`, `top_share_unequal`, `top_share_spread_s1` and
   `top_wait_worst_s1` fail on a limit a few cycles above the model's. In
   `top_wait_worst_s1` the largest wait is now 37,536 cycles against a grant
-  bound of 39,998, and the test also fails because no job ends in its
-  240,000-cycle run.
+  bound of 39,998, and with the model updated (scratch copy) the grants agree
+  and the test still fails only because no job ends in its 240,000-cycle run.
 - Missed target at the widest weight spread the fairness rule accepts: with
   the sharing testbench's model updated to the new charge, `top_share_spread`
   (weights 60,31,31,31,31,31,31,31, quantum unit 18) measured 5.5% and 6.9%
@@ -200,7 +200,9 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   `top_reset_ack_held` holds an acknowledge over reset longer than the new
   release timeout, and `top_setting_rules` and `top_apb_basic` check the
   earlier rule and reset values. The known-issues list names every
-  test.
+  test. On a scratch copy with the pending testbench changes for the new
+  rules applied, all of the default-build ones pass except `top_wait_worst_s1`
+  and `top_share_spread` (above).
 - The top-level sharing test `top_grant_upd_held` checks grants against the
   earlier stand-in rule, in which the pointer moves past the stand-in. The
   Scheduling section now keeps the candidate's turn, so the test fails until
