@@ -225,6 +225,8 @@ module coc_sched_tb;
     int unsigned order_passes = 0;
     int unsigned handoffs = 0;
     int unsigned handoff_hist[4];
+    // Stand-in grants by cycles after the old owner's busy fell: 2, 3 to 8, later
+    int unsigned stand_in_hist[3];
     int unsigned ready_blocked = 0;
     int unsigned window_ok_grants = 0;
     longint last_fall_cycle = -1;
@@ -624,6 +626,12 @@ module coc_sched_tb;
           fail(cycle, $sformatf("stand-in grant to subch %0d for candidate %0d, model %0d", j,
                                 candidate, expected_stand_in));
         stand_in_grants++;
+        if (last_fall_cycle >= 0 && last_fall_subch != j) begin
+          longint gap = cycle - last_fall_cycle;
+          stand_in_hist[gap == HandoffGap + 1 ? 0 : (gap <= 8 ? 1 : 2)]++;
+          if (gap <= HandoffGap)
+            fail(cycle, $sformatf("stand-in grant to subch %0d %0d cycles after busy fell", j, gap));
+        end
         stand_in_last = j;
         credit(j);
       end else begin
@@ -1349,6 +1357,13 @@ module coc_sched_tb;
       $display("stand-in grants %0d, victim grants %0d", stand_in_grants,
                turn_victim >= 0 ? grants[turn_victim] : 0);
       if (NumSubch > 1 && stand_in_grants == 0) fail(cycle, "no stand-in grant seen");
+      // A stand-in other than the old owner raises its request one cycle
+      // after a direct handoff would, so its grant shows one cycle later. At
+      // two subchannels the only stand-in is the old owner, which settles.
+      $display("stand-in grants %0d cycles after busy fell: %0d, 3 to 8 cycles: %0d, later: %0d",
+               HandoffGap + 1, stand_in_hist[0], stand_in_hist[1], stand_in_hist[2]);
+      if (NumSubch > 2 && stand_in_hist[0] == 0)
+        fail(cycle, $sformatf("no stand-in granted %0d cycles after busy fell", HandoffGap + 1));
       report_common();
     endtask
 
