@@ -201,8 +201,8 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   release timeout, and `top_setting_rules` and `top_apb_basic` check the
   earlier rule and reset values. The known-issues list names every
   test. On a scratch copy with the pending testbench changes for the new
-  rules applied, all of the default-build ones pass except `top_wait_worst_s1`
-  and `top_share_spread` (above).
+  rules applied, all of them pass except `top_wait_worst_s1` and
+  `top_share_spread` (above).
 - The top-level sharing test `top_grant_upd_held` checks grants against the
   earlier stand-in rule, in which the pointer moves past the stand-in. The
   Scheduling section now keeps the candidate's turn, so the test fails until
