@@ -165,7 +165,11 @@ owner's slice has ended and its busy flag has fallen, or once the owner is
 fenced, because a stuck acknowledge must not block the others. A different
 candidate's request rises two cycles after the old acknowledge falls. Each
 grant other than a stand-in grant (below) moves the pointer to the subchannel
-after the one granted.
+after the one granted. A subchannel that is eligible when the current owner is
+granted is announced (``next_candidate_o``) in the cycle in which the owner's
+PHY-master request rises. One that becomes eligible later, after a submit or
+a credit, is announced four cycles after that change at the earliest, because
+its eligibility passes two register stages.
 
 The deficit is credited once per turn, as in classic deficit round robin. At
 its turn a subchannel gets one quantum (capped at ``q + e``) and is granted
@@ -258,9 +262,14 @@ costliest code step, commit group or table entry of the tables (firmware owns
 the tables, so this part is not checked) and that no budget runs out, because
 a budget deliberately caps a share below the weight's share. It counts every
 slice as one of a long job. A slice in which a job ends stops early, and the
-next credit keeps at most ``e`` of what it left, so each job end can cost its
-subchannel up to ``q - e`` cycles, which the rule does not count. The
-scheduler unit test ends jobs after 1 to 12 slices and stays inside 5%.
+next credit keeps at most ``e`` of what it left, so each job end within a
+slice can forfeit up to ``q - e`` cycles of its subchannel's credit while the
+next job waits in the queue. The rule does not count this loss. A subchannel
+with no job queued when its job ends loses the whole credit left, because its
+deficit is cleared. The 5% target at the widest spread the rule accepts is
+therefore shown only by measurement (``top_share_spread``, ``make test``), not
+by the rule. The scheduler unit test ends jobs after 1 to 12 slices and stays
+inside 5%.
 
 The rule is a condition on settings, and it is flagged, never refused: a page
 outside it shows ``STATUS.fairness_unmet`` (bit 7) while it is enabled. A
