@@ -535,8 +535,8 @@ well as the costliest code step. A piece that does not fit in a whole slice is
 never run, and the subchannel is granted again and again without progress.
 For example, an epilogue of a PRE and an MRW, each with a 32-cycle wait,
 costs 67 cycles, so at the default build ``clean_max`` is
-76 + 67 + 80 + 34 = 257 cycles. That is just above the ``SLICE_MIN`` reset
-value of 256, so these tables need a larger ``SLICE_MIN``. Their cleanup after
+76 + 67 + 80 + 34 = 257 cycles. That is below the ``SLICE_MIN`` reset value
+of 294, so these tables fit the default. Their cleanup after
 reset costs about 28 * 143 = 4,004 cycles at 4 ranks, so with a 1,024-cycle
 quantum and a 200-cycle acknowledge wait it runs five pieces a slice over six
 slices. A wait field holds up to 65,535 cycles, so a single entry can make a
