@@ -184,15 +184,18 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   `top_fairness_weighted`, `top_share_unequal`, `top_share_spread_s1` and
   `top_wait_worst_s1` fail on a limit a few cycles above the model's. In
   `top_wait_worst_s1` the largest wait is now 37,536 cycles against a grant
-  bound of 39,998, and with the model updated (scratch copy) the grants agree
-  and the test still fails only because no job ends in its 240,000-cycle run.
-- Missed target at the widest weight spread the fairness rule accepts: with
-  the sharing testbench's model updated to the new charge, `top_share_spread`
-  (weights 60,31,31,31,31,31,31,31, quantum unit 18) measured 5.5% and 6.9%
-  on the heavy page. Each of its job ends gives up the credit left in that
-  slice (up to about a quantum, 1,080 cycles, because the test submits the
-  next job only after the end), which the fairness rule does not count, and
-  that page ends about five jobs a window. The light pages stay within 2.3%.
+  bound of 39,998, and the test also fails because no job ends in its
+  240,000-cycle run. With the testbench changes for the new rules applied
+  (model charge, single-slice jobs on odd pages) the grants agree and it
+  passes with a largest wait of 35,382 cycles.
+- The fairness rule does not count job ends. Each job end within a slice can
+  forfeit up to `q - e` cycles of credit, and a page with no job queued when
+  its job ends loses the whole credit left. At the widest spread the rule
+  accepts (weights 60,31,31,31,31,31,31,31, quantum unit 18) the heavy page
+  missed its share by 5.5% and 6.9% when each job was submitted only after
+  the previous one ended. With the next job queued, as continuous requests
+  have it, `top_share_spread` measures 2.1% and 1.9%, so the target at that
+  spread rests on measurement, not on the rule.
 - The testbench does not yet follow the new register defaults (`SLICE_MIN`
   294, `QUANTUM` 140, release timeout 32) and the changed no-progress rule.
   Forty top-level tests that bring up tracking with a quantum computed
@@ -201,8 +204,7 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   release timeout, and `top_setting_rules` and `top_apb_basic` check the
   earlier rule and reset values. The known-issues list names every
   test. On a scratch copy with the pending testbench changes for the new
-  rules applied, all of them pass except `top_wait_worst_s1` and
-  `top_share_spread` (above).
+  rules applied, all of them pass.
 - The top-level sharing test `top_grant_upd_held` checks grants against the
   earlier stand-in rule, in which the pointer moves past the stand-in. The
   Scheduling section now keeps the candidate's turn, so the test fails until
