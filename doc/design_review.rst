@@ -552,10 +552,10 @@ slice limits and the tracking loop.
      - scheduler unit test ``overrun_wait`` (this case), passes. The
        top-level test ``top_wait_worst_s1`` (slice maximum 3,642, both
        PHY-master timeouts 2,000, acknowledges and releases at 1,999 cycles)
-       measured a largest wait of 37,536 cycles against a grant bound of
-       39,998 on the new RTL, and still fails for its own reasons (no job
-       ends in its run, and its grant model charges the release). Fixed in
-       the design
+       passes with the testbench changes for the new rule, with a largest
+       wait of 35,382 cycles against a grant bound of 39,998. With the
+       earlier testbench it measured 37,536 and failed on its own job-end
+       check. Fixed
    * - N10
      - Defaults, eight pages. Page 7's update window is acknowledged when
        page 6 is granted and stays open about 900 cycles, longer than page
