@@ -71,7 +71,7 @@ See the known issues below for what is not built or not yet shown by a test.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | trained read and write centers within one step of the plant's true center | 99% | 100% in `train_accuracy` (640 read and 640 write centers over eight subchannels and two ranks in each of two default-build runs, 640 and 640 on the first and last of four ranks at the maximum build, 20 and 20 at the minimum build); 100% in `rd_center` (80 centers per default run, 91 wrapped eyes in `rd_center_wrap`) and in `wr_center` and `wr_center_wrap` (80 centers per default run) | `make test` |
-| worst share error over sliding 262,144-cycle windows, eight subchannels, relative to each weight's share, counted over PHY-master request cycles | 5% | top level: 2.0% at equal weights (`fairness_top`), 2.1% at the longest round the fairness rule accepts at the register defaults, quantum unit 184 (`share_equal`), 4.4% at weights 2,1,1,1,1,1,1,1 with quantum unit 400 and `SLICE_MIN` 128 (`fairness_weighted`), 1.7% at weights 7,5,6,5,7,5,6,5 with quantum unit 79 and `SLICE_MIN` 128 (`share_unequal`), 2.1% at the widest spread the rule accepts at the defaults, 60,31,31,31,31,31,31,31 with quantum unit 18 (`share_spread`). The `share_*` tests keep a second job queued on every page; with only one, `share_spread` missed 5% (5.5% and 6.9%), because each job end then gives up the credit left in its slice; 1.8% in the scheduler unit tests at equal and unequal weights, 1.3% with every slice overrunning its limit (`overrun`). The fairness rule's own bound misses 5% at the default timeouts with a `slice_min` that covers real tables (known issues) | `make test` |
+| worst share error over sliding 262,144-cycle windows, eight subchannels, relative to each weight's share, counted over PHY-master request cycles | 5% | top level: 2.0% at equal weights (`fairness_top`), 2.1% at the longest round the fairness rule accepts at the register defaults, quantum unit 184 (`share_equal`), 4.4% at weights 2,1,1,1,1,1,1,1 with quantum unit 400 and `SLICE_MIN` 128 (`fairness_weighted`), 1.7% at weights 7,5,6,5,7,5,6,5 with quantum unit 79 and `SLICE_MIN` 128 (`share_unequal`), 2.1% at the widest spread the rule accepts at the defaults, 60,31,31,31,31,31,31,31 with quantum unit 18 (`share_spread`). The `share_*` tests keep a second job queued on every page; with only one, `share_spread` missed 5% (5.5% and 6.9%), because each job end then gives up the credit left in its slice; 1.8% in the scheduler unit tests at equal and unequal weights, 1.3% with every slice overrunning its limit (`overrun`). The fairness rule's own bound at the default registers is 4.57% (from its formula, not measured) | `make test` |
 | largest wait of an active job for the engine | 40,000 cycles | 6,609 top level in the fairness and sharing tests; 35,382 at the worst settings the grant rule accepts (slice maximum 3,642, both PHY-master timeouts 2,000), with acknowledges and releases one cycle before each timeout (`wait_worst`); 9,023 in the scheduler unit tests, 29,694 with every slice overrunning (`overrun_wait`) | `make test` |
 | fence after a stuck acknowledge | 2,048 cycles | 2,000 (the programmed timeout) on every handshake | `make test` |
 | tracking updates lost by the other seven subchannels | under 1% | none lost in the isolation tests | `make test` |
@@ -167,11 +167,10 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   a noisy DQS edge of this seed (fine step 1 not measured). The cause is not
   yet found.
 - The fairness rule assumes that `slice_min` covers the costliest code step of
-  the tables. At the default data timeout of 256 cycles a per-bit code step
-  costs more than the default `slice_min` of 128, so firmware must raise
-  `slice_min` (and with it the quantum) or lower the data timeout for the
-  rule's bound to hold. A job that ends inside a slice can also give up up to
-  `q - e` cycles of credit, which the rule does not count.
+  the tables. The default `slice_min` of 294 covers a code step at the default
+  data timeout of 256 cycles, and a longer data timeout needs a larger
+  `slice_min` and quantum. A job that ends inside a slice can also give up up
+  to `q - e` cycles of credit, which the rule does not count.
 - The grant bound is checked only by bounded model checking (88 cycles at
   small register values). Its unbounded proof is undecided: abc pdr ran 25
   minutes without a result, and k-induction with helper invariants still
@@ -204,18 +203,23 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   moves not yet written, so the ranks of a nibble can stay apart by one move
   (at most the step limit) until the nibble is next committed. This was found
   by reasoning and has no test.
-- Missed target: fairness within 5% of each share is not met by the
-  fairness rule at the default acknowledge and release timeouts (200) with a
-  `slice_min` that covers the costliest work of real tables (198 for a
-  write-leveling commit group, 294 for a code step at data timeout 256). The
-  rule's best bound at eight equal pages is 5.1% at `slice_min` 198 and 6.2%
-  at 294. It holds only with a release timeout of 52 cycles or less at 294.
-  These figures come from the rule's formula, not from a run.
+- The fairness rule holds at the defaults (bound 4.57%) only because the
+  default release timeout is 32 cycles. At eight equal pages it is met up to
+  a release timeout of 76 or a response window of 52, so a memory
+  controller that releases later leaves its pages flagged as outside the rule.
 - A PHY that stalls the command port or the delay port during a slice can
   hold it past its limit up to the 4,096-cycle ownership watchdog, beyond
   the budget and the deficit swing, and a visit can then outlast the grant
   rule's slice maximum. Cutting the slice at its limit needs a sequencer
   change that is not made.
+- The fairness rule does not count job ends. Each job end within a slice can
+  forfeit up to `q - e` cycles of credit, and a page with no job queued when
+  its job ends loses the whole credit left. At the widest spread the rule
+  accepts (weights 60,31,31,31,31,31,31,31, quantum unit 18) the heavy page
+  missed its share by 5.5% and 6.9% when each job was submitted only after
+  the previous one ended. With the next job queued, as continuous requests
+  have it, `top_share_spread` measures 2.1% and 1.9%, so the target at that
+  spread rests on measurement, not on the rule.
 - A candidate's PHY-update window that is already open when it is announced
   is not cut short, so the grant bound assumes it closes within the visit in
   progress. Each stand-in slice granted while it stays open adds one visit to
