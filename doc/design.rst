@@ -811,14 +811,18 @@ A stack's square side is ``min(k*K, length of J)``. Its trained point is row
 ``(start + (length - 1)/2) mod N`` of ``J``.
 
 Read Vref 2D picks for each nibble the stack with the largest side. On equal
-sides the stack with the smaller top row ``b`` wins, then the one with fewer
-rows. A nibble whose side is 0 (no row passed at all) has an empty region.
+sides the stack with the larger sum ``k*K + length of J`` wins, so that a tie
+goes to the stack that covers more of the region. On equal sums the stack with
+the smaller top row ``b`` wins, then the one with fewer rows. A stack of side 0
+never wins, and a nibble whose side is 0 (no row passed at all) has an empty
+region.
 
 Write Vref 2D picks one stack for the whole rank. The rank side of a stack is
 the smallest side over the nibbles, ``min(k*K, length of J(n, a, b))`` taken
 over every nibble ``n``, which is the smallest nibble margin. The stack with the
-largest rank side wins, with the same tie rules, and its row is the shared
-Vref. Each nibble's timing center is the code of its own ``J`` on that stack.
+largest rank side wins, with the same tie rules, where the sum is ``k*K`` plus
+the smallest length of ``J`` over the nibbles. Its row is the shared Vref.
+Each nibble's timing center is the code of its own ``J`` on that stack.
 When the largest rank side is 0, the region is empty.
 
 For example, with ``K`` 4, ``N`` 128 and a nibble whose rows 0 to 4 pass codes
@@ -827,11 +831,28 @@ has ``J`` 39 to 57 (length 19) and side ``min(12, 19) = 12``. The stack of rows
 0 to 3 has length 16 and side 16, which is the largest, so the nibble trains at
 row 1 (``3 - 4/2``) and code ``40 + 15/2 = 47``.
 
+A region that is symmetric about a point between two rows shows why the sum
+decides. With ``K`` 4, ``N`` 128 and rows 0 to 7 passing codes 60 to 67, 56 to
+71, 52 to 75, 48 to 79, 48 to 79, 52 to 75, 56 to 71 and 60 to 67, no stack has
+a side above 16. Six stacks reach 16, and their sums are 32 (rows 1 to 4), 36
+(rows 1 to 5), 40 (rows 1 to 6), 40 (rows 2 to 5), 36 (rows 2 to 6) and 32
+(rows 3 to 6). Rows 2 to 5 win the tie at 40 on the smaller top row, so the
+nibble trains at row 3 (``5 - 4/2``) and code ``52 + 23/2 = 63``, half a row
+from the middle of the region. On side alone rows 1 to 4 would win and train at
+row 2. When every row passes the same interval, the sum grows with every row,
+so the stack of all rows wins and the nibble trains at its middle row, or the
+lower of the two middle rows. Eight rows of 16 codes at ``K`` 4 train at row 3,
+where rows 0 to 3 would give row 1 on side alone.
+
 The eye unit keeps each row's intervals in a row history and folds row ``b``
 as soon as it arrives, by walking the history from row ``b`` down to row 0 and
 updating the best stack. This is the same as comparing every stack in the
 order of top row, then row count, with a later stack replacing the best only
-when its side is strictly larger. Nothing is scanned after the last row.
+when its side is larger, or its side is equal and its sum is larger. Nothing
+is scanned after the last row. On equal sides ``s`` the sum is ``s`` plus the
+larger of ``k*K`` and the length of ``J`` (the smallest length for write Vref
+2D), so the unit keeps and compares that larger value and needs no adder in
+the compare.
 
 Eye commands of the 2D kinds
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
