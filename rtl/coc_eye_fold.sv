@@ -51,8 +51,11 @@ module coc_eye_fold
   localparam int unsigned BestDepth = (NumSubch > 1) ? NumSubch : 2;
   localparam int unsigned BestAddrWidth = $unsigned($clog2(BestDepth));
   localparam int unsigned CountWidth = $unsigned($clog2(NumNibbles + 1));
+  // Stack height in codes, up to MaxVrefRows rows of a whole circle each
+  localparam int unsigned HeightWidth = LengthWidth + VrefRowWidth;
 
   typedef logic [LengthWidth-1:0] length_t;
+  typedef logic [HeightWidth-1:0] height_t;
   typedef logic [CodeWidth-1:0] code_short_t;
   typedef logic [VrefRowWidth-1:0] row_t;
 
@@ -64,15 +67,19 @@ module coc_eye_fold
 
   typedef arc_t [NumNibbles-1:0] row_word_t;
 
+  // On equal sides the tie key max(height, length) orders stacks as the sum
+  // height + length does, because the sum is the side plus that key
   typedef struct packed {
     logic ever;
     length_t side;
+    height_t key;
     row_t row;
     code_short_t center;
   } nibble_best_t;
 
   typedef struct packed {
     length_t shared_side;
+    height_t shared_key;
     nibble_best_t [NumNibbles-1:0] nibble;
   } best_t;
 
@@ -133,7 +140,7 @@ module coc_eye_fold
   // Walk: the running intervals of the stack of rows row_q down to the last row read
   row_word_t running_q;
   logic [VrefRowWidth:0] stack_rows_q;
-  length_t height_q;
+  height_t height_q;
   row_t middle_q;
   logic stack_valid_q;
   row_t read_row_q;
@@ -142,8 +149,10 @@ module coc_eye_fold
   // Stack result stage
   logic side_valid_q;
   length_t [NumNibbles-1:0] side_q;
+  height_t [NumNibbles-1:0] key_q;
   code_short_t [NumNibbles-1:0] center_q;
   length_t shared_side_q;
+  height_t shared_key_q;
   row_t side_row_q;
 
   // Result stream
@@ -164,6 +173,8 @@ module coc_eye_fold
   logic [BestAddrWidth-1:0] best_raddr;
   best_t best_rdata;
   logic [NumNibbles-1:0] ever;
+  logic [NumNibbles-1:0] nibble_wins;
+  logic shared_wins;
   logic stream_last;
 
   function automatic logic [HistoryAddrWidth-1:0] history_addr(logic [SubchSelWidth-1:0] subch,
@@ -297,15 +308,14 @@ module coc_eye_fold
     if (state_q == FOLD_HISTORY) begin
       running_q <= row_word_q;
       stack_rows_q <= (VrefRowWidth + 1)'(1);
-      height_q <= per_row_q;
+      height_q <= height_t'(per_row_q);
       middle_q <= row_q;
     end else if (state_q == FOLD_WALK && read_pending_q) begin
       for (int n = 0; n < NumNibbles; n++) begin
         running_q[n] <= cut(running_q[n], history_rdata[n]);
       end
       stack_rows_q <= stack_rows_q + 1'b1;
-      height_q <= ((LengthWidth + 1)'(height_q) + (LengthWidth + 1)'(per_row_q) >
-                   (LengthWidth + 1)'(Whole)) ? Whole : height_q + per_row_q;
+      height_q <= height_q + height_t'(per_row_q);
       // The middle row steps down whenever the stack grows to an even count
       if (stack_rows_q[0]) begin
         middle_q <= middle_q - 1'b1;
@@ -313,7 +323,8 @@ module coc_eye_fold
     end
   end
 
-  // Square side and center of every nibble, and the rank's smallest side
+  // Square side, tie key and center of every nibble, and the rank's side and
+  // key from the shortest interval
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       side_valid_q <= 1'b0;
@@ -323,22 +334,41 @@ module coc_eye_fold
   end
 
   always_ff @(posedge clk_i) begin
-    length_t smallest;
-    smallest = Whole;
+    length_t shortest;
+    shortest = Whole;
     for (int n = 0; n < NumNibbles; n++) begin
-      length_t side;
-      side = (running_q[n].length < height_q) ? running_q[n].length : height_q;
-      side_q[n]   <= side;
+      logic taller;
+      taller = (height_t'(running_q[n].length) < height_q);
+      side_q[n] <= taller ? running_q[n].length : length_t'(height_q);
+      key_q[n] <= taller ? height_q : height_t'(running_q[n].length);
       center_q[n] <= running_q[n].start + code_short_t'((running_q[n].length - 1'b1) >> 1);
-      if (side < smallest) begin
-        smallest = side;
+      if (running_q[n].length < shortest) begin
+        shortest = running_q[n].length;
       end
     end
-    shared_side_q <= smallest;
+    if (height_t'(shortest) < height_q) begin
+      shared_side_q <= shortest;
+      shared_key_q  <= height_q;
+    end else begin
+      shared_side_q <= length_t'(height_q);
+      shared_key_q  <= height_t'(shortest);
+    end
     side_row_q <= middle_q;
   end
 
-  // Best stack, replaced only by a strictly larger side
+  // A stack wins on a larger side, or on an equal nonzero side and a larger
+  // key. Stacks arrive in the order of top row, then row count, so a full tie
+  // keeps the earlier one.
+  for (genvar n = 0; n < NumNibbles; n++) begin : g_wins
+    assign nibble_wins[n] = (side_q[n] > best_q.nibble[n].side) ||
+                            (side_q[n] == best_q.nibble[n].side && side_q[n] != '0 &&
+                             key_q[n] > best_q.nibble[n].key);
+  end
+  assign shared_wins = (shared_side_q > best_q.shared_side) ||
+                       (shared_side_q == best_q.shared_side && shared_side_q != '0 &&
+                        shared_key_q > best_q.shared_key);
+
+  // Best stack
   always_ff @(posedge clk_i) begin
     if (load_q) begin
       best_q <= (state_q == FOLD_COLLECT && row_q == '0) ? '0 : best_rdata;
@@ -348,18 +378,21 @@ module coc_eye_fold
       end
     end else if (side_valid_q) begin
       if (shared_q) begin
-        if (shared_side_q > best_q.shared_side) begin
+        if (shared_wins) begin
           best_q.shared_side <= shared_side_q;
+          best_q.shared_key  <= shared_key_q;
           for (int n = 0; n < NumNibbles; n++) begin
             best_q.nibble[n].side   <= side_q[n];
+            best_q.nibble[n].key    <= key_q[n];
             best_q.nibble[n].row    <= side_row_q;
             best_q.nibble[n].center <= center_q[n];
           end
         end
       end else begin
         for (int n = 0; n < NumNibbles; n++) begin
-          if (side_q[n] > best_q.nibble[n].side) begin
+          if (nibble_wins[n]) begin
             best_q.nibble[n].side   <= side_q[n];
+            best_q.nibble[n].key    <= key_q[n];
             best_q.nibble[n].row    <= side_row_q;
             best_q.nibble[n].center <= center_q[n];
           end
@@ -400,7 +433,10 @@ module coc_eye_fold
 
   always_ff @(posedge clk_i) begin
     if (state_q == FOLD_STREAM) begin
+      // verilator lint_off UNUSEDSIGNAL
+      // The tie key is not part of the result
       nibble_best_t pick;
+      // verilator lint_on UNUSEDSIGNAL
       logic empty;
       pick = best_q.nibble[stream_nibble_q];
       if (shared_q) begin

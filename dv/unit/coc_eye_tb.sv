@@ -838,7 +838,9 @@ module coc_eye_tb;
     // Written from the two-dimensional eye rule: every stack of rows is
     // visited in the order of its top row and then its row count, cut from the
     // top row down, with side min(rows * K, length) and the middle row
-    // top - rows / 2. A later stack replaces the best only with a larger side.
+    // top - rows / 2. A later stack replaces the best with a larger side, or
+    // with an equal nonzero side and a larger sum rows * K + length (the
+    // shortest length over the nibbles when shared).
 
     function arc_model_t row_arc(pattern_t pattern, int unsigned hysteresis);
       eye_expect_t row_eye = eye_rule(pattern, hysteresis);
@@ -882,11 +884,14 @@ module coc_eye_tb;
       arc_model_t arcs[MaxVrefRows][MaxNibbles];
       int unsigned per_row = (sweep.per_row == 0) ? 1 : sweep.per_row;
       int unsigned shared_best = 0;
+      int unsigned shared_best_sum = 0;
+      int unsigned best_sum[MaxNibbles];
       logic ever[MaxNibbles];
       logic all_ever = 1'b1;
 
       for (int n = 0; n < int'(MaxNibbles); n++) begin
         expect_value[n] = '{empty: 1'b1, side: 0, row: 0, center: 0};
+        best_sum[n] = 0;
         ever[n] = 1'b0;
       end
       for (int r = 0; r < int'(sweep.rows); r++) begin
@@ -904,6 +909,7 @@ module coc_eye_tb;
           int unsigned side[MaxNibbles];
           int unsigned center[MaxNibbles];
           int unsigned smallest = '1;
+          int unsigned shortest = '1;
           int unsigned height = count * per_row;
           int unsigned middle = top - count / 2;
           if (count > 1) begin
@@ -915,17 +921,25 @@ module coc_eye_tb;
             center[n] = (running[n].length == 0) ? 0 :
                 (running[n].start + (running[n].length - 1) / 2) % NumCodes;
             if (side[n] < smallest) smallest = side[n];
+            if (running[n].length < shortest) shortest = running[n].length;
           end
           if (sweep.shared) begin
-            if (smallest > shared_best) begin
+            if (smallest > shared_best ||
+                (smallest == shared_best && smallest != 0 &&
+                 height + shortest > shared_best_sum)) begin
               shared_best = smallest;
+              shared_best_sum = height + shortest;
               for (int n = 0; n < int'(NumNibbles); n++)
                 expect_value[n] = '{empty: 1'b0, side: side[n], row: middle, center: center[n]};
             end
           end else begin
             for (int n = 0; n < int'(NumNibbles); n++) begin
-              if (side[n] > expect_value[n].side)
+              if (side[n] > expect_value[n].side ||
+                  (side[n] == expect_value[n].side && side[n] != 0 &&
+                   height + running[n].length > best_sum[n])) begin
                 expect_value[n] = '{empty: 1'b0, side: side[n], row: middle, center: center[n]};
+                best_sum[n] = height + running[n].length;
+              end
             end
           end
         end
@@ -1218,6 +1232,51 @@ module coc_eye_tb;
         end
         run_one_vref(sweep, 1'b1, '{empty: 1'b0, side: 10 * scale, row: 0,
                                     center: (10 * scale - 1) / 2});
+      end
+
+      // A diamond symmetric about row 3.5 at K 4: six stacks reach side 16,
+      // rows 2 to 5 and 1 to 6 tie on the largest sum 40, and rows 2 to 5 win
+      // on the smaller top row, so the nibble trains at row 3. Shared, the
+      // other nibbles pass 8 codes more on every row and follow nibble 0.
+      for (int shared = 0; shared < 2; shared++) begin
+        vref_sweep sweep = new($urandom % NumSubch, pick(1, MaxHysteresis), 8, 4, shared[0],
+                               shared ? "shared diamond" : "diamond");
+        int steps[8] = '{0, 1, 2, 3, 3, 2, 1, 0};
+        for (int r = 0; r < 8; r++) begin
+          for (int b = 0; b < num_bits; b++) begin
+            int wider = (b < BitsPerNibble) ? 0 : 4;
+            sweep.pattern[r][b] = eye_pattern(NumCodes / 2 - 4 * (1 + steps[r]) - wider,
+                                              8 * (1 + steps[r]) + 2 * wider);
+          end
+        end
+        run_one_vref(sweep, 1'b1, '{empty: 1'b0, side: 16, row: 3, center: NumCodes / 2 - 1});
+      end
+
+      // Eight equal rows of 16 codes at K 4: the stack of all rows has the
+      // largest sum, so the nibble trains at row 3, the lower middle row
+      for (int shared = 0; shared < 2; shared++) begin
+        vref_sweep sweep = new($urandom % NumSubch, pick(1, MaxHysteresis), 8, 4, shared[0],
+                               shared ? "shared equal rows" : "equal rows");
+        for (int r = 0; r < 8; r++) begin
+          for (int b = 0; b < num_bits; b++) begin
+            int wider = (b < BitsPerNibble) ? 0 : (b / BitsPerNibble) % 3;
+            sweep.pattern[r][b] = eye_pattern(NumCodes / 2 - 8 - wider, 16 + 2 * wider);
+          end
+        end
+        run_one_vref(sweep, 1'b1, '{empty: 1'b0, side: 16, row: 3, center: NumCodes / 2 - 1});
+      end
+
+      // Six rows of N - 2 codes at K 255: every stack has the same side, and
+      // the sum rises with every row up to 6 * 255, far past one circle, so
+      // rows 0 to 5 win and train at row 2
+      for (int shared = 0; shared < 2; shared++) begin
+        vref_sweep sweep = new($urandom % NumSubch, 1, 6, 255, shared[0],
+                               shared ? "shared tall stacks" : "tall stacks");
+        for (int r = 0; r < 6; r++) begin
+          for (int b = 0; b < num_bits; b++) sweep.pattern[r][b] = eye_pattern(1, NumCodes - 2);
+        end
+        run_one_vref(sweep, 1'b1, '{empty: 1'b0, side: NumCodes - 2, row: 2,
+                                    center: NumCodes / 2 - 1});
       end
 
       // Every nibble passes, but never on one row together: all flagged empty
