@@ -501,10 +501,16 @@ slice limits and the tracking loop.
        row passing the same interval the fold picks a row 1.5 rows from the
        bottom of the region.
      - medium
-     - not fixed. On equal sides the fold should prefer the larger stack
-       (``k*K`` plus the length of ``J``) and take the middle row of the
-       tallest stack whose interval is at least the side long
-     - the eye unit's fold tests follow the current rule, so no test shows it
+     - On equal sides the stack with the larger sum ``k*K`` plus the length
+       of ``J`` wins (the smallest length over the nibbles for a shared
+       Vref), and only then the smaller top row and the fewer rows. The eye
+       unit compares the larger of ``k*K`` and the length, which orders equal
+       sides as the sum does, so the best-stack compare stays one stage. The
+       stack height is kept past one circle, because the sum needs it
+     - eye unit test ``fold_directed``: the diamond and the equal rows, each
+       per nibble and shared, train at row 3, and six rows at ``K`` 255 train
+       at row 2. The random ``fold`` tests use the new rule. Passes, and fails
+       on the unit before the fix with rows 2, 1 and 0
    * - N15
      - A table set with no ``OP_VREF`` in its write Vref 2D table leaves
        ``mr_index`` undefined, and the reset cleanup can then write entry 0 of

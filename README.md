@@ -126,10 +126,6 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   the swept field from the shadow. Nibbles whose timing commit had not landed
   keep their old codes against the new Vref, and recovery reports a healthy
   subchannel. No test yet.
-- On equal square sides the 2D fold prefers the stack with the smaller top
-  row, so a region symmetric about a Vref row between two stacks trains one
-  row low, and a region of equal rows trains 1.5 rows from its bottom edge
-  (third review case N3). The fold tests follow the current rule.
 - A write Vref 2D table set with no `OP_VREF` leaves the cleanup's Vref entry
   undefined, and a reset cleanup that did not cut a Vref sweep still writes
   the table default over a trained DRAM Vref (third review case N15).
