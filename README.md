@@ -126,6 +126,15 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   the swept field from the shadow. Nibbles whose timing commit had not landed
   keep their old codes against the new Vref, and recovery reports a healthy
   subchannel. No test yet.
+- The top-level testbench's fold model still breaks equal square sides by the
+  smaller top row, so `top_rd_vref2d_s1`, `top_rd_vref2d_s2` and
+  `top_min_rd_vref2d_s1` expect another host Vref for one nibble than the
+  Fold section gives.
+- Read Vref 2D under a DQS drift ramp can commit a nibble's read DQS two steps
+  from the true center, because each row is measured with up to two steps of
+  tracking error and the trained code is the middle of the rows' common
+  interval. `top_r1_vref_drift` misses this way at seed 1, and at seeds 4, 9,
+  10 and 12 with the fold before its tie rule.
 - A write Vref 2D table set with no `OP_VREF` leaves the cleanup's Vref entry
   undefined, and a reset cleanup that did not cut a Vref sweep still writes
   the table default over a trained DRAM Vref (third review case N15).
