@@ -469,6 +469,7 @@ module coc_eye_fold
   `COC_ASSERT(lane_length_a, lane_valid_i |-> lane_length_i <= Whole)
   `COC_ASSERT(history_apart_a, history_re && history_we |-> history_raddr != history_waddr)
   `COC_ASSERT(stack_rows_a, state_q == FOLD_WALK |-> 32'(stack_rows_q) <= MaxVrefRows)
+  `COC_ASSERT(height_range_a, state_q == FOLD_WALK |-> 32'(height_q) <= MaxVrefRows * 32'(Whole))
   `COC_ASSERT(result_known_a, result_valid_o |-> !$isunknown(result_o))
   `COC_ASSERT_KNOWN(busy_known_a, busy_o)
   `COC_ASSERT_KNOWN(done_known_a, done_o)
