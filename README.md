@@ -159,10 +159,6 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   in the tracking error between the row that set the center and the commit,
   and tracking is held only to two steps. Other seeds and slice schedules
   miss by two steps, so the bound is not met by the design as specified.
-- On equal square sides the 2D fold prefers the stack with the smaller top
-  row, so a region symmetric about a Vref row between two stacks trains one
-  row low, and a region of equal rows trains 1.5 rows from its bottom edge
-  (third review case N3). The fold tests follow the current rule.
 - `top_gate_off_cycle_s2`: the first gate job gives no pair for one nibble at
   a noisy DQS edge of this seed (fine step 1 not measured). The cause is not
   yet found.
