@@ -99,6 +99,10 @@ package coc_plant_pkg;
     byte unsigned dram_vref_addr = 8'd10;
     int host_vref_best[MaxRanks][MaxNibbles];
     int dram_vref_best[MaxRanks][MaxNibbles];
+
+    // Read and write eyes lose eye_trim codes at their low edge, which gives even widths
+    // centered on the true center
+    int unsigned eye_trim = 0;
     int unsigned wl_samples;
     int unsigned gate_samples;
 
@@ -219,7 +223,7 @@ package coc_plant_pkg;
       delta = circ_diff(phy_code(rank, nibble, bit_index, DLY_RD_DQ) +
                         phy_code(rank, nibble, 0, DLY_RD_DQS),
                         eye_center[rank][dq] + drift(nibble), num_codes);
-      left = eye_half[rank][dq] - host_vref_loss(rank, nibble);
+      left = eye_half[rank][dq] - host_vref_loss(rank, nibble) - int'(eye_trim);
       right = eye_half[rank][dq] - host_vref_loss(rank, nibble);
       if (eye_jitter[rank][dq]) begin
         left += int'(rng.next() % 3) - 1;
@@ -263,8 +267,8 @@ package coc_plant_pkg;
       delta = circ_diff(phy_code(rank, nibble, dq % BitsPerNibble, DLY_WR_DQ) +
                         phy_code(rank, nibble, 0, DLY_WR_DQS), wr_eye_center[rank][dq],
                         num_codes);
-      left = wr_eye_half[rank][dq] - dram_vref_loss(rank, nibble);
-      right = left;
+      right = wr_eye_half[rank][dq] - dram_vref_loss(rank, nibble);
+      left = right - int'(eye_trim);
       if (wr_eye_jitter[rank][dq]) begin
         left += int'(rng.next() % 3) - 1;
         right += int'(rng.next() % 3) - 1;

@@ -40,6 +40,10 @@ package coc_tb_train_pkg;
   localparam int unsigned VrefCodesPerRow = 4;
   localparam int unsigned VrefStart = 32;
 
+  // Fold tie shapes: the best Vref lies between rows 3 and 4, where the tie rule trains
+  localparam int FoldBestOffset = 14;
+  localparam int FoldTieRow = 3;
+
   // One delay write of the focus subchannel and the PHY-master window it fell in
   typedef struct {
     longint cycle;
@@ -1662,6 +1666,108 @@ package coc_tb_train_pkg;
       report_misses("write Vref 2D");
     endtask
 
+    // Vref rows of every nibble of the focus subchannel: the same best Vref on both sides,
+    // the given half width at it and no jitter, so that each row's composite interval has
+    // exactly the width the shape asks for
+    function void make_fold_shape(int unsigned subch, int half, int unsigned slope);
+      plants[subch].vref_model = 1'b1;
+      plants[subch].vref_slope = slope;
+      plants[subch].eye_trim = 1;
+      for (int r = 0; r < num_ranks; r++)
+        for (int d = 0; d < num_bits; d++) begin
+          plants[subch].eye_half[r][d] = half;
+          plants[subch].eye_jitter[r][d] = 1'b0;
+          plants[subch].wr_eye_half[r][d] = half;
+          plants[subch].wr_eye_jitter[r][d] = 1'b0;
+        end
+      for (int r = 0; r < num_ranks; r++)
+        for (int n = 0; n < num_nibbles; n++) begin
+          plants[subch].host_vref_best[r][n] = int'(VrefFirstRow) + FoldBestOffset;
+          plants[subch].dram_vref_best[r][n] = int'(VrefFirstRow) + FoldBestOffset;
+        end
+    endfunction
+
+    // The fold model's row for every nibble of every rank must be the middle row the tie
+    // rule gives for these shapes, so that the test shows the rule and not only agreement
+    task check_fold_row(bit write_kind, int unsigned subch, int unsigned base[MaxRanks][MaxBits],
+                        string shape);
+      for (int r = 0; r < num_ranks; r++) begin
+        int chosen;
+        int rows[MaxNibbles];
+        int center[MaxNibbles];
+        int side[MaxNibbles];
+        string issue;
+        void'(train.fold_rows(write_kind ? 1 : 0, subch, r, VrefFirstRow, VrefRows, VrefRowStep,
+                              VrefCodesPerRow, write_kind, base[r], chosen, rows, center, side,
+                              issue));
+        for (int n = 0; n < num_nibbles; n++) begin
+          if (n == 0 || rows[n] != FoldTieRow)
+            $display("%s %s rank %0d nibble %0d: model row %0d side %0d code %0d",
+                     write_kind ? "write" : "read", shape, r, n, rows[n], side[n], center[n]);
+          if (rows[n] != FoldTieRow)
+            misses.push_back($sformatf("%s %s rank %0d nibble %0d: model row %0d, the tie rule gives row %0d",
+                                       write_kind ? "write" : "read", shape, r, n, rows[n],
+                                       FoldTieRow));
+        end
+      end
+    endtask
+
+    // N3: a diamond region symmetric about a Vref between rows 3 and 4 (composite widths 8,
+    // 16, 24, 32, 32, 24, 16, 8 codes at K 4), then eight equal rows of 16 codes. Several
+    // stacks reach the largest side in both, and the tie goes to row 3.
+    task test_fold_tie(bit write_kind);
+      int unsigned victim;
+      int unsigned none[MaxBits];
+      int unsigned base[MaxRanks][MaxBits];
+      train_kind_e kind;
+      monitor.cycle_budget = 4000000;
+      train_start();
+      set_backpressure(urange(80, 95), urange(80, 95));
+      victim = pick_victim();
+      focus = victim;
+      if (write_kind) make_write_eyes(victim, 1'b0);
+      else make_plain_eyes(victim);
+      make_fold_shape(victim, 18, 1);
+      for (int r = 0; r < num_ranks; r++) plants[victim].mr[r][vref_address] = 8'(VrefStart);
+      plants[victim].host_vref_start = VrefStart;
+      program_train_tables();
+      program_vref_tables();
+      enable_pages(MaxSubch'(1 << victim), 32'h1);
+      foreach (none[d]) none[d] = 0;
+      kind = write_kind ? KIND_WR_VREF : KIND_RD_VREF;
+
+      // one-dimensional centering first, so that the four bits of a nibble line up
+      train.clear();
+      submit_kinds(victim, NumKinds'(1 << (write_kind ? KIND_WR_CENTER : KIND_RD_CENTER)),
+                   all_ranks());
+      wait_jobs(MaxSubch'(1 << victim), 1, 800000);
+      for (int r = 0; r < num_ranks; r++)
+        check_dq(write_kind ? DLY_WR_DQ : DLY_RD_DQ, victim, r, '0, none);
+      report_misses("centering before the 2D jobs");
+      clear_accuracy();
+
+      for (int shape = 0; shape < 2; shape++) begin
+        string name;
+        name = (shape == 0) ? "diamond" : "equal rows";
+        if (shape == 1) make_fold_shape(victim, 8, 0);
+        read_codes(victim, SlotWrDq, BitsPerNibble, base);
+        train.clear();
+        submit_kinds(victim, NumKinds'(1 << kind), all_ranks());
+        wait_jobs(MaxSubch'(1 << victim), 2 + shape, 2000000);
+        ticks(200);
+        $display("%s Vref 2D on the %s region done at cycle %0d",
+                 write_kind ? "write" : "read", name, now);
+        check_fold_row(write_kind, victim, base, name);
+        for (int r = 0; r < num_ranks; r++) begin
+          if (write_kind) check_wr_vref(victim, r, base[r]);
+          else check_rd_vref(victim, r);
+        end
+        report_misses($sformatf("%s Vref 2D on the %s region", write_kind ? "write" : "read",
+                                name));
+      end
+      check_others(MaxSubch'(1 << victim), 3);
+    endtask
+
     // R1: read DQS drifts and tracking follows it through a read Vref 2D job of many
     // slices. Live codes stay within the tracking target and the committed read DQS lies
     // within one step of the true center when it is written.
@@ -1858,6 +1964,39 @@ package coc_tb_train_pkg;
         misses.push_back($sformatf("shared: row %0d code %0d side %0d, expected row 1 code 45 side 8",
                                    chosen, center[1], side[0]));
 
+      // a diamond symmetric between rows 3 and 4: six stacks reach side 16, and rows 2 to 5
+      // win on the sum k*K + length of J (40) and the smaller top row
+      train.clear();
+      for (int n = 0; n < num_nibbles; n++)
+        for (int r = 0; r < 8; r++) begin
+          int half;
+          half = 4 * ((r < 4) ? r + 1 : 8 - r);
+          fill_row(n, r, 64 - half, 63 + half);
+        end
+      void'(train.fold_rows(0, 0, 0, 0, 8, 1, 4, 1'b0, none, chosen, rows, center, side, issue));
+      $display("diamond: row %0d code %0d side %0d %s", rows[0], center[0], side[0], issue);
+      if (issue != "" || rows[0] != 3 || center[0] != 63 || side[0] != 16)
+        misses.push_back($sformatf("diamond: row %0d code %0d side %0d, expected row 3 code 63 side 16",
+                                   rows[0], center[0], side[0]));
+      found = train.fold_rows(0, 0, 0, 0, 8, 1, 4, 1'b1, none, chosen, rows, center, side, issue);
+      if (!found || chosen != 3 || center[num_nibbles - 1] != 63)
+        misses.push_back($sformatf("shared diamond: row %0d code %0d, expected row 3 code 63",
+                                   chosen, center[num_nibbles - 1]));
+
+      // eight equal rows: the stack of all rows has the largest sum
+      train.clear();
+      for (int n = 0; n < num_nibbles; n++)
+        for (int r = 0; r < 8; r++) fill_row(n, r, 40, 55);
+      void'(train.fold_rows(0, 0, 0, 0, 8, 1, 4, 1'b0, none, chosen, rows, center, side, issue));
+      $display("equal rows: row %0d code %0d side %0d %s", rows[0], center[0], side[0], issue);
+      if (issue != "" || rows[0] != 3 || center[0] != 47 || side[0] != 16)
+        misses.push_back($sformatf("equal rows: row %0d code %0d side %0d, expected row 3 code 47 side 16",
+                                   rows[0], center[0], side[0]));
+      found = train.fold_rows(0, 0, 0, 0, 8, 1, 4, 1'b1, none, chosen, rows, center, side, issue);
+      if (!found || chosen != 3 || center[0] != 47)
+        misses.push_back($sformatf("shared equal rows: row %0d code %0d, expected row 3 code 47",
+                                   chosen, center[0]));
+
       // gate edge at 1,000: coarse edge 8, fine edge 40 from 960, pair (7, 104)
       for (int k = 0; k < int'(num_codes) + int'(train.hyst); k++) begin
         longint position;
@@ -1865,6 +2004,8 @@ package coc_tb_train_pkg;
           position = train.gate_position(stage == 1, 8, k);
           train.gate_ones[train.gate_key(0, 0, 0, position)] = (position >= 1000) ? 1 : 0;
           train.gate_count[train.gate_key(0, 0, 0, position)] = train.bursts;
+          train.gate_first_ones[train.gate_key(0, 0, 0, position)] = (position >= 1000) ? 1 : 0;
+          train.gate_first_count[train.gate_key(0, 0, 0, position)] = train.bursts;
         end
       end
       begin
@@ -1883,7 +2024,8 @@ package coc_tb_train_pkg;
     task run(string name);
       case (name)
         "wr_center", "wr_center_wrap", "train_accuracy", "empty_bit_wr", "wr_level",
-        "wr_level_dead", "s3_dq_drift", "gate_off_cycle", "gate_offsets", "pair_split", "rd_vref2d", "wr_vref2d", "r1_vref_drift": begin
+        "wr_level_dead", "s3_dq_drift", "gate_off_cycle", "gate_offsets", "pair_split", "rd_vref2d", "wr_vref2d", "r1_vref_drift",
+        "fold_tie_rd", "fold_tie_wr": begin
           fork
             monitor.run();
             observer();
@@ -1902,6 +2044,8 @@ package coc_tb_train_pkg;
             "rd_vref2d": test_rd_vref2d();
             "wr_vref2d": test_wr_vref2d();
             "r1_vref_drift": test_r1_vref_drift();
+            "fold_tie_rd": test_fold_tie(1'b0);
+            "fold_tie_wr": test_fold_tie(1'b1);
             default: test_s3_dq_drift();
           endcase
           if (fences.error != "") tb_fail(fences.error);

@@ -231,10 +231,15 @@ package coc_tlm_pkg;
     int unsigned wl_count[];
     nibble_snapshot wl_flight[MaxSubch][$];
 
-    // gate samples per gate position coarse * N + fine
+    // gate samples per gate position coarse * N + fine, the latest measurement of each
+    // position and its first complete one. Fine step 0 and fine step N sit on the coarse
+    // sample points of c1 - 1 and c1, so the coarse stage reads the first measurement and
+    // the fine stage the latest.
     bit gate_fresh[];
     int unsigned gate_ones[longint];
     int unsigned gate_count[longint];
+    int unsigned gate_first_ones[longint];
+    int unsigned gate_first_count[longint];
     nibble_snapshot gate_flight[MaxSubch][$];
 
     // 2D rows: read DQS sweeps (0) keyed by the nibble's host Vref, write DQ sweeps (1)
@@ -290,6 +295,8 @@ package coc_tlm_pkg;
       end
       gate_ones.delete();
       gate_count.delete();
+      gate_first_ones.delete();
+      gate_first_count.delete();
       foreach (row_fresh[i]) row_fresh[i] = 1'b0;
       row_errors.delete();
       row_bursts.delete();
@@ -543,6 +550,10 @@ package coc_tlm_pkg;
         if (gate_count[key] < bursts) begin
           gate_ones[key] += dqs[n];
           gate_count[key]++;
+          if (gate_count[key] == bursts && !gate_first_count.exists(key)) begin
+            gate_first_ones[key] = gate_ones[key];
+            gate_first_count[key] = gate_count[key];
+          end
         end
       end
     endfunction
@@ -672,31 +683,44 @@ package coc_tlm_pkg;
         bit all_pass;
         all_pass = 1'b1;
         for (int j = 0; j < int'(hyst); j++) begin
-          longint key;
-          key = gate_key(subch, rank, nibble, gate_position(fine_stage, coarse_edge, k + j));
-          if (!gate_count.exists(key) || gate_count[key] < bursts) begin
+          int state;
+          state = gate_step_pass(subch, rank, nibble, fine_stage, coarse_edge, k + j);
+          if (state < 0) begin
             issue = $sformatf("%s step %0d (position %0d) not measured",
                               fine_stage ? "fine" : "coarse", k + j,
                               gate_position(fine_stage, coarse_edge, k + j));
             return -1;
           end
-          if (2 * gate_ones[key] <= gate_count[key]) all_pass = 1'b0;
+          if (state == 0) all_pass = 1'b0;
         end
         if (all_pass) return k;
       end
       return -1;
     endfunction
 
+    // One step of a stage: 1 on a strict majority of ones, 0 without, -1 when not measured
+    function int gate_step_pass(int unsigned subch, int unsigned rank, int unsigned nibble,
+                                bit fine_stage, int coarse_edge, int step);
+      longint key;
+      key = gate_key(subch, rank, nibble, gate_position(fine_stage, coarse_edge, step));
+      if (!fine_stage) begin
+        if (!gate_first_count.exists(key)) return -1;
+        return (2 * gate_first_ones[key] > gate_first_count[key]) ? 1 : 0;
+      end
+      if (!gate_count.exists(key) || gate_count[key] < bursts) return -1;
+      return (2 * gate_ones[key] > gate_count[key]) ? 1 : 0;
+    endfunction
+
     function string gate_string(int unsigned subch, int unsigned rank, int unsigned nibble,
                                 bit fine_stage, int coarse_edge, int steps);
       string text;
       text = "";
-      for (int k = 0; k < steps; k++) begin
-        longint key;
-        key = gate_key(subch, rank, nibble, gate_position(fine_stage, coarse_edge, k));
-        if (!gate_count.exists(key) || gate_count[key] < bursts) text = {text, "?"};
-        else text = {text, (2 * gate_ones[key] > gate_count[key]) ? "1" : "."};
-      end
+      for (int k = 0; k < steps; k++)
+        case (gate_step_pass(subch, rank, nibble, fine_stage, coarse_edge, k))
+          1: text = {text, "1"};
+          0: text = {text, "."};
+          default: text = {text, "?"};
+        endcase
       return text;
     endfunction
 
@@ -794,9 +818,10 @@ package coc_tlm_pkg;
       return result;
     endfunction
 
-    // Fold of the rows by the largest square. Returns the chosen row and, per nibble, the
-    // timing code and side on the chosen stack. shared picks one stack for every nibble by
-    // the smallest nibble side.
+    // Fold of the rows by the largest square, equal sides broken by the larger k*K plus
+    // length of J. Returns the chosen row and, per nibble, the timing code and side on the
+    // chosen stack. shared picks one stack for every nibble by the smallest nibble side,
+    // and its sum takes the smallest length of J.
     function bit fold_rows(int row_kind, int unsigned subch, int unsigned rank, int first_row,
                            int row_count, int row_step, int codes_per_row, bit shared,
                            int unsigned base[MaxBits], output int chosen_row,
@@ -804,14 +829,17 @@ package coc_tlm_pkg;
                            output int side[MaxNibbles], output string issue);
       eye_t rows[MaxNibbles][$];
       int best_side[MaxNibbles];
+      int best_sum[MaxNibbles];
       int best_row[MaxNibbles];
       int best_rank_side;
+      int best_rank_sum;
       int modulus;
       modulus = (row_kind == 0) ? int'(num_codes) : 256;
       issue = "";
       chosen_row = -1;
       for (int n = 0; n < int'(num_nibbles); n++) begin
         best_side[n] = 0;
+        best_sum[n] = 0;
         best_row[n] = -1;
         center[n] = -1;
         side[n] = 0;
@@ -824,30 +852,45 @@ package coc_tlm_pkg;
         end
       end
       best_rank_side = 0;
+      best_rank_sum = 0;
       for (int b = 0; b < row_count; b++) begin
         eye_t stack[MaxNibbles];
         for (int n = 0; n < int'(num_nibbles); n++) stack[n] = rows[n][b];
         for (int a = b; a >= 0; a--) begin
           int k;
           int rank_side;
+          int rank_width;
           int nibble_side[MaxNibbles];
+          int nibble_sum;
           k = b - a + 1;
           rank_side = 1 << 30;
+          rank_width = 1 << 30;
           for (int n = 0; n < int'(num_nibbles); n++) begin
             if (a < b) stack[n] = cut_arcs(stack[n], rows[n][a]);
             nibble_side[n] = stack[n].empty ? 0 :
                              ((k * codes_per_row < stack[n].width) ? k * codes_per_row :
                               stack[n].width);
             if (nibble_side[n] < rank_side) rank_side = nibble_side[n];
-            if (!shared && nibble_side[n] > best_side[n]) begin
+            if ((stack[n].empty ? 0 : stack[n].width) < rank_width)
+              rank_width = stack[n].empty ? 0 : stack[n].width;
+
+            // equal sides go to the larger k*K plus length of J
+            nibble_sum = k * codes_per_row + (stack[n].empty ? 0 : stack[n].width);
+            if (!shared && (nibble_side[n] > best_side[n] ||
+                            (nibble_side[n] == best_side[n] && nibble_side[n] > 0 &&
+                             nibble_sum > best_sum[n]))) begin
               best_side[n] = nibble_side[n];
+              best_sum[n] = nibble_sum;
               best_row[n] = b - k / 2;
               center[n] = (stack[n].start + (stack[n].width - 1) / 2) % int'(num_codes);
               side[n] = nibble_side[n];
             end
           end
-          if (shared && rank_side > best_rank_side) begin
+          if (shared && (rank_side > best_rank_side ||
+                         (rank_side == best_rank_side && rank_side > 0 &&
+                          k * codes_per_row + rank_width > best_rank_sum))) begin
             best_rank_side = rank_side;
+            best_rank_sum = k * codes_per_row + rank_width;
             chosen_row = b - k / 2;
             for (int n = 0; n < int'(num_nibbles); n++) begin
               center[n] = (stack[n].start + (stack[n].width - 1) / 2) % int'(num_codes);

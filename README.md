@@ -129,13 +129,13 @@ missed target or a weakness found by a probe, a proof or by reasoning.
 - On equal square sides the 2D fold prefers the stack with the smaller top
   row, so a region symmetric about a Vref row between two stacks trains one
   row low, and a region of equal rows trains 1.5 rows from its bottom edge
-  (third review case N3). The fold tests follow the current rule.
+  (third review case N3). The testbench's fold model follows the tie rule of
+  the larger `k*K` plus length of `J`, so `top_fold_tie_rd`, `top_fold_tie_wr`
+  (a diamond region between two rows and a region of equal rows) and
+  `top_rd_vref2d` fail until the RTL follows it.
 - A write Vref 2D table set with no `OP_VREF` leaves the cleanup's Vref entry
   undefined, and a reset cleanup that did not cut a Vref sweep still writes
   the table default over a trained DRAM Vref (third review case N15).
-- `top_gate_off_cycle_s2`: the first gate job gives no pair for one nibble at
-  a noisy DQS edge of this seed (fine step 1 not measured). The cause is not
-  yet found.
 - The fairness rule assumes that `slice_min` covers the costliest code step of
   the tables. At the default data timeout of 256 cycles a per-bit code step
   costs more than the default `slice_min` of 128, so firmware must raise
