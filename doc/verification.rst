@@ -161,6 +161,21 @@ are named in the known-issues list beside it, with their reasons.
    * - ``r1_vref_drift``
      - a read DQS drift ramp at the tracking target's rate through a read Vref 2D job spread over many budget windows, live read DQS within two steps of the truth, the committed read DQS within one step of the truth at its commit, every Vref row swept (R1)
      - in regression
+   * - ``fold_tie_rd``, ``fold_tie_wr``
+     - both Vref 2D kinds on a diamond region whose best Vref lies between two rows and on a region of equal rows, where several stacks reach the largest side: the model's row is the middle row the tie rule gives, and the committed Vref and timing codes equal the model (N3)
+     - in regression, known issues until the RTL follows the tie rule
+   * - ``vref_group_wr``, ``vref_group_rd``
+     - a window lost inside the commit group of write Vref 2D (after the MRW of the chosen row and part of the write DQ commits) and of read Vref 2D (after part of the host Vref commits, and after part of the read DQS commits), recovery, then the rank's Vref and every timing code in the PHY and the shadow equal to the fold before any traffic (N1)
+     - in regression, known issues
+   * - ``vref_default_host``
+     - read Vref 2D on a page whose host Vref was never committed, with one nibble that passes at no row: every nibble at the page's default host Vref at each slice end, the job failed as an empty eye, the other nibbles committed (N2)
+     - in regression, known issue
+   * - ``vref_no_entry``, ``vref_reset_dram``
+     - Vref tables without ``OP_VREF``: their other entries run, nothing is committed and no Vref is written. A reset after write Vref 2D with no sweep in progress: the cleanup after it writes no Vref, so the DRAM keeps its trained Vref (N15)
+     - in regression, known issues
+   * - ``reset_pair_split``
+     - a reset between the two writes of a gate pair and of a write leveling pair: the cleanup after reset writes no gate or leveling code and commits nothing, the PHY keeps the split pair, then one job of gate, leveling and write centering leaves every pair whole against the model
+     - in regression
    * - ``track_ramp``
      - read DQS phase ramping one step every 20,000 cycles with one step of jitter on every nibble of eight subchannels, default loop registers, a step of 3 to pull in, 280,000 cycles: lock time and worst distance from the true phase after lock (target two steps), every move against the loop model
      - in regression

@@ -35,6 +35,11 @@ package coc_tb_track_pkg;
   // Shadow slots checked after a reset: read DQ bit 0, read DQS, write DQS
   localparam int unsigned ResetSlots[3] = '{0, 8, 11};
 
+  // Fields and shadow slots of the gate and leveling pairs
+  localparam dly_field_e ResetPairFields[4] = '{DLY_GATE_COARSE, DLY_GATE_FINE, DLY_WR_DQS,
+                                                DLY_WR_DQ};
+  localparam int unsigned ResetPairSlots[7] = '{4, 5, 6, 7, 9, 10, 11};
+
   class tb_track_tests extends tb_train_tests;
     // loop log in the sequence-file format of the NumPy loop model
     int loop_fd;
@@ -352,7 +357,7 @@ package coc_tb_track_pkg;
         plants[s].drift_period = 0;
       end
       program_tables(DLY_RD_DQS);
-      apb.write(GlbQuantum, (200 + 256 + 64 + 3) / 4);
+      apb.write(GlbQuantum, (200 + 294 + 64 + 3) / 4);
       for (int s = 0; s < num_subch; s++) begin
         apb.write(page_addr(s, PageSliceMax), 32'd4096);
         apb.write(page_addr(s, PageDataTimeout), 32'd128);
@@ -1115,8 +1120,10 @@ package coc_tb_track_pkg;
         if (loop_cycle - start > 40000) tb_fail("no window to cut");
       end
       ticks(4);
-      controller.release_min = 60;
-      controller.release_max = 60;
+      // The release timeout is back at its reset value when the count starts, and no write
+      // can raise it before, so the acknowledge falls inside it
+      controller.release_min = 28;
+      controller.release_max = 28;
       pulse_reset(AckResetCycles);
       if (rising) controller.mode = MC_GOOD;
       released = loop_cycle;
@@ -1379,12 +1386,295 @@ package coc_tb_track_pkg;
       if (worst > 2) tb_fail($sformatf("retrain commit %0d steps from the true phase: %s", worst, where));
     endtask
 
+    // N15: a reset after write Vref 2D has trained the DRAM Vref of every rank, with no
+    // sweep in progress. The reset cleanup writes no Vref, so the DRAM keeps the trained
+    // value and the PHY every host Vref it held.
+    task test_vref_reset_dram();
+      int unsigned victim;
+      int unsigned none[MaxBits];
+      int unsigned base[MaxRanks][MaxBits];
+      int trained[MaxRanks];
+      int host_vref[MaxRanks][MaxNibbles];
+      int unsigned mrws;
+      int unsigned host_writes;
+      monitor.cycle_budget = 3000000;
+      train_start();
+      set_backpressure(urange(80, 95), urange(80, 95));
+      victim = pick_victim();
+      focus = victim;
+      make_write_eyes(victim, 1'b0);
+      make_vref_plant(victim);
+      // a trained Vref away from the table default
+      for (int r = 0; r < num_ranks; r++)
+        for (int n = 0; n < num_nibbles; n++)
+          plants[victim].dram_vref_best[r][n] = int'(VrefStart) + 8 + int'(urange(0, 4)) - 2;
+      program_train_tables();
+      program_vref_tables();
+      enable_pages(MaxSubch'(1 << victim), 32'h1);
+      foreach (none[d]) none[d] = 0;
+      fork
+        group_watch();
+      join_none
+
+      train.clear();
+      submit_kinds(victim, NumKinds'(1 << KIND_WR_CENTER), all_ranks());
+      wait_jobs(MaxSubch'(1 << victim), 1, 800000);
+      read_codes(victim, SlotWrDq, BitsPerNibble, base);
+      train.clear();
+      submit_kinds(victim, NumKinds'(1 << KIND_WR_VREF), all_ranks());
+      wait_jobs(MaxSubch'(1 << victim), 2, 2000000);
+      ticks(200);
+      for (int r = 0; r < num_ranks; r++) begin
+        check_wr_vref(victim, r, base[r]);
+        trained[r] = plants[victim].mr[r][vref_address];
+      end
+      report_misses("write Vref 2D before the reset");
+      if (vif.phymstr_req[victim] || vif.phymstr_ack[victim])
+        tb_fail("a window is open at the reset");
+
+      for (int r = 0; r < num_ranks; r++)
+        for (int n = 0; n < num_nibbles; n++)
+          host_vref[r][n] = plants[victim].phy_code(r, n, 0, DLY_HOST_VREF);
+      pulse_reset(urange(4, 12));
+      ticks(3);
+      mrws = vref_mrw_count;
+      host_writes = host_vref_writes;
+      program_train_tables();
+      program_vref_tables();
+      enable_pages(MaxSubch'(1 << victim), 32'h1);
+      $display("cleanup after reset: %0d Vref MRWs, %0d host Vref writes", vref_mrw_count - mrws,
+               host_vref_writes - host_writes);
+      if (vref_mrw_count != mrws || host_vref_writes != host_writes)
+        misses.push_back($sformatf("the cleanup after reset sent %0d Vref MRWs and %0d host Vref writes",
+                                   vref_mrw_count - mrws, host_vref_writes - host_writes));
+      for (int r = 0; r < num_ranks; r++) begin
+        $display("rank %0d: DRAM Vref %0d after the cleanup, trained %0d", r,
+                 plants[victim].mr[r][vref_address], trained[r]);
+        if (int'(plants[victim].mr[r][vref_address]) != trained[r])
+          misses.push_back($sformatf("rank %0d: DRAM Vref %0d after the reset cleanup, trained %0d",
+                                     r, plants[victim].mr[r][vref_address], trained[r]));
+        for (int n = 0; n < num_nibbles; n++)
+          if (plants[victim].phy_code(r, n, 0, DLY_HOST_VREF) != host_vref[r][n])
+            misses.push_back($sformatf("rank %0d nibble %0d: host Vref %0d after the reset cleanup, %0d before the reset",
+                                       r, n, plants[victim].phy_code(r, n, 0, DLY_HOST_VREF),
+                                       host_vref[r][n]));
+      end
+      report_misses("DRAM Vref after a reset with no sweep cut");
+    endtask
+
+    // Finish a reset that a watch has asserted: held past the release timeout, so the
+    // controller drops its acknowledge in time
+    task finish_split_reset(string what);
+      longint start;
+      start = loop_cycle;
+      while (!pair_fired || vif.rst_n) begin
+        tick();
+        if (loop_cycle - start > 3000000) tb_fail($sformatf("the reset trigger in %s never matched", what));
+      end
+      pair_armed = 1'b0;
+      reset_cycles_seen = 0;
+      #1;
+      reset_sample();
+      ticks(210);
+      vif.rst_n <= 1'b1;
+      for (int s = 0; s < MaxSubch; s++) jobs_expected[s] = 0;
+      if (reset_error != "") tb_fail(reset_error);
+      ticks(3);
+    endtask
+
+    // Gate pair and leveling pair of every nibble of rank 0 in the PHY
+    task phy_pairs(int unsigned subch, output int codes[MaxNibbles][7]);
+      for (int n = 0; n < num_nibbles; n++) begin
+        codes[n][0] = plants[subch].phy_code(0, n, 0, DLY_GATE_COARSE);
+        codes[n][1] = plants[subch].phy_code(0, n, 0, DLY_GATE_FINE);
+        codes[n][2] = plants[subch].phy_code(0, n, 0, DLY_WR_DQS);
+        for (int b = 0; b < BitsPerNibble; b++)
+          codes[n][3 + b] = plants[subch].phy_code(0, n, b, DLY_WR_DQ);
+      end
+    endtask
+
+    // Tables and page again after the reset, then the cleanup windows. They write no gate
+    // or leveling code, and no field is committed.
+    task restart_after_split(int unsigned subch, string what);
+      int at_reset[MaxNibbles][7];
+      int cleaned[MaxNibbles][7];
+      int unsigned writes[NumFields];
+      logic [31:0] data;
+      phy_pairs(subch, at_reset);
+      writes = field_writes;
+      program_train_tables();
+      enable_pages(MaxSubch'(1 << subch), 32'h1);
+      phy_pairs(subch, cleaned);
+      $display("%s: cleanup after reset wrote %0d gate coarse, %0d gate fine, %0d write DQS and %0d write DQ codes",
+               what, field_writes[DLY_GATE_COARSE] - writes[DLY_GATE_COARSE],
+               field_writes[DLY_GATE_FINE] - writes[DLY_GATE_FINE],
+               field_writes[DLY_WR_DQS] - writes[DLY_WR_DQS],
+               field_writes[DLY_WR_DQ] - writes[DLY_WR_DQ]);
+      foreach (ResetPairFields[i])
+        if (field_writes[ResetPairFields[i]] != writes[ResetPairFields[i]])
+          misses.push_back($sformatf("%s: the cleanup after reset wrote %0d %s codes", what,
+                                     field_writes[ResetPairFields[i]] - writes[ResetPairFields[i]],
+                                     ResetPairFields[i].name()));
+      for (int n = 0; n < num_nibbles; n++)
+        for (int i = 0; i < 7; i++)
+          if (at_reset[n][i] != cleaned[n][i])
+            misses.push_back($sformatf("%s: nibble %0d code %0d of its pairs %0d after the reset, %0d after the cleanup",
+                                       what, n, i, at_reset[n][i], cleaned[n][i]));
+      for (int n = 0; n < num_nibbles; n++)
+        foreach (ResetPairSlots[i]) begin
+          apb.read(shadow_addr(subch, 0, n, ResetPairSlots[i]), data);
+          if (data[8])
+            misses.push_back($sformatf("%s: nibble %0d shadow slot %0d committed 0x%03h after reset",
+                                       what, n, ResetPairSlots[i], data[8:0]));
+        end
+      report_misses($sformatf("cleanup after a reset inside %s", what));
+    endtask
+
+    // Gate, leveling and write centering in one job, then every pair whole in the PHY
+    // and the shadow, against the model
+    task retrain_pairs(int unsigned subch, int unsigned jobs_before, string what);
+      int unsigned no_nibbles[MaxNibbles];
+      int unsigned none[MaxBits];
+      foreach (no_nibbles[n]) no_nibbles[n] = 0;
+      foreach (none[d]) none[d] = 0;
+      train.clear();
+      submit_kinds(subch, NumKinds'((1 << KIND_WR_LEVEL) | (1 << KIND_RD_GATE) |
+                                    (1 << KIND_WR_CENTER)), MaxRanks'(1));
+      wait_jobs(MaxSubch'(1 << subch), jobs_before + 1, 1500000);
+      ticks(200);
+      check_gate(subch, 0, '0, no_nibbles, no_nibbles, 1'b1);
+      check_wl(subch, 0, '0, no_nibbles);
+      check_dq(DLY_WR_DQ, subch, 0, '0, none);
+      check_pair_shadow(subch, DLY_GATE_COARSE, SlotGateCoarse, DLY_GATE_FINE, SlotGateFine, 1,
+                        $sformatf("gate after the retrain %s", what));
+      check_pair_shadow(subch, DLY_WR_DQS, SlotWrDqs, DLY_WR_DQ, SlotWrDq, BitsPerNibble,
+                        $sformatf("leveling after the retrain %s", what));
+      report_misses($sformatf("retrain after a reset inside %s", what));
+    endtask
+
+    // A reset between the two halves of a read gate pair, then of a write leveling pair.
+    // The pair record is reset with everything else, so the PHY keeps the split pair
+    // through the cleanup, and the retrain firmware runs before traffic makes it whole.
+    task test_reset_pair_split();
+      int unsigned victim;
+      int unsigned split;
+      int unsigned no_nibbles[MaxNibbles];
+      int unsigned old_fine[MaxRanks][MaxNibbles];
+      int unsigned old_coarse[MaxRanks][MaxNibbles];
+      int unsigned old_dqs[MaxRanks][MaxNibbles];
+      int unsigned old_dq[MaxRanks][MaxBits];
+      monitor.cycle_budget = 4000000;
+      train_start();
+      set_backpressure(100, 100);
+      victim = pick_victim();
+      focus = victim;
+      foreach (no_nibbles[n]) no_nibbles[n] = 0;
+      if (num_nibbles < 4) tb_fail("the test needs four nibbles");
+      split = urange(1, num_nibbles - 2);
+      pair_armed = 1'b0;
+      pair_fired = 1'b0;
+      pair_reset = 1'b1;
+      fork
+        pair_watch();
+        group_watch();
+      join_none
+
+      // trained pairs on clean edges whose fine parts differ, as in the lost-window case
+      plants[victim].gate_noise = 1'b0;
+      for (int r = 0; r < num_ranks; r++)
+        for (int n = 0; n < num_nibbles; n++)
+          plants[victim].gate_edge[r][n] = (int'(urange(setup.hyst + 2, num_codes - setup.hyst - 3))) *
+                                           int'(num_codes) + 3 + 5 * n;
+      make_wl_plant(victim);
+      program_train_tables();
+      enable_pages(MaxSubch'(1 << victim), 32'h1);
+      retrain_pairs(victim, 0, "before the resets");
+      read_gate_codes(victim, old_coarse, old_fine);
+
+      // gate: the reset lands after the first of the final pair writes of nibble split
+      for (int n = 0; n < num_nibbles; n++)
+        plants[victim].gate_edge[0][n] = plants[victim].gate_edge[0][n] + int'(num_codes) + 2;
+      train.clear();
+      pair_trigger.delete();
+      pair_fired = 1'b0;
+      fork
+        arm_gate_trigger(victim, split);
+      join_none
+      submit_kinds(victim, NumKinds'(1 << KIND_RD_GATE), MaxRanks'(1));
+      finish_split_reset("the gate commit");
+      $display("gate: reset at cycle %0d after the first write of the final pair of nibble %0d, PHY pair (%0d, %0d), committed (%0d, %0d), old (%0d, %0d)",
+               pair_fire_cycle, split, plants[victim].phy_code(0, split, 0, DLY_GATE_COARSE),
+               plants[victim].phy_code(0, split, 0, DLY_GATE_FINE), pair_expect_first,
+               pair_expect_second, old_coarse[0][split], old_fine[0][split]);
+      // the half written first is new and the other holds what the PHY had before the
+      // pair, a sweep step's scratch code or the restored old pair
+      begin
+        int expect_coarse;
+        int expect_fine;
+        expect_coarse = (pair_first_field == int'(DLY_GATE_COARSE)) ? pair_expect_first :
+                        pair_phy_before[0];
+        expect_fine = (pair_first_field == int'(DLY_GATE_FINE)) ? pair_expect_second :
+                      pair_phy_before[1];
+        $display("gate: the %s code written first, PHY pair before the commit (%0d, %0d), split pair %s",
+                 (pair_first_field == int'(DLY_GATE_FINE)) ? "fine" : "coarse", pair_phy_before[0], pair_phy_before[1],
+                 (expect_coarse == pair_expect_first && expect_fine == pair_expect_second) ?
+                 "equal to the new pair here" : "visible");
+        if (plants[victim].phy_code(0, split, 0, DLY_GATE_COARSE) != expect_coarse ||
+            plants[victim].phy_code(0, split, 0, DLY_GATE_FINE) != expect_fine)
+          misses.push_back($sformatf("gate nibble %0d: PHY pair (%0d, %0d) after the reset, expected the split pair (%0d, %0d)",
+                                     split, plants[victim].phy_code(0, split, 0, DLY_GATE_COARSE),
+                                     plants[victim].phy_code(0, split, 0, DLY_GATE_FINE),
+                                     expect_coarse, expect_fine));
+      end
+      restart_after_split(victim, "the gate commit");
+      retrain_pairs(victim, 0, "after the gate reset");
+
+      // leveling: the reset lands after the write DQS commit of nibble split, before its
+      // write DQ follow-up
+      read_nibble_codes(victim, SlotWrDqs, old_dqs);
+      read_codes(victim, SlotWrDq, BitsPerNibble, old_dq);
+      for (int n = 0; n < num_nibbles; n++) begin
+        plants[victim].wl_edge[0][n] = (plants[victim].wl_edge[0][n] + 4) % int'(num_codes);
+        for (int b = 0; b < BitsPerNibble; b++)
+          plants[victim].wr_eye_center[0][n * BitsPerNibble + b] =
+              (plants[victim].wr_eye_center[0][n * BitsPerNibble + b] + 4) % int'(num_codes);
+      end
+      train.clear();
+      pair_trigger.delete();
+      pair_fired = 1'b0;
+      fork
+        arm_level_trigger(victim, split, old_dqs[0][split], old_dq[0][split * BitsPerNibble],
+                          1'b1);
+      join_none
+      submit_kinds(victim, NumKinds'(1 << KIND_WR_LEVEL), MaxRanks'(1));
+      finish_split_reset("the leveling commit");
+      $display("leveling: reset at cycle %0d after write DQS %0d of nibble %0d (old %0d), PHY write DQS %0d, write DQ %0d %0d %0d %0d (old bit 0 %0d)",
+               pair_fire_cycle, pair_expect_first, split, old_dqs[0][split],
+               plants[victim].phy_code(0, split, 0, DLY_WR_DQS),
+               plants[victim].phy_code(0, split, 0, DLY_WR_DQ),
+               plants[victim].phy_code(0, split, 1, DLY_WR_DQ),
+               plants[victim].phy_code(0, split, 2, DLY_WR_DQ),
+               plants[victim].phy_code(0, split, 3, DLY_WR_DQ), old_dq[0][split * BitsPerNibble]);
+      if (plants[victim].phy_code(0, split, 0, DLY_WR_DQS) != pair_expect_first)
+        misses.push_back($sformatf("leveling nibble %0d: PHY write DQS %0d after the reset, committed %0d",
+                                   split, plants[victim].phy_code(0, split, 0, DLY_WR_DQS),
+                                   pair_expect_first));
+      for (int b = 0; b < BitsPerNibble; b++)
+        if (plants[victim].phy_code(0, split, b, DLY_WR_DQ) != pair_phy_before[3 + b])
+          misses.push_back($sformatf("leveling nibble %0d: PHY write DQ bit %0d %0d after the reset, %0d before the pair",
+                                     split, b, plants[victim].phy_code(0, split, b, DLY_WR_DQ),
+                                     pair_phy_before[3 + b]));
+      restart_after_split(victim, "the leveling commit");
+      retrain_pairs(victim, 0, "after the leveling reset");
+      for (int s = 0; s < num_subch; s++) if (s != victim) check_untouched(s, 0);
+    endtask
+
     task run(string name);
       case (name)
         "track_ramp", "track_window_pd", "track_retrain_wins", "track_refused",
         "track_fence", "reset_alone", "reset_mid_slice", "reset_mid_batch", "reset_mid_apb",
         "reset_mstr_ack", "reset_upd_ack", "reset_mstr_ack_rise", "reset_upd_ack_rise",
-        "track_write_drift", "track_retrain_drift": begin
+        "track_write_drift", "track_retrain_drift", "reset_pair_split", "vref_reset_dram": begin
           fork
             monitor.run();
             observer();
@@ -1402,6 +1692,8 @@ package coc_tb_track_pkg;
             "reset_mid_slice": test_reset_mid_slice();
             "reset_mid_batch": test_reset_mid_batch();
             "reset_mid_apb": test_reset_mid_apb();
+            "reset_pair_split": test_reset_pair_split();
+            "vref_reset_dram": test_vref_reset_dram();
             default: begin
               monitor.cycle_budget = BringUpCycles + 200000;
               ack_across_reset(name == "reset_upd_ack" || name == "reset_upd_ack_rise",

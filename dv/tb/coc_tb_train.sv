@@ -40,6 +40,12 @@ package coc_tb_train_pkg;
   localparam int unsigned VrefCodesPerRow = 4;
   localparam int unsigned VrefStart = 32;
 
+  // Page register of the default host Vref, and the kinds and shadow slots of the Vref
+  // tables without OP_VREF
+  localparam logic [15:0] PageHostVref = 16'h54;
+  localparam train_kind_e NoVrefKinds[2] = '{KIND_RD_VREF, KIND_WR_VREF};
+  localparam int unsigned VrefKindSlots[10] = '{0, 1, 2, 3, 4, 5, 6, 7, 8, 12};
+
   // Fold tie shapes: the best Vref lies between rows 3 and 4, where the tie rule trains
   localparam int FoldBestOffset = 14;
   localparam int FoldTieRow = 3;
@@ -1101,6 +1107,9 @@ package coc_tb_train_pkg;
     // paired commit lands. Each entry of the trigger is one write to see in a row.
     bit pair_armed;
     bit pair_fired;
+    bit pair_reset;
+    int pair_first_field;
+    int pair_phy_before[7];
     train_write_t pair_trigger[$];
     int unsigned pair_matched;
     longint pair_fire_cycle;
@@ -1119,13 +1128,36 @@ package coc_tb_train_pkg;
               vif.dly_write.field == want.field && int'(vif.dly_write.code) == int'(want.code) &&
               (want.field != DLY_WR_DQ || vif.dly_write.bit_sel == want.bit_sel)) begin
             pair_matched++;
+            pair_first_field = int'(want.field);
+          end else if (pair_reset && want.field == DLY_GATE_COARSE &&
+                       vif.dly_write.rank == want.rank && vif.dly_write.nibble == want.nibble &&
+                       vif.dly_write.field == DLY_GATE_FINE &&
+                       int'(vif.dly_write.code) == pair_expect_second) begin
+            // the order of a gate pair's two writes is free, so either half can come first
+            pair_matched++;
+            pair_first_field = int'(DLY_GATE_FINE);
           end else begin
             pair_matched = 0;
           end
           if (pair_matched == pair_trigger.size()) begin
-            mstr_mc[focus].drop_now = 1'b1;
             pair_fired = 1'b1;
             pair_fire_cycle = now;
+            if (!pair_reset) begin
+              mstr_mc[focus].drop_now = 1'b1;
+            end else begin
+              // the write transfers at the next edge, and the reset follows it
+              pair_phy_before[0] = plants[focus].phy_code(want.rank, want.nibble, 0,
+                                                          DLY_GATE_COARSE);
+              pair_phy_before[1] = plants[focus].phy_code(want.rank, want.nibble, 0,
+                                                          DLY_GATE_FINE);
+              pair_phy_before[2] = plants[focus].phy_code(want.rank, want.nibble, 0, DLY_WR_DQS);
+              for (int b = 0; b < BitsPerNibble; b++)
+                pair_phy_before[3 + b] = plants[focus].phy_code(want.rank, want.nibble, b,
+                                                                DLY_WR_DQ);
+              @(posedge vif.clk);
+              #1;
+              vif.rst_n <= 1'b0;
+            end
           end
         end
       end
@@ -1157,7 +1189,7 @@ package coc_tb_train_pkg;
     endtask
 
     task arm_level_trigger(int unsigned subch, int unsigned split, int unsigned old_dqs,
-                           int unsigned old_dq);
+                           int unsigned old_dq, bit on_dqs = 1'b0);
       forever begin
         bit ready;
         eye_t eye;
@@ -1172,9 +1204,12 @@ package coc_tb_train_pkg;
           eye = train.predict_wl(subch, 0, split, issue);
           pair_expect_first = eye.start;
           pair_expect_second = circ_diff(eye.start, int'(old_dqs), num_codes);
-          pair_trigger.push_back(pair_write(split, DLY_WR_DQ,
-                                            (int'(old_dq) + pair_expect_second +
-                                             int'(num_codes)) % int'(num_codes), 0));
+          if (on_dqs)
+            pair_trigger.push_back(pair_write(split, DLY_WR_DQS, pair_expect_first));
+          else
+            pair_trigger.push_back(pair_write(split, DLY_WR_DQ,
+                                              (int'(old_dq) + pair_expect_second +
+                                               int'(num_codes)) % int'(num_codes), 0));
           pair_matched = 0;
           pair_armed = 1'b1;
           break;
@@ -1472,7 +1507,7 @@ package coc_tb_train_pkg;
     endfunction
 
     // Host Vref and read DQS of one rank against the fold model, then the final deskew
-    task check_rd_vref(int unsigned subch, int unsigned rank);
+    task check_rd_vref(int unsigned subch, int unsigned rank, bit deskew = 1'b1);
       int unsigned none[MaxBits];
       int chosen;
       int rows[MaxNibbles];
@@ -1516,7 +1551,7 @@ package coc_tb_train_pkg;
           misses.push_back($sformatf("read Vref rank %0d nibble %0d: Vref %0d chosen, the plant's best is %0d",
                                      rank, n, vref, best));
       end
-      check_dq(DLY_RD_DQ, subch, rank, '0, none);
+      if (deskew) check_dq(DLY_RD_DQ, subch, rank, '0, none);
     endtask
 
     // Shared DRAM Vref and write DQ of one rank against the fold model
@@ -1766,6 +1801,440 @@ package coc_tb_train_pkg;
                                 name));
       end
       check_others(MaxSubch'(1 << victim), 3);
+    endtask
+
+    // Drop the focus subchannel's acknowledge inside a Vref commit group. Once armed, and
+    // after the MRW of group_mrw where it is not negative, the watch follows the commit
+    // writes of group_sequence in order, passing over any other write, and drops the
+    // window once group_count of them have transferred.
+    bit group_armed;
+    bit group_fired;
+    int group_mrw;
+    bit group_mrw_seen;
+    train_write_t group_sequence[$];
+    int unsigned group_matched;
+    int unsigned group_count;
+    longint group_fire_cycle;
+    int unsigned vref_mrw_count;
+    int unsigned host_vref_writes;
+    int unsigned field_writes[NumFields];
+
+    task group_watch();
+      forever begin
+        @(posedge vif.clk);
+        #1;
+        if (!vif.rst_n) continue;
+        if (vif.cmd_valid && vif.cmd_ready && vif.cmd.subch == focus && vif.cmd.kind == CMD_MRW &&
+            vif.cmd.mr_addr == vref_address) begin
+          vref_mrw_count++;
+          if (group_armed && int'(vif.cmd.mr_data) == group_mrw) group_mrw_seen = 1'b1;
+        end
+        if (vif.dly_valid && vif.dly_ready && vif.dly_write.subch == focus) begin
+          if (vif.dly_write.field == DLY_HOST_VREF) host_vref_writes++;
+          if (vif.dly_write.field < NumFields) field_writes[vif.dly_write.field]++;
+        end
+        if (group_armed && !group_fired && (group_mrw < 0 || group_mrw_seen) && vif.dly_valid &&
+            vif.dly_ready && vif.dly_write.subch == focus && vif.phymstr_req[focus] &&
+            group_matched < group_sequence.size()) begin
+          train_write_t want;
+          want = group_sequence[group_matched];
+          if (vif.dly_write.rank == want.rank && vif.dly_write.nibble == want.nibble &&
+              vif.dly_write.field == want.field && int'(vif.dly_write.code) == int'(want.code) &&
+              (want.field != DLY_WR_DQ || vif.dly_write.bit_sel == want.bit_sel))
+            group_matched++;
+          if (group_matched == group_count) begin
+            mstr_mc[focus].drop_now = 1'b1;
+            group_fired = 1'b1;
+            group_fire_cycle = now;
+          end
+        end
+      end
+    endtask
+
+    // Fold of rank 0 once the last row has been measured on every nibble, then the commit
+    // group it gives: host Vref and read DQS of every nonempty nibble, or the MRW of the
+    // shared row and every write DQ at q_b + center - N/2
+    task arm_group_trigger(bit write_kind, int unsigned subch, int unsigned base[MaxBits],
+                           int unsigned count);
+      forever begin
+        bit ready;
+        int chosen;
+        int rows[MaxNibbles];
+        int center[MaxNibbles];
+        int side[MaxNibbles];
+        string issue;
+        ticks(4);
+        ready = 1'b1;
+        for (int n = 0; n < num_nibbles && ready; n++) begin
+          void'(train.row_interval(write_kind ? 1 : 0, subch, 0, n,
+                                   vref_of_row(VrefRows - 1, write_kind ? 256 : num_codes), base,
+                                   issue));
+          if (issue != "") ready = 1'b0;
+        end
+        if (!ready) continue;
+        void'(train.fold_rows(write_kind ? 1 : 0, subch, 0, VrefFirstRow, VrefRows, VrefRowStep,
+                              VrefCodesPerRow, write_kind, base, chosen, rows, center, side,
+                              issue));
+        group_sequence.delete();
+        if (write_kind) begin
+          group_mrw = vref_of_row(chosen, 256);
+          for (int d = 0; d < num_bits; d++)
+            group_sequence.push_back(pair_write(d / BitsPerNibble, DLY_WR_DQ,
+                                                (int'(base[d]) + center[d / BitsPerNibble] +
+                                                 int'(num_codes / 2)) % int'(num_codes),
+                                                d % BitsPerNibble));
+        end else begin
+          group_mrw = -1;
+          for (int n = 0; n < num_nibbles; n++)
+            if (center[n] >= 0)
+              group_sequence.push_back(pair_write(n, DLY_HOST_VREF, vref_of_row(rows[n], num_codes)));
+          for (int n = 0; n < num_nibbles; n++)
+            if (center[n] >= 0) group_sequence.push_back(pair_write(n, DLY_RD_DQS, center[n]));
+        end
+        $display("commit group armed at cycle %0d: row %0d (nibble 0 row %0d), %0d commits, drop after %0d",
+                 now, chosen, rows[0], group_sequence.size(), count);
+        group_count = count;
+        group_matched = 0;
+        group_mrw_seen = 1'b0;
+        group_armed = 1'b1;
+        break;
+      end
+    endtask
+
+    // The lost window fences; a job that completes instead never reached the drop
+    task wait_group_fence(int unsigned subch, int unsigned jobs_before, string what);
+      logic [31:0] data;
+      longint start;
+      start = now;
+      while (!vif.fenced[subch]) begin
+        ticks(16);
+        read_field(subch, PageJobCount, data);
+        if (data[15:0] > 16'(jobs_before))
+          tb_fail($sformatf("the job completed and the drop in %s never fired (armed %0d, %0d of %0d commits matched, MRW seen %0d)",
+                            what, group_armed, group_matched, group_count, group_mrw_seen));
+        if (now - start > 3000000) tb_fail($sformatf("no fence from a window lost in %s", what));
+      end
+      group_armed = 1'b0;
+      $display("%s: window lost at cycle %0d after %0d of %0d commits", what, group_fire_cycle,
+               group_matched, group_sequence.size());
+      read_field(subch, PageStatus, data);
+      if (!data[StDirty]) tb_fail($sformatf("status 0x%08h after the lost window, not dirty", data));
+    endtask
+
+    // Every bit of a nibble on one eye center, so that a 2D job needs no deskew before it
+    function void make_nibble_eyes(int unsigned subch);
+      for (int r = 0; r < num_ranks; r++)
+        for (int n = 0; n < num_nibbles; n++) begin
+          int center;
+          center = int'(urange(0, num_codes - 1));
+          for (int b = 0; b < BitsPerNibble; b++)
+            set_eye(subch, r, n * BitsPerNibble + b, center,
+                    int'(urange(min_half() + 4, max_half())), 1'b1);
+        end
+    endfunction
+
+    function void set_host_best(int unsigned subch, int vref);
+      for (int r = 0; r < num_ranks; r++)
+        for (int n = 0; n < num_nibbles; n++)
+          plants[subch].host_vref_best[r][n] = vref + int'(urange(0, 4)) - 2;
+    endfunction
+
+    // Every other subchannel kept out of the focus subchannel's fences
+    task check_bystanders(int unsigned subch);
+      for (int s = 0; s < num_subch; s++) if (s != subch) check_untouched(s, 0);
+      if (train.stray != 0)
+        tb_fail($sformatf("%0d returned bursts or samples with no command outstanding",
+                          train.stray));
+    endtask
+
+    task check_group_status(int unsigned subch, string when);
+      logic [31:0] data;
+      read_field(subch, PageStatus, data);
+      if (data[StDirty] || data[StFenced])
+        misses.push_back($sformatf("status 0x%08h %s", data, when));
+    endtask
+
+    // N1: write Vref 2D loses its window after the MRW of the chosen row and part of the
+    // write DQ commits. The cleanup rolls the group forward, so the rank holds the new DRAM
+    // Vref and every new write DQ code before any traffic.
+    task test_vref_group_wr();
+      int unsigned victim;
+      int unsigned none[MaxBits];
+      int unsigned base[MaxRanks][MaxBits];
+      int unsigned split;
+      int unsigned shift;
+      monitor.cycle_budget = 3000000;
+      train_start();
+      set_backpressure(urange(80, 95), urange(80, 95));
+      victim = pick_victim();
+      focus = victim;
+      make_write_eyes(victim, 1'b0);
+      make_vref_plant(victim);
+      // the chosen row must differ from the table default that a slice end restores
+      for (int r = 0; r < num_ranks; r++)
+        for (int n = 0; n < num_nibbles; n++)
+          plants[victim].dram_vref_best[r][n] = int'(VrefStart) + 8 + int'(urange(0, 4)) - 2;
+      program_train_tables();
+      program_vref_tables();
+      enable_pages(MaxSubch'(1 << victim), 32'h1);
+      foreach (none[d]) none[d] = 0;
+      group_armed = 1'b0;
+      group_fired = 1'b0;
+      fork
+        group_watch();
+      join_none
+
+      train.clear();
+      submit_kinds(victim, NumKinds'(1 << KIND_WR_CENTER), MaxRanks'(1));
+      wait_jobs(MaxSubch'(1 << victim), 1, 800000);
+      check_dq(DLY_WR_DQ, victim, 0, '0, none);
+      read_codes(victim, SlotWrDq, BitsPerNibble, base);
+      report_misses("write centering before the 2D job");
+
+      // the write eyes move a few codes, so that every new write DQ code differs from the
+      // committed one it replaces
+      shift = urange(2, 4);
+      for (int d = 0; d < num_bits; d++)
+        plants[victim].wr_eye_center[0][d] = (plants[victim].wr_eye_center[0][d] + shift) %
+                                             int'(num_codes);
+      split = urange(1, num_nibbles - 2);
+      fences.predict(victim, ERR_MSTR_ACK_DROP, REF_MSTR_ACK_DROP, 0);
+      train.clear();
+      fork
+        arm_group_trigger(1'b1, victim, base[0], split * BitsPerNibble + 2);
+      join_none
+      submit_kinds(victim, NumKinds'(1 << KIND_WR_VREF), MaxRanks'(1));
+      wait_group_fence(victim, 1, "the write Vref 2D commit group");
+      $display("DRAM Vref %0d after the lost window, %0d Vref MRWs in all",
+               plants[victim].mr[0][vref_address], vref_mrw_count);
+      recover_and_clean(victim);
+      check_wr_vref(victim, 0, base[0]);
+      check_group_status(victim, "after the cleanup");
+      check_bystanders(victim);
+      report_misses("write Vref 2D commit group cut by a lost window");
+    endtask
+
+    // N1: read Vref 2D loses its window after part of the host Vref commits, and in a second
+    // job after every host Vref and part of the read DQS commits. The rank must hold the
+    // whole group after each cleanup.
+    task test_vref_group_rd();
+      int unsigned victim;
+      int unsigned none[MaxBits];
+      int unsigned split;
+      monitor.cycle_budget = 5000000;
+      train_start();
+      set_backpressure(urange(80, 95), urange(80, 95));
+      victim = pick_victim();
+      focus = victim;
+      make_nibble_eyes(victim);
+      make_vref_plant(victim);
+      program_train_tables();
+      program_vref_tables();
+      enable_pages(MaxSubch'(1 << victim), 32'h1);
+      foreach (none[d]) none[d] = 0;
+      group_armed = 1'b0;
+      group_fired = 1'b0;
+      fork
+        group_watch();
+      join_none
+
+      for (int cut = 0; cut < 2; cut++) begin
+        string what;
+        what = (cut == 0) ? "the host Vref commits" : "the read DQS commits";
+        // rows apart from the last row and from the first job's, so that neither a row
+        // start nor a restore writes a commit code
+        set_host_best(victim, (cut == 0) ? int'(VrefStart) + 8 : int'(VrefStart) - 6);
+        // and read eyes a few codes away from the first job's, for new read DQS centers
+        if (cut == 1)
+          for (int d = 0; d < num_bits; d++)
+            plants[victim].eye_center[0][d] = (plants[victim].eye_center[0][d] + 3) %
+                                              int'(num_codes);
+        split = urange(1, num_nibbles - 2);
+        fences.predict(victim, ERR_MSTR_ACK_DROP, REF_MSTR_ACK_DROP, 0);
+        train.clear();
+        group_fired = 1'b0;
+        fork
+          arm_group_trigger(1'b0, victim, none, (cut == 0) ? split + 1 : num_nibbles + split + 1);
+        join_none
+        submit_kinds(victim, NumKinds'(1 << KIND_RD_VREF), MaxRanks'(1));
+        wait_group_fence(victim, 0, $sformatf("the read Vref 2D group, %s", what));
+        recover_and_clean(victim);
+        check_rd_vref(victim, 0, 1'b0);
+        check_group_status(victim, "after the cleanup");
+        report_misses($sformatf("read Vref 2D commit group cut inside %s", what));
+      end
+      check_bystanders(victim);
+    endtask
+
+    // N2: read Vref 2D on a page whose host Vref was never committed, with one nibble that
+    // passes at no row. Every slice end, and the failed job's end, leaves every uncommitted
+    // nibble at the page's default host Vref.
+    task test_vref_default_host();
+      int unsigned victim;
+      int unsigned empty_nibble;
+      int unsigned default_vref;
+      int unsigned slice_ends;
+      int unsigned rises;
+      logic [31:0] data;
+      monitor.cycle_budget = 3000000;
+      train_start();
+      set_backpressure(urange(80, 95), urange(80, 95));
+      victim = pick_victim();
+      focus = victim;
+      make_nibble_eyes(victim);
+      make_vref_plant(victim);
+      empty_nibble = urange(0, num_nibbles - 1);
+      for (int r = 0; r < num_ranks; r++) plants[victim].host_vref_best[r][empty_nibble] = 250;
+      default_vref = 50;
+      program_train_tables();
+      program_vref_tables();
+      apb.write(page_addr(victim, PageHostVref), default_vref);
+      enable_pages(MaxSubch'(1 << victim), 32'h1);
+      $display("nibble %0d passes at no Vref row, default host Vref %0d", empty_nibble,
+               default_vref);
+
+      train.clear();
+      fences.predict(victim, ERR_EMPTY_EYE, REF_MSTR_ACK_FALL, 0);
+      submit_kinds(victim, NumKinds'(1 << KIND_RD_VREF), MaxRanks'(1));
+      slice_ends = 0;
+      rises = mstr_rise_count[victim];
+      while (!vif.fenced[victim]) begin
+        tick();
+        if (mstr_rise_count[victim] != rises && !vif.phymstr_req[victim] &&
+            !vif.phymstr_ack[victim]) begin
+          rises = mstr_rise_count[victim];
+          slice_ends++;
+          for (int n = 0; n < num_nibbles; n++)
+            if (plants[victim].phy_code(0, n, 0, DLY_HOST_VREF) != int'(default_vref) &&
+                misses.size() < 20)
+              misses.push_back($sformatf("slice end %0d at cycle %0d: nibble %0d host Vref %0d in the PHY, default %0d",
+                                         slice_ends, now, n,
+                                         plants[victim].phy_code(0, n, 0, DLY_HOST_VREF),
+                                         default_vref));
+        end
+        if (slice_ends > 2000) tb_fail("no fence after 2,000 slices");
+      end
+      ticks(2000);
+      $display("%0d slice ends checked, %0d host Vref writes", slice_ends, host_vref_writes);
+      if (slice_ends < 3) misses.push_back($sformatf("the job ran in %0d slices, too few to show a slice end",
+                                                     slice_ends));
+      check_failed_page(victim, ERR_EMPTY_EYE, KIND_RD_VREF, empty_nibble, 0, 0);
+
+      // committed nibbles against the fold, the empty one at the default and uncommitted
+      for (int n = 0; n < num_nibbles; n++) begin
+        apb.read(shadow_addr(victim, 0, n, SlotHostVref), data);
+        if (n == int'(empty_nibble) &&
+            (data[8] || plants[victim].phy_code(0, n, 0, DLY_HOST_VREF) != int'(default_vref)))
+          misses.push_back($sformatf("empty nibble %0d: host Vref shadow 0x%03h, PHY %0d, default %0d uncommitted",
+                                     n, data[8:0], plants[victim].phy_code(0, n, 0, DLY_HOST_VREF),
+                                     default_vref));
+      end
+      begin
+        int unsigned none[MaxBits];
+        int chosen;
+        int rows[MaxNibbles];
+        int center[MaxNibbles];
+        int side[MaxNibbles];
+        string issue;
+        foreach (none[d]) none[d] = 0;
+        void'(train.fold_rows(0, victim, 0, VrefFirstRow, VrefRows, VrefRowStep, VrefCodesPerRow,
+                              1'b0, none, chosen, rows, center, side, issue));
+        if (issue != "") misses.push_back($sformatf("read Vref model: %s", issue));
+        for (int n = 0; n < num_nibbles; n++) begin
+          logic [31:0] vref_data;
+          logic [31:0] dqs_data;
+          if ((n == int'(empty_nibble)) != (center[n] < 0))
+            misses.push_back($sformatf("nibble %0d: model region %s", n,
+                                       (center[n] < 0) ? "empty" : "not empty"));
+          if (center[n] < 0) continue;
+          apb.read(shadow_addr(victim, 0, n, SlotHostVref), vref_data);
+          apb.read(shadow_addr(victim, 0, n, SlotRdDqs), dqs_data);
+          if (vref_data[7:0] != 8'(vref_of_row(rows[n], num_codes)) || !vref_data[8] ||
+              plants[victim].phy_code(0, n, 0, DLY_HOST_VREF) != vref_of_row(rows[n], num_codes) ||
+              dqs_data[7:0] != 8'(center[n]) || !dqs_data[8] ||
+              plants[victim].phy_code(0, n, 0, DLY_RD_DQS) != center[n])
+            misses.push_back($sformatf("nibble %0d: host Vref shadow 0x%03h PHY %0d, read DQS shadow 0x%03h PHY %0d, model Vref %0d read DQS %0d",
+                                       n, vref_data[8:0],
+                                       plants[victim].phy_code(0, n, 0, DLY_HOST_VREF),
+                                       dqs_data[8:0], plants[victim].phy_code(0, n, 0, DLY_RD_DQS),
+                                       vref_of_row(rows[n], num_codes), center[n]));
+        end
+      end
+      check_bystanders(victim);
+      report_misses("read Vref 2D with a default host Vref and an empty nibble");
+    endtask
+
+    // N15: Vref tables without OP_VREF. Each kind passes over its sweep, runs its other
+    // entries and completes with nothing committed and no Vref written.
+    task test_vref_no_entry();
+      int unsigned victim;
+      int unsigned entry;
+      int unsigned acts;
+      int unsigned pres;
+      int unsigned writes;
+      logic [31:0] data;
+      monitor.cycle_budget = 1000000;
+      train_start();
+      set_backpressure(urange(80, 95), urange(80, 95));
+      victim = pick_victim();
+      focus = victim;
+      make_nibble_eyes(victim);
+      make_vref_plant(victim);
+      program_train_tables();
+      foreach (NoVrefKinds[k]) begin
+        entry = 0;
+        write_step(NoVrefKinds[k], entry++, step_cmd(CMD_ACT, 1'b0, setup.bank, setup.row,
+                                                              setup.trcd));
+        write_step(NoVrefKinds[k], entry++,
+                   step_sweep((NoVrefKinds[k] == KIND_WR_VREF) ? DLY_WR_DQ : DLY_RD_DQS,
+                              1'b0, NoVrefKinds[k] == KIND_WR_VREF, setup.hyst,
+                              setup.threshold, setup.bursts, setup.burst_gap, setup.settle,
+                              setup.pattern));
+        write_step(NoVrefKinds[k], entry++, step_epilogue());
+        write_step(NoVrefKinds[k], entry++, step_cmd(CMD_PRE, 1'b1, 0, 0, setup.trp));
+        write_step(NoVrefKinds[k], entry++, step_end());
+      end
+      enable_pages(MaxSubch'(1 << victim), 32'h1);
+      fork
+        group_watch();
+      join_none
+      group_armed = 1'b0;
+
+      vref_mrw_count = 0;
+      host_vref_writes = 0;
+      acts = plants[victim].commands[CMD_ACT];
+      pres = plants[victim].commands[CMD_PRE];
+      writes = plants[victim].delay_writes;
+      submit_kinds(victim, NumKinds'((1 << KIND_RD_VREF) | (1 << KIND_WR_VREF)), all_ranks());
+      wait_jobs(MaxSubch'(1 << victim), 1, 400000);
+      ticks(200);
+      $display("Vref kinds without OP_VREF: %0d ACT, %0d PRE, %0d delay writes, %0d Vref MRWs, %0d host Vref writes",
+               plants[victim].commands[CMD_ACT] - acts, plants[victim].commands[CMD_PRE] - pres,
+               plants[victim].delay_writes - writes, vref_mrw_count, host_vref_writes);
+      if (plants[victim].commands[CMD_ACT] - acts != 2 * num_ranks ||
+          plants[victim].commands[CMD_PRE] - pres != 2 * num_ranks)
+        misses.push_back($sformatf("%0d ACT and %0d PRE, expected %0d of each (both tables on every rank)",
+                                   plants[victim].commands[CMD_ACT] - acts,
+                                   plants[victim].commands[CMD_PRE] - pres, 2 * num_ranks));
+      if (vref_mrw_count != 0 || host_vref_writes != 0)
+        misses.push_back($sformatf("%0d Vref MRWs and %0d host Vref writes without OP_VREF",
+                                   vref_mrw_count, host_vref_writes));
+      if (plants[victim].delay_writes != writes)
+        misses.push_back($sformatf("%0d delay writes from kinds that sweep nothing",
+                                   plants[victim].delay_writes - writes));
+      for (int r = 0; r < num_ranks; r++)
+        for (int n = 0; n < num_nibbles; n++)
+          foreach (VrefKindSlots[i]) begin
+            apb.read(shadow_addr(victim, r, n, VrefKindSlots[i]), data);
+            if (data[8])
+              misses.push_back($sformatf("rank %0d nibble %0d slot %0d committed 0x%03h", r, n,
+                                         VrefKindSlots[i], data[8:0]));
+          end
+      read_field(victim, PageError, data);
+      if (data[17:0] != 0) misses.push_back($sformatf("ERROR 0x%05h", data[17:0]));
+      check_group_status(victim, "after the job");
+      check_others(MaxSubch'(1 << victim), 1);
+      report_misses("Vref kinds without OP_VREF");
     endtask
 
     // R1: read DQS drifts and tracking follows it through a read Vref 2D job of many
@@ -2025,7 +2494,8 @@ package coc_tb_train_pkg;
       case (name)
         "wr_center", "wr_center_wrap", "train_accuracy", "empty_bit_wr", "wr_level",
         "wr_level_dead", "s3_dq_drift", "gate_off_cycle", "gate_offsets", "pair_split", "rd_vref2d", "wr_vref2d", "r1_vref_drift",
-        "fold_tie_rd", "fold_tie_wr": begin
+        "fold_tie_rd", "fold_tie_wr", "vref_group_wr", "vref_group_rd", "vref_default_host",
+        "vref_no_entry": begin
           fork
             monitor.run();
             observer();
@@ -2046,6 +2516,10 @@ package coc_tb_train_pkg;
             "r1_vref_drift": test_r1_vref_drift();
             "fold_tie_rd": test_fold_tie(1'b0);
             "fold_tie_wr": test_fold_tie(1'b1);
+            "vref_group_wr": test_vref_group_wr();
+            "vref_group_rd": test_vref_group_rd();
+            "vref_default_host": test_vref_default_host();
+            "vref_no_entry": test_vref_no_entry();
             default: test_s3_dq_drift();
           endcase
           if (fences.error != "") tb_fail(fences.error);

@@ -129,10 +129,7 @@ missed target or a weakness found by a probe, a proof or by reasoning.
 - On equal square sides the 2D fold prefers the stack with the smaller top
   row, so a region symmetric about a Vref row between two stacks trains one
   row low, and a region of equal rows trains 1.5 rows from its bottom edge
-  (third review case N3). The testbench's fold model follows the tie rule of
-  the larger `k*K` plus length of `J`, so `top_fold_tie_rd`, `top_fold_tie_wr`
-  (a diamond region between two rows and a region of equal rows) and
-  `top_rd_vref2d` fail until the RTL follows it.
+  (third review case N3). The fold tests follow the current rule.
 - A write Vref 2D table set with no `OP_VREF` leaves the cleanup's Vref entry
   undefined, and a reset cleanup that did not cut a Vref sweep still writes
   the table default over a trained DRAM Vref (third review case N15).
@@ -199,3 +196,16 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   is not cut short, so the grant bound assumes it closes within the visit in
   progress. Each stand-in slice granted while it stays open adds one visit to
   the candidate's wait.
+- The testbench's fold model follows the tie rule of the larger `k*K` plus
+  length of `J` on equal sides, which the RTL does not yet follow, so
+  `top_fold_tie_rd`, `top_fold_tie_wr` (a diamond region between two Vref
+  rows and a region of equal rows) and `top_rd_vref2d` fail.
+- `top_vref_group_wr`, `top_vref_group_rd`, `top_vref_default_host`,
+  `top_vref_no_entry` and `top_vref_reset_dram` test the Vref commit group,
+  the default host Vref and Vref tables without `OP_VREF` (N1, N2, N15 above)
+  and fail until the RTL follows them.
+- `top_r1_vref_drift` asks for a committed read DQS within one step of the
+  true center, but under a drift ramp the committed code moves by the change
+  in the tracking error between the row that set the center and the commit,
+  and tracking is held only to two steps. Other seeds and slice schedules
+  miss by two steps, so the bound is not met by the design as specified.
