@@ -1386,6 +1386,98 @@ package coc_tb_track_pkg;
       if (worst > 2) tb_fail($sformatf("retrain commit %0d steps from the true phase: %s", worst, where));
     endtask
 
+    // Tracking disabled, or the subchannel fenced by an update acknowledge that falls, while
+    // a batch is between the ranks of its read DQS moves. Every move must reach all ranks of
+    // its nibble or none, as the Tracking section asks of a change of the step limit, and
+    // the PHY must equal the shadow.
+    task test_track_batch_cut(bit fence);
+      int unsigned victim;
+      logic [MaxSubch-1:0] page;
+      int start_code[MaxRanks][MaxNibbles];
+      int unsigned split;
+      int unsigned seen;
+      bit cut;
+      longint start;
+      logic [31:0] data;
+      monitor.cycle_budget = BringUpCycles + 400000;
+      choose_addresses();
+      set_backpressure(90, 90);
+      victim = pick_victim();
+      focus = victim;
+      page = MaxSubch'(1 << victim);
+      start_run(0);
+      if (num_ranks < 2) tb_fail("the test needs two ranks");
+      track_bring_up(page);
+      apb.write(page_addr(victim, PageRecoverTime), 32'd64);
+      set_loop(victim, 255, 0, 0, 3, TrackIntervalMin);
+      step_limit = 3;
+      split = urange(1, num_nibbles - 2);
+      // a slow port spreads the batch, so that the cut lands inside it
+      set_backpressure(90, 25);
+      plants[victim].pd_force = PD_LATE;
+      tracking_on(page, 1'b0);
+
+      // the first read DQS write of a window, then the cut after rank 0 nibble split
+      cut = 1'b0;
+      seen = 0;
+      start = loop_cycle;
+      while (!cut) begin
+        @(posedge vif.clk);
+        #1;
+        if (!vif.phyupd_req[victim]) seen = 0;
+        if (vif.dly_valid && vif.dly_ready && vif.dly_write.subch == victim &&
+            vif.phyupd_req[victim] && vif.dly_write.field == DLY_RD_DQS) begin
+          if (seen == 0)
+            for (int r = 0; r < num_ranks; r++)
+              for (int n = 0; n < num_nibbles; n++)
+                start_code[r][n] = plants[victim].phy_code(r, n, 0, DLY_RD_DQS);
+          seen++;
+          if (vif.dly_write.rank == 0 && vif.dly_write.nibble == split) begin
+            if (fence) begin
+              fences.predict(victim, ERR_UPD_ACK_DROP, REF_UPD_ACK_DROP, 0);
+              upd_mc[victim].drop_now = 1'b1;
+            end else begin
+              fork
+                apb.write(page_addr(victim, PageCtrl), 32'h1);
+              join_none
+            end
+            cut = 1'b1;
+          end
+        end
+        if (loop_cycle - start > 200000) tb_fail("no tracking batch reached the split nibble");
+      end
+      $display("%s after the write of rank 0 nibble %0d, write %0d of the batch",
+               fence ? "update acknowledge dropped" : "tracking disabled", split, seen);
+      plants[victim].pd_force = PD_BALANCED;
+      ticks(4000);
+      if (fence) begin
+        if (!vif.fenced[victim]) tb_fail("no fence after the update acknowledge fell");
+        check_fence(victim, ERR_UPD_ACK_DROP);
+      end
+
+      for (int n = 0; n < num_nibbles; n++) begin
+        int move[MaxRanks];
+        string text;
+        text = "";
+        for (int r = 0; r < num_ranks; r++) begin
+          apb.read(shadow_addr(victim, r, n, SlotRdDqs), data);
+          move[r] = circ_diff(plants[victim].phy_code(r, n, 0, DLY_RD_DQS), start_code[r][n],
+                              num_codes);
+          text = {text, $sformatf(" %0d", move[r])};
+          if (int'(data[7:0]) != plants[victim].phy_code(r, n, 0, DLY_RD_DQS))
+            misses.push_back($sformatf("rank %0d nibble %0d: read DQS shadow %0d, PHY %0d", r, n,
+                                       data[7:0], plants[victim].phy_code(r, n, 0, DLY_RD_DQS)));
+        end
+        $display("nibble %0d: read DQS moved by%s over the ranks", n, text);
+        for (int r = 1; r < num_ranks; r++)
+          if (move[r] != move[0])
+            misses.push_back($sformatf("nibble %0d: read DQS moved by %0d on rank 0 and %0d on rank %0d",
+                                       n, move[0], move[r], r));
+      end
+      for (int s = 0; s < num_subch; s++) if (s != victim) check_untouched(s, 0);
+      report_misses(fence ? "tracking fenced inside a batch" : "tracking disabled inside a batch");
+    endtask
+
     // N15: a reset after write Vref 2D has trained the DRAM Vref of every rank, with no
     // sweep in progress. The reset cleanup writes no Vref, so the DRAM keeps the trained
     // value and the PHY every host Vref it held.
@@ -1674,7 +1766,8 @@ package coc_tb_track_pkg;
         "track_ramp", "track_window_pd", "track_retrain_wins", "track_refused",
         "track_fence", "reset_alone", "reset_mid_slice", "reset_mid_batch", "reset_mid_apb",
         "reset_mstr_ack", "reset_upd_ack", "reset_mstr_ack_rise", "reset_upd_ack_rise",
-        "track_write_drift", "track_retrain_drift", "reset_pair_split", "vref_reset_dram": begin
+        "track_write_drift", "track_retrain_drift", "reset_pair_split", "vref_reset_dram",
+        "track_disable_batch", "track_fence_batch": begin
           fork
             monitor.run();
             observer();
@@ -1694,6 +1787,8 @@ package coc_tb_track_pkg;
             "reset_mid_apb": test_reset_mid_apb();
             "reset_pair_split": test_reset_pair_split();
             "vref_reset_dram": test_vref_reset_dram();
+            "track_disable_batch": test_track_batch_cut(1'b0);
+            "track_fence_batch": test_track_batch_cut(1'b1);
             default: begin
               monitor.cycle_budget = BringUpCycles + 200000;
               ack_across_reset(name == "reset_upd_ack" || name == "reset_upd_ack_rise",

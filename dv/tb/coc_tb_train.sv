@@ -2075,6 +2075,7 @@ package coc_tb_train_pkg;
       int unsigned default_vref;
       int unsigned slice_ends;
       int unsigned rises;
+      string slice_misses[$];
       logic [31:0] data;
       monitor.cycle_budget = 3000000;
       train_start();
@@ -2090,6 +2091,9 @@ package coc_tb_train_pkg;
       program_vref_tables();
       apb.write(page_addr(victim, PageHostVref), default_vref);
       enable_pages(MaxSubch'(1 << victim), 32'h1);
+      fork
+        group_watch();
+      join_none
       $display("nibble %0d passes at no Vref row, default host Vref %0d", empty_nibble,
                default_vref);
 
@@ -2098,19 +2102,29 @@ package coc_tb_train_pkg;
       submit_kinds(victim, NumKinds'(1 << KIND_RD_VREF), MaxRanks'(1));
       slice_ends = 0;
       rises = mstr_rise_count[victim];
+      // The last slice commits the nonempty nibbles, so its end is checked for the empty
+      // nibble only, and every earlier slice end for every nibble
       while (!vif.fenced[victim]) begin
         tick();
         if (mstr_rise_count[victim] != rises && !vif.phymstr_req[victim] &&
             !vif.phymstr_ack[victim]) begin
+          foreach (slice_misses[i]) if (misses.size() < 20) misses.push_back(slice_misses[i]);
+          slice_misses.delete();
           rises = mstr_rise_count[victim];
           slice_ends++;
           for (int n = 0; n < num_nibbles; n++)
-            if (plants[victim].phy_code(0, n, 0, DLY_HOST_VREF) != int'(default_vref) &&
-                misses.size() < 20)
-              misses.push_back($sformatf("slice end %0d at cycle %0d: nibble %0d host Vref %0d in the PHY, default %0d",
-                                         slice_ends, now, n,
-                                         plants[victim].phy_code(0, n, 0, DLY_HOST_VREF),
-                                         default_vref));
+            if (plants[victim].phy_code(0, n, 0, DLY_HOST_VREF) != int'(default_vref)) begin
+              if (n == int'(empty_nibble) && misses.size() < 20)
+                misses.push_back($sformatf("slice end %0d at cycle %0d: empty nibble %0d host Vref %0d in the PHY, default %0d",
+                                           slice_ends, now, n,
+                                           plants[victim].phy_code(0, n, 0, DLY_HOST_VREF),
+                                           default_vref));
+              else if (n != int'(empty_nibble))
+                slice_misses.push_back($sformatf("slice end %0d at cycle %0d: nibble %0d host Vref %0d in the PHY, default %0d",
+                                                 slice_ends, now, n,
+                                                 plants[victim].phy_code(0, n, 0, DLY_HOST_VREF),
+                                                 default_vref));
+            end
         end
         if (slice_ends > 2000) tb_fail("no fence after 2,000 slices");
       end

@@ -924,7 +924,8 @@ package coc_tlm_pkg;
     REF_UPD_FALL,
     REF_MSTR_ACK_DROP,
     REF_UPD_ACK_RISE,
-    REF_MSTR_ACK_FALL
+    REF_MSTR_ACK_FALL,
+    REF_UPD_ACK_DROP
   } fence_ref_e;
 
   // Predicted fences: which subchannel, which cause, and the latest cycle of the flag
@@ -1002,6 +1003,7 @@ package coc_tlm_pkg;
             REF_MSTR_ACK_DROP: seen = !mstr_ack[s] && mstr_ack_q[s] && mstr_req[s];
             REF_UPD_ACK_RISE: seen = upd_ack[s] && !upd_ack_q[s];
             REF_MSTR_ACK_FALL: seen = 1'b0;
+            REF_UPD_ACK_DROP: seen = !upd_ack[s] && upd_ack_q[s] && upd_req[s];
             default: seen = 1'b0;
           endcase
           if (seen) begin

@@ -167,7 +167,8 @@ missed target or a weakness found by a probe, a proof or by reasoning.
 - Tracking disabled or fenced in the middle of a batch drops the read DQS
   moves not yet written, so the ranks of a nibble can stay apart by one move
   (at most the step limit) until the nibble is next committed. This was found
-  by reasoning and has no test.
+  by reasoning, and `top_track_disable_batch` and `top_track_fence_batch`
+  show it.
 - Missed target: fairness within 5% of each share is not met by the
   fairness rule at the default acknowledge and release timeouts (200) with a
   `slice_min` that covers the costliest work of real tables (198 for a
