@@ -1671,12 +1671,15 @@ package coc_tb_track_pkg;
         group_watch();
       join_none
 
-      // trained pairs on clean edges whose fine parts differ, as in the lost-window case
+      // trained pairs on clean edges whose fine parts differ, as in the lost-window case.
+      // The split nibble's fine part lies past N/2, so its final coarse code is c1 - 1 while
+      // the fine stage's last steps leave c1 in the PHY, and the split pair shows.
       plants[victim].gate_noise = 1'b0;
       for (int r = 0; r < num_ranks; r++)
         for (int n = 0; n < num_nibbles; n++)
           plants[victim].gate_edge[r][n] = (int'(urange(setup.hyst + 2, num_codes - setup.hyst - 3))) *
-                                           int'(num_codes) + 3 + 5 * n;
+                                           int'(num_codes) +
+                                           ((n == int'(split)) ? int'(num_codes / 2) + 4 : 3 + 5 * n);
       make_wl_plant(victim);
       program_train_tables();
       enable_pages(MaxSubch'(1 << victim), 32'h1);
@@ -1703,14 +1706,17 @@ package coc_tb_track_pkg;
       begin
         int expect_coarse;
         int expect_fine;
+        string first;
         expect_coarse = (pair_first_field == int'(DLY_GATE_COARSE)) ? pair_expect_first :
                         pair_phy_before[0];
         expect_fine = (pair_first_field == int'(DLY_GATE_FINE)) ? pair_expect_second :
                       pair_phy_before[1];
-        $display("gate: the %s code written first, PHY pair before the commit (%0d, %0d), split pair %s",
-                 (pair_first_field == int'(DLY_GATE_FINE)) ? "fine" : "coarse", pair_phy_before[0], pair_phy_before[1],
-                 (expect_coarse == pair_expect_first && expect_fine == pair_expect_second) ?
-                 "equal to the new pair here" : "visible");
+        first = (pair_first_field == int'(DLY_GATE_FINE)) ? "fine" : "coarse";
+        $display("gate: the %s code written first, PHY pair before the commit (%0d, %0d), split pair (%0d, %0d)",
+                 first, pair_phy_before[0], pair_phy_before[1], expect_coarse, expect_fine);
+        if (expect_coarse == pair_expect_first && expect_fine == pair_expect_second)
+          misses.push_back($sformatf("gate nibble %0d: the PHY held the new pair's other half before the commit, so the reset shows no split",
+                                     split));
         if (plants[victim].phy_code(0, split, 0, DLY_GATE_COARSE) != expect_coarse ||
             plants[victim].phy_code(0, split, 0, DLY_GATE_FINE) != expect_fine)
           misses.push_back($sformatf("gate nibble %0d: PHY pair (%0d, %0d) after the reset, expected the split pair (%0d, %0d)",
