@@ -198,13 +198,12 @@ missed target or a weakness found by a probe, a proof or by reasoning.
 - Tracking disabled or fenced in the middle of a batch drops the read DQS
   moves not yet written, so the ranks of a nibble can stay apart by one move
   (at most the step limit) until the nibble is next committed. This was found
-  by reasoning and has no test.
+  by reasoning, and `top_track_disable_batch` and `top_track_fence_batch`
+  show it.
 - The fairness rule holds at the defaults (bound 4.57%) only because the
   default release timeout is 32 cycles. At eight equal pages it is met up to
   a release timeout of 76 or a response window of 52, so a memory
   controller that releases later leaves its pages flagged as outside the rule.
-  by reasoning, and `top_track_disable_batch` and `top_track_fence_batch`
-  show it.
 - A PHY that stalls the command port or the delay port during a slice can
   hold it past its limit up to the 4,096-cycle ownership watchdog, beyond
   the budget and the deficit swing, and a visit can then outlast the grant
