@@ -506,11 +506,10 @@ Recovery is reported complete when the fence clears on a clean record, and
 otherwise at the end of the cleanup. A slice that begins dirty runs only the
 cleanup, and the job starts or continues at the subchannel's next grant. The
 grant's ``new_job`` flag marks the first grant that carries the job, which
-can be a cleanup grant. The sequencer then sets up the job's
-context and runs only the cleanup, and the job's first sweep comes with its
-next grant. After
-reset every
-record is dirty, so the first windows of each subchannel run the exit entries
+can be a cleanup grant. The sequencer then runs only the cleanup, with the
+saved context of the pass that was cut, so a roll-forward uses that pass's
+base codes. The new job's context is set up at its next grant, which also
+brings its first sweep. After reset every record is dirty, so the first windows of each subchannel run the exit entries
 of every kind on every rank, and tracking moves no field until it has been
 committed since reset.
 

@@ -149,6 +149,7 @@ package coc_tb_regs_pkg;
         "TRACK_GAIN": value = {16'h0, 8'd2, 8'd16};
         "TRACK_CTRL": value = {16'd4096, 8'h0, 4'd1, 4'd1};
         "WR_DRIFT_GAIN": value = 32'd256;
+        "HOST_VREF": value = 32'(1) << (code_width - 1);
         "STATUS": value = 32'h10;
         "CTRL", "JOB_INITIAL", "JOB_FIRMWARE", "JOB_PERIODIC", "PERIODIC_TIMER", "MSTR_CFG",
             "ERROR", "ERROR_INFO", "IRQ_ENABLE", "IRQ_STATUS", "FENCE_COUNT", "REFUSAL_COUNT",
