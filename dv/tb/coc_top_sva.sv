@@ -63,9 +63,6 @@ module coc_top_sva
   dly_write_t dly_write_q;
   logic dly_mstr_ack_q;
   logic dly_upd_ack_q;
-  logic dly_mstr_req_q;
-  logic cmd_cut_q;
-  subch_id_t cmd_cut_subch_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -77,9 +74,6 @@ module coc_top_sva
       dly_write_q <= '0;
       dly_mstr_ack_q <= 1'b0;
       dly_upd_ack_q <= 1'b0;
-      dly_mstr_req_q <= 1'b0;
-      cmd_cut_q <= 1'b0;
-      cmd_cut_subch_q <= '0;
     end else begin
       cmd_stalled_q <= cmd_valid_i && !cmd_ready_i;
       cmd_q <= cmd_i;
@@ -89,9 +83,6 @@ module coc_top_sva
       dly_write_q <= dly_write_i;
       dly_mstr_ack_q <= dly_mstr_ack;
       dly_upd_ack_q <= dly_upd_ack;
-      dly_mstr_req_q <= dly_in_range && dfi_phymstr_req_i[dly_write_i.subch];
-      cmd_cut_q <= cmd_stalled_q && !cmd_held && !cmd_ack_fell;
-      cmd_cut_subch_q <= cmd_q.subch;
     end
   end
 
@@ -107,15 +98,6 @@ module coc_top_sva
   assign cmd_held = cmd_valid_i && cmd_i == cmd_q &&
                     (cmd_i.kind != CMD_WR || cmd_wdata_i == cmd_wdata_q);
   assign dly_held = dly_valid_i && dly_write_i == dly_write_q;
-
-  // A slice cut at its limit drops a stalled command one cycle before its request
-  // falls, and a stalled sequencer write in the cycle the request falls
-  logic cmd_cut;
-  logic dly_cut;
-  assign cmd_cut = cmd_q.subch < NumSubch && dfi_phymstr_req_i[cmd_q.subch] &&
-                   dfi_phymstr_ack_i[cmd_q.subch];
-  assign dly_cut = dly_write_q.subch < NumSubch && dly_mstr_ack_q && dly_mstr_req_q &&
-                   !dfi_phymstr_req_i[dly_write_q.subch];
 
   // Ownership and windows
   cmd_only_in_window: assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -150,15 +132,11 @@ module coc_top_sva
 
   // Stability until transfer
   cmd_stable: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    cmd_stalled_q |-> cmd_held || cmd_ack_fell || cmd_cut)
+    cmd_stalled_q |-> cmd_held || cmd_ack_fell)
     else coc_tb_pkg::tb_fail("assertion cmd_stable");
 
-  cmd_cut_release: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    cmd_cut_q |-> cmd_cut_subch_q >= NumSubch || !dfi_phymstr_req_i[cmd_cut_subch_q])
-    else coc_tb_pkg::tb_fail("assertion cmd_cut_release");
-
   dly_stable: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    dly_stalled_q |-> dly_held || dly_ack_fell || dly_cut)
+    dly_stalled_q |-> dly_held || dly_ack_fell)
     else coc_tb_pkg::tb_fail("assertion dly_stable");
 
   // Valid withdrawn without a transfer
