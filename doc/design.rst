@@ -1114,6 +1114,35 @@ one cycle the last batch ends within
 default build, 1,353 at the maximum). Each cycle in which the PHY holds
 ``dly_ready_i`` low adds one. The PHY-update type must cover this bound.
 
+A batch stops early when its subchannel is announced as the scheduler's next
+candidate, because the candidate's PHY-master request cannot rise while its
+update window is open (Scheduling). From the cycle of the announcement the
+batch starts no new move:
+
+* a window still waiting for its turn in grant order is closed at once, with
+  nothing written,
+* a draining batch writes only the later ranks of the read DQS moves whose
+  first write was already issued, so every move reaches all ranks of its
+  nibble or none, and the write already offered to the port is never
+  withdrawn,
+* the window is closed once every write of the batch has transferred.
+
+The stop holds until the batch ends, even when the announcement moves on,
+because the batch does not go back to a rank it has passed. Every move not
+written stays pending and goes out in the subchannel's next window, a read DQS
+move with the value issued to its first rank. For example, at two ranks a
+subchannel announced while its batch is writing rank 0, nibble 6 finishes
+nibble 6 on rank 0, writes nibbles 0 to 6 on rank 1 and closes. Nibbles 7 to 9
+and its write DQS moves wait for the next window.
+
+A stopped batch writes at most ``NumNibbles*(NumRanks - 1) + 1`` writes after
+the announcement, so with the port always ready its last write lands within
+``2*(NumNibbles*(NumRanks - 1) + 1) + NumRanks + 5`` cycles of the
+announcement (29 at the default build, 71 at the maximum), and the request
+falls within 4 cycles of that landing. Each cycle in which the PHY holds
+``dly_ready_i`` low adds one. The window then closes when the memory
+controller drops its acknowledge, within ``release_timeout``.
+
 The step limit of a move is taken once, when the first write of the move is
 issued to the delay port, because firmware can change the limit while moves
 are pending. A move computed as +3 under a step limit of 3 therefore lands as
