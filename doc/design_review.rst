@@ -584,18 +584,20 @@ slice limits and the tracking loop.
        windows plus 64 cycles, so the grant rule's sum is 43,176 at its
        accepted limits. The same holds for ``dly_ready`` stalls.
      - medium
-     - Not fixed. Cutting the slice at its limit needs the sequencer to
-       abandon its pending valids and leave the dirty record set, and the
-       sequencer is being changed elsewhere. A watchdog at the slice limit in
-       ``coc_dfi`` fences a subchannel for backpressure that the interface
-       allows, because the fit checks do not cost port stalls, and it also
-       fences a window acknowledged after its limit, which the rules allow.
-       Such a watchdog (limit plus 64 cycles) was tried on a copy of the RTL
-       only: ``top_rd_center_s1``, ``top_fairness_top_s1``,
-       ``top_fairness_weighted_s1``, ``top_r6_last_step_s1``,
-       ``top_budget_straddle_s1`` and ``top_share_equal_s1`` passed with it,
-       and the rest of the regression was not run.
-     - none yet, listed in the README known issues
+     - The sequencer cuts a slice that has not released by the cycle
+       ``rise + limit - 2``. It drops its pending command and the delay
+       writes not yet in ``coc_dly``, releases in the next cycle and leaves
+       the dirty record as a lost window does, so the subchannel's next
+       window runs the cleanup. A cut does not fence. The request is high
+       for at most the limit, or until four cycles after an acknowledge
+       that comes later than ``rise + limit - 4``. A watchdog at the limit in
+       ``coc_dfi`` was rejected, because it would fence for backpressure
+       that the interface allows.
+     - assertion ``cut_by_limit_a`` of ``coc_seq_slice`` in every test. The
+       top-level N11 tests (command-port and delay-port stalls past the
+       limit) are planned on the verification side. Fixed, the slice end
+       after a cut still waits for a stalled delay port (README known
+       issues)
    * - N9
      - The defaults are said to meet the fairness rule with a bound of 4.7%,
        at ``slice_min`` 128. The costliest work needs 198 (a write-leveling
