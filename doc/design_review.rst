@@ -566,15 +566,20 @@ slice limits and the tracking loop.
        are taken one slice each from a second pointer, the round-robin
        pointer stays on the candidate, and passes are not credited at a
        stand-in grant. The candidate stays announced, so ``coc_dfi`` holds
-       off its new update requests. Stopping batch issue at the announcement,
-       which would bound the open window itself, is not built, so the grant
-       bound assumes that window closes within the visit in progress.
+       off its new update requests. From the announcement its tracking batch
+       also starts no new move: a waiting window closes unwritten, and a
+       draining batch finishes only the ranks of the read DQS moves it has
+       started. The open window then closes within
+       ``2*(NumNibbles*(NumRanks - 1) + 1) + NumRanks + 9`` cycles plus the
+       release, and each cycle the PHY holds ``dly_ready_i`` low adds one.
      - scheduler unit test ``candidate_turn`` (this case at eight and two
        subchannels), passes with the victim granted after one stand-in and a
        largest wait of 4,169 cycles. It fails on the previous RTL, where the
        victim is never granted. ``held_update`` and ``held_short`` pass with
-       the model's new turn rule. Fixed in the scheduler, batch stop not
-       fixed
+       the model's new turn rule. The batch stop is covered by the
+       assertions ``stop_started_only_a`` and ``close_waiting_only_a`` of
+       ``coc_track`` in every top-level test. A top-level test of the stop
+       and its bound is planned on the verification side. Fixed
    * - N11
      - Budget with 600 cycles left, so the limit is 536. The PHY holds
        ``cmd_ready`` low for 3,000 cycles in the epilogue (legal

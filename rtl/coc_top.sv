@@ -406,6 +406,7 @@ module coc_top
     .fenced_i         (fenced),
     .dirty_i          (dirty),
     .upd_win_i        (upd_win),
+    .upd_stop_i       (next_candidate),
     .upd_want_o       (upd_want),
     .upd_done_o       (upd_done),
     .dly_valid_o      (trk_dly_valid),

@@ -5,7 +5,9 @@
 // one a cycle, through one shared PI datapath, and a move that clears the dead
 // band becomes pending for every committed rank of the nibble. Pending moves
 // raise the subchannel's PHY-update request, and granted windows are drained in
-// grant order as delta writes through the delay port.
+// grant order as delta writes through the delay port. A batch stops early when
+// its subchannel is the scheduler's next candidate, finishing only the ranks of
+// the read DQS moves it has started.
 
 `include "coc_assert.svh"
 
@@ -35,6 +37,7 @@ module coc_track
   input  logic [NumSubch-1:0] fenced_i,
   input  logic [NumSubch-1:0] dirty_i,
   input  logic [NumSubch-1:0] upd_win_i,
+  input  logic [NumSubch-1:0] upd_stop_i,
   output logic [NumSubch-1:0] upd_want_o,
   output logic [NumSubch-1:0] upd_done_o,
 
@@ -465,6 +468,8 @@ module coc_track
   logic [NumSubch-1:0] win_q;
   logic [NumSubch-1:0] arrive;
   logic [NumSubch-1:0] waiting_q;
+  logic [NumSubch-1:0] queued;
+  logic [NumSubch-1:0] close;
   logic [NumSubch-1:0][NumSubch-1:0] older_q;
   logic [NumSubch-1:0] head;
   logic head_valid;
@@ -473,13 +478,17 @@ module coc_track
 
   assign arrive = upd_win_i & ~win_q;
 
+  // A window still waiting when its subchannel is announced closes unwritten
+  assign queued = waiting_q & ~upd_stop_i;
+  assign close  = waiting_q & upd_stop_i & upd_win_i;
+
   always_comb begin
     logic found;
     head = '0;
     for (int unsigned i = 0; i < NumSubch; i++) begin
-      head[i] = waiting_q[i];
+      head[i] = queued[i];
       for (int unsigned j = 0; j < NumSubch; j++) begin
-        if (j != i && waiting_q[j] && older_q[j][i]) begin
+        if (j != i && queued[j] && older_q[j][i]) begin
           head[i] = 1'b0;
         end
       end
@@ -505,7 +514,7 @@ module coc_track
       for (int unsigned i = 0; i < NumSubch; i++) begin
         if (arrive[i]) begin
           waiting_q[i] <= 1'b1;
-        end else if (!upd_win_i[i] || (drain_start && head_subch == SubchSel'(i))) begin
+        end else if (!upd_win_i[i] || close[i] || (drain_start && head_subch == SubchSel'(i))) begin
           waiting_q[i] <= 1'b0;
         end
         for (int unsigned j = 0; j < NumSubch; j++) begin
@@ -530,7 +539,10 @@ module coc_track
   logic req_valid_q;
   dly_req_t req_q;
   logic [NumSubch-1:0] done_q;
+  logic [NumSubch-1:0] closed_q;
+  logic stop_q;
 
+  logic stop;
   logic [SlotsPerRank-1:0] slots;
   logic [SlotsPerRank-1:0] remaining;
   logic [SlotSel-1:0] slot;
@@ -547,11 +559,16 @@ module coc_track
   assign last_rank = drain_rank_q == RankSel'(NumRanks - 1);
   assign drain_start = (drain_state_q == DRAIN_IDLE) & head_valid;
 
+  // The stop holds to the end of the batch, because a rank once passed is not
+  // visited again and a move must reach every rank of its nibble
+  assign stop = stop_q | upd_stop_i[drain_subch_q];
+
   always_comb begin
     logic found;
     for (int unsigned n = 0; n < NumNibbles; n++) begin
-      slots[n] = pend_rank_q[drain_subch_q][n][drain_rank_q];
-      slots[NumNibbles+n] = wr_pend_valid[drain_subch_q][drain_rank_q][n];
+      slots[n] = pend_rank_q[drain_subch_q][n][drain_rank_q] &
+                 (~stop | pend_issued_q[drain_subch_q][n]);
+      slots[NumNibbles+n] = wr_pend_valid[drain_subch_q][drain_rank_q][n] & ~stop;
     end
     remaining = slots & ~issued_q;
     slot_valid = |remaining;
@@ -623,8 +640,11 @@ module coc_track
       issued_q <= '0;
       req_valid_q <= 1'b0;
       done_q <= '0;
+      closed_q <= '0;
+      stop_q <= 1'b0;
     end else begin
-      done_q <= '0;
+      done_q   <= '0;
+      closed_q <= close;
 
       if (req_load) begin
         req_valid_q <= 1'b1;
@@ -634,6 +654,7 @@ module coc_track
 
       case (drain_state_q)
         DRAIN_IDLE: begin
+          stop_q <= 1'b0;
           if (drain_start) begin
             drain_state_q <= DRAIN_ISSUE;
             drain_subch_q <= head_subch;
@@ -643,6 +664,7 @@ module coc_track
         end
 
         DRAIN_ISSUE: begin
+          stop_q <= stop;
           if (!drain_win) begin
             drain_state_q <= DRAIN_WAIT;
           end else if (req_load) begin
@@ -687,13 +709,13 @@ module coc_track
 
   assign dly_valid_o = req_valid_q & drain_win;
   assign dly_req_o   = req_q;
-  assign upd_done_o  = done_q & upd_win_i;
+  assign upd_done_o  = (done_q | closed_q) & upd_win_i;
 
   // Status
   always_comb begin
     for (int unsigned s = 0; s < NumSubch; s++) begin
       status_o[s].tracking = enabled[s] & (|committed_q[s]);
-      status_o[s].update_applied = upd_done_o[s];
+      status_o[s].update_applied = done_q[s] & upd_win_i[s];
     end
   end
 
@@ -733,8 +755,12 @@ module coc_track
   `COC_ASSERT(req_stable_a, dly_valid_o && !dly_ready_i |=> $stable(dly_req_o))
   `COC_ASSERT(outstanding_range_a, outstanding_ok)
   `COC_ASSERT(drop_with_done_a, dly_drop_i |-> dly_done_i)
-  `COC_ASSERT(done_after_batch_a, |upd_done_o |-> outstanding_q == '0 && !req_valid_q)
-  `COC_ASSERT(one_done_a, $onehot0(upd_done_o))
+  `COC_ASSERT(done_after_batch_a, |(done_q & upd_win_i) |-> outstanding_q == '0 && !req_valid_q)
+  `COC_ASSERT(close_waiting_only_a,
+              |close |-> !(close[drain_subch_q] && drain_state_q != DRAIN_IDLE))
+  `COC_ASSERT(one_done_a, $onehot0(done_q))
+  `COC_ASSERT(stop_started_only_a,
+              req_load && stop |-> issue_rd && pend_issued_q[drain_subch_q][issue_nibble])
   `COC_ASSERT(stream_range_a, stream_active_q |-> 32'(stream_subch_q) < NumSubch)
   `COC_ASSERT(event_range_a, dly_event_valid_i |-> event_in_range)
   `COC_ASSERT_KNOWN(dly_valid_known_a, dly_valid_o)

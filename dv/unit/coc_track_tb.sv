@@ -106,6 +106,7 @@ module coc_track_tb;
       .fenced_i(fenced),
       .dirty_i(dirty),
       .upd_win_i(upd_win),
+      .upd_stop_i('0),
       .upd_want_o(upd_want),
       .upd_done_o(upd_done),
       .dly_valid_o(dly_valid),

@@ -200,7 +200,7 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   earlier stand-in rule, in which the pointer moves past the stand-in. The
   Scheduling section now keeps the candidate's turn, so the test fails until
   its model follows that rule.
-- A candidate's PHY-update window that is already open when it is announced
-  is not cut short, so the grant bound assumes it closes within the visit in
-  progress. Each stand-in slice granted while it stays open adds one visit to
-  the candidate's wait.
+- A candidate's tracking batch stops at its announcement, but a write
+  already offered to the delay port keeps the PHY-update window open while
+  the PHY holds `dly_ready_i` low. Each stand-in slice granted while it stays
+  open adds one visit to the candidate's wait.
