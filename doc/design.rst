@@ -1021,8 +1021,7 @@ model with the same rounding and hold exactly. Against the real-valued output
 the only difference is the rounding of ``u`` to whole steps, which is at most
 half a step. While a move of a nibble is pending, its PI update is skipped, so
 neither the integrator nor the move changes. Disabling tracking or a fence clears the integrators and
-pending moves (a disable spares the moves that a draining batch has started,
-see below), and enabling tracking starts a fresh interval. A dirty record only holds them.
+pending moves, and enabling tracking starts a fresh interval. A dirty record only holds them.
 
 The tracking target (within two steps of the true center after lock, with
 DQS ramping one step every 20,000 cycles plus one step of jitter) holds at the
@@ -1144,15 +1143,6 @@ falls within 4 cycles of that landing. Each cycle in which the PHY holds
 ``dly_ready_i`` low adds one. The window then closes when the memory
 controller drops its acknowledge, within ``release_timeout``.
 
-Disabling tracking in the middle of a batch stops the batch in the same way.
-The read DQS moves whose first write was issued keep their later ranks
-pending until the batch has written them, and every other pending move and
-integrator of the subchannel is cleared at once, so a disable never leaves
-the ranks of a nibble apart. A fence cannot do this, because it closes the
-window at once. A read DQS move that reached only the lower ranks of its
-nibble before a fence stays there, and the ranks stay apart by that move (at
-most the step limit) until the nibble's read DQS is next committed.
-
 The step limit of a move is taken once, when the first write of the move is
 issued to the delay port, because firmware can change the limit while moves
 are pending. A move computed as +3 under a step limit of 3 therefore lands as
@@ -1185,7 +1175,7 @@ decimal fields separated by spaces:
    * - ``C cycle s r n field``
      - commit of a field (``dly_field_e`` value), read DQS drops the pending move of that rank
    * - ``F cycle s``
-     - tracking of subchannel ``s`` disabled or fenced, integrators and pending moves cleared, except the later ranks of a read DQS move already issued in a batch that a disable stops, which still land
+     - tracking of subchannel ``s`` disabled or fenced, integrators and pending moves cleared
    * - ``E cycle s kp ki dead_band step D0 ... D(n-1)``
      - interval expiry with the page settings in force and the sum ``D`` of every nibble
    * - ``M cycle s r n field move step``
