@@ -170,6 +170,7 @@ module coc_seq_slice
   logic [CostWidth:0] need_q;
   logic scanned_q;
   train_kind_e scanned_kind_q;
+  logic clean_vref_q;
 
   // Slice end
   logic slice_done_q;
@@ -289,8 +290,10 @@ module coc_seq_slice
           state_d = ST_CLEAN_CHECK;
         end
       end
+      // The piece was fit-checked whole before its Vref part, so the check is
+      // not repeated on the way back, or the piece could split across slices
       ST_CLEAN_CHECK: begin
-        if (!fit_ok) begin
+        if (!fit_ok && !clean_vref_q) begin
           state_d = ST_DRAIN;
         end else if (vref_clean_need_i) begin
           vref_restore_start = 1'b1;
@@ -502,6 +505,7 @@ module coc_seq_slice
       need_q <= '0;
       scanned_q <= 1'b0;
       scanned_kind_q <= KIND_WR_LEVEL;
+      clean_vref_q <= 1'b0;
     end else begin
       state_q <= state_d;
 
@@ -536,6 +540,12 @@ module coc_seq_slice
       if (scan_start) begin
         scanned_q <= 1'b1;
         scanned_kind_q <= cur_kind_i;
+      end
+
+      if (state_q == ST_CLEAN_BEGIN) begin
+        clean_vref_q <= 1'b0;
+      end else if (state_q == ST_CLEAN_VREF) begin
+        clean_vref_q <= 1'b1;
       end
 
       // Cost of the next piece of work with the slice end behind it
