@@ -578,8 +578,11 @@ slice limits and the tracking loop.
        victim is never granted. ``held_update`` and ``held_short`` pass with
        the model's new turn rule. The batch stop is covered by the
        assertions ``stop_started_only_a`` and ``close_waiting_only_a`` of
-       ``coc_track`` in every top-level test. A top-level test of the stop
-       and its bound is planned on the verification side. Fixed
+       ``coc_track`` in every top-level test, and by the top-level test
+       ``top_batch_stop_s1`` of the verification branch, which passes on
+       this RTL merged with the scheduler's new rules (update request down
+       at most 16 cycles after the grant of the turn before, no stand-in, no
+       move split over ranks). Fixed
    * - N11
      - Budget with 600 cycles left, so the limit is 536. The PHY holds
        ``cmd_ready`` low for 3,000 cycles in the epilogue (legal
@@ -598,11 +601,14 @@ slice limits and the tracking loop.
        that comes later than ``rise + limit - 4``. A watchdog at the limit in
        ``coc_dfi`` was rejected, because it would fence for backpressure
        that the interface allows.
-     - assertion ``cut_by_limit_a`` of ``coc_seq_slice`` in every test. The
-       top-level N11 tests (command-port and delay-port stalls past the
-       limit) are planned on the verification side. Fixed, the slice end
-       after a cut still waits for a stalled delay port (README known
-       issues)
+     - assertion ``cut_by_limit_a`` of ``coc_seq_slice`` in every test, and
+       the top-level tests ``top_slice_cut_cmd_s1`` and
+       ``top_slice_cut_dly_s1`` of the verification branch (this case with
+       a 3,000-cycle stall of each port), which pass on this RTL merged with
+       the scheduler's new rules: request high 536 cycles against a limit of
+       536, at most 539 of 600 budget cycles used in a window (seed 1),
+       cleanup in the next window. Fixed, the slice end after a cut still
+       waits for a stalled delay port (README known issues)
    * - N9
      - The defaults are said to meet the fairness rule with a bound of 4.7%,
        at ``slice_min`` 128. The costliest work needs 198 (a write-leveling
