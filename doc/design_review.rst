@@ -592,23 +592,19 @@ slice limits and the tracking loop.
        windows plus 64 cycles, so the grant rule's sum is 43,176 at its
        accepted limits. The same holds for ``dly_ready`` stalls.
      - medium
-     - The sequencer cuts a slice that has not released by the cycle
-       ``rise + limit - 2``. It drops its pending command and the delay
-       writes not yet in ``coc_dly``, releases in the next cycle and leaves
-       the dirty record as a lost window does, so the subchannel's next
-       window runs the cleanup. A cut does not fence. The request is high
-       for at most the limit, or until four cycles after an acknowledge
-       that comes later than ``rise + limit - 4``. A watchdog at the limit in
-       ``coc_dfi`` was rejected, because it would fence for backpressure
-       that the interface allows.
-     - assertion ``cut_by_limit_a`` of ``coc_seq_slice`` in every test, and
-       the top-level tests ``top_slice_cut_cmd_s1`` and
-       ``top_slice_cut_dly_s1`` of the verification branch (this case with
-       a 3,000-cycle stall of each port), which pass on this RTL merged with
-       the scheduler's new rules: request high 536 cycles against a limit of
-       536, at most 539 of 600 budget cycles used in a window (seed 1),
-       cleanup in the next window. Fixed, the slice end after a cut still
-       waits for a stalled delay port (README known issues)
+     - Not fixed. A cut at the limit was built and withdrawn: dropping the
+       pending valids at the limit and leaving the dirty record for the next
+       window hands live traffic the scratch state of the slice (a read DQ
+       sweep code, the DRAM in a training mode, a bank open) until that
+       cleanup, and a PHY that stalls in every window would cut every
+       cleanup. The fix to build reserves the exit instead: work stops at
+       the last cycle at which the restore, the Vref restore and the
+       epilogue, as the fit check costs them, can still end by the limit,
+       the piece in progress is abandoned and repeated later, and the exit
+       runs with the request held, so only a stall inside the exit can hold
+       the slice past its limit. A watchdog at the limit in ``coc_dfi``
+       fences for backpressure that the interface allows, and was rejected.
+     - none yet, listed in the README known issues
    * - N9
      - The defaults are said to meet the fairness rule with a bound of 4.7%,
        at ``slice_min`` 128. The costliest work needs 198 (a write-leveling

@@ -5,8 +5,7 @@
 // where the last slice stopped, check before every piece of work that it and
 // the slice end still fit in the limit, and at the slice end restore the swept
 // field from the shadow, run the epilogue and release. A lost window abandons
-// the slice at once and leaves the dirty record for a cleanup window, and so
-// does a slice cut at its limit because a port stalled.
+// the slice at once and leaves the dirty record for a cleanup window.
 
 `include "coc_assert.svh"
 
@@ -137,8 +136,6 @@ module coc_seq
   logic [CycleCountWidth-1:0] data_timeout;
   logic slice_busy;
   logic lost;
-  logic end_report;
-  logic flush_drop;
   logic exec_en;
   logic exec_done;
   logic fit_ok;
@@ -397,7 +394,6 @@ module coc_seq
     .data_timeout_o     (data_timeout),
     .slice_busy_o       (slice_busy),
     .lost_o             (lost),
-    .end_report_o       (end_report),
     .exec_en_o          (exec_en),
     .exec_done_o        (exec_done),
     .fit_ok_o           (fit_ok),
@@ -600,8 +596,8 @@ module coc_seq
     .base_wr_dqs_i (base_wr_dqs),
     .slice_active_i(state != ST_IDLE),
     .slice_dirty_i (rec_all || rec_swept || rec_mode),
-    .job_done_i    (end_report && end_job_done),
-    .job_failed_i  (end_report && end_fail),
+    .job_done_i    (ctx_save && state == ST_DRAIN && end_job_done),
+    .job_failed_i  (ctx_save && state == ST_DRAIN && end_fail),
     .err_i         (end_err),
     .fenced_i      (fenced_i),
     .pair_dirty_i  (pair_dirty),
@@ -739,7 +735,6 @@ module coc_seq
     .pair_rearm_o     (pair_rearm),
     .pair_issued_o    (pair_issued),
     .writes_idle_o    (writes_idle),
-    .flush_drop_o     (flush_drop),
     .pair_i           (pair_record),
     .dly_valid_o      (dly_valid_o),
     .dly_req_o        (dly_req_o),
@@ -839,7 +834,7 @@ module coc_seq
     .pair_i       (pair_new),
     .rearm_i      (pair_rearm),
     .issued_i     (pair_issued),
-    .drop_i       (dly_drop_i || flush_drop),
+    .drop_i       (dly_drop_i),
     .writes_idle_i(writes_idle),
     .valid_o      (pair_valid),
     .pair_o       (pair_record),

@@ -44,7 +44,6 @@ module coc_seq_slice
   output logic [CycleCountWidth-1:0] data_timeout_o,
   output logic slice_busy_o,
   output logic lost_o,
-  output logic end_report_o,
   output logic exec_en_o,
   output logic exec_done_o,
   output logic fit_ok_o,
@@ -161,7 +160,7 @@ module coc_seq_slice
   logic [SliceWidth-1:0] limit_q;
   logic [UsedWidth-1:0] used_q;
   logic win_seen_q;
-  logic cut_q;
+  logic released_q;
   job_t job_q;
   logic new_job_q;
   logic cleanup_req_q;
@@ -184,9 +183,6 @@ module coc_seq_slice
   logic owner_live;
   logic slice_busy;
   logic lost;
-  logic drain_done;
-  logic cut;
-  logic abandon;
   logic exec_en;
   logic exec_pop;
   logic exec_done;
@@ -206,7 +202,6 @@ module coc_seq_slice
   logic walk_replay;
   logic entry_pop;
   logic ctx_save;
-  logic end_report;
   logic vref_restore_start;
   // verilator lint_off UNUSEDSIGNAL
   // Views of the body entry, only the wait is needed here
@@ -221,16 +216,6 @@ module coc_seq_slice
   // A window is lost when it falls, when the owner is fenced, or when a
   // delay write is dropped, whichever is seen first
   assign lost = slice_busy && (fenced_i[owner_index] || dly_drop_i || (win_seen_q && !owner_live));
-
-  // Cut at the limit. A stalled port must not hold the window past the limit,
-  // so we drop the pending valids two cycles before it and release in the
-  // next cycle, and the dirty record is left as a lost window leaves it. A
-  // slice ending by itself in that cycle is not cut.
-  assign drain_done = (state_q == ST_DRAIN) && exec_done && walk_idle_i && sweep_eye_idle_i &&
-                      !sweep_busy_i && win_seen_q;
-  assign cut = slice_busy && !lost && win_seen_q && !drain_done &&
-               ((UsedWidth + 1)'(used_q) + (UsedWidth + 1)'(2) >= (UsedWidth + 1)'(limit_q));
-  assign abandon = lost || cut;
 
   assign exec_en = state_q inside {ST_PRO_RUN, ST_BODY_RUN, ST_PASS_EPI, ST_END_RUN, ST_CLEAN_RUN};
   assign exec_pop = exec_en && entry_valid_i && cmd_req_ready_i;
@@ -458,7 +443,7 @@ module coc_seq_slice
         end
       end
       ST_DRAIN: begin
-        if (drain_done) begin
+        if (exec_done && walk_idle_i && sweep_eye_idle_i && !sweep_busy_i && win_seen_q) begin
           ctx_save = 1'b1;
           state_d  = ST_IDLE;
         end
@@ -472,7 +457,7 @@ module coc_seq_slice
       default: state_d = ST_IDLE;
     endcase
 
-    if (abandon) begin
+    if (lost) begin
       state_d = ST_ABANDON;
       scan_start = 1'b0;
       shadow_start = 1'b0;
@@ -485,8 +470,8 @@ module coc_seq_slice
     end
   end
 
-  assign cmd_flush_o  = abandon || (state_q == ST_IDLE);
-  assign walk_flush_o = abandon;
+  assign cmd_flush_o  = lost || (state_q == ST_IDLE);
+  assign walk_flush_o = lost;
 
   // Slice registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -496,7 +481,7 @@ module coc_seq_slice
       limit_q <= '0;
       used_q <= '0;
       win_seen_q <= 1'b0;
-      cut_q <= 1'b0;
+      released_q <= 1'b0;
       job_q <= '0;
       new_job_q <= 1'b0;
       cleanup_req_q <= 1'b0;
@@ -518,7 +503,7 @@ module coc_seq_slice
           cleanup_req_q <= slice_grant_i.cleanup;
           used_q <= '0;
           win_seen_q <= 1'b0;
-          cut_q <= 1'b0;
+          released_q <= 1'b0;
           scanned_q <= 1'b0;
         end
       end else if (used_q != '1) begin
@@ -528,8 +513,8 @@ module coc_seq_slice
       if (slice_busy && owner_live) begin
         win_seen_q <= 1'b1;
       end
-      if (cut) begin
-        cut_q <= 1'b1;
+      if (ctx_save && state_q == ST_DRAIN) begin
+        released_q <= 1'b1;
       end
 
       if (state_q == ST_LOAD) begin
@@ -582,20 +567,14 @@ module coc_seq_slice
       release_q <= '0;
       fence_q <= '0;
       job_end_q <= '0;
-      if (cut) begin
-        release_q[owner_index] <= 1'b1;
-      end
       if (ctx_save) begin
         slice_done_q <= 1'b1;
         slice_result_q <= '0;
         slice_result_q.subch <= owner_q;
         if (state_q == ST_ABANDON) begin
           slice_result_q.window_lost <= 1'b1;
-        end
-        if (state_q == ST_DRAIN) begin
+        end else begin
           release_q[owner_index] <= 1'b1;
-        end
-        if (end_report) begin
           slice_result_q.job_done <= end_job_done_i;
           slice_result_q.job_failed <= end_fail_i;
           slice_result_q.cleanup_done <= end_cleanup_i;
@@ -609,9 +588,6 @@ module coc_seq_slice
       end
     end
   end
-
-  // A cut slice still reports how its job stood, a lost window does not
-  assign end_report = ctx_save && (state_q == ST_DRAIN || cut_q);
 
   assign slice_done_o = slice_done_q;
   assign slice_result_o = slice_result_q;
@@ -631,8 +607,7 @@ module coc_seq_slice
   assign clean_o = clean_q;
   assign data_timeout_o = data_timeout_q;
   assign slice_busy_o = slice_busy;
-  assign lost_o = abandon;
-  assign end_report_o = end_report;
+  assign lost_o = lost;
   assign exec_en_o = exec_en;
   assign exec_done_o = exec_done;
   assign fit_ok_o = fit_ok;
@@ -654,13 +629,9 @@ module coc_seq_slice
   // Assertions
   `COC_ASSERT_INIT(subch_range_a, NumSubch >= 1 && NumSubch <= MaxSubch)
 
-  // A window seen in time is released by rise + limit - 1, whatever the ports do
-  `COC_ASSERT(cut_by_limit_a,
-              slice_busy && win_seen_q && $past(slice_busy && win_seen_q)
-              |-> (UsedWidth + 1)'(used_q) + (UsedWidth + 1)'(1) < (UsedWidth + 1)'(limit_q))
-  `COC_ASSERT(cut_releases_a, cut |=> mstr_release_o == (NumSubch'(1) << owner_q))
-  `COC_COVER(cut_c, cut)
-  `COC_COVER(cut_failed_job_c, ctx_save && cut_q && end_fail_i)
+  // Command-port stalls are legal and unbounded, so the limit is a cover here:
+  // tests with a prompt command port and delay port should never hit it
+  `COC_COVER(limit_overrun_c, slice_busy && !released_q && (used_q > UsedWidth'(limit_q)))
 
   `COC_ASSERT(start_when_idle_a, slice_start_i |-> state_q == ST_IDLE)
   `COC_ASSERT(release_owner_a, mstr_release_o != '0 |-> mstr_release_o == (NumSubch'(1) << owner_q))

@@ -178,11 +178,15 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   rule's best bound at eight equal pages is 5.1% at `slice_min` 198 and 6.2%
   at 294. It holds only with a release timeout of 52 cycles or less at 294.
   These figures come from the rule's formula, not from a run.
-- A slice cut at its limit because a port stalled releases its request at
-  the limit, but reports its end only after the delay writes it left in
-  `coc_dly` have been dropped. While the PHY holds `dly_ready_i` low for a
-  tracking write ahead of them, that report, and with it the next grant,
-  waits for the port. Found by reasoning, no test.
+- A PHY that stalls the command port or the delay port during a slice can
+  hold it past its limit up to the 4,096-cycle ownership watchdog, beyond
+  the budget and the deficit swing, and a visit can then outlast the grant
+  rule's slice maximum. A cut at the limit that drops the pending work and
+  leaves the cleanup to the next window was built and withdrawn, because it
+  hands live traffic the slice's scratch codes and training mode until that
+  cleanup. The fix, which reserves the exit (restore, Vref restore and
+  epilogue) before the limit and runs it with the request held, is not
+  built.
 - The data timeout of a code step counts while the step's commands wait at
   the command port, so a PHY that holds `cmd_ready_i` low for longer than
   `data_timeout` inside a code step fences a healthy subchannel with a data
