@@ -398,43 +398,9 @@ can lose that cycle too, and the 16-cycle margin covers it. A scan of a
 whole table loses at most four, which the 24 spare cycles of a new kind or
 rank cover.
 
-The costs assume that the command port and the delay port take every transfer
-the sequencer offers. The PHY may hold ``cmd_ready_i`` or ``dly_ready_i`` low
-for as long as it likes, so we never let the sequencer wait on a port past the
-slice limit. It cuts the slice instead. With ``rise`` the cycle in which the
-request rose, a slice whose window is granted and that has not released by the
-cycle ``rise + limit - 2`` is cut in that cycle:
-
-* the pending command and every delay write not yet taken by ``coc_dly`` are
-  dropped, so ``cmd_valid_o`` is low from ``rise + limit - 1`` on,
-* the request is released in ``rise + limit - 1`` and is low from
-  ``rise + limit``, so it is high for at most ``limit`` cycles,
-* the writes that ``coc_dly`` already holds transfer while the window holds,
-  or are dropped once it has fallen (Delay port and shadow),
-* the dirty record keeps what the slice changed and has not restored, exactly
-  as after a lost window, and the next window of the subchannel runs the
-  cleanup (Dirty record and cleanup).
-
-A cut does not fence, and its slice result reports a lost window. A job that
-failed before the cut (an empty eye whose restore was stalled, for example)
-still ends as failed and fences the subchannel, and a job whose last epilogue
-had finished still ends as done. After the cut the sequencer waits only for
-the writes held in ``coc_dly`` and for the eye unit to finish a command it has
-taken, never for a port, and then reports the slice end. The fit checks
-already cost every piece of work, so a slice cut happens only when a port
-stalls.
-
-For example, with 600 cycles of budget left and a release allowance of 64, the
-limit is 536. If the PHY holds ``cmd_ready_i`` low from the first epilogue
-entry on, the entry is dropped in cycle ``rise + 535``, the request falls at
-``rise + 536``, and the restore and epilogue run as the cleanup of the
-subchannel's next window.
-
-A window acknowledged so late that the sequencer first sees it after
-``rise + limit - 2`` is cut in the cycle it is seen, and its request falls
-four cycles after the acknowledge rose. The ownership watchdog of
-``coc_dfi`` stays as a backstop and is never reached by a slice of at most
-4,096 cycles.
+The costs assume the command port accepts a command every cycle. A PHY that
+stalls the command port longer can push a slice up to the ownership
+watchdog, which fences the subchannel.
 
 A code step runs in this order. At code 0 the eye is told that a new sweep
 starts. Scratch writes of the code go to every bit (or nibble) of the swept
@@ -1291,9 +1257,8 @@ Timeouts count exactly. A PHY-master request without an acknowledge stays
 high for ``mstr_ack_timeout`` cycles and the fence is raised in the cycle it
 falls. An acknowledge still high ``release_timeout`` cycles after its request
 fell fences in that cycle. A timeout register of 0 acts as 1. The sequencer
-must release by the cycle ``rise + limit - 1`` and cuts its slice when a
-stalled port would keep it longer (Slices and the sequencer). A release in the
-cycle the watchdog expires counts as a release. A sequencer fence (empty eye, dead lane,
+must release by the cycle ``rise + limit - 1``, and a release in the cycle the
+watchdog expires counts as a release. A sequencer fence (empty eye, dead lane,
 data timeout) takes effect in the cycle after the acknowledge falls. An update
 acknowledge first seen within ``response_window`` cycles after a withdrawal is
 a crossed grant, and the backoff lasts at least the response window whatever

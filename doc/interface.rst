@@ -125,11 +125,8 @@ A command transfers in a cycle where ``cmd_valid_o`` and ``cmd_ready_i`` are
 both high. ``cmd_valid_o`` is high only for the subchannel that owns the engine
 and only in cycles where that subchannel's PHY-master window is granted and
 ``dfi_phymstr_ack_i`` is high in the same cycle. When the acknowledge falls,
-``cmd_valid_o`` falls in that cycle without a transfer. When the sequencer cuts
-a slice at its limit, ``cmd_valid_o`` falls without a transfer in the cycle
-``rise + limit - 1`` (``rise`` being the cycle in which
-``dfi_phymstr_req_o`` rose), one cycle before the request falls. Apart from
-these two cases, a valid command stays stable until it transfers. A WR carries its burst on
+``cmd_valid_o`` falls in that cycle without a transfer. Apart from that case,
+a valid command stays stable until it transfers. A WR carries its burst on
 ``cmd_wdata_o`` in the same cycle, with beat ``b`` of DQ ``d`` at bit
 ``b*4*NumNibbles + d``.
 
@@ -169,10 +166,8 @@ high. ``dly_valid_o`` is high only while the write's own subchannel has a
 granted window with its acknowledge high in the same cycle: the PHY-master
 window for sequencer writes and the PHY-update window for tracking writes.
 When that acknowledge falls, ``dly_valid_o`` falls in the same cycle without a
-transfer and the write is dropped. A sequencer write also falls without a
-transfer, and is dropped, in the cycle its PHY-master request falls after a
-slice cut at its limit, while the acknowledge may still be high. Apart from
-these two cases, a valid write stays stable until it transfers. Writes of one source transfer in the order they
+transfer and the write is dropped. Apart from that case, a valid write stays
+stable until it transfers. Writes of one source transfer in the order they
 were issued. The order between sequencer and tracking writes is free, because
 they never target one subchannel at the same time.
 
