@@ -136,6 +136,7 @@ module coc_seq
   logic [CycleCountWidth-1:0] data_timeout;
   logic slice_busy;
   logic lost;
+  logic flush_drop;
   logic exec_en;
   logic exec_done;
   logic fit_ok;
@@ -735,6 +736,7 @@ module coc_seq
     .pair_rearm_o     (pair_rearm),
     .pair_issued_o    (pair_issued),
     .writes_idle_o    (writes_idle),
+    .flush_drop_o     (flush_drop),
     .pair_i           (pair_record),
     .dly_valid_o      (dly_valid_o),
     .dly_req_o        (dly_req_o),
@@ -834,7 +836,7 @@ module coc_seq
     .pair_i       (pair_new),
     .rearm_i      (pair_rearm),
     .issued_i     (pair_issued),
-    .drop_i       (dly_drop_i),
+    .drop_i       (dly_drop_i || flush_drop),
     .writes_idle_i(writes_idle),
     .valid_o      (pair_valid),
     .pair_o       (pair_record),

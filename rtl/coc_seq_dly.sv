@@ -82,6 +82,7 @@ module coc_seq_dly
   output logic pair_rearm_o,
   output logic pair_issued_o,
   output logic writes_idle_o,
+  output logic flush_drop_o,
   input  seq_pair_t pair_i,
 
   // Sequencer source of coc_dly
@@ -392,7 +393,8 @@ module coc_seq_dly
     end
   end
 
-  assign walk_issue = walk_active_q && slot_free && !walk_stall;
+  // Nothing is issued in a flush cycle, or a pair would count a write as issued
+  assign walk_issue = walk_active_q && slot_free && !walk_stall && !flush_i;
   assign walk_last  = walk_final_nibble && (walk_lane_q == last_lane);
 
   always_comb begin
@@ -440,6 +442,9 @@ module coc_seq_dly
   assign pair_rearm_o = walk_start_i && walk_replay_i;
   assign pair_issued_o = walk_issue && walk_paced && walk_lane_q == last_lane;
   assign writes_idle_o = !out_valid_q && (outstanding_q == '0);
+
+  // A flushed write that never reached coc_dly is a drop for the pair record
+  assign flush_drop_o = flush_i && out_valid_q && !xfer;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
