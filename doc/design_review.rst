@@ -603,15 +603,24 @@ slice limits and the tracking loop.
        are taken one slice each from a second pointer, the round-robin
        pointer stays on the candidate, and passes are not credited at a
        stand-in grant. The candidate stays announced, so ``coc_dfi`` holds
-       off its new update requests. Stopping batch issue at the announcement,
-       which would bound the open window itself, is not built, so the grant
-       bound assumes that window closes within the visit in progress.
+       off its new update requests. From the announcement its tracking batch
+       also starts no new move: a waiting window closes unwritten, and a
+       draining batch finishes only the ranks of the read DQS moves it has
+       started. The open window then closes within
+       ``2*(NumNibbles*(NumRanks - 1) + 1) + NumRanks + 9`` cycles plus the
+       release, and each cycle the PHY holds ``dly_ready_i`` low adds one.
      - scheduler unit test ``candidate_turn`` (this case at eight and two
        subchannels), passes with the victim granted after one stand-in and a
        largest wait of 4,169 cycles. It fails on the previous RTL, where the
        victim is never granted. ``held_update`` and ``held_short`` pass with
-       the model's new turn rule. Fixed in the scheduler, batch stop not
-       fixed
+       the model's new turn rule. The batch stop is covered by the
+       assertions ``stop_started_only_a`` and ``close_waiting_only_a`` of
+       ``coc_track`` in every top-level test, and by the top-level test
+       ``top_batch_stop_s1`` of the verification branch, which passed on
+       this RTL merged with the scheduler's new rules and the slice cut
+       since withdrawn (update request down
+       at most 16 cycles after the grant of the turn before, no stand-in, no
+       move split over ranks). Fixed
    * - N11
      - Budget with 600 cycles left, so the limit is 536. The PHY holds
        ``cmd_ready`` low for 3,000 cycles in the epilogue (legal
@@ -621,17 +630,18 @@ slice limits and the tracking loop.
        windows plus 64 cycles, so the grant rule's sum is 43,176 at its
        accepted limits. The same holds for ``dly_ready`` stalls.
      - medium
-     - Not fixed. Cutting the slice at its limit needs the sequencer to
-       abandon its pending valids and leave the dirty record set, and the
-       sequencer is being changed elsewhere. A watchdog at the slice limit in
-       ``coc_dfi`` fences a subchannel for backpressure that the interface
-       allows, because the fit checks do not cost port stalls, and it also
-       fences a window acknowledged after its limit, which the rules allow.
-       Such a watchdog (limit plus 64 cycles) was tried on a copy of the RTL
-       only: ``top_rd_center_s1``, ``top_fairness_top_s1``,
-       ``top_fairness_weighted_s1``, ``top_r6_last_step_s1``,
-       ``top_budget_straddle_s1`` and ``top_share_equal_s1`` passed with it,
-       and the rest of the regression was not run.
+     - Not fixed. A cut at the limit was built and withdrawn: dropping the
+       pending valids at the limit and leaving the dirty record for the next
+       window hands live traffic the scratch state of the slice (a read DQ
+       sweep code, the DRAM in a training mode, a bank open) until that
+       cleanup, and a PHY that stalls in every window would cut every
+       cleanup. The fix to build reserves the exit instead: work stops at
+       the last cycle at which the restore, the Vref restore and the
+       epilogue, as the fit check costs them, can still end by the limit,
+       the piece in progress is abandoned and repeated later, and the exit
+       runs with the request held, so only a stall inside the exit can hold
+       the slice past its limit. A watchdog at the limit in ``coc_dfi``
+       fences for backpressure that the interface allows, and was rejected.
      - none yet, listed in the README known issues
    * - N9
      - The defaults are said to meet the fairness rule with a bound of 4.7%,

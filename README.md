@@ -207,8 +207,19 @@ missed target or a weakness found by a probe, a proof or by reasoning.
 - A PHY that stalls the command port or the delay port during a slice can
   hold it past its limit up to the 4,096-cycle ownership watchdog, beyond
   the budget and the deficit swing, and a visit can then outlast the grant
-  rule's slice maximum. Cutting the slice at its limit needs a sequencer
-  change that is not made.
+  rule's slice maximum. A cut at the limit that drops the pending work and
+  leaves the cleanup to the next window was built and withdrawn, because it
+  hands live traffic the slice's scratch codes and training mode until that
+  cleanup. The fix, which reserves the exit (restore, Vref restore and
+  epilogue) before the limit and runs it with the request held, is not
+  built.
+- The data timeout of a code step counts while the step's commands wait at
+  the command port, so a PHY that holds `cmd_ready_i` low for longer than
+  `data_timeout` inside a code step fences a healthy subchannel with a data
+  timeout. Found by a probe with a 400-cycle command stall on a scratch copy
+  of the testbench (`rd_center`, seed 1), no test in the regression.
+  `top_slice_cut_cmd` and `top_slice_cut_dly` check the withdrawn cut and
+  fail.
 - The fairness rule does not count job ends. Each job end within a slice can
   forfeit up to `q - e` cycles of credit, and a page with no job queued when
   its job ends loses the whole credit left. At the widest spread the rule
@@ -217,10 +228,10 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   the previous one ended. With the next job queued, as continuous requests
   have it, `top_share_spread` measures 2.1% and 1.9%, so the target at that
   spread rests on measurement, not on the rule.
-- A candidate's PHY-update window that is already open when it is announced
-  is not cut short, so the grant bound assumes it closes within the visit in
-  progress. Each stand-in slice granted while it stays open adds one visit to
-  the candidate's wait.
+- A candidate's tracking batch stops at its announcement, but a write
+  already offered to the delay port keeps the PHY-update window open while
+  the PHY holds `dly_ready_i` low. Each stand-in slice granted while it stays
+  open adds one visit to the candidate's wait.
 - `make pnr` does not lay out the whole design. The minimum build is
   71,915 cells after synthesis, so only units are laid out, each with the
   reset as an input port. Recovery and removal of the reset tree, the wiring
