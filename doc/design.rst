@@ -806,9 +806,13 @@ with an interval ``I`` gives:
   pieces. The longer piece is kept, and on equal lengths the piece that starts
   at the start of ``J``.
 
-A stack's square side is ``min(k*K, length of J)``. Its trained point is row
-``b - k/2`` (integer division, so the lower of two middle rows) and code
-``(start + (length - 1)/2) mod N`` of ``J``.
+A stack's square side is ``min(k*K, length of J)``. Its trained row is
+``b - k/2`` (integer division, so the lower of two middle rows). Its trained
+code is ``(start + (length - 1)/2) mod N`` of the center interval, which is
+``J(n, a, b)`` for odd ``k`` and ``J(n, a, b-1)`` for even ``k``. The center
+interval's rows are then centered on the trained row, so a tilted eye trains at
+the middle of that row's codes and not half a row away. The side and the sum
+below always use ``J(n, a, b)``.
 
 Read Vref 2D picks for each nibble the stack with the largest side. On equal
 sides the stack with the larger sum ``k*K + length of J`` wins, so that a tie
@@ -822,7 +826,8 @@ the smallest side over the nibbles, ``min(k*K, length of J(n, a, b))`` taken
 over every nibble ``n``, which is the smallest nibble margin. The stack with the
 largest rank side wins, with the same tie rules, where the sum is ``k*K`` plus
 the smallest length of ``J`` over the nibbles. Its row is the shared Vref.
-Each nibble's timing center is the code of its own ``J`` on that stack.
+Each nibble's timing center is the trained code of its own center interval
+on that stack.
 When the largest rank side is 0, the region is empty.
 
 For example, with ``K`` 4, ``N`` 128 and a nibble whose rows 0 to 4 pass codes
