@@ -807,12 +807,15 @@ with an interval ``I`` gives:
   at the start of ``J``.
 
 A stack's square side is ``min(k*K, length of J)``. Its trained row is
-``b - k/2`` (integer division, so the lower of two middle rows). Its trained
-code is ``(start + (length - 1)/2) mod N`` of the center interval, which is
-``J(n, a, b)`` for odd ``k`` and ``J(n, a, b-1)`` for even ``k``. The center
-interval's rows are then centered on the trained row, so a tilted eye trains at
-the middle of that row's codes and not half a row away. The side and the sum
-below always use ``J(n, a, b)``.
+``b - k/2`` (integer division, so the lower of two middle rows). The code of an
+interval is ``(start + (length - 1)/2) mod N``. For odd ``k`` the trained code is
+the code of ``J(n, a, b)``. For even ``k`` it is the code of ``J(n, a, b-1)``,
+whose rows are centered on the trained row, when that interval is not empty
+and its code lies in ``J(n, a, b)``, and the code of ``J(n, a, b)`` otherwise.
+Rows ``a`` to ``b-1`` keep the code of a tilted eye at the middle of the trained
+row and not half a row away. The second condition keeps the code inside the
+square where two arcs meet in two pieces. The side and the sum below always
+use ``J(n, a, b)``.
 
 Read Vref 2D picks for each nibble the stack with the largest side. On equal
 sides the stack with the larger sum ``k*K + length of J`` wins, so that a tie
@@ -826,15 +829,16 @@ the smallest side over the nibbles, ``min(k*K, length of J(n, a, b))`` taken
 over every nibble ``n``, which is the smallest nibble margin. The stack with the
 largest rank side wins, with the same tie rules, where the sum is ``k*K`` plus
 the smallest length of ``J`` over the nibbles. Its row is the shared Vref.
-Each nibble's timing center is the trained code of its own center interval
-on that stack.
+Each nibble's timing center is the trained code of its own intervals on that
+stack.
 When the largest rank side is 0, the region is empty.
 
 For example, with ``K`` 4, ``N`` 128 and a nibble whose rows 0 to 4 pass codes
 40 to 55, 38 to 57, 36 to 60, 39 to 58 and 50 to 52, the stack of rows 1 to 3
 has ``J`` 39 to 57 (length 19) and side ``min(12, 19) = 12``. The stack of rows
 0 to 3 has length 16 and side 16, which is the largest, so the nibble trains at
-row 1 (``3 - 4/2``) and code ``40 + 15/2 = 47``.
+row 1 (``3 - 4/2``) and code ``40 + 15/2 = 47`` from rows 0 to 2, which share
+codes 40 to 55.
 
 A region that is symmetric about a point between two rows shows why the sum
 decides. With ``K`` 4, ``N`` 128 and rows 0 to 7 passing codes 60 to 67, 56 to
@@ -842,17 +846,28 @@ decides. With ``K`` 4, ``N`` 128 and rows 0 to 7 passing codes 60 to 67, 56 to
 a side above 16. Six stacks reach 16, and their sums are 32 (rows 1 to 4), 36
 (rows 1 to 5), 40 (rows 1 to 6), 40 (rows 2 to 5), 36 (rows 2 to 6) and 32
 (rows 3 to 6). Rows 2 to 5 win the tie at 40 on the smaller top row, so the
-nibble trains at row 3 (``5 - 4/2``) and code ``52 + 23/2 = 63``, half a row
-from the middle of the region. On side alone rows 1 to 4 would win and train at
-row 2. When every row passes the same interval, the sum grows with every row,
+nibble trains at row 3 (``5 - 4/2``) and code ``52 + 23/2 = 63`` of rows 2 to
+4, half a row from the middle of the region. On side alone rows 1 to 4 would
+win and train at row 2. When every row passes the same interval, the sum grows with every row,
 so the stack of all rows wins and the nibble trains at its middle row, or the
 lower of the two middle rows. Eight rows of 16 codes at ``K`` 4 train at row 3,
 where rows 0 to 3 would give row 1 on side alone.
 
+A tilted eye shows why an even stack takes its code from the rows below its
+top row. With ``K`` 4, ``N`` 128 and eight rows, row ``r`` passing codes
+``40 + 4r`` to ``71 + 4r``, nine stacks tie at side 16 and sum 36 (four rows
+with a length of 20, five rows with a length of 16). Rows 0 to 3 win on the
+smaller top row and train row 1. Their ``J`` of 52 to 71 would give code 61,
+which is the middle of the eye half a row higher. Rows 0 to 2 share codes 48 to
+71, so the nibble trains at code ``48 + 23/2 = 59``, and the middle of row 1 is
+59.5.
+
 The eye unit keeps each row's intervals in a row history and folds row ``b``
 as soon as it arrives, by walking the history from row ``b`` down to row 0 and
-updating the best stack. This is the same as comparing every stack in the
-order of top row, then row count, with a later stack replacing the best only
+updating the best stack. Next to ``J`` the walk cuts a second interval that
+leaves out row ``b`` and starts as the whole circle, which gives
+``J(n, a, b-1)`` for the code of even stacks. This is the same as comparing
+every stack in the order of top row, then row count, with a later stack replacing the best only
 when its side is larger, or its side is equal and its sum is larger. Nothing
 is scanned after the last row. On equal sides ``s`` the sum is ``s`` plus the
 larger of ``k*K`` and the length of ``J`` (the smallest length for write Vref

@@ -618,3 +618,28 @@ slice limits and the tracking loop.
        with a legal ``slice_min``.
      - figures computed from the rule's formula, not measured. Not fixed,
        listed in the README known issues as a missed target
+   * - P10
+     - ``K`` 4, ``N`` 128, a tilted eye with row ``r`` passing codes
+       ``40 + 4r`` to ``71 + 4r``. Nine stacks tie at side 16 and sum 36,
+       rows 0 to 3 win on the smaller top row and train row 1 at code
+       ``52 + 19/2 = 61``, while the eye's middle at row 1 is 59.5. An even
+       stack's ``J`` is centered between two rows and its trained row is the
+       lower one, so the code is off by half the tilt per row. It does not
+       need a tie: with rows of 32 codes tilted by 5 codes a row, stacks of
+       four rows win alone at side 16 and train 2.5 steps off.
+     - medium
+     - An even stack takes its code from ``J(n, a, b-1)``, whose rows are
+       centered on the trained row, as long as that interval is not empty
+       and its code lies in ``J(n, a, b)``. The walk cuts this second
+       interval next to ``J`` from the whole circle, one more interval per
+       nibble and one more cut per step in the same stage, and the center
+       stage picks between two codes. The side, the sum and the trained row
+       are unchanged. Preferring odd stacks on equal sums needs only a
+       parity bit, but it leaves the even stack that wins alone off by half
+       the tilt, so it was not taken
+     - eye unit test ``fold_directed``: the tilted eyes at 4 and 5 codes a
+       row, per nibble and shared, train at row 1 and codes 59 and 60, and
+       the diamond, the equal rows and the worked example keep their rows
+       and codes. The random ``fold`` tests use the new rule. The top-level
+       tests need the testbench fold model of the new rule, see the README
+       known issues for their status

@@ -139,6 +139,7 @@ module coc_eye_fold
 
   // Walk: the running intervals of the stack of rows row_q down to the last row read
   row_word_t running_q;
+  row_word_t lower_q;
   logic [VrefRowWidth:0] stack_rows_q;
   height_t height_q;
   row_t middle_q;
@@ -173,6 +174,9 @@ module coc_eye_fold
   logic [BestAddrWidth-1:0] best_raddr;
   best_t best_rdata;
   logic [NumNibbles-1:0] ever;
+  code_short_t [NumNibbles-1:0] stack_center;
+  code_short_t [NumNibbles-1:0] lower_center;
+  logic [NumNibbles-1:0] lower_inside;
   logic [NumNibbles-1:0] nibble_wins;
   logic shared_wins;
   logic stream_last;
@@ -303,16 +307,23 @@ module coc_eye_fold
     .wdata_i(row_word_q)
   );
 
-  // Running intervals: the row itself, then one cut per row read
+  // Running intervals: the row itself, then one cut per row read. The lower
+  // intervals leave the top row out and start as the whole circle, which the
+  // first cut turns into the row below. An even stack takes its center from
+  // them, because those rows are centered on its trained row.
   always_ff @(posedge clk_i) begin
     if (state_q == FOLD_HISTORY) begin
       running_q <= row_word_q;
+      for (int n = 0; n < NumNibbles; n++) begin
+        lower_q[n] <= '{length: Whole, start: '0};
+      end
       stack_rows_q <= (VrefRowWidth + 1)'(1);
       height_q <= height_t'(per_row_q);
       middle_q <= row_q;
     end else if (state_q == FOLD_WALK && read_pending_q) begin
       for (int n = 0; n < NumNibbles; n++) begin
         running_q[n] <= cut(running_q[n], history_rdata[n]);
+        lower_q[n]   <= cut(lower_q[n], history_rdata[n]);
       end
       stack_rows_q <= stack_rows_q + 1'b1;
       height_q <= height_q + height_t'(per_row_q);
@@ -321,6 +332,19 @@ module coc_eye_fold
         middle_q <= middle_q - 1'b1;
       end
     end
+  end
+
+  // Centers of both intervals. Where two arcs meet in two pieces the lower
+  // interval can lie apart from the stack, and then the stack's own center is
+  // taken to stay inside the square.
+  for (genvar n = 0; n < NumNibbles; n++) begin : g_center
+    code_short_t from_start;
+    assign stack_center[n] = running_q[n].start + code_short_t'((running_q[n].length - 1'b1) >> 1);
+    assign lower_center[n] = lower_q[n].start + code_short_t'((lower_q[n].length - 1'b1) >> 1);
+    assign from_start = lower_center[n] - running_q[n].start;
+    assign lower_inside[n] = (lower_q[n].length != '0) &&
+                             ((running_q[n].length == Whole) ||
+                              (length_t'(from_start) < running_q[n].length));
   end
 
   // Square side, tie key and center of every nibble, and the rank's side and
@@ -341,7 +365,7 @@ module coc_eye_fold
       taller = (height_t'(running_q[n].length) < height_q);
       side_q[n] <= taller ? running_q[n].length : length_t'(height_q);
       key_q[n] <= taller ? height_q : height_t'(running_q[n].length);
-      center_q[n] <= running_q[n].start + code_short_t'((running_q[n].length - 1'b1) >> 1);
+      center_q[n] <= (!stack_rows_q[0] && lower_inside[n]) ? lower_center[n] : stack_center[n];
       if (running_q[n].length < shortest) begin
         shortest = running_q[n].length;
       end

@@ -838,9 +838,12 @@ module coc_eye_tb;
     // Written from the two-dimensional eye rule: every stack of rows is
     // visited in the order of its top row and then its row count, cut from the
     // top row down, with side min(rows * K, length) and the middle row
-    // top - rows / 2. A later stack replaces the best with a larger side, or
-    // with an equal nonzero side and a larger sum rows * K + length (the
-    // shortest length over the nibbles when shared).
+    // top - rows / 2. The center comes from the stack's interval when the row
+    // count is odd. When it is even, it comes from the interval of the rows
+    // below the top row if that one is not empty and its center is a code of
+    // the stack's interval. A later stack replaces the best with a larger
+    // side, or with an equal nonzero side and a larger sum rows * K + length
+    // (the shortest length over the nibbles when shared).
 
     function arc_model_t row_arc(pattern_t pattern, int unsigned hysteresis);
       eye_expect_t row_eye = eye_rule(pattern, hysteresis);
@@ -904,6 +907,7 @@ module coc_eye_tb;
 
       for (int top = 0; top < int'(sweep.rows); top++) begin
         arc_model_t running[MaxNibbles];
+        arc_model_t below_top[MaxNibbles];
         for (int n = 0; n < int'(NumNibbles); n++) running[n] = arcs[top][n];
         for (int count = 1; count <= top + 1; count++) begin
           int unsigned side[MaxNibbles];
@@ -913,13 +917,22 @@ module coc_eye_tb;
           int unsigned height = count * per_row;
           int unsigned middle = top - count / 2;
           if (count > 1) begin
-            for (int n = 0; n < int'(NumNibbles); n++)
+            for (int n = 0; n < int'(NumNibbles); n++) begin
               running[n] = cut_model(running[n], arcs[top-count+1][n]);
+              below_top[n] = (count == 2) ? arcs[top-1][n] :
+                  cut_model(below_top[n], arcs[top-count+1][n]);
+            end
           end
           for (int n = 0; n < int'(NumNibbles); n++) begin
             side[n] = (running[n].length < height) ? running[n].length : height;
             center[n] = (running[n].length == 0) ? 0 :
                 (running[n].start + (running[n].length - 1) / 2) % NumCodes;
+            if (count % 2 == 0 && below_top[n].length != 0) begin
+              int unsigned below_center =
+                  (below_top[n].start + (below_top[n].length - 1) / 2) % NumCodes;
+              if (((below_center + NumCodes - running[n].start) % NumCodes) < running[n].length)
+                center[n] = below_center;
+            end
             if (side[n] < smallest) smallest = side[n];
             if (running[n].length < shortest) shortest = running[n].length;
           end
@@ -1264,6 +1277,28 @@ module coc_eye_tb;
           end
         end
         run_one_vref(sweep, 1'b1, '{empty: 1'b0, side: 16, row: 3, center: NumCodes / 2 - 1});
+      end
+
+      // A tilted eye at K 4, row r passing codes 40 + 4r to 71 + 4r: nine
+      // stacks tie at side 16 and sum 36, and rows 0 to 3 win on the smaller
+      // top row. The code comes from rows 0 to 2 (48 to 71), so row 1 trains
+      // at 59 against its middle 59.5. At a tilt of 5 codes a row the stacks
+      // of four rows win alone, and rows 0 to 2 (50 to 71) give row 1 code 60
+      // against 60.5. Shared, the other nibbles pass 4 codes more on each
+      // side and follow nibble 0.
+      for (int tilt = 4; tilt <= 5; tilt++) begin
+        for (int shared = 0; shared < 2; shared++) begin
+          vref_sweep sweep = new($urandom % NumSubch, pick(1, MaxHysteresis), 8, 4, shared[0], "");
+          sweep.label = $sformatf("tilted eye %0d a row, %s", tilt,
+                                  shared ? "shared" : "per nibble");
+          for (int r = 0; r < 8; r++) begin
+            for (int b = 0; b < num_bits; b++) begin
+              int wider = (b < BitsPerNibble) ? 0 : 4;
+              sweep.pattern[r][b] = eye_pattern(40 + tilt * r - wider, 32 + 2 * wider);
+            end
+          end
+          run_one_vref(sweep, 1'b1, '{empty: 1'b0, side: 16, row: 1, center: 55 + tilt});
+        end
       end
 
       // Six rows of N - 2 codes at K 255: every stack has the same side, and
