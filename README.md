@@ -130,7 +130,7 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   smaller top row, so `top_rd_vref2d_s1`, `top_rd_vref2d_s2` and
   `top_min_rd_vref2d_s1` expect another host Vref for one nibble than the
   Fold section gives. It also takes an even stack's code from all its rows
-  and not from the rows below the top row, so these tests expect other read
+  and not from the rows below the top row, so these tests can expect other read
   DQS codes too.
 - Read Vref 2D under a DQS drift ramp can commit a nibble's read DQS two steps
   from the true center, because each row is measured with up to two steps of
