@@ -2,7 +2,8 @@
 //
 // A row command collects each nibble's interval of the row from coc_eye,
 // stores the row in a history RAM and walks the history from that row down to
-// row 0, one row a cycle, cutting a running interval per nibble. Every step of
+// row 0, one row a cycle, cutting a running interval per nibble, and a second
+// one without the top row for the center of an even stack. Every step of
 // the walk is one stack of rows, whose square side and center go through two
 // more stages into the best stack of the subchannel, kept in a small RAM
 // between rows. A fold finish streams that best stack, one result per nibble.
@@ -500,5 +501,7 @@ module coc_eye_fold
 
   `COC_COVER(shared_empty_c, side_valid_q && shared_q && shared_side_q == '0)
   `COC_COVER(full_walk_c, state_q == FOLD_WALK && read_pending_q && read_row_q == '0)
+  `COC_COVER(even_center_lower_c, stack_valid_q && !stack_rows_q[0] && lower_inside != '0)
+  `COC_COVER(even_center_stack_c, stack_valid_q && !stack_rows_q[0] && lower_inside != '1)
 
 endmodule
