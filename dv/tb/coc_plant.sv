@@ -87,6 +87,13 @@ package coc_plant_pkg;
     int gate_edge[MaxRanks][MaxNibbles];
     bit gate_dead[MaxRanks][MaxNibbles];
     bit gate_noise = 1'b1;
+
+    // A late-pass nibble samples 1, 0, 1 over and over at gate_edge - 1 until its gate is
+    // first sampled at a fine code other than N/2, and zero there afterwards. The coarse
+    // stage then passes one step early by noise, and the fine stage sees a clean edge.
+    bit gate_late[MaxRanks][MaxNibbles];
+    bit gate_late_done[MaxRanks][MaxNibbles];
+    int unsigned gate_late_count[MaxRanks][MaxNibbles];
     longint unsigned gate_due[$];
     logic [MaxNibbles-1:0] gate_queue[$];
 
@@ -99,6 +106,10 @@ package coc_plant_pkg;
     byte unsigned dram_vref_addr = 8'd10;
     int host_vref_best[MaxRanks][MaxNibbles];
     int dram_vref_best[MaxRanks][MaxNibbles];
+
+    // Tilted 2D eyes: every eye center moves up by vref_tilt codes per Vref setting above
+    // the best one
+    int vref_tilt = 0;
 
     // Read and write eyes lose eye_trim codes at their low edge, which gives even widths
     // centered on the true center
@@ -165,6 +176,9 @@ package coc_plant_pkg;
         wl_dead[r][n] = 1'b0;
         gate_edge[r][n] = int'(codes);
         gate_dead[r][n] = 1'b0;
+        gate_late[r][n] = 1'b0;
+        gate_late_done[r][n] = 1'b0;
+        gate_late_count[r][n] = 0;
         host_vref_best[r][n] = 0;
         dram_vref_best[r][n] = 0;
       end
@@ -222,7 +236,8 @@ package coc_plant_pkg;
       bit_index = dq % BitsPerNibble;
       delta = circ_diff(phy_code(rank, nibble, bit_index, DLY_RD_DQ) +
                         phy_code(rank, nibble, 0, DLY_RD_DQS),
-                        eye_center[rank][dq] + drift(nibble), num_codes);
+                        eye_center[rank][dq] + drift(nibble) +
+                        host_vref_shift(rank, nibble, host_vref_now(rank, nibble)), num_codes);
       left = eye_half[rank][dq] - host_vref_loss(rank, nibble) - int'(eye_trim);
       right = eye_half[rank][dq] - host_vref_loss(rank, nibble);
       if (eye_jitter[rank][dq]) begin
@@ -250,6 +265,22 @@ package coc_plant_pkg;
       return ((distance < 0) ? -distance : distance) * int'(vref_slope);
     endfunction
 
+    function int host_vref_now(int unsigned rank, int unsigned nibble);
+      return code_written[rank][nibble][0][DLY_HOST_VREF] ?
+             int'(code[rank][nibble][0][DLY_HOST_VREF]) : host_vref_start;
+    endfunction
+
+    // Eye center shift of a tilted eye at one Vref setting
+    function int host_vref_shift(int unsigned rank, int unsigned nibble, int vref);
+      if (!vref_model) return 0;
+      return (vref - host_vref_best[rank][nibble]) * vref_tilt;
+    endfunction
+
+    function int dram_vref_shift(int unsigned rank, int unsigned nibble, int vref);
+      if (!vref_model) return 0;
+      return (vref - dram_vref_best[rank][nibble]) * vref_tilt;
+    endfunction
+
     function int dram_vref_loss(int unsigned rank, int unsigned nibble);
       int distance;
       if (!vref_model) return 0;
@@ -265,7 +296,8 @@ package coc_plant_pkg;
       int right;
       nibble = dq / BitsPerNibble;
       delta = circ_diff(phy_code(rank, nibble, dq % BitsPerNibble, DLY_WR_DQ) +
-                        phy_code(rank, nibble, 0, DLY_WR_DQS), wr_eye_center[rank][dq],
+                        phy_code(rank, nibble, 0, DLY_WR_DQS), wr_eye_center[rank][dq] +
+                        dram_vref_shift(rank, nibble, int'(mr[rank][dram_vref_addr])),
                         num_codes);
       right = wr_eye_half[rank][dq] - dram_vref_loss(rank, nibble);
       left = right - int'(eye_trim);
@@ -292,6 +324,15 @@ package coc_plant_pkg;
       if (gate_dead[rank][nibble]) return 1'b0;
       position = longint'(phy_code(rank, nibble, 0, DLY_GATE_COARSE)) * num_codes +
                  phy_code(rank, nibble, 0, DLY_GATE_FINE);
+      if (gate_late[rank][nibble]) begin
+        if (phy_code(rank, nibble, 0, DLY_GATE_FINE) != int'(num_codes / 2))
+          gate_late_done[rank][nibble] = 1'b1;
+        if (position == gate_edge[rank][nibble] - 1) begin
+          if (gate_late_done[rank][nibble]) return 1'b0;
+          gate_late_count[rank][nibble]++;
+          return gate_late_count[rank][nibble] % 3 != 2;
+        end
+      end
       if (gate_noise && (position == gate_edge[rank][nibble] ||
                          position == gate_edge[rank][nibble] - 1))
         return 1'(rng.next());

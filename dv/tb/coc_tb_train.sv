@@ -963,7 +963,8 @@ package coc_tb_train_pkg;
                                      fine, dead[n] ? "kept" : "model",
                                      dead[n] ? "" : train.gate_string(subch, rank, n, 1'b1,
                                                                       coarse_edge,
-                                                                      num_codes + setup.hyst)));
+                                                                      num_codes +
+                                                                      2 * setup.hyst - 1)));
         if (dead[n]) continue;
         position = longint'(coarse) * num_codes + fine;
         truth = plants[subch].gate_edge[rank][n];
@@ -2422,6 +2423,8 @@ package coc_tb_train_pkg;
                                    chosen, center[num_nibbles - 1]));
 
       // two arcs sharing two equal pieces keep the one at the start of the upper row's arc
+      // (10 to 20) for the side, while the code of this even stack comes from row 0 alone
+      // (100 to 20), so it lies outside the kept piece
       train.clear();
       for (int n = 0; n < num_nibbles; n++) begin
         fill_row(n, 0, 100, 20);
@@ -2429,8 +2432,8 @@ package coc_tb_train_pkg;
       end
       void'(train.fold_rows(0, 0, 0, 0, 2, 1, 4, 1'b0, none, chosen, rows, center, side, issue));
       $display("two pieces: row %0d code %0d side %0d %s", rows[0], center[0], side[0], issue);
-      if (issue != "" || rows[0] != 0 || center[0] != 15 || side[0] != 8)
-        misses.push_back($sformatf("two pieces: row %0d code %0d side %0d, expected row 0 code 15 side 8",
+      if (issue != "" || rows[0] != 0 || center[0] != 124 || side[0] != 8)
+        misses.push_back($sformatf("two pieces: row %0d code %0d side %0d, expected row 0 code 124 side 8",
                                    rows[0], center[0], side[0]));
 
       // the smallest nibble side picks the shared row
@@ -2501,7 +2504,265 @@ package coc_tb_train_pkg;
           misses.push_back($sformatf("gate example: coarse edge %0d, pair (%0d, %0d), expected 8 and (7, 104)",
                                      coarse_edge, coarse, fine));
       end
+
+      // a tilted region, row r passing 40 + 4r to 71 + 4r: rows 0 to 3 win the tie at side
+      // 16 and sum 36 and train row 1, at the middle of rows 0 to 2 (48 to 71)
+      train.clear();
+      for (int n = 0; n < num_nibbles; n++)
+        for (int r = 0; r < 8; r++) fill_row(n, r, 40 + 4 * r, 71 + 4 * r);
+      void'(train.fold_rows(0, 0, 0, 0, 8, 1, 4, 1'b0, none, chosen, rows, center, side, issue));
+      $display("tilted: row %0d code %0d side %0d %s", rows[0], center[0], side[0], issue);
+      if (issue != "" || rows[0] != 1 || center[0] != 59 || side[0] != 16)
+        misses.push_back($sformatf("tilted: row %0d code %0d side %0d, expected row 1 code 59 side 16",
+                                   rows[0], center[0], side[0]));
+      found = train.fold_rows(0, 0, 0, 0, 8, 1, 4, 1'b1, none, chosen, rows, center, side, issue);
+      if (!found || chosen != 1 || center[num_nibbles - 1] != 59)
+        misses.push_back($sformatf("shared tilted: row %0d code %0d, expected row 1 code 59",
+                                   chosen, center[num_nibbles - 1]));
+
+      // gate edge at 1,089 on nibble 1: coarse step 8 (1,088) passes on 1, 0, 1, so c1 is 8,
+      // and fine step 128 at the same position fails on 0, 0, 1, giving the pair (8, 65)
+      // from fine step 129; passing there instead gives (8, 64)
+      for (int pass_at_128 = 0; pass_at_128 < 2; pass_at_128++) begin
+        int coarse_edge;
+        int coarse;
+        int fine;
+        train.clear();
+        train.set_sweep(16'h0, 0, 3, 3);
+        for (int k = 0; k < int'(num_codes) + 2 * int'(train.hyst) - 1; k++)
+          for (int stage = 0; stage < 2; stage++) begin
+            longint position;
+            longint key;
+            position = train.gate_position(stage == 1, 8, k);
+            key = train.gate_key(0, 0, 1, position);
+            train.gate_count[key] = train.bursts;
+            train.gate_first_count[key] = train.bursts;
+            train.gate_ones[key] = (position >= 1089) ? 3 : 0;
+            train.gate_first_ones[key] = (position >= 1089) ? 3 : 0;
+            if (position == 1088) begin
+              train.gate_first_ones[key] = 2;
+              train.gate_ones[key] = pass_at_128 ? 2 : 1;
+            end
+          end
+        found = train.predict_gate(0, 0, 1, coarse_edge, coarse, fine, issue);
+        $display("gate late pass: coarse edge %0d, pair (%0d, %0d) %s", coarse_edge, coarse,
+                 fine, issue);
+        if (!found || coarse_edge != 8 || coarse != 8 || fine != (pass_at_128 ? 64 : 65))
+          misses.push_back($sformatf("gate late pass: coarse edge %0d, pair (%0d, %0d), expected 8 and (8, %0d)",
+                                     coarse_edge, coarse, fine, pass_at_128 ? 64 : 65));
+      end
       report_misses("model examples");
+    endtask
+
+    // Fine stage past a noisy coarse sample point: one nibble's edge lies one code past
+    // the sample point of coarse step c, which passes on the samples 1, 0, 1, so the coarse
+    // edge is c and the fine stage needs steps beyond N + H. The first job puts the edge at
+    // coarse step 8 on rank 0, the second one a nibble of every rank at a random step.
+    task test_gate_late_pass();
+      int unsigned victim;
+      int unsigned no_nibbles[MaxNibbles];
+      int late_nibble[MaxRanks];
+      int late_coarse[MaxRanks];
+      monitor.cycle_budget = 2000000;
+      train_start();
+      set_backpressure(urange(70, 95), urange(70, 95));
+      victim = pick_victim();
+      focus = victim;
+      foreach (no_nibbles[n]) no_nibbles[n] = 0;
+      plants[victim].gate_noise = 1'b0;
+      program_train_tables();
+      enable_pages(MaxSubch'(1 << victim), 32'h1);
+
+      for (int job = 0; job < 2; job++) begin
+        logic [31:0] data;
+        longint start;
+        for (int r = 0; r < num_ranks; r++) begin
+          late_nibble[r] = -1;
+          for (int n = 0; n < num_nibbles; n++) begin
+            plants[victim].gate_edge[r][n] = int'(num_codes) + gate_edge_pick();
+            plants[victim].gate_late[r][n] = 1'b0;
+            plants[victim].gate_late_done[r][n] = 1'b0;
+            plants[victim].gate_late_count[r][n] = 0;
+          end
+          if (job == 1 || r == 0) begin
+            late_nibble[r] = int'(urange(0, num_nibbles - 1));
+            late_coarse[r] = (job == 0) ? 8 : int'(urange(1, num_codes - setup.hyst - 2));
+            plants[victim].gate_edge[r][late_nibble[r]] = late_coarse[r] * int'(num_codes) +
+                                                          int'(num_codes / 2) + 1;
+            plants[victim].gate_late[r][late_nibble[r]] = 1'b1;
+            $display("job %0d rank %0d nibble %0d: edge %0d, coarse step %0d samples %0d",
+                     job + 1, r, late_nibble[r], plants[victim].gate_edge[r][late_nibble[r]],
+                     late_coarse[r], plants[victim].gate_edge[r][late_nibble[r]] - 1);
+          end
+        end
+
+        train.clear();
+        submit_kinds(victim, NumKinds'(1 << KIND_RD_GATE), all_ranks());
+        start = now;
+        do begin
+          ticks(64);
+          read_field(victim, PageJobCount, data);
+          if (now - start > 800000) tb_fail($sformatf("gate job %0d not done after 800000 cycles",
+                                                      job + 1));
+        end while (data[15:0] < job + 1 && !vif.fenced[victim]);
+        ticks(200);
+        for (int s = 0; s < num_subch; s++) begin
+          $display("GATE_LATE job=%0d subch=%0d fenced=%0d", job + 1, s, vif.fenced[s]);
+          if (vif.fenced[s])
+            misses.push_back($sformatf("job %0d: subch %0d fenced, the late-pass nibble was taken as a dead lane",
+                                       job + 1, s));
+        end
+        report_misses($sformatf("gate job %0d with a noisy coarse pass", job + 1));
+
+        for (int r = 0; r < num_ranks; r++) begin
+          int coarse_edge;
+          int coarse;
+          int fine;
+          string issue;
+          if (late_nibble[r] < 0) continue;
+          void'(train.predict_gate(victim, r, late_nibble[r], coarse_edge, coarse, fine, issue));
+          $display("rank %0d nibble %0d: model coarse edge %0d, pair (%0d, %0d) %s", r,
+                   late_nibble[r], coarse_edge, coarse, fine, issue);
+          if (coarse_edge != late_coarse[r])
+            misses.push_back($sformatf("rank %0d nibble %0d: coarse edge %0d, the plant's noisy pass gives %0d",
+                                       r, late_nibble[r], coarse_edge, late_coarse[r]));
+        end
+        for (int r = 0; r < num_ranks; r++) check_gate(victim, r, '0, no_nibbles, no_nibbles, 1'b0);
+        report_misses($sformatf("gate job %0d with a noisy coarse pass", job + 1));
+      end
+      check_others(MaxSubch'(1 << victim), 2);
+    endtask
+
+    // Truth of a tilted 2D eye: the composite interval of one nibble over the swept code at
+    // one Vref, from the plant's eye parameters (read DQS against the read DQ codes of the
+    // sweep, or the write DQ offset around the committed codes). Returns twice its center,
+    // -1 when no code passes.
+    function int tilt_truth2(bit write_kind, int unsigned subch, int unsigned rank,
+                             int unsigned nibble, int vref, int unsigned base[MaxBits]);
+      bit pass[];
+      int start;
+      int length;
+      pass = new[num_codes];
+      for (int c = 0; c < int'(num_codes); c++) begin
+        pass[c] = 1'b1;
+        for (int b = 0; b < BitsPerNibble; b++) begin
+          int d;
+          int delta;
+          int left;
+          int right;
+          d = int'(nibble) * BitsPerNibble + b;
+          if (write_kind) begin
+            delta = circ_diff(int'(base[d]) + c - int'(num_codes / 2) +
+                              plants[subch].phy_code(rank, nibble, 0, DLY_WR_DQS),
+                              plants[subch].wr_eye_center[rank][d] +
+                              plants[subch].dram_vref_shift(rank, nibble, vref), num_codes);
+            right = plants[subch].wr_eye_half[rank][d];
+            left = right - int'(plants[subch].eye_trim);
+          end else begin
+            delta = circ_diff(int'(base[d]) + c, plants[subch].eye_center[rank][d] +
+                              plants[subch].host_vref_shift(rank, nibble, vref), num_codes);
+            right = plants[subch].eye_half[rank][d];
+            left = right - int'(plants[subch].eye_trim);
+          end
+          if (delta < -left || delta > right) pass[c] = 1'b0;
+        end
+      end
+      start = -1;
+      for (int c = 0; c < int'(num_codes); c++) begin
+        int below;
+        below = (c == 0) ? int'(num_codes) - 1 : c - 1;
+        if (pass[c] && !pass[below]) start = c;
+      end
+      if (start < 0) return -1;
+      length = 0;
+      for (int c = start; length < int'(num_codes); c = (c + 1) % int'(num_codes)) begin
+        if (!pass[c]) break;
+        length++;
+      end
+      return (2 * start + length - 1) % (2 * int'(num_codes));
+    endfunction
+
+    // A tilted region: every row passes 32 codes and the eye moves up 4 codes a row, so
+    // row r passes s + 4r to s + 4r + 31 at K 4. Nine stacks tie at side 16 and sum 36,
+    // rows 0 to 3 win and train row 1, whose code must come from rows 0 to 2 to sit at the
+    // middle of row 1's eye.
+    task test_vref_tilt(bit write_kind);
+      int unsigned victim;
+      int unsigned none[MaxBits];
+      int unsigned base[MaxRanks][MaxBits];
+      train_kind_e kind;
+      string kind_name;
+      monitor.cycle_budget = 3000000;
+      train_start();
+      set_backpressure(urange(80, 95), urange(80, 95));
+      victim = pick_victim();
+      focus = victim;
+      if (write_kind) make_write_eyes(victim, 1'b0);
+      else make_plain_eyes(victim);
+      make_fold_shape(victim, 16, 0);
+      plants[victim].vref_tilt = 1;
+      for (int r = 0; r < num_ranks; r++) begin
+        plants[victim].mr[r][vref_address] = 8'(VrefStart);
+        for (int n = 0; n < num_nibbles; n++) begin
+          plants[victim].host_vref_best[r][n] = int'(VrefFirstRow + VrefRowStep);
+          plants[victim].dram_vref_best[r][n] = int'(VrefFirstRow + VrefRowStep);
+        end
+      end
+      plants[victim].host_vref_start = VrefStart;
+      program_train_tables();
+      program_vref_tables();
+      enable_pages(MaxSubch'(1 << victim), 32'h1);
+      foreach (none[d]) none[d] = 0;
+      kind = write_kind ? KIND_WR_VREF : KIND_RD_VREF;
+      kind_name = write_kind ? "write" : "read";
+
+      train.clear();
+      submit_kinds(victim, NumKinds'(1 << (write_kind ? KIND_WR_CENTER : KIND_RD_CENTER)),
+                   all_ranks());
+      wait_jobs(MaxSubch'(1 << victim), 1, 800000);
+      for (int r = 0; r < num_ranks; r++)
+        check_dq(write_kind ? DLY_WR_DQ : DLY_RD_DQ, victim, r, '0, none);
+      report_misses("centering before the 2D job");
+      clear_accuracy();
+
+      read_codes(victim, write_kind ? SlotWrDq : SlotRdDq, BitsPerNibble, base);
+      train.clear();
+      submit_kinds(victim, NumKinds'(1 << kind), all_ranks());
+      wait_jobs(MaxSubch'(1 << victim), 2, 2000000);
+      ticks(200);
+      $display("%s Vref 2D on the tilted region done at cycle %0d",
+               write_kind ? "write" : "read", now);
+
+      for (int r = 0; r < num_ranks; r++) begin
+        int chosen;
+        int rows[MaxNibbles];
+        int center[MaxNibbles];
+        int side[MaxNibbles];
+        string issue;
+        void'(train.fold_rows(write_kind ? 1 : 0, victim, r, VrefFirstRow, VrefRows, VrefRowStep,
+                              VrefCodesPerRow, write_kind, base[r], chosen, rows, center, side,
+                              issue));
+        for (int n = 0; n < num_nibbles; n++) begin
+          int truth2;
+          int offset2;
+          truth2 = tilt_truth2(write_kind, victim, r, n, vref_of_row(rows[n], write_kind ? 256 :
+                                                                   num_codes), base[r]);
+          offset2 = circ_diff(2 * center[n], truth2, 2 * num_codes);
+          $display("TILT kind=%s rank=%0d nibble=%0d row=%0d side=%0d code=%0d eye_center=%0.1f",
+                   kind_name, r, n, rows[n], side[n], center[n],
+                   real'(truth2) / 2.0);
+          if (rows[n] != 1)
+            misses.push_back($sformatf("rank %0d nibble %0d: model row %0d, the tie rule gives row 1",
+                                       r, n, rows[n]));
+          if (truth2 < 0 || offset2 > 2 || offset2 < -2)
+            misses.push_back($sformatf("rank %0d nibble %0d: model code %0d at row %0d, the eye's center there is %0.1f",
+                                       r, n, center[n], rows[n], real'(truth2) / 2.0));
+        end
+        if (write_kind) check_wr_vref(victim, r, base[r]);
+        else check_rd_vref(victim, r);
+      end
+      report_misses($sformatf("%s Vref 2D on the tilted region", write_kind ? "write" : "read"));
+      check_others(MaxSubch'(1 << victim), 2);
     endtask
 
     task run(string name);
@@ -2509,7 +2770,7 @@ package coc_tb_train_pkg;
         "wr_center", "wr_center_wrap", "train_accuracy", "empty_bit_wr", "wr_level",
         "wr_level_dead", "s3_dq_drift", "gate_off_cycle", "gate_offsets", "pair_split", "rd_vref2d", "wr_vref2d", "r1_vref_drift",
         "fold_tie_rd", "fold_tie_wr", "vref_group_wr", "vref_group_rd", "vref_default_host",
-        "vref_no_entry": begin
+        "vref_no_entry", "gate_late_pass", "vref_tilt_rd", "vref_tilt_wr": begin
           fork
             monitor.run();
             observer();
@@ -2534,6 +2795,9 @@ package coc_tb_train_pkg;
             "vref_group_rd": test_vref_group_rd();
             "vref_default_host": test_vref_default_host();
             "vref_no_entry": test_vref_no_entry();
+            "gate_late_pass": test_gate_late_pass();
+            "vref_tilt_rd": test_vref_tilt(1'b0);
+            "vref_tilt_wr": test_vref_tilt(1'b1);
             default: test_s3_dq_drift();
           endcase
           if (fences.error != "") tb_fail(fences.error);

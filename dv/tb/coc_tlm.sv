@@ -725,7 +725,7 @@ package coc_tlm_pkg;
     endfunction
 
     // Gate pair by the two-stage search: the coarse edge c1 (a dead lane at step 0 or with
-    // none), then the fine edge k over N + H steps from c1 * N - N/2. Returns 1 with the
+    // none), then the fine edge k over N + 2H - 1 steps from c1 * N - N/2. Returns 1 with the
     // committed pair, 0 for a dead lane, and 0 with an issue when steps were not measured.
     function bit predict_gate(int unsigned subch, int unsigned rank, int unsigned nibble,
                               output int coarse_edge, output int coarse, output int fine,
@@ -736,7 +736,8 @@ package coc_tlm_pkg;
       fine = -1;
       coarse_edge = gate_stage_edge(subch, rank, nibble, 1'b0, 0, num_codes, issue);
       if (issue != "" || coarse_edge <= 0) return 1'b0;
-      step = gate_stage_edge(subch, rank, nibble, 1'b1, coarse_edge, num_codes + hyst, issue);
+      step = gate_stage_edge(subch, rank, nibble, 1'b1, coarse_edge, num_codes + 2 * hyst - 1,
+                             issue);
       if (issue != "" || step < 0) return 1'b0;
       position = gate_position(1'b1, coarse_edge, step);
       coarse = int'(position / num_codes);
@@ -821,7 +822,8 @@ package coc_tlm_pkg;
     // Fold of the rows by the largest square, equal sides broken by the larger k*K plus
     // length of J. Returns the chosen row and, per nibble, the timing code and side on the
     // chosen stack. shared picks one stack for every nibble by the smallest nibble side,
-    // and its sum takes the smallest length of J.
+    // and its sum takes the smallest length of J. The code is the middle of J(a, b) for an
+    // odd height k and of J(a, b - 1) for an even one, whose rows center on row b - k/2.
     function bit fold_rows(int row_kind, int unsigned subch, int unsigned rank, int first_row,
                            int row_count, int row_step, int codes_per_row, bit shared,
                            int unsigned base[MaxBits], output int chosen_row,
@@ -855,6 +857,8 @@ package coc_tlm_pkg;
       best_rank_sum = 0;
       for (int b = 0; b < row_count; b++) begin
         eye_t stack[MaxNibbles];
+        eye_t lower[MaxNibbles];
+        eye_t middle[MaxNibbles];
         for (int n = 0; n < int'(num_nibbles); n++) stack[n] = rows[n][b];
         for (int a = b; a >= 0; a--) begin
           int k;
@@ -866,7 +870,11 @@ package coc_tlm_pkg;
           rank_side = 1 << 30;
           rank_width = 1 << 30;
           for (int n = 0; n < int'(num_nibbles); n++) begin
-            if (a < b) stack[n] = cut_arcs(stack[n], rows[n][a]);
+            if (a < b) begin
+              stack[n] = cut_arcs(stack[n], rows[n][a]);
+              lower[n] = (a == b - 1) ? rows[n][a] : cut_arcs(lower[n], rows[n][a]);
+            end
+            middle[n] = (k % 2 == 0) ? lower[n] : stack[n];
             nibble_side[n] = stack[n].empty ? 0 :
                              ((k * codes_per_row < stack[n].width) ? k * codes_per_row :
                               stack[n].width);
@@ -882,7 +890,7 @@ package coc_tlm_pkg;
               best_side[n] = nibble_side[n];
               best_sum[n] = nibble_sum;
               best_row[n] = b - k / 2;
-              center[n] = (stack[n].start + (stack[n].width - 1) / 2) % int'(num_codes);
+              center[n] = (middle[n].start + (middle[n].width - 1) / 2) % int'(num_codes);
               side[n] = nibble_side[n];
             end
           end
@@ -893,7 +901,7 @@ package coc_tlm_pkg;
             best_rank_sum = k * codes_per_row + rank_width;
             chosen_row = b - k / 2;
             for (int n = 0; n < int'(num_nibbles); n++) begin
-              center[n] = (stack[n].start + (stack[n].width - 1) / 2) % int'(num_codes);
+              center[n] = (middle[n].start + (middle[n].width - 1) / 2) % int'(num_codes);
               side[n] = nibble_side[n];
             end
           end

@@ -130,6 +130,14 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   row, so a region symmetric about a Vref row between two stacks trains one
   row low, and a region of equal rows trains 1.5 rows from its bottom edge
   (third review case N3). The fold tests follow the current rule.
+- The fine read-gate stage stops after `N + H` steps. A nibble whose coarse
+  sample point passes on noise one code short of its edge then finds no fine
+  edge and fences its subchannel as a dead lane (`gate_late_pass`).
+- The fold takes the code of an even stack from the middle of all its rows,
+  half a row above its trained row, so a tilted eye trains about two codes off
+  the middle of that row's eye (`vref_tilt_rd`, `vref_tilt_wr`). Under the
+  rule that takes the code from the rows below the top row, a row that cuts
+  the lower rows' interval in two can leave the code outside the kept piece.
 - A write Vref 2D table set with no `OP_VREF` leaves the cleanup's Vref entry
   undefined, and a reset cleanup that did not cut a Vref sweep still writes
   the table default over a trained DRAM Vref (third review case N15).
