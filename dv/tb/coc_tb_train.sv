@@ -2422,9 +2422,9 @@ package coc_tb_train_pkg;
         misses.push_back($sformatf("shared example: row %0d code %0d, expected row 1 code 47",
                                    chosen, center[num_nibbles - 1]));
 
-      // two arcs sharing two equal pieces keep the one at the start of the upper row's arc
-      // (10 to 20) for the side, while the code of this even stack comes from row 0 alone
-      // (100 to 20), so it lies outside the kept piece
+      // two arcs sharing two equal pieces keep the one at the start of the upper row's arc.
+      // Row 0 alone (100 to 20) would put the code of this even stack at 124, outside the
+      // kept piece, so the code comes from the piece.
       train.clear();
       for (int n = 0; n < num_nibbles; n++) begin
         fill_row(n, 0, 100, 20);
@@ -2432,8 +2432,8 @@ package coc_tb_train_pkg;
       end
       void'(train.fold_rows(0, 0, 0, 0, 2, 1, 4, 1'b0, none, chosen, rows, center, side, issue));
       $display("two pieces: row %0d code %0d side %0d %s", rows[0], center[0], side[0], issue);
-      if (issue != "" || rows[0] != 0 || center[0] != 124 || side[0] != 8)
-        misses.push_back($sformatf("two pieces: row %0d code %0d side %0d, expected row 0 code 124 side 8",
+      if (issue != "" || rows[0] != 0 || center[0] != 15 || side[0] != 8)
+        misses.push_back($sformatf("two pieces: row %0d code %0d side %0d, expected row 0 code 15 side 8",
                                    rows[0], center[0], side[0]));
 
       // the smallest nibble side picks the shared row
@@ -2518,6 +2518,21 @@ package coc_tb_train_pkg;
       found = train.fold_rows(0, 0, 0, 0, 8, 1, 4, 1'b1, none, chosen, rows, center, side, issue);
       if (!found || chosen != 1 || center[num_nibbles - 1] != 59)
         misses.push_back($sformatf("shared tilted: row %0d code %0d, expected row 1 code 59",
+                                   chosen, center[num_nibbles - 1]));
+
+      // tilted 5 codes a row: rows 0 to 3 win alone at side 16, row 1, code 60 from rows
+      // 0 to 2 (50 to 71)
+      train.clear();
+      for (int n = 0; n < num_nibbles; n++)
+        for (int r = 0; r < 8; r++) fill_row(n, r, 40 + 5 * r, 71 + 5 * r);
+      void'(train.fold_rows(0, 0, 0, 0, 8, 1, 4, 1'b0, none, chosen, rows, center, side, issue));
+      $display("tilted by 5: row %0d code %0d side %0d %s", rows[0], center[0], side[0], issue);
+      if (issue != "" || rows[0] != 1 || center[0] != 60 || side[0] != 16)
+        misses.push_back($sformatf("tilted by 5: row %0d code %0d side %0d, expected row 1 code 60 side 16",
+                                   rows[0], center[0], side[0]));
+      found = train.fold_rows(0, 0, 0, 0, 8, 1, 4, 1'b1, none, chosen, rows, center, side, issue);
+      if (!found || chosen != 1 || center[num_nibbles - 1] != 60)
+        misses.push_back($sformatf("shared tilted by 5: row %0d code %0d, expected row 1 code 60",
                                    chosen, center[num_nibbles - 1]));
 
       // gate edge at 1,089 on nibble 1: coarse step 8 (1,088) passes on 1, 0, 1, so c1 is 8,

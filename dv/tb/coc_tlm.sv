@@ -823,7 +823,8 @@ package coc_tlm_pkg;
     // length of J. Returns the chosen row and, per nibble, the timing code and side on the
     // chosen stack. shared picks one stack for every nibble by the smallest nibble side,
     // and its sum takes the smallest length of J. The code is the middle of J(a, b) for an
-    // odd height k and of J(a, b - 1) for an even one, whose rows center on row b - k/2.
+    // odd height k. For an even one it is the middle of J(a, b - 1), whose rows center on
+    // row b - k/2, when that lies in J(a, b), and the middle of J(a, b) otherwise.
     function bit fold_rows(int row_kind, int unsigned subch, int unsigned rank, int first_row,
                            int row_count, int row_step, int codes_per_row, bit shared,
                            int unsigned base[MaxBits], output int chosen_row,
@@ -874,7 +875,14 @@ package coc_tlm_pkg;
               stack[n] = cut_arcs(stack[n], rows[n][a]);
               lower[n] = (a == b - 1) ? rows[n][a] : cut_arcs(lower[n], rows[n][a]);
             end
-            middle[n] = (k % 2 == 0) ? lower[n] : stack[n];
+            middle[n] = stack[n];
+            if (k % 2 == 0 && !lower[n].empty && !stack[n].empty) begin
+              int lower_code;
+              lower_code = (lower[n].start + (lower[n].width - 1) / 2) % int'(num_codes);
+              if ((lower_code - stack[n].start + int'(num_codes)) % int'(num_codes) <
+                  stack[n].width)
+                middle[n] = lower[n];
+            end
             nibble_side[n] = stack[n].empty ? 0 :
                              ((k * codes_per_row < stack[n].width) ? k * codes_per_row :
                               stack[n].width);

@@ -135,9 +135,7 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   edge and fences its subchannel as a dead lane (`gate_late_pass`).
 - The fold takes the code of an even stack from the middle of all its rows,
   half a row above its trained row, so a tilted eye trains about two codes off
-  the middle of that row's eye (`vref_tilt_rd`, `vref_tilt_wr`). Under the
-  rule that takes the code from the rows below the top row, a row that cuts
-  the lower rows' interval in two can leave the code outside the kept piece.
+  the middle of that row's eye (`vref_tilt_rd`, `vref_tilt_wr`).
 - A write Vref 2D table set with no `OP_VREF` leaves the cleanup's Vref entry
   undefined, and a reset cleanup that did not cut a Vref sweep still writes
   the table default over a trained DRAM Vref (third review case N15).
