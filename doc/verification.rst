@@ -179,6 +179,12 @@ are named in the known-issues list beside it, with their reasons.
    * - ``reset_pair_split``
      - a reset between the two writes of a gate pair and of a write leveling pair: the cleanup after reset writes no gate or leveling code and commits nothing, the PHY keeps the split pair, then one job of gate, leveling and write centering leaves every pair whole against the model
      - in regression
+   * - ``gate_late_pass``
+     - one nibble's edge one code past a coarse sample point that passes on the samples 1, 0, 1, so the coarse edge is one step early and the fine edge lies past step ``N``: at coarse step 8 on rank 0, then at a random step on every rank. No subchannel is fenced, and every pair equals the model's and lies within one step of the true edge (P11)
+     - in regression at the default and minimum builds, known issues until the RTL runs the longer fine stage
+   * - ``vref_tilt_rd``, ``vref_tilt_wr``
+     - both Vref 2D kinds on a tilted region, 32 codes wide and 4 codes higher each row, where rows 0 to 3 win and train row 1: the model's row is 1, its code lies within one step of the middle of row 1's eye, and the committed Vref and timing codes equal the model (P10)
+     - in regression at the default and minimum builds, known issues until the RTL takes an even stack's code from the rows below its top row
    * - ``track_ramp``
      - read DQS phase ramping one step every 20,000 cycles with one step of jitter on every nibble of eight subchannels, default loop registers, a step of 3 to pull in, 280,000 cycles: lock time and worst distance from the true phase after lock (target two steps), every move against the loop model
      - in regression
