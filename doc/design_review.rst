@@ -711,5 +711,5 @@ slice limits and the tracking loop.
        row, per nibble and shared, train at row 1 and codes 59 and 60, and
        the diamond, the equal rows and the worked example keep their rows
        and codes. The random ``fold`` tests use the new rule. Top-level
-       ``vref2d_tilt_rd`` and ``vref2d_tilt_wr`` (default and minimum builds)
+       ``vref_tilt_rd`` and ``vref_tilt_wr`` (default and minimum builds)
        check the tilted eye against the testbench's fold model
