@@ -662,6 +662,109 @@ slice limits and the tracking loop.
      - figure computed from the rule's formula, not measured. Setting-rule
        unit test ``directed`` checks that the defaults enable the engine
        with no page flagged, passes. Fixed at the defaults
+
+Fourth review
+-------------
+
+A fourth round worked cases through the rules written for the job wait and
+fairness at the defaults, the slice end under port backpressure, the tracking
+batch stop, the Vref commit group, the default host Vref, the fold's tie rule
+and the read-gate fine stage. It read the specification only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run, status
+   * - P1
+     - Slice limit 536, and the PHY holds ``cmd_ready_i`` low from the first
+       epilogue entry. A slice cut at its limit drops the PRE and the MRW that
+       leaves read training mode, and the request falls. The controller
+       resumes traffic with a bank open and the DRAM in training mode, or
+       with a sweep's scratch read DQ code live after a ``dly_ready_i`` stall
+       in the restore, until the next window's cleanup. A PHY that stalls in
+       every window cuts every cleanup, so the record stays dirty.
+     - high
+     - The cut at the limit was withdrawn before it landed. A slice still
+       runs past its limit under port stalls, up to the ownership watchdog
+       (N11, not fixed). The fix that keeps the budget without this fault
+       reserves the exit (restore, Vref restore and epilogue) before the
+       limit, abandons the piece in progress there and runs the exit with
+       the request held. It is not built
+     - ``slice_cut_cmd`` and ``slice_cut_dly`` test the withdrawn cut and
+       fail, listed in the known issues. Not fixed
+   * - P6
+     - The design and interface specifications gave two outcomes for a
+       sequencer write held in the delay unit at a slice cut.
+     - medium
+     - Gone with the withdrawn cut. Both documents state only the
+       acknowledge-fall rule again
+     - none needed
+   * - P7
+     - A window lost inside a read Vref 2D commit group, the subchannel
+       fenced and the job dropped, then firmware submits the job again. If
+       the new job's context were set up at its first grant, the cleanup's
+       roll-forward would add the new tracking base (45) to the fold center
+       instead of the cut pass's base (40) and commit 5 steps off.
+     - medium
+     - Not a fault of the design. A grant that begins dirty runs the cleanup
+       with the saved context of the cut pass, and the new job's context is
+       set up at its next grant. The Dirty record section said otherwise and
+       now says this
+     - none yet. ``vref_group_rd`` cuts a group and recovers without
+       resubmitting a job in between
+   * - P8
+     - Write Vref 2D, ``first_row`` 20, ``row_step`` 4, chosen row 3, so the
+       Vref is 32. The window is lost after nibbles 0 to 5 and firmware
+       rewrites ``first_row`` to 40 before the cleanup, which then sends MRW
+       52 with every write DQ code centered for 32. A removed ``OP_VREF``
+       dropped the group without an error.
+     - medium
+     - The group record keeps the ``OP_VREF`` fields it needs (first row, row
+       step, ``mr_index``, codes per row, wait) from the group's start, and
+       the roll-forward and its restore use them. The MRW address is still
+       read from mode-register entry ``mr_index`` when it issues, so firmware
+       must not change that entry while a subchannel is dirty (not enforced)
+     - none yet for a table rewritten between the lost window and the
+       cleanup. Fixed in the RTL, not shown by a test
+   * - P9
+     - ``HOST_VREF`` reset to 64 gives host Vref code 0 at ``CodeWidth`` 6,
+       and a write of it during a restore could give nibbles of one rank
+       different defaults.
+     - low
+     - ``HOST_VREF`` resets to ``2**(CodeWidth-1)``, and a restore reads it
+       once, when its walk starts
+     - ``regs_header`` (default and minimum builds) checks the reset value
+       against the interface specification. Fixed
+   * - P10
+     - ``K`` 4, ``N`` 128, a tilted eye with row ``r`` passing codes
+       ``40 + 4r`` to ``71 + 4r``. Nine stacks tie at side 16 and sum 36,
+       rows 0 to 3 win on the smaller top row and train row 1 at code
+       ``52 + 19/2 = 61``, while the eye's middle at row 1 is 59.5. An even
+       stack's ``J`` is centered between two rows and its trained row is the
+       lower one, so the code is off by half the tilt per row. It does not
+       need a tie: with rows of 32 codes tilted by 5 codes a row, stacks of
+       four rows win alone at side 16 and train 2.5 steps off.
+     - medium
+     - An even stack takes its code from ``J(n, a, b-1)``, whose rows are
+       centered on the trained row, as long as that interval is not empty
+       and its code lies in ``J(n, a, b)``. The walk cuts this second
+       interval next to ``J`` from the whole circle, one more interval per
+       nibble and one more cut per step in the same stage, and the center
+       stage picks between two codes. The side, the sum and the trained row
+       are unchanged. Preferring odd stacks on equal sums needs only a
+       parity bit, but it leaves the even stack that wins alone off by half
+       the tilt, so it was not taken
+     - eye unit test ``fold_directed``: the tilted eyes at 4 and 5 codes a
+       row, per nibble and shared, train at row 1 and codes 59 and 60, and
+       the diamond, the equal rows and the worked example keep their rows
+       and codes. The random ``fold`` tests use the new rule. Top-level
+       ``vref_tilt_rd`` and ``vref_tilt_wr`` (default and minimum builds)
+       check the tilted eye against the testbench's fold model
    * - P11
      - ``N`` 128, ``H`` 3, a gate edge at ``E`` = 1,089. Coarse step 8
        samples 1,088, one code short of the edge, and passes on noise
@@ -688,28 +791,3 @@ slice limits and the tracking loop.
        with the fix, as do ``gate_offsets``, ``gate_off_cycle``,
        ``pair_split``, ``reset_pair_split``, ``train_accuracy`` and
        ``wr_level``
-   * - P10
-     - ``K`` 4, ``N`` 128, a tilted eye with row ``r`` passing codes
-       ``40 + 4r`` to ``71 + 4r``. Nine stacks tie at side 16 and sum 36,
-       rows 0 to 3 win on the smaller top row and train row 1 at code
-       ``52 + 19/2 = 61``, while the eye's middle at row 1 is 59.5. An even
-       stack's ``J`` is centered between two rows and its trained row is the
-       lower one, so the code is off by half the tilt per row. It does not
-       need a tie: with rows of 32 codes tilted by 5 codes a row, stacks of
-       four rows win alone at side 16 and train 2.5 steps off.
-     - medium
-     - An even stack takes its code from ``J(n, a, b-1)``, whose rows are
-       centered on the trained row, as long as that interval is not empty
-       and its code lies in ``J(n, a, b)``. The walk cuts this second
-       interval next to ``J`` from the whole circle, one more interval per
-       nibble and one more cut per step in the same stage, and the center
-       stage picks between two codes. The side, the sum and the trained row
-       are unchanged. Preferring odd stacks on equal sums needs only a
-       parity bit, but it leaves the even stack that wins alone off by half
-       the tilt, so it was not taken
-     - eye unit test ``fold_directed``: the tilted eyes at 4 and 5 codes a
-       row, per nibble and shared, train at row 1 and codes 59 and 60, and
-       the diamond, the equal rows and the worked example keep their rows
-       and codes. The random ``fold`` tests use the new rule. Top-level
-       ``vref_tilt_rd`` and ``vref_tilt_wr`` (default and minimum builds)
-       check the tilted eye against the testbench's fold model
