@@ -202,7 +202,11 @@ raise its request, at or after a second pointer that starts at the candidate
 and moves past each stand-in. The round-robin pointer stays on the candidate
 and passes are not credited for a stand-in grant, so the candidate keeps its
 turn and its deficit, and it is granted at the next handoff at which its
-request can rise. A stand-in other than the old owner raises its request three
+request can rise. The stand-in itself is credited one quantum at its grant,
+as at a turn, and must be eligible, so its deficit (at least -16 before the
+credit) gives it a limit of at least ``mstr_ack_timeout + slice_min`` under
+the no-progress rule, and its slice leaves the deficit at -16 or above. A
+stand-in other than the old owner raises its request three
 cycles after the old acknowledge falls. When the old owner is its own
 stand-in, or passes had to be credited first, the stand-in waits for its
 deficit to settle and is granted after the handoff settling of three cycles.
@@ -233,6 +237,14 @@ share, in every window::
 
 At eight equal weights the target is 0.125, so a subchannel may be off by
 0.00625 of the window (1,638 cycles) and no more.
+
+The target is measured on request-high cycles only, because those are the
+engine's cycles. The engine works for a subchannel only while its PHY-master
+request is high. The release that follows belongs to the memory controller,
+which is finishing its own handover while the engine already waits for the
+next owner. A page whose controller releases slowly therefore holds more wall
+time than its share, and the releases and handoffs of every page only stretch
+the round (``h_j`` below).
 
 The bound follows from the deficit. Each visit of a subchannel that always has
 work charges its quantum on average, because the deficit carries what a slice

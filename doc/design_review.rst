@@ -697,6 +697,53 @@ and the read-gate fine stage. It read the specification only.
        the request held. It is not built
      - ``slice_cut_cmd`` and ``slice_cut_dly`` test the withdrawn cut and
        fail, listed in the known issues. Not fixed
+   * - P2
+     - The no-progress rule counts ``slice_min`` as the costliest piece, but
+       the fit check adds the write-back, the Vref restore, the epilogue and
+       16 cycles. With the read Vref 2D example table at the defaults, a row's
+       code step costs 20 + 8 + 256 + 18 = 302 cycles and its fit check
+       302 + 20 + 20 + 67 + 16 = 425. A credited deficit of 544 to 560 with
+       the acknowledge at 199 cycles leaves 345 to 361, so no step runs and
+       the job's working slices come two rounds apart, up to 58,800 cycles.
+     - high
+     - Not fixed. ``slice_min`` must be defined as the whole fit check of the
+       costliest piece, and the defaults chosen to meet the rules with it
+       (for example a data timeout of 64). A version with ``SLICE_MIN`` 320,
+       ``QUANTUM`` 146 and ``DATA_TIMEOUT`` 64 gave a fairness bound of 4.85%
+       by the formula, but came with a release rule (P4) that refused
+       settings the isolation and wait tests use, and was not landed
+     - none, listed in the README known issues as a missed wait target
+   * - P3
+     - A page with deficit 5 stands in, so its limit would be 5, and an
+       acknowledge at 150 cycles would leave it at -149.
+     - medium
+     - Not a fault. Every grant, a stand-in's too, credits one quantum
+       (capped) before the limit is taken, and a stand-in must be eligible,
+       so its limit is at least ``mstr_ack_timeout + slice_min``. Scheduling
+       now says so
+     - the grant model of the sharing tests checks every limit, stand-ins
+       included (``grant_upd_held``, ``batch_stop``)
+   * - P4
+     - Nothing requires ``release_allowance`` to cover the release timeout.
+       At an allowance of 64 and a release timeout of 300 (accepted by the
+       grant rule), a budget of 600 left gives a limit of 536, the release
+       takes 299 cycles, and the occupancy of 835 exceeds the budget by 235.
+     - medium
+     - Not fixed. Refusing ``release_allowance < release_timeout + 16`` caps
+       the release timeout at 1,007 cycles and refuses the settings of the
+       isolation and worst-wait tests. Taking the larger of the two in the
+       budget term of the limit needs new settings for the budget proof
+     - none, listed in the README known issues
+   * - P5
+     - Release timeout 300 on page 0 and 32 on the others. Page 0 holds the
+       engine and the DFI for 560 + 299 cycles of a 4,779-cycle round, 18%
+       against its 12.5% target, while the rule is met because the release
+       is not counted.
+     - low
+     - Fairness now states that the target counts request-high cycles, the
+       engine's own cycles, and that a slow release holds more wall time
+       than the share without being counted
+     - none needed
    * - P6
      - The design and interface specifications gave two outcomes for a
        sequencer write held in the delay unit at a slice cut.

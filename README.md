@@ -159,14 +159,23 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   in the tracking error between the row that set the center and the commit,
   and tracking is held only to two steps. Other seeds and slice schedules
   miss by two steps, so the bound is not met by the design as specified.
-- `top_gate_off_cycle_s2`: the first gate job gives no pair for one nibble at
-  a noisy DQS edge of this seed (fine step 1 not measured). The cause is not
-  yet found.
-- The fairness rule assumes that `slice_min` covers the costliest code step of
-  the tables. The default `slice_min` of 294 covers a code step at the default
-  data timeout of 256 cycles, and a longer data timeout needs a larger
-  `slice_min` and quantum. A job that ends inside a slice can also give up up
-  to `q - e` cycles of credit, which the rule does not count.
+- Missed wait target at the defaults with late acknowledges (fourth review
+  case P2, high). The no-progress rule counts `slice_min` as the costliest
+  piece of work, but the fit check of a slice adds the write-back, the Vref
+  restore, the epilogue and 16 cycles. With the read Vref 2D example table at
+  the defaults a row's code step needs 425 cycles after the acknowledge, and
+  a credited deficit of 544 to 560 with the acknowledge at 199 cycles leaves
+  345 to 361, so no step runs and working slices of a job come two rounds
+  apart (up to 58,800 cycles). A code step at the default data timeout of 256
+  already costs 355 cycles, above the default `slice_min` of 294. The fix
+  (`slice_min` as the whole fit check, with defaults that meet the rules) is
+  not landed. The measured waits in `make test` stay under 40,000 cycles
+  because their controllers acknowledge early or their tables are short.
+- The budget invariant holds only while the memory controller releases within
+  the release allowance. Nothing requires the allowance to cover the release
+  timeout, so at an allowance of 64 and a release timeout of 300 a slice
+  limited by its budget can overrun it by 235 cycles (fourth review case P4).
+  Not fixed.
 - The grant bound is checked only by bounded model checking (88 cycles at
   small register values). Its unbounded proof is undecided: abc pdr ran 25
   minutes without a result, and k-induction with helper invariants still
@@ -212,14 +221,13 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   hands live traffic the slice's scratch codes and training mode until that
   cleanup. The fix, which reserves the exit (restore, Vref restore and
   epilogue) before the limit and runs it with the request held, is not
-  built.
+  built. `top_slice_cut_cmd` and `top_slice_cut_dly` check the withdrawn cut
+  and fail.
 - The data timeout of a code step counts while the step's commands wait at
   the command port, so a PHY that holds `cmd_ready_i` low for longer than
   `data_timeout` inside a code step fences a healthy subchannel with a data
   timeout. Found by a probe with a 400-cycle command stall on a scratch copy
   of the testbench (`rd_center`, seed 1), no test in the regression.
-  `top_slice_cut_cmd` and `top_slice_cut_dly` check the withdrawn cut and
-  fail.
 - The fairness rule does not count job ends. Each job end within a slice can
   forfeit up to `q - e` cycles of credit, and a page with no job queued when
   its job ends loses the whole credit left. At the widest spread the rule
@@ -247,3 +255,7 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   reset and an idle engine. It runs no training or tracking traffic, and the
   fakeram models are our own, written from the macros' pin lists and the RAM
   wrappers, not from a vendor model.
+- The top-level testbench repeats set-up and check code across its layers and
+  in its worked examples (for example the fold examples of the training
+  layer and the bring-up of the tracking and sharing layers). It has not been
+  folded into shared tasks.
