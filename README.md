@@ -51,13 +51,19 @@ the others. One clock, the 333 MHz DFI clock.
 - Read Vref 2D and write Vref 2D: host Vref rows through the delay port and
   DRAM Vref rows by MRW, the fold to the center of the largest square in the
   eye unit, a shared DRAM Vref per rank, and the final per-bit deskew, checked
-  at the top level (`rd_vref2d`, `wr_vref2d`, and `r1_vref_drift` under a DQS
-  drift ramp). The Vref and timing commits of a rank form one group that a
-  cleanup rolls forward after a lost window, and a page default host Vref
-  (`HOST_VREF`) stands in for a host Vref never committed.
+  at the top level (`rd_vref2d`, `wr_vref2d`, `fold_tie_rd`, `fold_tie_wr`,
+  `vref_tilt_rd`, `vref_tilt_wr`). The Vref and timing commits of a rank form
+  one group that a cleanup rolls forward after a lost window (`vref_group_rd`,
+  `vref_group_wr`), and a page default host Vref (`HOST_VREF`) stands in for
+  a host Vref never committed (`vref_default_host`). Under a DQS drift ramp
+  (`r1_vref_drift`) the one-step bound on the committed read DQS is not met
+  (known issues).
 - Closed-loop read DQS tracking under a drift ramp with jitter, held to a
   NumPy model of the loop at the top level, and write drift from oscillator
   counts.
+  A subchannel's tracking batch stops when it is announced as the next
+  candidate for the engine, so its PHY-update window closes before its turn
+  (`batch_stop`).
 - Resets in mid-slice, mid-batch and mid-APB, and an access in the first cycle
   after reset, checked at the top level.
 - The C register header in `sw/`, checked against the RTL by a top-level test
