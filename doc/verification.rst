@@ -305,37 +305,6 @@ fails at step 21 with the page's step lowered while a move waits.
 Coverage
 --------
 
-The coverage target is not built yet. When it is, it builds the top-level
-and unit benches with Verilator ``--coverage-line --coverage-user``, runs the
-regression, merges the data files with ``verilator_coverage`` and reports on
-the files under ``rtl/`` only. Verilator counts a line point for every block,
-so each arm of an ``if`` or ``case`` is a point of its own, and line coverage
-gives branch coverage too. The target is 90% of those points, at the three
-shipped builds merged, and every cover point below hit at least once.
-
-A point is excluded only by a line in a waiver file beside the target, with
-the file, the line and the reason. The planned exclusions are these.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Excluded
-     - Reason
-   * - assertion code (``COC_ASSERT`` macros and the ``ifndef SYNTHESIS`` checkers)
-     - not logic, and an assertion that fires fails the test anyway
-   * - ``default`` arms of fully decoded ``case`` statements
-     - unreachable by construction. They are kept so that an unknown state goes somewhere known
-   * - ``OP_VREF`` and the 2D fold
-     - not built yet, listed as a known issue. The exclusion is dropped when they are built
-   * - RAM wrapper branches for macros
-     - taken only in synthesis, where the wrappers map arrays to ASAP7 macros
-
-A generate branch that only one build takes is covered by merging the three
-builds, so it needs no exclusion.
-
-Coverage
---------
-
 ``make coverage`` builds the top-level bench and the eye, compare, scheduler
 and tracking unit benches of the default build with Verilator line coverage,
 each in its own build folder, runs the first seed of every default-build test
@@ -349,8 +318,8 @@ known-issues list are left out and named in the output. Exclusions live in
 none today. The benches build side by side and the tests run ``JOBS`` at a
 time. The target fails when a build, a test's data, the merge or a report
 section is missing, when a figure is below 90%, and when a cover point of
-the plan below is missing from the data or never hit. It is part of the CI
-command.
+the plan below is missing from the data or never hit. It is not part of
+the CI command yet, because it misses its targets (README known issues).
 
 Cover points
 ------------

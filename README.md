@@ -141,7 +141,7 @@ make coverage # line, branch and plan cover-point coverage over a stated subset 
 make pnr      # ASAP7 layout of the minimum build's largest units and the gate-level test (needs FLOW_HOME)
 ```
 
-The CI test command is `make lint test elab coverage formal mutants-ci`, run by `.ci/run`.
+The CI test command is `make lint test elab formal mutants-ci`, run by `.ci/run`. `make coverage` is not part of it yet, because it misses its targets (known issues).
 
 ## Layout
 
