@@ -83,7 +83,7 @@ See the known issues below for what is not built or not yet shown by a test.
 | tracking updates lost by the other seven subchannels | under 1% | none lost in the isolation tests | `make test` |
 | tracked read DQS distance from the true phase after lock | 2 steps | 2 steps at the top level (`track_ramp`, seeds 1 and 2, eight subchannels, default loop registers, a detector of 4 net counts per cycle and step, lock within 12,580 cycles); 1.25 and 1.22 steps in the tracking unit test (`pi_numpy`, lock within 30,319 cycles) | `make test` |
 | the four invariants at the proof build | proved | window and ownership proved by induction, step limit proved unbounded, budget per window proved by k-induction (k = 33), grant bound checked to 88 cycles only, with the tracking batch drain left free | `make formal` |
-| RTL line and branch coverage, default build, first seed of every default-build test that passes, and the plan's cover points (22 covers) | 90%, every cover point hit | 92.7% of line points, 93.8% of branch points, no exclusion, measured before the 2D kinds, the read gate rework and the scheduler turn rule were added and not rerun since. The cover points are counted but have not been measured yet, because no run of the target with them has finished | `make coverage` |
+| RTL line and branch coverage, default build, first seed of every default-build test that passes, and the plan's cover points (22 covers) | 90%, every cover point hit | 85.1% of line points (745 of 875), 83.6% of branch points (1,022 of 1,222), 15 of 22 cover points hit, no exclusion. Missed, see the known issues | `make coverage` |
 | setup slack at 333 MHz, slow corner, after synthesis | 0 ps or more | +742 ps, worst hold slack +1.7 ps at the fast corner (205,041 cells, 32,644 um2 with 19 RAM macros) | `make synth` |
 | layout at 333 MHz, slow and fast corners: worst setup and hold slack, unrouted nets, router violations | 0 ps or more, none, none | handshake unit of the minimum build (`PNR_UNITS=dfi`, 991 cells): +777.6 ps setup and +14.4 ps hold at the slow corner, +1,007.7 ps and +33.5 ps at the fast corner, no unrouted net, no router violation. The four largest units did not finish (known issues) | `make pnr` |
 | gate-level test of the synthesized minimum build from X: control outputs known after reset, reset values, idle engine | passes | passes (71,915 cells, 2,489 checked cycles) | `make pnr` |
@@ -196,11 +196,15 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   SymbiYosys miter of `dv/mutants/equiv.py` decided them, and the miter also
   left M08 and M22 undecided. Three earlier rows left the table because their
   lines were rewritten, and three new rows were drawn in their place.
-- `make coverage` has not yet finished a run with the cover points, so its
-  figures are old, its cover points unmeasured and its time in CI unknown.
-  It leaves out the tests on this list. Every fence cause counts
-  as one cover point, because Verilator merges the covers of a generate
-  loop, and the eye's extension by raw passes has no cover point.
+- Missed target: `make coverage` measures 85.1% of line points and 83.6% of
+  branch points against 90%, and 7 of the plan's 22 cover points are never
+  hit: a command valid falling without a transfer, a write-one-to-clear
+  meeting a new error or interrupt on one bit, two `ERROR_INFO` records in one
+  cycle, a submit to a full queue, a periodic timer firing with the queue
+  full, and a saturating counter. It is therefore not part of the CI command.
+  It leaves out the tests on this list. Every fence cause counts as one cover
+  point, because Verilator merges the covers of a generate loop, and the
+  eye's extension by raw passes has no cover point.
 - The cleanup runs in pieces of one kind and one rank, and a piece costlier
   than the slice limit is never run, so the subchannel is granted again and
   again without progress. The specification asks firmware to program
