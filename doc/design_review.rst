@@ -616,11 +616,9 @@ slice limits and the tracking loop.
        the model's new turn rule. The batch stop is covered by the
        assertions ``stop_started_only_a`` and ``close_waiting_only_a`` of
        ``coc_track`` in every top-level test, and by the top-level test
-       ``top_batch_stop_s1`` of the verification branch, which passed on
-       this RTL merged with the scheduler's new rules and the slice cut
-       since withdrawn (update request down
-       at most 16 cycles after the grant of the turn before, no stand-in, no
-       move split over ranks). Fixed
+       ``batch_stop``, which passes (update request down at most 16 cycles
+       after the grant of the turn before, no stand-in, no move split over
+       ranks). Fixed
    * - N11
      - Budget with 600 cycles left, so the limit is 536. The PHY holds
        ``cmd_ready`` low for 3,000 cycles in the epilogue (legal
