@@ -162,7 +162,8 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   Vref 2D sweep leaves the rank at a row's Vref, and a reset inside a Vref
   commit group leaves the Vref and the timing codes apart, until firmware runs
   the kind again. The trained DRAM Vref is forgotten at reset.
-- `top_r1_vref_drift` asks for a committed read DQS within one step of the
+- Missed target of the R1 drift test: `top_r1_vref_drift` asks for a
+  committed read DQS within one step of the
   true center, but under a drift ramp the committed code moves by the change
   in the tracking error between the row that set the center and the commit,
   and tracking is held only to two steps. Other seeds and slice schedules
