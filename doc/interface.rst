@@ -287,7 +287,7 @@ until it is cleared. ``JOB_COUNT`` counts completed jobs only, so a job that
 fails moves neither. For a dead lane ``ERROR_INFO`` names the nibble with bit
 0.
 
-``ERROR_INFO`` records the first cause error (bits 1 to 10) that arrives while
+``ERROR_INFO`` records the first cause error (bits 1 to 11) that arrives while
 no cause bit stays set. When the sequencer and the handshake unit report in
 the same cycle, the sequencer's record wins, and a handshake record has kind,
 rank, nibble and bit zero. ``IRQ_STATUS.error`` is set by any event that sets
@@ -397,6 +397,11 @@ Global page
      - RO
      - 0
      - [7:0] ``irq_o``
+   * - ``0x24``
+     - ``PORT_STALL``
+     - RW
+     - 32
+     - [9:0] port-stall limit in cycles (design specification, Handshakes and fencing)
 
 Subchannel page
 ~~~~~~~~~~~~~~~

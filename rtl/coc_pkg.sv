@@ -265,10 +265,11 @@ package coc_pkg;
     ERR_WATCHDOG         = 4'd7,
     ERR_DATA_TIMEOUT     = 4'd8,
     ERR_EMPTY_EYE        = 4'd9,
-    ERR_DEAD_LANE        = 4'd10
+    ERR_DEAD_LANE        = 4'd10,
+    ERR_PORT_STALL       = 4'd11
   } err_cause_e;
 
-  localparam int unsigned NumErrCauses = 11;
+  localparam int unsigned NumErrCauses = 12;
 
   typedef struct packed {
     err_cause_e cause;
@@ -348,6 +349,7 @@ package coc_pkg;
     logic [BudgetWidth-1:0] budget_window;
     logic [11:0] slice_min;
     logic [9:0] release_allowance;
+    logic [9:0] port_stall;
   } glb_cfg_t;
 
   typedef struct packed {

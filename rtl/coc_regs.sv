@@ -112,7 +112,8 @@ module coc_regs
     GLB_BUDGET_WINDOW = 6'h05,
     GLB_SLICE_MIN     = 6'h06,
     GLB_RELEASE_ALLOW = 6'h07,
-    GLB_IRQ_SUMMARY   = 6'h08
+    GLB_IRQ_SUMMARY   = 6'h08,
+    GLB_PORT_STALL    = 6'h09
   } glb_reg_e;
 
   // Shadow readback slots
@@ -207,7 +208,8 @@ module coc_regs
       quantum_unit: 12'd140,
       budget_window: BudgetWidth'(65536),
       slice_min: 12'd294,
-      release_allowance: 10'd64
+      release_allowance: 10'd64,
+      port_stall: 10'd32
   };
 
   // Setup phase
@@ -306,7 +308,7 @@ module coc_regs
     region_d = REGION_NONE;
     if (upper_zero) begin
       if (setup_map == MapGlobal) begin
-        if (setup_glb.zero == '0 && setup_glb.offset <= GLB_IRQ_SUMMARY) begin
+        if (setup_glb.zero == '0 && setup_glb.offset <= GLB_PORT_STALL) begin
           region_d = REGION_GLOBAL;
         end
       end else if (setup_map == MapPage) begin
@@ -462,6 +464,7 @@ module coc_regs
       GLB_SLICE_MIN: glb_word[11:0] = glb_cfg_q.slice_min;
       GLB_RELEASE_ALLOW: glb_word[9:0] = glb_cfg_q.release_allowance;
       GLB_IRQ_SUMMARY: glb_word[NumSubch-1:0] = irq_o;
+      GLB_PORT_STALL: glb_word[9:0] = glb_cfg_q.port_stall;
       default: ;
     endcase
   end
@@ -479,6 +482,7 @@ module coc_regs
         GLB_BUDGET_WINDOW: glb_cfg_d.budget_window = pwdata_i[BudgetWidth-1:0];
         GLB_SLICE_MIN: glb_cfg_d.slice_min = pwdata_i[11:0];
         GLB_RELEASE_ALLOW: glb_cfg_d.release_allowance = pwdata_i[9:0];
+        GLB_PORT_STALL: glb_cfg_d.port_stall = pwdata_i[9:0];
         default: ;
       endcase
     end

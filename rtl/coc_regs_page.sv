@@ -156,7 +156,7 @@ module coc_regs_page
     logic [13:0] reserved_31_18;
     logic periodic_missed;
     logic submit_dropped;
-    logic [15-NumErrCauses:0] reserved_15_11;
+    logic [15-NumErrCauses:0] reserved_15_12;
     logic [NumErrCauses-1:0] causes;
   } error_reg_t;
 

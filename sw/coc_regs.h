@@ -31,6 +31,7 @@
 #define COC_GLB_SLICE_MIN         0x18u
 #define COC_GLB_RELEASE_ALLOW     0x1Cu
 #define COC_GLB_IRQ_SUMMARY       0x20u
+#define COC_GLB_PORT_STALL        0x24u
 
 #define COC_ID_VALUE              0x434F4331u
 
@@ -65,6 +66,8 @@
 #define COC_GLB_RELEASE_ALLOW_MASK       0x000003FFu
 #define COC_GLB_IRQ_SUMMARY_SHIFT        0u
 #define COC_GLB_IRQ_SUMMARY_MASK         0x000000FFu
+#define COC_GLB_PORT_STALL_SHIFT         0u
+#define COC_GLB_PORT_STALL_MASK          0x000003FFu
 
 /* Subchannel page */
 #define COC_PAGE_CTRL             0x00u
@@ -184,7 +187,7 @@
 #define COC_STATUS_PERIODIC_LEVEL_MASK  0x00003000u
 
 /* ERROR: bit c for error cause c, plus the scheduler's two flags */
-#define COC_ERROR_CAUSE_MASK          0x000007FEu
+#define COC_ERROR_CAUSE_MASK          0x00000FFEu
 #define COC_ERROR_CAUSE_BIT(c)        (1u << (c))
 #define COC_ERROR_SUBMIT_DROPPED_SHIFT 16u
 #define COC_ERROR_SUBMIT_DROPPED_MASK  0x00010000u
@@ -227,6 +230,7 @@
 #define COC_ERR_DATA_TIMEOUT          8u
 #define COC_ERR_EMPTY_EYE             9u
 #define COC_ERR_DEAD_LANE             10u
+#define COC_ERR_PORT_STALL            11u
 
 /* Training kinds, also the step-table kind index */
 #define COC_KIND_WR_LEVEL             0u
@@ -391,6 +395,9 @@
 #define COC_GLB_IRQ_SUMMARY_ACCESS       COC_ACCESS_RO
 #define COC_GLB_IRQ_SUMMARY_RESET        0x00000000u
 #define COC_GLB_IRQ_SUMMARY_WMASK        0x00000000u
+#define COC_GLB_PORT_STALL_ACCESS        COC_ACCESS_RW
+#define COC_GLB_PORT_STALL_RESET         32u
+#define COC_GLB_PORT_STALL_WMASK         0x000003FFu
 
 /* CTRL bit 8 is write-only and reads zero; JOB_INITIAL and JOB_FIRMWARE read zero */
 #define COC_PAGE_CTRL_ACCESS             COC_ACCESS_RW

@@ -42,6 +42,7 @@ package coc_tb_env_pkg;
   localparam logic [15:0] GlbSliceMin = 16'h0018;
   localparam logic [15:0] GlbReleaseAllow = 16'h001C;
   localparam logic [15:0] GlbIrqSummary = 16'h0020;
+  localparam logic [15:0] GlbPortStall = 16'h0024;
 
   // Subchannel page offsets
   localparam logic [15:0] PageCtrl = 16'h00;
@@ -844,7 +845,8 @@ package coc_tb_env_pkg;
           '{GlbBudgetWindow, 32'h000F_FFFF, 32'd65536, "BUDGET_WINDOW"},
           '{GlbSliceMin, 32'h0000_0FFF, 32'd294, "SLICE_MIN"},
           '{GlbReleaseAllow, 32'h0000_03FF, 32'd64, "RELEASE_ALLOW"},
-          '{GlbIrqSummary, 32'h0000_00FF, 32'h0, "IRQ_SUMMARY"}};
+          '{GlbIrqSummary, 32'h0000_00FF, 32'h0, "IRQ_SUMMARY"},
+          '{GlbPortStall, 32'h0000_03FF, 32'd32, "PORT_STALL"}};
       page_resets = '{
           '{PageCtrl, 32'h0000_0103, 32'h0, "page CTRL"},
           '{PageJobPeriodic, 32'h0000_0F7F, 32'h0, "JOB_PERIODIC"},

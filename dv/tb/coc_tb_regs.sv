@@ -133,6 +133,7 @@ package coc_tb_regs_pkg;
           "BUDGET_WINDOW": value = 32'd65536;
           "SLICE_MIN": value = 32'd294;
           "RELEASE_ALLOW": value = 32'd64;
+          "PORT_STALL": value = 32'd32;
           "CTRL", "IRQ_SUMMARY": value = 32'h0;
           default: return 1'b0;
         endcase
