@@ -1176,7 +1176,8 @@ model with the same rounding and hold exactly. Against the real-valued output
 the only difference is the rounding of ``u`` to whole steps, which is at most
 half a step. While a move of a nibble is pending, its PI update is skipped, so
 neither the integrator nor the move changes. Disabling tracking or a fence clears the integrators and
-pending moves, and enabling tracking starts a fresh interval. A dirty record only holds them.
+drops the pending moves that have not started (see the cut batch below), and
+enabling tracking starts a fresh interval. A dirty record only holds them.
 
 The tracking target (within two steps of the true center after lock, with
 DQS ramping one step every 20,000 cycles plus one step of jitter) holds at the
@@ -1298,6 +1299,52 @@ falls within 4 cycles of that landing. Each cycle in which the PHY holds
 ``dly_ready_i`` low adds one. The window then closes when the memory
 controller drops its acknowledge, within ``release_timeout``.
 
+A batch can also be cut by a disable or a fence, and neither may leave the
+ranks of a nibble apart. A read DQS move is started once its first write has
+been issued to the delay port. A disable or a fence drops the read DQS moves
+that have not started and the write DQS moves not yet issued. It keeps every
+started move, with the value and step limit of its first write, for the ranks
+on which it has not landed.
+
+When tracking is disabled, the subchannel's batch stops as it does at the
+announcement of a candidate. It starts no new move, writes the later ranks of
+the read DQS moves it has started and closes its window. A window still
+waiting for its turn does the same and normally has nothing to write. For
+example, at two ranks, a disable while the batch writes rank 0, nibble 6
+finishes nibble 6 on rank 0, writes nibbles 0 to 6 on rank 1 and closes. The
+moves of nibbles 7 to 9 are dropped on both ranks.
+
+A fence closes the window at once, so the block cannot finish the started
+moves in it. A write dropped at the port has not landed. Once every write of
+the batch has landed or been dropped, a started move that landed on no rank is
+dropped as well, so it is gone from every rank. The others keep their missing
+ranks through the fence. After recovery the subchannel raises its PHY-update
+request under the usual rules (Handshakes and fencing), even with tracking
+disabled, and the first window writes only the rest of the started moves, in
+rank order, before any new move. Each of these writes adds the move to the
+shadow value of its rank, which still holds the code the move was computed
+against, so every rank of the nibble ends up moved by the same amount. New
+moves of other nibbles wait for the next window, and the PI update of a nibble
+that owes a rest is skipped until it has landed, as for any pending move. A
+fence inside that window leaves whatever is still missing for the window after
+the next recovery.
+
+A read DQS commit of a rank drops that rank's share of the rest, like any
+pending move, because the retrain sets that rank from a measurement, and the
+other ranks still get their share. For example, if a fence leaves +1 on
+nibble 3 of rank 0 only, and a job commits read DQS of nibble 3 on rank 1
+before the first window after recovery, that window writes nothing for
+nibble 3. Had the job committed rank 0 instead, rank 1 would still get the +1.
+A dirty record left by a lost PHY-master window holds the rest like any other
+pending move until its cleanup has run.
+
+A reset clears every pending move, the rest of a cut move included. After
+reset no field counts as committed and the shadow holds no committed code, so
+nothing is carried. A reset that lands inside a batch therefore leaves the PHY
+codes of a nibble's ranks up to one move apart, like the other codes that a
+reset cuts, until read DQS is committed again on every rank (Reset). Tracking
+moves nothing before that commit.
+
 The step limit of a move is taken once, when the first write of the move is
 issued to the delay port, because firmware can change the limit while moves
 are pending. A move computed as +3 under a step limit of 3 therefore lands as
@@ -1330,7 +1377,7 @@ decimal fields separated by spaces:
    * - ``C cycle s r n field``
      - commit of a field (``dly_field_e`` value), read DQS drops the pending move of that rank
    * - ``F cycle s``
-     - tracking of subchannel ``s`` disabled or fenced, integrators and pending moves cleared
+     - tracking of subchannel ``s`` disabled or fenced, integrators cleared. A move that has landed on some rank keeps the rest, and one that has landed on none is dropped unless one of its writes still lands before the next expiry
    * - ``E cycle s kp ki dead_band step D0 ... D(n-1)``
      - interval expiry with the page settings in force and the sum ``D`` of every nibble
    * - ``M cycle s r n field move step``

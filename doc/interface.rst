@@ -603,6 +603,10 @@ APB, so no unit update meets them.
      - the job never runs. A submit that arrives while ``fenced_o`` is high is dropped and sets ``ERROR.submit_dropped``. One that arrived earlier is flushed by the fence and counted in ``DROPPED_COUNT``
    * - ``CTRL`` recover write and a fence
      - the recover acts only if ``fenced_o`` is already high when it arrives. Otherwise it is ignored, even in the cycle the fence is raised, and firmware writes it again after reading ``STATUS.fenced``
+   * - ``CTRL`` write clearing tracking enable and a tracking batch of the same subchannel
+     - the batch writes the later ranks of every read DQS move whose first write was issued before the write takes effect, starts no other move and closes its window. The moves not started are dropped
+   * - ``CTRL`` recover and a read DQS move that the fence cut between ranks
+     - once the fence clears, ``dfi_phyupd_req_o`` rises under the usual request rules, even with tracking disabled, and the first window writes only the rest of the cut moves on the ranks where they had not landed. A cut move that landed on no rank is dropped
    * - step-table or mode-register-table write and a sequencer read
      - never in the same cycle. Writes are refused with ``pslverr`` unless the global ``STATUS.engine_idle`` is set, and a write is stored in a cycle with no sequencer read. A table written between two slices of a job is used from the job's next slice on, so firmware changes tables while no job is active
    * - step-table read and a sequencer read in the same cycle

@@ -6,8 +6,9 @@
 // band becomes pending for every committed rank of the nibble. Pending moves
 // raise the subchannel's PHY-update request, and granted windows are drained in
 // grant order as delta writes through the delay port. A batch stops early when
-// its subchannel is the scheduler's next candidate, finishing only the ranks of
-// the read DQS moves it has started.
+// its subchannel is the scheduler's next candidate or its tracking is disabled,
+// finishing only the ranks of the read DQS moves it has started. A move cut by
+// a fence keeps its missing ranks, and they land in the next window, alone.
 
 `include "coc_assert.svh"
 
@@ -220,9 +221,13 @@ module coc_track
   logic [NumSubch-1:0][NumNibbles-1:0][NumRanks-1:0] pend_rank_q;
   logic [NumSubch-1:0][NumNibbles-1:0][MoveWidth-1:0] pend_move_q;
   logic [NumSubch-1:0][NumNibbles-1:0] pend_issued_q;
+  logic [NumSubch-1:0][NumNibbles-1:0] pend_landed_q;
   logic [NumSubch-1:0][NumNibbles-1:0][StepWidth-1:0] pend_step_q;
   integ_t [NumSubch-1:0][NumNibbles-1:0] integ_q;
   logic [NumSubch-1:0][NumNibbles-1:0] integ_we;
+  logic [NumSubch-1:0][NumNibbles-1:0] pend_keep;
+  logic [NumSubch-1:0] draining;
+  logic [NumSubch-1:0] carry;
 
   // Stream to the PI datapath, round robin over expired subchannels
   logic stream_active_q;
@@ -369,6 +374,7 @@ module coc_track
       pend_rank_q <= '0;
       pend_move_q <= '0;
       pend_issued_q <= '0;
+      pend_landed_q <= '0;
       pend_step_q <= '0;
       integ_q <= '0;
     end else begin
@@ -387,6 +393,7 @@ module coc_track
               pend_rank_q[s][n]   <= committed_q[s][n];
               pend_move_q[s][n]   <= $unsigned(pi_out_move);
               pend_issued_q[s][n] <= 1'b0;
+              pend_landed_q[s][n] <= 1'b0;
             end
           end
 
@@ -400,13 +407,15 @@ module coc_track
               end
               if (event_delta_rd_dqs) begin
                 pend_rank_q[s][n][r] <= 1'b0;
+                pend_landed_q[s][n]  <= 1'b1;
               end
             end
           end
 
           if (!enabled[s]) begin
-            pend_rank_q[s][n] <= '0;
-            pend_issued_q[s][n] <= 1'b0;
+            if (!pend_keep[s][n]) begin
+              pend_rank_q[s][n] <= '0;
+            end
             integ_q[s][n] <= '0;
           end
         end
@@ -454,11 +463,13 @@ module coc_track
     end
   end
 
+  // With tracking disabled only started moves stay pending, and they still
+  // need a window to reach their other ranks
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       want_q <= '0;
     end else begin
-      want_q <= running & has_pending;
+      want_q <= ~fenced_i & ~dirty_i & has_pending;
     end
   end
 
@@ -559,9 +570,24 @@ module coc_track
   assign last_rank = drain_rank_q == RankSel'(NumRanks - 1);
   assign drain_start = (drain_state_q == DRAIN_IDLE) & head_valid;
 
+  // Disabled or fenced, a move survives only once started. One that reached no
+  // rank is dropped after the last write of the batch has landed or been
+  // dropped, because until then its first write can still land.
+  always_comb begin
+    for (int unsigned s = 0; s < NumSubch; s++) begin
+      draining[s] = (drain_state_q != DRAIN_IDLE) & (drain_subch_q == SubchSel'(s));
+      carry[s] = 1'b0;
+      for (int unsigned n = 0; n < NumNibbles; n++) begin
+        pend_keep[s][n] = pend_issued_q[s][n] & (pend_landed_q[s][n] | draining[s]);
+        carry[s] = carry[s] | (pend_issued_q[s][n] & (|pend_rank_q[s][n]));
+      end
+    end
+  end
+
   // The stop holds to the end of the batch, because a rank once passed is not
-  // visited again and a move must reach every rank of its nibble
-  assign stop = stop_q | upd_stop_i[drain_subch_q];
+  // visited again and a move must reach every rank of its nibble. A batch that
+  // starts with the rest of a cut move writes only that rest.
+  assign stop = stop_q | upd_stop_i[drain_subch_q] | ~enabled[drain_subch_q];
 
   always_comb begin
     logic found;
@@ -654,7 +680,7 @@ module coc_track
 
       case (drain_state_q)
         DRAIN_IDLE: begin
-          stop_q <= 1'b0;
+          stop_q <= drain_start & carry[head_subch];
           if (drain_start) begin
             drain_state_q <= DRAIN_ISSUE;
             drain_subch_q <= head_subch;

@@ -155,8 +155,8 @@ module coc_formal_track
             open_q[s][n] <= 1'b1;
             open_limit_q[s][n] <= issue_limit;
           end
-          if ((u_dut.integ_we[s][n] && u_dut.pi_out_move != '0) ||
-              !page_cfg_i[s].track_enable || fenced_i[s]) begin
+          // A disable or fence keeps a started move and its limit
+          if (u_dut.integ_we[s][n] && u_dut.pi_out_move != '0) begin
             open_q[s][n] <= 1'b0;
           end
         end

@@ -34,8 +34,11 @@ module coc_track_tb;
   // A read DQS move is written only to the ranks whose read DQS has been
   // committed since reset, and a read DQS commit of a rank drops the nibble's
   // pending read DQS move for that rank only. A write DQ commit does not restart the
-  // interval. Fence and disable clear integrators, pending moves and counts and
-  // keep committed flags, baselines and applied corrections. An oscillator
+  // interval. Fence and disable clear integrators, counts and the pending moves
+  // whose first write was never offered, and keep committed flags, baselines
+  // and applied corrections. A read DQS move whose first write was offered is
+  // cut: it keeps its missing ranks if it landed somewhere and is dropped once
+  // its writes are gone otherwise. An oscillator
   // count is its low byte then its high byte, taken when the high byte comes,
   // and the wanted correction is rounded half away from zero.
   localparam int LandLatency = 2;
@@ -227,6 +230,11 @@ module coc_track_tb;
   longint pend_rd_since[NumSubch][NumNibbles];
   int pend_wr[NumSubch][NumRanks][NumNibbles];
   int pend_rd_limit[NumSubch][NumNibbles];
+  bit pend_rd_started[NumSubch][NumNibbles];
+  bit pend_rd_landed[NumSubch][NumNibbles];
+  bit pend_rd_cut[NumSubch][NumNibbles];
+  bit win_carry[NumSubch];
+  int idle_disabled[NumSubch];
   int issued_wr[NumSubch][NumRanks][NumNibbles];
   bit committed_rd[NumSubch][NumRanks][NumNibbles];
   bit committed_wr[NumSubch][NumRanks][NumNibbles];
@@ -318,17 +326,34 @@ module coc_track_tb;
     for (int n = 0; n < NumNibbles; n++) acc[s][n] = 0;
   endfunction
 
+  function automatic void drop_rd(int s, int n);
+    pend_rd[s][n] = 0;
+    pend_rd_limit[s][n] = 0;
+    pend_rd_started[s][n] = 1'b0;
+    pend_rd_landed[s][n] = 1'b0;
+    pend_rd_cut[s][n] = 1'b0;
+    for (int r = 0; r < NumRanks; r++) pend_rd_rank[s][n][r] = 1'b0;
+  endfunction
+
+  // A move whose first write was offered is cut, not dropped
   function automatic void clear_loop(int s);
     restart(s);
     for (int n = 0; n < NumNibbles; n++) begin
       integ[s][n] = 0;
-      pend_rd[s][n] = 0;
-      pend_rd_limit[s][n] = 0;
-      for (int r = 0; r < NumRanks; r++) begin
-        pend_rd_rank[s][n][r] = 1'b0;
-        pend_wr[s][r][n] = 0;
-      end
+      if (pend_rd[s][n] != 0 && pend_rd_started[s][n]) pend_rd_cut[s][n] = 1'b1;
+      else drop_rd(s, n);
+      for (int r = 0; r < NumRanks; r++) pend_wr[s][r][n] = 0;
     end
+  endfunction
+
+  function automatic bit has_cut(int s);
+    for (int n = 0; n < NumNibbles; n++) if (pend_rd[s][n] != 0 && pend_rd_cut[s][n]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit in_flight(int s);
+    foreach (flight[i]) if (int'(flight[i].req.write.subch) == s) return 1'b1;
+    return 1'b0;
   endfunction
 
   function automatic bit pending_any(int s);
@@ -372,6 +397,9 @@ module coc_track_tb;
       if (any) begin
         pend_rd[s][n] = move;
         pend_rd_limit[s][n] = 0;
+        pend_rd_started[s][n] = 1'b0;
+        pend_rd_landed[s][n] = 1'b0;
+        pend_rd_cut[s][n] = 1'b0;
         pend_rd_since[s][n] = cycle;
       end
     end
@@ -409,6 +437,11 @@ module coc_track_tb;
   // Model step for one observed cycle, in the order events, counts, expiry
   task automatic model_cycle();
     int count[NumNibbles];
+    // An offered read DQS write starts its move, also in the cycle of a cut
+    if (dly_valid && dly_req.write.field == DLY_RD_DQS && int'(dly_req.write.subch) < NumSubch &&
+        int'(dly_req.write.nibble) < NumNibbles &&
+        pend_rd[int'(dly_req.write.subch)][int'(dly_req.write.nibble)] != 0)
+      pend_rd_started[int'(dly_req.write.subch)][int'(dly_req.write.nibble)] = 1'b1;
     if (dly_event_valid) begin
       int s = int'(dly_event.subch);
       int r = int'(dly_event.rank);
@@ -416,7 +449,8 @@ module coc_track_tb;
       if (dly_event.op == DLY_OP_DELTA) begin
         if (dly_event.field == DLY_RD_DQS) begin
           pend_rd_rank[s][n][r] = 1'b0;
-          if (pend_rd_rank[s][n] == '0) pend_rd[s][n] = 0;
+          pend_rd_landed[s][n] = 1'b1;
+          if (pend_rd_rank[s][n] == '0) drop_rd(s, n);
         end else if (dly_event.field == DLY_WR_DQS) begin
           // The move as issued, even when a disable or fence has since
           // cleared what was pending
@@ -432,7 +466,7 @@ module coc_track_tb;
           DLY_RD_DQS: begin
             committed_rd[s][r][n] = 1'b1;
             pend_rd_rank[s][n][r] = 1'b0;
-            if (pend_rd_rank[s][n] == '0) pend_rd[s][n] = 0;
+            if (pend_rd_rank[s][n] == '0) drop_rd(s, n);
             restart(s);
           end
           DLY_WR_DQS, DLY_WR_DQ: begin
@@ -471,6 +505,10 @@ module coc_track_tb;
         restart(s);
       end
       was_enabled[s] = enabled;
+      // A cut move that reached no rank goes once its writes are gone
+      if (!enabled && win_state[s] == WIN_IDLE && !in_flight(s))
+        for (int n = 0; n < NumNibbles; n++)
+          if (pend_rd[s][n] != 0 && pend_rd_cut[s][n] && !pend_rd_landed[s][n]) drop_rd(s, n);
       // A dirty record takes no counts and restarts the interval when it clears
       if (enabled && dirty[s]) restart(s);
       if (!loop_active(s)) continue;
@@ -523,14 +561,18 @@ module coc_track_tb;
       react_fence[s] = fenced[s] ? react_fence[s] + 1 : 0;
       react_dirty[s] = dirty[s] ? react_dirty[s] + 1 : 0;
       react_disable[s] = page_cfg[s].track_enable ? 0 : react_disable[s] + 1;
+      idle_disabled[s] = (page_cfg[s].track_enable || has_cut(s) || win_state[s] != WIN_IDLE) ?
+          0 : idle_disabled[s] + 1;
       if (upd_want[s] && react_fence[s] > ReactCycles)
         fail($sformatf("subchannel %0d wants an update window while fenced", s));
       if (upd_want[s] && react_dirty[s] > ReactCycles)
         fail($sformatf("subchannel %0d wants an update window while dirty (H4)", s));
-      if (upd_want[s] && react_disable[s] > ReactCycles)
-        fail($sformatf("subchannel %0d wants an update window with tracking disabled", s));
+      if (upd_want[s] && react_disable[s] > ReactCycles && idle_disabled[s] > ReactCycles)
+        fail($sformatf("subchannel %0d wants an update window with tracking disabled and no cut move",
+                       s));
       if (pending_any(s) && !upd_want[s] && !fenced[s] && !dirty[s] && !mstr_busy[s] &&
-          page_cfg[s].track_enable && win_state[s] != WIN_OPEN && win_state[s] != WIN_CLOSE)
+          (page_cfg[s].track_enable || has_cut(s)) && win_state[s] != WIN_OPEN &&
+          win_state[s] != WIN_CLOSE)
         want_wait[s]++;
       else want_wait[s] = 0;
       if (want_wait[s] == WantLatencyMax)
@@ -593,6 +635,9 @@ module coc_track_tb;
             (move > 0) != (catch_up_sign[s][n] > 0))
           fail($sformatf("subchannel %0d nibble %0d catch-up move %0d away from the true phase", s,
                          n, move));
+        if (win_carry[s] && (req.write.field != DLY_RD_DQS || !pend_rd_cut[s][n]))
+          fail($sformatf("subchannel %0d rank %0d nibble %0d field %0d written in the window that lands the rest of a cut move",
+                         s, r, n, int'(req.write.field)));
         if (req.write.field == DLY_RD_DQS) begin
           if (pend_rd[s][n] == 0 || !pend_rd_rank[s][n][r])
             fail($sformatf("subchannel %0d rank %0d nibble %0d unexpected read DQS move %0d", s, r,
@@ -642,6 +687,8 @@ module coc_track_tb;
     int count = interval_count[s];
     if (refuse[s] || hold_grants || mstr_busy[s] || fenced[s] || dirty[s]) return 1'b0;
     if (manual_grant) return 1'b0;
+    // Nothing counts with tracking disabled, so no guard is needed
+    if (!page_cfg[s].track_enable) return 1'b1;
     if (count < GrantAfterExpiry || interval_len(s) - count < GrantBeforeExpiry) return 1'b0;
     return 1'b1;
   endfunction
@@ -652,6 +699,7 @@ module coc_track_tb;
     win_seq[s] = ++grant_count;
     win_writes[s] = 0;
     win_last_key[s] = -1;
+    win_carry[s] = has_cut(s);
     batch_grant[s] = cycle;
     for (int n = 0; n < NumNibbles; n++) begin
       real lag = plant_center(s, n) - real'(shadow_rd[s][0][n]);
@@ -674,7 +722,8 @@ module coc_track_tb;
                        s, n));
       end
       if (catch_up && catch_up_sign[s][n] != 0) catch_up_windows++;
-      if (pend_rd[s][n] != 0 && pend_rd_since[s][n] < win_opened[s] && !fenced[s])
+      if (pend_rd[s][n] != 0 && pend_rd_since[s][n] < win_opened[s] && !fenced[s] &&
+          (pend_rd_cut[s][n] || !win_carry[s]))
         fail($sformatf("subchannel %0d nibble %0d read DQS move %0d pending at the grant was not sent",
                        s, n, pend_rd[s][n]));
     end
@@ -1050,6 +1099,8 @@ module coc_track_tb;
       last_expiry[s] = -1;
       win_state[s] = WIN_IDLE;
       win_closed[s] = -1000;
+      win_carry[s] = 1'b0;
+      idle_disabled[s] = 0;
       was_enabled[s] = 1'b0;
       for (int n = 0; n < NumNibbles; n++) begin
         lock_cycle[s][n] = -1;
@@ -1416,25 +1467,12 @@ module coc_track_tb;
     wait_cycles(600);
     if (rd_moves_of[2][5] == 0) fail("subchannel 2 did not track again after recovery");
 
-    // Fence in the middle of a batch
-    commit_all(3, DLY_RD_DQS, 64);
-    ready_mode = 1;
-    refuse[3] = 1'b1;
-    wait_count(3, Guard + 4);
-    set_fixed_all(3, 15);
-    wait_expiry(3);
-    set_fixed_all(3, 0);
-    wait_cycles(300);
-    refuse[3] = 1'b0;
-    while (!(win_state[3] == WIN_OPEN && win_writes[3] >= 3)) @(negedge clk);
-    fenced[3] = 1'b1;
-    wait_cycles(2000);
-    snapshot = 0;
-    for (int n = 0; n < NumNibbles; n++) snapshot += rd_moves_of[3][n];
+    // Fence in the middle of a batch: after recovery only the started moves
+    // reach their other ranks
+    cut_batch(3);
     fence_edge(3, 1'b0);
     wait_cycles(2 * 2048 + 500);
-    for (int n = 0; n < NumNibbles; n++) snapshot -= rd_moves_of[3][n];
-    if (snapshot != 0) fail("subchannel 3 moved after a fence in mid-batch");
+    check_cut(3, "a fence in mid-batch");
     ready_mode = 0;
 
     // H4: fenced and dirty, recovered while still dirty. Counts driven while
@@ -1463,6 +1501,126 @@ module coc_track_tb;
     set_fixed(4, 6, 0);
     wait_cycles(1000);
     if (rd_moves_of[4][6] != NumRanks) fail("subchannel 4 did not track again after its cleanup");
+    drain(20_000);
+  endtask
+
+  // Moves of 3 on every nibble of s, granted, and the window lost once three
+  // writes are in. Returns fenced, with the model's cut moves in place.
+  task automatic cut_batch(int s);
+    set_gains(s, 64, 0, 0, 3, 2048);
+    commit_all(s, DLY_RD_DQS, 64);
+    ready_mode = 1;
+    refuse[s] = 1'b1;
+    wait_count(s, Guard + 4);
+    set_fixed_all(s, 15);
+    wait_expiry(s);
+    set_fixed_all(s, 0);
+    wait_cycles(300);
+    for (int n = 0; n < NumNibbles; n++)
+      if (pend_rd[s][n] != 3) fail($sformatf("bench: subchannel %0d nibble %0d has no move of 3", s, n));
+    refuse[s] = 1'b0;
+    while (!(win_state[s] == WIN_OPEN && win_writes[s] >= 3)) @(negedge clk);
+    fenced[s] = 1'b1;
+    wait_cycles(200);
+    if (!has_cut(s)) fail($sformatf("bench: the fence of subchannel %0d cut no move", s));
+  endtask
+
+  // Every nibble of s moved by the same amount on every rank, 3 or nothing,
+  // and some but not all nibbles moved. The last rank of nibble committed is
+  // left out.
+  task automatic check_cut(int s, string what, int committed = -1);
+    int moved = 0;
+    for (int n = 0; n < NumNibbles; n++) begin
+      int shift = shadow_rd[s][0][n] - 64;
+      for (int r = 1; r < NumRanks; r++)
+        if (shadow_rd[s][r][n] != shadow_rd[s][0][n] && !(n == committed && r == NumRanks - 1))
+          fail($sformatf("%s: subchannel %0d nibble %0d read DQS moved %0d on rank 0 and %0d on rank %0d",
+                         what, s, n, shift, shadow_rd[s][r][n] - 64, r));
+      if (shift != 0 && shift != 3)
+        fail($sformatf("%s: subchannel %0d nibble %0d read DQS moved %0d", what, s, n, shift));
+      if (shift != 0) moved++;
+    end
+    $display("%s: subchannel %0d moved %0d of %0d nibbles on every rank", what, s, moved, NumNibbles);
+    if (moved == 0 || moved == NumNibbles)
+      fail($sformatf("bench: %s on subchannel %0d cut no batch (%0d nibbles moved)", what, s, moved));
+    if (has_cut(s)) fail($sformatf("%s: subchannel %0d still owes the rest of a cut move", what, s));
+  endtask
+
+  // A batch cut by a disable or a fence never leaves the ranks of a nibble apart
+  task automatic test_batch_cut();
+    int count;
+    cycle_budget = 300_000;
+
+    // Disabled between ranks: the batch finishes its started moves and closes
+    set_gains(0, 64, 0, 0, 3, 2048);
+    commit_all(0, DLY_RD_DQS, 64);
+    ready_mode = 1;
+    refuse[0] = 1'b1;
+    wait_count(0, Guard + 4);
+    set_fixed_all(0, 15);
+    wait_expiry(0);
+    set_fixed_all(0, 0);
+    wait_cycles(300);
+    refuse[0] = 1'b0;
+    while (!(win_state[0] == WIN_OPEN && win_writes[0] >= 3)) @(negedge clk);
+    page_cfg[0].track_enable = 1'b0;
+    wait_cycles(2000);
+    if (win_state[0] != WIN_IDLE || upd_want[0])
+      fail("subchannel 0 window or request still up after the disabled batch");
+    check_cut(0, "a disable in mid-batch");
+    page_cfg[0].track_enable = 1'b1;
+
+    // Fenced, then recovered with tracking disabled: the rest still lands,
+    // alone in its window
+    cut_batch(1);
+    page_cfg[1].track_enable = 1'b0;
+    fence_edge(1, 1'b0);
+    wait_cycles(2000);
+    check_cut(1, "recovery with tracking disabled");
+    page_cfg[1].track_enable = 1'b1;
+
+    // Recovered with new moves due on the nibbles that were not started: the
+    // rest goes first and alone, the new moves in the next window
+    cut_batch(2);
+    refuse[2] = 1'b1;
+    fence_edge(2, 1'b0);
+    wait_count(2, Guard + 4);
+    set_fixed_all(2, -15);
+    wait_expiry(2);
+    set_fixed_all(2, 0);
+    wait_cycles(300);
+    count = 0;
+    for (int n = 0; n < NumNibbles; n++) if (pend_rd[2][n] == -3) count++;
+    if (count == 0) fail("bench: subchannel 2 has no new move behind the rest");
+    refuse[2] = 1'b0;
+    wait_cycles(3000);
+    for (int n = 0; n < NumNibbles; n++) begin
+      int shift = shadow_rd[2][0][n] - 64;
+      for (int r = 1; r < NumRanks; r++)
+        if (shadow_rd[2][r][n] != shadow_rd[2][0][n])
+          fail($sformatf("subchannel 2 nibble %0d read DQS moved %0d on rank 0 and %0d on rank %0d",
+                         n, shift, shadow_rd[2][r][n] - 64, r));
+      if (shift != 3 && shift != -3)
+        fail($sformatf("subchannel 2 nibble %0d read DQS moved %0d, expected the rest or the new move",
+                       n, shift));
+    end
+
+    // A read DQS commit of rank 1 before the window drops that rank's rest
+    cut_batch(3);
+    refuse[3] = 1'b1;
+    fence_edge(3, 1'b0);
+    quiet[3] = 1'b1;
+    quiesce();
+    commit(3, NumRanks - 1, 0, DLY_RD_DQS, 70);
+    quiet[3] = 1'b0;
+    hold_grants = 1'b0;
+    refuse[3] = 1'b0;
+    wait_cycles(2000);
+    if (shadow_rd[3][NumRanks-1][0] != 70 || shadow_rd[3][0][0] != 67)
+      fail($sformatf("subchannel 3 nibble 0 read DQS at %0d on rank 0 and %0d on rank %0d, expected the move of 3 and the commit of 70",
+                     shadow_rd[3][0][0], shadow_rd[3][NumRanks-1][0], NumRanks - 1));
+    check_cut(3, "a commit before the rest", 0);
+    ready_mode = 0;
     drain(20_000);
   endtask
 
@@ -1998,6 +2156,7 @@ module coc_track_tb;
       "drift_one_subch": test_drift_one_subch();
       "drift_read_commit": test_drift_read_commit();
       "integ_half_step": test_integ_half_step();
+      "batch_cut": test_batch_cut();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

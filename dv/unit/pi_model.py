@@ -42,6 +42,9 @@ class Loop:
         self.pending_since = np.zeros((subch, nibbles), dtype=np.int64)
         # Step limit of each pending move, taken at its first write (0 before it)
         self.pending_limit = np.zeros((subch, nibbles), dtype=int)
+        # Moves that a disable or fence found landed on no rank. Their first
+        # write may still land, and they are gone by the next expiry otherwise.
+        self.unsure = np.zeros((subch, nibbles), dtype=bool)
         self.committed = np.zeros((subch, ranks, nibbles), dtype=bool)
         self.figures = {"updates": 0, "moves": 0, "bound_checks": 0, "worst_rounding": 0.0,
                         "holds": 0, "largest_integrator": 0.0}
@@ -51,19 +54,27 @@ class Loop:
             self.committed[s, r, n] = True
             self.pending_ranks[s, n, r] = False
             if not self.pending_ranks[s, n].any():
-                self.pending[s, n] = 0
-                self.pending_limit[s, n] = 0
+                self.drop(s, n)
+
+    def drop(self, s, n):
+        self.pending[s, n] = 0
+        self.pending_ranks[s, n, :] = False
+        self.pending_limit[s, n] = 0
+        self.unsure[s, n] = False
 
     def clear(self, s):
+        """Disable or fence: a move that landed on some rank keeps the rest."""
         self.integ[s, :] = 0.0
-        self.pending[s, :] = 0
-        self.pending_ranks[s, :, :] = False
-        self.pending_limit[s, :] = 0
+        for n in range(self.nibbles):
+            if self.pending[s, n] != 0 and self.pending_limit[s, n] == 0:
+                self.unsure[s, n] = True
 
     def expire(self, cycle, s, kp, ki, dead_band, step, counts):
         """One interval expiry. Returns the mismatches against the stated error bound."""
         errors = []
         for n in range(self.nibbles):
+            if self.unsure[s, n]:
+                self.drop(s, n)
             if self.pending[s, n] != 0:
                 continue
             d = float(counts[n])
@@ -99,6 +110,7 @@ class Loop:
                 self.pending_ranks[s, n, :] = self.committed[s, :, n]
                 self.pending_since[s, n] = cycle
                 self.pending_limit[s, n] = 0
+                self.unsure[s, n] = False
         return errors
 
     def land(self, cycle, s, r, n, move, limit):
@@ -109,6 +121,7 @@ class Loop:
         if self.pending[s, n] == 0 or not self.pending_ranks[s, n, r]:
             return [f"cycle {cycle} subchannel {s} rank {r} nibble {n}: move {move} not predicted"]
         errors = []
+        self.unsure[s, n] = False
         if self.pending_limit[s, n] == 0:
             self.pending_limit[s, n] = step_limit(limit, self.move_max)
             self.pending[s, n] = limit_move(self.pending[s, n], self.pending_limit[s, n])
@@ -121,13 +134,13 @@ class Loop:
                           f"model {expected}")
         self.pending_ranks[s, n, r] = False
         if not self.pending_ranks[s, n].any():
-            self.pending[s, n] = 0
-            self.pending_limit[s, n] = 0
+            self.drop(s, n)
         return errors
 
     def unlanded(self):
         return [f"subchannel {s} nibble {n}: model move {self.pending[s, n]} from cycle "
-                f"{self.pending_since[s, n]} never landed" for s, n in zip(*np.nonzero(self.pending))]
+                f"{self.pending_since[s, n]} never landed"
+                for s, n in zip(*np.nonzero(self.pending)) if not self.unsure[s, n]]
 
 
 def check_lines(lines):
