@@ -1388,8 +1388,8 @@ package coc_tb_track_pkg;
 
     // Tracking disabled, or the subchannel fenced by an update acknowledge that falls, while
     // a batch is between the ranks of its read DQS moves. Every move must reach all ranks of
-    // its nibble or none, as the Tracking section asks of a change of the step limit, and
-    // the PHY must equal the shadow.
+    // its nibble or none, after the recovery in the fenced case, and the PHY must equal the
+    // shadow.
     task test_track_batch_cut(bit fence);
       int unsigned victim;
       logic [MaxSubch-1:0] page;
@@ -1453,6 +1453,10 @@ package coc_tb_track_pkg;
       if (fence) begin
         if (!vif.fenced[victim]) tb_fail("no fence after the update acknowledge fell");
         check_fence(victim, ERR_UPD_ACK_DROP);
+        // the started moves reach their other ranks in the first window after recovery
+        apb.write(page_addr(victim, PageCtrl), 32'h103);
+        ticks(4000);
+        if (vif.fenced[victim]) tb_fail("fence not cleared after the recovery");
       end
 
       for (int n = 0; n < num_nibbles; n++) begin
