@@ -180,8 +180,8 @@ are named in the known-issues list beside it, with their reasons.
      - Vref tables without ``OP_VREF``: their other entries run, nothing is committed and no Vref is written. A reset after write Vref 2D with no sweep in progress: the cleanup after it writes no Vref, so the DRAM keeps its trained Vref (N15)
      - in regression, known issues
    * - ``track_disable_batch``, ``track_fence_batch``
-     - tracking disabled, and the update acknowledge dropped, while a batch is between the ranks of its read DQS moves: every move on all ranks of its nibble or none, and the PHY equal to the shadow
-     - in regression, known issues
+     - tracking disabled, and the update acknowledge dropped, while a batch is between the ranks of its read DQS moves: every move on all ranks of its nibble or none (after the recovery for the fence), and the PHY equal to the shadow
+     - in regression
    * - ``reset_pair_split``
      - a reset between the two writes of a gate pair and of a write leveling pair: the cleanup after reset writes no gate or leveling code and commits nothing, the PHY keeps the split pair, then one job of gate, leveling and write centering leaves every pair whole against the model
      - in regression

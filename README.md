@@ -63,7 +63,10 @@ the others. One clock, the 333 MHz DFI clock.
   counts.
   A subchannel's tracking batch stops when it is announced as the next
   candidate for the engine, so its PHY-update window closes before its turn
-  (`batch_stop`).
+  (`batch_stop`). A batch that tracking is disabled in finishes the read DQS
+  moves it has started on every rank, and the rest of a move that a fence cut
+  between ranks lands in the first window after recovery
+  (`track_disable_batch`, `track_fence_batch`).
 - Resets in mid-slice, mid-batch and mid-APB, and an access in the first cycle
   after reset, checked at the top level.
 - The C register header in `sw/`, checked against the RTL by a top-level test
@@ -217,11 +220,10 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   record is reset and the shadow is cleared), so firmware must run read gate,
   write leveling and write centering after a reset. `top_reset_pair_split`
   shows the split pair kept through the cleanup and made whole by that job.
-- Tracking disabled or fenced in the middle of a batch drops the read DQS
-  moves not yet written, so the ranks of a nibble can stay apart by one move
-  (at most the step limit) until the nibble is next committed. This was found
-  by reasoning, and `top_track_disable_batch` and `top_track_fence_batch`
-  show it.
+- A reset inside a tracking batch leaves the read DQS codes of a nibble's
+  ranks in the PHY up to one move apart until read DQS is committed again on
+  every rank, because the block keeps no pending move or shadow code across a
+  reset. Found by reasoning. No test checks the ranks after such a reset.
 - The fairness rule holds at the defaults (bound 4.57%) only because the
   default release timeout is 32 cycles. At eight equal pages it is met up to
   a release timeout of 76 or a response window of 52, so a memory
