@@ -1509,7 +1509,8 @@ interrupt are set in its own page. Nothing of another subchannel changes.
 Firmware recovers a subchannel by writing its recover bit. The fence clears
 after both acknowledges have been low for ``recover_time`` cycles, and the
 subchannel rejoins the round robin with a cleared deficit and fresh tracking
-state. The acknowledge and release timeouts are limited to 2,000 cycles, so
+state, except that the rest of a read DQS move cut between ranks still lands
+first (Tracking). The acknowledge and release timeouts are limited to 2,000 cycles, so
 detection and fencing land within 2,048 cycles of the cycle in which the
 acknowledge should have changed.
 
