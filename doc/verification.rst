@@ -123,7 +123,7 @@ are named in the known-issues list beside it, with their reasons.
      - random and directed writes against the grant, no-progress and fairness rules written from the specification, verdict timing, the fairness flag after each write
      - in regression
    * - tracking unit tests
-     - the loop against a NumPy model, step limit and dead band, the step limit lowered while moves wait, holds, retrain wins, refused windows, fence and dirty, write drift, landed write-drift moves through a commit, a disable and a fence, batches, batches cut between ranks by a disable and by a fence (recovery with tracking disabled, new moves waiting behind the rest, a read DQS commit before the rest)
+     - the loop against a NumPy model, step limit and dead band, the step limit lowered while moves wait, holds, retrain wins, refused windows, fence and dirty, write drift, landed write-drift moves through a commit, a disable and a fence, batches, batches cut between ranks by a disable and by a fence (recovery with tracking disabled, new moves waiting behind the rest, a read DQS commit before the rest), and 40 random disables and fences at random points of random batches
      - in regression
    * - ``budget_straddle``
      - slices crossing budget-window boundaries while the budget limits them, slow acknowledges, occupancy per window, eligibility margin, grant wait

@@ -1624,6 +1624,66 @@ module coc_track_tb;
     drain(20_000);
   endtask
 
+  task automatic enable_edge(int s, bit value);
+    quiet[s] = 1'b1;
+    wait_cycles(Guard);
+    page_cfg[s].track_enable = value;
+    wait_cycles(Guard);
+    quiet[s] = 1'b0;
+  endtask
+
+  // Disables and fences at random points of random batches on four
+  // subchannels. Every write is checked against the model, and in the end
+  // every nibble has moved by the same amount on every rank.
+  task automatic test_cut_random();
+    int cuts = 0;
+    longint deadline;
+    cycle_budget = 600_000;
+    ready_mode = 2;
+    for (int s = 4; s < NumSubch; s++) begin
+      set_gains(s, 64, 4, 0, pick(1, 4), pick(512, 1024));
+      commit_all(s, DLY_RD_DQS, 64);
+    end
+    for (int round = 0; round < 40; round++) begin
+      int s = pick(4, NumSubch - 1);
+      int writes = pick(1, NumNibbles * NumRanks - 1);
+      bit fence = pick(0, 1) == 1;
+      for (int n = 0; n < NumNibbles; n++) set_fixed(s, n, pick(-15, 15));
+      deadline = cycle + 5000;
+      while (!(win_state[s] == WIN_OPEN && win_writes[s] >= writes) && cycle < deadline)
+        @(negedge clk);
+      for (int n = 0; n < NumNibbles; n++) set_fixed(s, n, 0);
+      if (cycle >= deadline) continue;
+      cuts++;
+      if (fence) begin
+        fenced[s] = 1'b1;
+        wait_cycles(pick(50, 400));
+        if (pick(0, 2) == 0) begin
+          // recovered with tracking disabled for a while
+          page_cfg[s].track_enable = 1'b0;
+          fence_edge(s, 1'b0);
+          wait_cycles(pick(50, 400));
+          enable_edge(s, 1'b1);
+        end else begin
+          fence_edge(s, 1'b0);
+        end
+      end else begin
+        page_cfg[s].track_enable = 1'b0;
+        wait_cycles(pick(50, 400));
+        enable_edge(s, 1'b1);
+      end
+    end
+    $display("cut random: %0d batches cut", cuts);
+    if (cuts < 20) fail($sformatf("bench: only %0d batches were cut", cuts));
+    drain(30_000);
+    for (int s = 4; s < NumSubch; s++)
+    for (int n = 0; n < NumNibbles; n++)
+    for (int r = 1; r < NumRanks; r++)
+      if (shadow_rd[s][r][n] != shadow_rd[s][0][n])
+        fail($sformatf("subchannel %0d nibble %0d read DQS at %0d on rank 0 and %0d on rank %0d", s,
+                       n, shadow_rd[s][0][n], shadow_rd[s][r][n], r));
+  endtask
+
   function automatic int drift_of(int s, int r, int n);
     int value = (n % 7) - 3;
     return (r % 2 == 1) ? -value : value;
@@ -2157,6 +2217,7 @@ module coc_track_tb;
       "drift_read_commit": test_drift_read_commit();
       "integ_half_step": test_integ_half_step();
       "batch_cut": test_batch_cut();
+      "cut_random": test_cut_random();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
