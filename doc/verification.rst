@@ -123,7 +123,7 @@ are named in the known-issues list beside it, with their reasons.
      - random and directed writes against the grant, no-progress and fairness rules written from the specification, verdict timing, the fairness flag after each write
      - in regression
    * - tracking unit tests
-     - the loop against a NumPy model, step limit and dead band, the step limit lowered while moves wait, holds, retrain wins, refused windows, fence and dirty, write drift, landed write-drift moves through a commit, a disable and a fence, batches
+     - the loop against a NumPy model, step limit and dead band, the step limit lowered while moves wait, holds, retrain wins, refused windows, fence and dirty, write drift, landed write-drift moves through a commit, a disable and a fence, batches, batches cut between ranks by a disable and by a fence (recovery with tracking disabled, new moves waiting behind the rest, a read DQS commit before the rest), and 40 random disables and fences at random points of random batches
      - in regression
    * - ``budget_straddle``
      - slices crossing budget-window boundaries while the budget limits them, slow acknowledges, occupancy per window, eligibility margin, grant wait
@@ -180,8 +180,8 @@ are named in the known-issues list beside it, with their reasons.
      - Vref tables without ``OP_VREF``: their other entries run, nothing is committed and no Vref is written. A reset after write Vref 2D with no sweep in progress: the cleanup after it writes no Vref, so the DRAM keeps its trained Vref (N15)
      - in regression, known issues
    * - ``track_disable_batch``, ``track_fence_batch``
-     - tracking disabled, and the update acknowledge dropped, while a batch is between the ranks of its read DQS moves: every move on all ranks of its nibble or none, and the PHY equal to the shadow
-     - in regression, known issues
+     - tracking disabled, and the update acknowledge dropped, while a batch is between the ranks of its read DQS moves: every move on all ranks of its nibble or none (after the recovery for the fence), and the PHY equal to the shadow
+     - in regression at the default and maximum builds
    * - ``reset_pair_split``
      - a reset between the two writes of a gate pair and of a write leveling pair: the cleanup after reset writes no gate or leveling code and commits nothing, the PHY keeps the split pair, then one job of gate, leveling and write centering leaves every pair whole against the model
      - in regression
