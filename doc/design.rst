@@ -131,7 +131,11 @@ deficit is capped at ``q + e``, one quantum plus the deficit swing
 shorter than ``slice_min + 16`` cycles when ``slice_min`` covers the costliest
 piece of work of the tables, and the overrun margin of 16 cycles, the most a
 slice's PHY-master request may stay high past its limit. The cap keeps the
-deficit bounded and still carries every unused tail to the next visit. The deficit is
+deficit bounded and still carries every unused tail to the next visit. A write
+that lowers the cap during a slice takes effect when the request falls,
+because the slice was granted against its credited deficit and capping it
+in flight would charge the rest of the slice below the floor of -16. The quantum the scheduler
+credits is the one the register block computes (Checked writes). The deficit is
 cleared whenever the subchannel has neither a job nor a cleanup to run.
 
 A subchannel is eligible when all of these hold:
@@ -287,8 +291,10 @@ The rule is a condition on settings, and it is flagged, never refused: a page
 outside it shows ``STATUS.fairness_unmet`` (bit 7) while it is enabled. A
 refusal would forbid legal settings such as acknowledge timeouts near their
 2,000-cycle limit, whose handshakes alone make a round too long to hold 5% of
-a small share. ``coc_regs_check`` evaluates the rule on the current settings,
-one page a cycle, so the flag follows a write within ``2*NumSubch + 6`` cycles.
+a small share. ``coc_regs_check`` evaluates the rule on the current settings
+whenever no write is being checked (Checked writes), and the flag follows the
+last write to a register that the rules read within ``3*NumSubch + 4`` cycles
+of that write's response.
 
 The default registers are chosen so that all three rules hold at eight
 enabled pages of equal weight. ``slice_min`` 294 covers the costliest piece of
@@ -385,6 +391,25 @@ While the engine is enabled, a write to a global ``QUANTUM``, ``SLICE_MIN`` or
 settings after it would break either rule. Both rules are evaluated over the
 enabled pages, so disabling a page is never refused, and while the engine is
 enabled the settings always meet both rules.
+
+The checker has one multiplier and works one page a cycle. A write to any of
+the registers above, whatever the engine state, starts a pass over the pages
+with the write applied. Each page gets its product ``weight * quantum_unit``,
+its quantum clamped at its slice maximum and its rule terms, and the sums of
+the grant and fairness rules build up as the pages go by. The verdict comes
+``NumSubch + 4`` cycles after the setup phase, and the APB response waits
+for it. Other writes are not checked and do not wait.
+
+The clamped quanta of a pass are kept aside and become the current ones in
+the cycle the write is stored, so a refused write leaves them alone. This is
+the only place the quantum is computed. The register block hands each page's
+clamped quantum and its clamp flag to the scheduler with the page settings,
+and the scheduler credits that value and shows the flag in the page status.
+While no write is being checked, the checker walks the current settings
+without a break, which refreshes the quanta and then evaluates the fairness
+rule page by page with two products each (Fairness). A checked write stops
+the walk, and it starts again from page 0 after the verdict and again when
+the write is stored.
 
 Slices and the sequencer
 ------------------------

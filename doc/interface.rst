@@ -249,18 +249,25 @@ that enables the engine and, while it is enabled, writes to the global
 are evaluated on the settings after the write, clamps applied, over the
 enabled pages. A write that disables the engine or a page is never refused.
 ``STATUS.fairness_unmet`` of an enabled page is set while its settings are
-outside the fairness rule, and it follows a write within ``2*NumSubch + 6``
-cycles. It refuses nothing.
+outside the fairness rule, and it follows the last write to a register that
+the rules read within ``3*NumSubch + 4`` cycles of that write's response. It
+refuses nothing.
 
-A register read completes with exactly one wait state and a register write
-with exactly four, because every write waits for the setting rules. A
-step-table read takes at least two wait states and a step-table write at
-least four. The sequencer has priority at the table RAM, but after eight
-consecutive cycles of table reads it leaves the RAM free for one cycle. A
-step-table access therefore waits through at most eight sequencer reads
-beyond its own minimum, however the sequencer uses the table, so a read
-completes with at most ten wait states and a write with at most twelve. A
-shadow readback takes at least three plus the grant delay of the delay unit.
+A register read completes with exactly one wait state. A write to one of the
+registers that the setting rules read (the global ``CTRL``, ``QUANTUM``,
+``SLICE_MIN`` and ``RELEASE_ALLOW``, and a page's ``CTRL``, ``WEIGHT``,
+``SLICE_MAX``, ``MSTR_TIMEOUT`` and ``UPD_TIMEOUT``) completes with exactly
+``NumSubch + 4`` wait states (12 at the default build), whether or not the
+engine is enabled, because the rules are checked one page a cycle. Every
+other register write, a mode-register table write and the low word of a step
+entry complete with exactly one. A step-table read takes at least two wait
+states and the high word of a step entry at least one. The sequencer has
+priority at the table RAM, but after eight consecutive cycles of table reads
+it leaves the RAM free for one cycle. A step-table access therefore waits
+through at most eight sequencer reads beyond its own minimum, however the
+sequencer uses the table, so a read completes with at most ten wait states
+and a write with at most nine. A shadow readback takes at least three plus
+the grant delay of the delay unit.
 Writes to read-only registers are ignored without error.
 Writes to unmapped offsets of a page return ``pslverr``. Rank bits at or
 above ``NumRanks`` in a job write are dropped. A write of one to ``CTRL`` bit

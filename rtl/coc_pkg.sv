@@ -376,6 +376,10 @@ package coc_pkg;
     logic [15:0] track_interval;
     logic [15:0] wr_drift_gain;
     logic [7:0] host_vref;
+    // Not a register: the quantum clamped at the slice maximum, as the
+    // setting checker computes it for the scheduler
+    logic [SliceWidth-1:0] quantum;
+    logic quantum_clamped;
   } page_cfg_t;
 
   typedef struct packed {

@@ -1,9 +1,10 @@
 // APB register block of Cochin-PHY
 //
 // We decode each access in its setup phase and answer from flops at least one
-// cycle later. Register accesses take one wait state, while step-table reads
-// and writes wait for cycles in which the sequencer leaves the table RAM free,
-// and shadow reads go out to coc_dly and come back. After reset the table RAM
+// cycle later. Register accesses take one wait state, except writes to the
+// registers the setting rules read, which wait for the checker's verdict.
+// Step-table reads and writes wait for cycles in which the sequencer leaves
+// the table RAM free, and shadow reads go out to coc_dly and come back. After reset the table RAM
 // is swept to zero, and every access stretches until that sweep and the other
 // units' sweeps are done.
 
@@ -243,11 +244,12 @@ module coc_regs
   logic [NumSubch-1:0] page_select;
   logic [NumSubch-1:0] page_mapped;
   logic [NumSubch-1:0][WordWidth-1:0] page_rdata;
-  logic [NumSubch-1:0] quantum_short;
+  page_cfg_t [NumSubch-1:0] page_cfg;
+  logic [NumSubch-1:0][SliceWidth-1:0] quantum;
+  logic [NumSubch-1:0] quantum_clamped;
   logic page_hit;
   logic [WordWidth-1:0] page_word;
   logic [WordWidth-1:0] glb_word;
-  logic enable_refused;
   logic check_done;
   logic check_refused;
   logic [NumSubch-1:0] page_unfair;
@@ -385,24 +387,37 @@ module coc_regs
     end
   end
 
-  // Setting rules, checked on every write before it commits
+  // Setting rules, checked on every write before it commits. The checker
+  // also keeps each page's clamped quantum, which goes to the scheduler with
+  // the page settings.
   coc_regs_check #(
     .NumSubch(NumSubch)
   ) u_check (
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
     .glb_cfg_i (glb_cfg_q),
-    .page_cfg_i(page_cfg_o),
+    .page_cfg_i(page_cfg),
     .start_i   (setup && pwrite_i),
     .global_i  (region_d == REGION_GLOBAL),
     .page_i    (region_d == REGION_PAGE),
     .subch_i   (setup_page.subch),
     .offset_i  (setup_page.offset),
     .wdata_i   (pwdata_i),
+    .commit_i  (commit && write_q && (region_q == REGION_GLOBAL || region_q == REGION_PAGE)),
     .done_o    (check_done),
     .refuse_o  (check_refused),
+    .quantum_o (quantum),
+    .clamped_o (quantum_clamped),
     .unfair_o  (page_unfair)
   );
+
+  always_comb begin
+    for (int s = 0; s < NumSubch; s++) begin
+      page_cfg_o[s] = page_cfg[s];
+      page_cfg_o[s].quantum = quantum[s];
+      page_cfg_o[s].quantum_clamped = quantum_clamped[s];
+    end
+  end
 
   assign page_write = (commit && write_q) ? page_select : '0;
 
@@ -418,11 +433,7 @@ module coc_regs
       .wdata_i        (pwdata_i),
       .mapped_o       (page_mapped[s]),
       .rdata_o        (page_rdata[s]),
-      .quantum_unit_i (glb_cfg_q.quantum_unit),
-      .slice_min_i    (glb_cfg_q.slice_min),
-      .release_allow_i(glb_cfg_q.release_allowance),
-      .quantum_short_o(quantum_short[s]),
-      .cfg_o          (page_cfg_o[s]),
+      .cfg_o          (page_cfg[s]),
       .job_submit_o   (job_submit_o[s]),
       .job_o          (job_o[s]),
       .recover_o      (recover_o[s]),
@@ -468,10 +479,6 @@ module coc_regs
       default: ;
     endcase
   end
-
-  // Enabling the engine is refused while an enabled page has a quantum too
-  // small to make progress
-  assign enable_refused = (access_glb.offset == GLB_CTRL) && pwdata_i[0] && (quantum_short != '0);
 
   always_comb begin
     glb_cfg_d = glb_cfg_q;
@@ -539,7 +546,7 @@ module coc_regs
             REGION_GLOBAL: begin
               respond = 1'b1;
               respond_data = write_q ? '0 : glb_word;
-              respond_error = write_q && (strobe_error_q || enable_refused || check_refused);
+              respond_error = write_q && (strobe_error_q || check_refused);
               commit = !respond_error;
             end
             // An unmapped page offset writes nothing in the page, so the
@@ -841,10 +848,10 @@ module coc_regs
   `COC_COVER(setup_in_access_c, setup && penable_i)
   `COC_COVER(shadow_wait_c, shadow_rd_req_o && !shadow_rd_gnt_i)
 
-  // Engine enable only after initialization and with no page short of quantum
+  // Engine enable only after initialization and an accepted check
   `COC_ASSERT(init_done_stays_a, init_done_q |=> init_done_q)
   `COC_ASSERT(enable_after_init_a, glb_cfg_q.engine_enable |-> init_done_q)
-  `COC_ASSERT(enable_checked_a, $rose(glb_cfg_q.engine_enable) |-> $past(quantum_short == '0))
+  `COC_ASSERT(enable_checked_a, $rose(glb_cfg_q.engine_enable) |-> $past(check_done && !check_refused))
 
   `COC_ASSERT_KNOWN(pready_known_a, pready_o)
   `COC_ASSERT_KNOWN(shadow_req_known_a, shadow_rd_req_o)

@@ -1,11 +1,10 @@
 // Setting rules of the scheduler
 //
-// Every APB write is checked against the grant rule and the no-progress rule
-// on the settings it would leave, in a pipeline that starts in the setup phase
-// and gives its verdict four cycles later. The fairness rule is evaluated on
-// the current settings, one page a cycle, and only flagged. The per-page terms
-// are shared: a checked write borrows the term stage for one cycle, and the
-// fairness evaluation skips that snapshot.
+// One page a cycle goes through a single multiplier. A write to a register
+// that the rules read runs a pass over the settings it would leave and waits
+// for the verdict, while the rest of the time we walk the current settings to
+// keep each page's clamped quantum for the scheduler and to flag the pages
+// outside the fairness rule, which takes two products a page.
 
 `include "coc_assert.svh"
 
@@ -29,7 +28,7 @@ module coc_regs_check
   input  glb_cfg_t glb_cfg_i,
   input  page_cfg_t [NumSubch-1:0] page_cfg_i,
 
-  // Write in its setup phase
+  // Write in its setup phase, held by APB until its response
   input  logic start_i,
   input  logic global_i,
   input  logic page_i,
@@ -37,9 +36,16 @@ module coc_regs_check
   input  logic [OffsetWidth-1:0] offset_i,
   input  logic [WordWidth-1:0] wdata_i,
 
-  // Verdict, held from four cycles after the start until the next start
+  // The write last started has been stored
+  input  logic commit_i,
+
+  // Verdict, held until the next start
   output logic done_o,
   output logic refuse_o,
+
+  // Clamped quantum of every page, as the scheduler credits it
+  output logic [NumSubch-1:0][SliceWidth-1:0] quantum_o,
+  output logic [NumSubch-1:0] clamped_o,
 
   // Pages outside the fairness rule
   output logic [NumSubch-1:0] unfair_o
@@ -47,7 +53,7 @@ module coc_regs_check
   // verilator lint_on SYNCASYNCNET
   // verilator lint_on UNUSEDSIGNAL
 
-  // Word offsets of the checked registers, as in the interface specification
+  // Word offsets of the registers the rules read, as in the interface specification
   localparam logic [OffsetWidth-1:0] GlbCtrl = 6'h02;
   localparam logic [OffsetWidth-1:0] GlbQuantum = 6'h04;
   localparam logic [OffsetWidth-1:0] GlbSliceMin = 6'h06;
@@ -73,10 +79,13 @@ module coc_regs_check
   localparam int unsigned TermWidth = 14;
   localparam int unsigned SumWidth = 17;
   localparam int unsigned RoundWidth = 17;
-  localparam int unsigned SmallWidth = 13;
   localparam int unsigned FactorWidth = 15;
-  localparam int unsigned LhsWidth = 34;
+  localparam int unsigned SpareWidth = 15;
+  localparam int unsigned MulAWidth = 17;
+  localparam int unsigned MulBWidth = 15;
+  localparam int unsigned ProductWidth = MulAWidth + MulBWidth;
   localparam int unsigned IndexWidth = (NumSubch > 1) ? $clog2(NumSubch) : 1;
+  localparam int unsigned DrainCycles = 2;
 
   typedef logic [IndexWidth-1:0] index_t;
 
@@ -97,202 +106,444 @@ module coc_regs_check
     logic [9:0] release_allowance;
   } rule_glb_t;
 
+  // The write being checked
+  typedef struct packed {
+    logic global_write;
+    logic page_write;
+    subch_id_t subch;
+    logic [OffsetWidth-1:0] offset;
+    logic [WordWidth-1:0] data;
+  } write_t;
+
+  typedef enum logic [1:0] {
+    SEQ_SUM,
+    SEQ_DRAIN,
+    SEQ_FAIR,
+    SEQ_VERDICT
+  } seq_state_e;
+
+  // Uses of the multiplier: a page's quantum, then the two sides of its
+  // fairness inequality
+  typedef enum logic [1:0] {
+    OP_QUANTUM,
+    OP_FAIR_OTHERS,
+    OP_FAIR_OWN
+  } op_e;
+
+  typedef struct packed {
+    logic valid;
+    op_e op;
+    logic check;
+    logic first;
+    index_t index;
+  } tag_t;
+
+  // Per-page terms of the no-progress and grant rules
   typedef struct packed {
     logic enable;
-    logic [QuantumWidth-1:0] quantum;
-    logic [SliceWidth-1:0] share;
+    logic [SliceWidth-1:0] slice_max;
     logic [TermWidth-1:0] threshold;
     logic [TermWidth-1:0] overrun;
     logic [TermWidth-1:0] visit;
     logic [TermWidth-1:0] swing;
     logic [TermWidth-1:0] handoff;
-    logic [SliceWidth-1:0] slice_max;
   } term_t;
 
   function automatic logic [TimeoutWidth-1:0] clamp_timeout(logic [TimeoutWidth-1:0] value);
     return (value > TimeoutLimit) ? TimeoutLimit : value;
   endfunction
 
-  // Current settings, and the settings after the write
-  rule_glb_t glb_now;
-  rule_page_t [NumSubch-1:0] page_now;
-  rule_glb_t glb_next;
-  rule_page_t [NumSubch-1:0] page_next;
+  // Each picks its fields out of the whole configuration
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic rule_glb_t glb_rules(glb_cfg_t cfg);
+    rule_glb_t rules;
+    rules.engine_enable = cfg.engine_enable;
+    rules.quantum_unit = cfg.quantum_unit;
+    rules.slice_min = cfg.slice_min;
+    rules.release_allowance = cfg.release_allowance;
+    return rules;
+  endfunction
 
-  always_comb begin
-    glb_now.engine_enable = glb_cfg_i.engine_enable;
-    glb_now.quantum_unit = glb_cfg_i.quantum_unit;
-    glb_now.slice_min = glb_cfg_i.slice_min;
-    glb_now.release_allowance = glb_cfg_i.release_allowance;
-    for (int s = 0; s < NumSubch; s++) begin
-      page_now[s].enable = page_cfg_i[s].enable;
-      page_now[s].weight = page_cfg_i[s].weight;
-      page_now[s].slice_max = page_cfg_i[s].slice_max;
-      page_now[s].ack_timeout = page_cfg_i[s].mstr_ack_timeout;
-      page_now[s].release_timeout = page_cfg_i[s].release_timeout;
-      page_now[s].response_window = page_cfg_i[s].response_window;
+  function automatic rule_page_t page_rules(page_cfg_t cfg);
+    rule_page_t rules;
+    rules.enable = cfg.enable;
+    rules.weight = cfg.weight;
+    rules.slice_max = cfg.slice_max;
+    rules.ack_timeout = cfg.mstr_ack_timeout;
+    rules.release_timeout = cfg.release_timeout;
+    rules.response_window = cfg.response_window;
+    return rules;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  function automatic logic rule_offset(logic global_write, logic page_write,
+                                       logic [OffsetWidth-1:0] offset);
+    logic hit;
+    hit = 1'b0;
+    if (global_write) begin
+      hit = (offset == GlbCtrl) || (offset == GlbQuantum) || (offset == GlbSliceMin) ||
+            (offset == GlbReleaseAllow);
+    end
+    if (page_write) begin
+      hit = (offset == PageCtrl) || (offset == PageWeight) || (offset == PageSliceMax) ||
+            (offset == PageMstrTimeout) || (offset == PageUpdTimeout);
+    end
+    return hit;
+  endfunction
+
+  // Write capture
+  write_t write_q;
+  logic rule_write;
+  logic rule_write_q;
+
+  assign rule_write = start_i && rule_offset(global_i, page_i, offset_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_q <= '0;
+      rule_write_q <= 1'b0;
+    end else if (start_i) begin
+      write_q.global_write <= global_i;
+      write_q.page_write <= page_i;
+      write_q.subch <= subch_i;
+      write_q.offset <= offset_i;
+      write_q.data <= wdata_i;
+      rule_write_q <= rule_write;
     end
   end
 
-  // The field decode follows the register write rules of the interface
-  // specification, clamps included.
+  // Sequencer
+  seq_state_e state_q, state_d;
+  logic check_q, check_d;
+  index_t index_q, index_d;
+  logic second_q, second_d;
+  logic [0:0] drain_q, drain_d;
+  logic issue;
+  op_e issue_op;
+  logic restart;
+  logic verdict;
+
+  // A stored write restarts the walk on the settings it left, and the ops
+  // still in flight, which read the old ones, are dropped
+  assign restart = commit_i && rule_write_q;
+
   always_comb begin
-    glb_next  = glb_now;
-    page_next = page_now;
-    if (global_i) begin
-      unique case (offset_i)
-        GlbCtrl: glb_next.engine_enable = wdata_i[0];
-        GlbQuantum: glb_next.quantum_unit = wdata_i[11:0];
-        GlbSliceMin: glb_next.slice_min = wdata_i[11:0];
-        GlbReleaseAllow: glb_next.release_allowance = wdata_i[9:0];
+    state_d  = state_q;
+    check_d  = check_q;
+    index_d  = index_q;
+    second_d = second_q;
+    drain_d  = drain_q;
+    issue    = 1'b0;
+    issue_op = OP_QUANTUM;
+    verdict  = 1'b0;
+
+    unique case (state_q)
+      SEQ_SUM: begin
+        issue = 1'b1;
+        if (index_q == index_t'(NumSubch - 1)) begin
+          state_d = SEQ_DRAIN;
+          drain_d = '0;
+        end else begin
+          index_d = index_q + 1'b1;
+        end
+      end
+
+      SEQ_DRAIN: begin
+        drain_d = drain_q + 1'b1;
+        if (32'(drain_q) == DrainCycles - 1) begin
+          state_d  = check_q ? SEQ_VERDICT : SEQ_FAIR;
+          index_d  = '0;
+          second_d = 1'b0;
+        end
+      end
+
+      SEQ_FAIR: begin
+        issue    = 1'b1;
+        issue_op = second_q ? OP_FAIR_OWN : OP_FAIR_OTHERS;
+        second_d = !second_q;
+        if (second_q) begin
+          if (index_q == index_t'(NumSubch - 1)) begin
+            state_d = SEQ_SUM;
+            index_d = '0;
+          end else begin
+            index_d = index_q + 1'b1;
+          end
+        end
+      end
+
+      SEQ_VERDICT: begin
+        verdict = 1'b1;
+        state_d = SEQ_SUM;
+        check_d = 1'b0;
+        index_d = '0;
+      end
+
+      default: state_d = SEQ_SUM;
+    endcase
+
+    if (rule_write || restart) begin
+      state_d  = SEQ_SUM;
+      check_d  = rule_write;
+      index_d  = '0;
+      second_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q  <= SEQ_SUM;
+      check_q  <= 1'b0;
+      index_q  <= '0;
+      second_q <= 1'b0;
+      drain_q  <= '0;
+    end else begin
+      state_q  <= state_d;
+      check_q  <= check_d;
+      index_q  <= index_d;
+      second_q <= second_d;
+      drain_q  <= drain_d;
+    end
+  end
+
+  // Settings of the page in turn, with the write applied in a check pass. The
+  // field decode follows the register write rules of the interface
+  // specification, clamps included.
+  rule_glb_t glb_src;
+  rule_page_t page_src;
+
+  always_comb begin
+    glb_src  = glb_rules(glb_cfg_i);
+    page_src = page_rules(page_cfg_i[index_q]);
+    if (check_q && write_q.global_write) begin
+      unique case (write_q.offset)
+        GlbCtrl: glb_src.engine_enable = write_q.data[0];
+        GlbQuantum: glb_src.quantum_unit = write_q.data[11:0];
+        GlbSliceMin: glb_src.slice_min = write_q.data[11:0];
+        GlbReleaseAllow: glb_src.release_allowance = write_q.data[9:0];
         default: ;
       endcase
     end
-    if (page_i) begin
-      for (int s = 0; s < NumSubch; s++) begin
-        if (subch_i == subch_id_t'(s)) begin
-          unique case (offset_i)
-            PageCtrl: page_next[s].enable = wdata_i[0];
-            PageWeight: page_next[s].weight = wdata_i[7:0];
-            PageSliceMax: begin
-              page_next[s].slice_max = (wdata_i[SliceWidth-1:0] > SliceMaxLimit) ?
-                                       SliceMaxLimit : wdata_i[SliceWidth-1:0];
-            end
-            PageMstrTimeout: begin
-              page_next[s].ack_timeout = clamp_timeout(wdata_i[TimeoutWidth-1:0]);
-              page_next[s].release_timeout = clamp_timeout(wdata_i[16+:TimeoutWidth]);
-            end
-            PageUpdTimeout: page_next[s].response_window = wdata_i[31:24];
-            default: ;
-          endcase
+    if (check_q && write_q.page_write && write_q.subch == subch_id_t'(index_q)) begin
+      unique case (write_q.offset)
+        PageCtrl: page_src.enable = write_q.data[0];
+        PageWeight: page_src.weight = write_q.data[7:0];
+        PageSliceMax: begin
+          page_src.slice_max = (write_q.data[SliceWidth-1:0] > SliceMaxLimit) ?
+                               SliceMaxLimit : write_q.data[SliceWidth-1:0];
         end
-      end
-    end
-  end
-
-  // Source stage: the write's settings for one cycle, else the current ones
-  rule_glb_t glb_src_q;
-  rule_page_t [NumSubch-1:0] page_src_q;
-  logic check_src_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      glb_src_q   <= '0;
-      page_src_q  <= '0;
-      check_src_q <= 1'b0;
-    end else begin
-      glb_src_q   <= start_i ? glb_next : glb_now;
-      page_src_q  <= start_i ? page_next : page_now;
-      check_src_q <= start_i;
-    end
-  end
-
-  // Term stage, per page. A page's share of the round is its quantum clamped
-  // at its slice maximum, as the scheduler clamps it.
-  logic [NumSubch-1:0][QuantumWidth-1:0] quantum;
-  term_t [NumSubch-1:0] term_q;
-
-  always_comb begin
-    for (int s = 0; s < NumSubch; s++) begin
-      quantum[s] = page_src_q[s].weight * glb_src_q.quantum_unit;
-    end
-  end
-
-  logic engine_term_q;
-  logic check_term_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      term_q        <= '0;
-      engine_term_q <= 1'b0;
-      check_term_q  <= 1'b0;
-    end else begin
-      for (int s = 0; s < NumSubch; s++) begin
-        term_q[s].enable <= page_src_q[s].enable;
-        term_q[s].quantum <= quantum[s];
-        term_q[s].share <= (quantum[s] > QuantumWidth'(page_src_q[s].slice_max)) ?
-                           page_src_q[s].slice_max : SliceWidth'(quantum[s]);
-        term_q[s].threshold <= TermWidth'(page_src_q[s].ack_timeout) +
-                               TermWidth'(glb_src_q.slice_min) +
-                               TermWidth'(glb_src_q.release_allowance);
-        term_q[s].overrun <= TermWidth'(page_src_q[s].ack_timeout) +
-                             TermWidth'(glb_src_q.slice_min) + TermWidth'(OverrunMargin);
-        term_q[s].visit <= TermWidth'(page_src_q[s].slice_max) +
-                           TermWidth'(page_src_q[s].release_timeout) +
-                           TermWidth'(page_src_q[s].response_window) + TermWidth'(VisitMargin);
-        term_q[s].swing <= TermWidth'(glb_src_q.slice_min) + TermWidth'(SwingMargin);
-        term_q[s].handoff <= TermWidth'(page_src_q[s].release_timeout) +
-                             TermWidth'(page_src_q[s].response_window) + TermWidth'(HandoffGap);
-        term_q[s].slice_max <= page_src_q[s].slice_max;
-      end
-      engine_term_q <= glb_src_q.engine_enable;
-      check_term_q  <= check_src_q;
-    end
-  end
-
-  // Sum stage: rule terms over the enabled pages. The shift sum holds every
-  // deficit swing and every uncharged release and handoff, which move a
-  // page's visits in time.
-  logic [  NumSubch-1:0] short;
-  logic [  SumWidth-1:0] visit_sum;
-  logic [ TermWidth-1:0] visit_min;
-  logic [RoundWidth-1:0] round;
-  logic [  SumWidth-1:0] shift_sum;
-
-  always_comb begin
-    visit_sum = '0;
-    visit_min = '1;
-    round     = '0;
-    shift_sum = '0;
-    for (int s = 0; s < NumSubch; s++) begin
-      // One credit must always lift an overrun deficit to a useful limit
-      short[s] = term_q[s].enable &&
-                 ((term_q[s].quantum < QuantumWidth'(term_q[s].threshold)) ||
-                  (TermWidth'(term_q[s].slice_max) < term_q[s].threshold) ||
-                  (TermWidth'(term_q[s].share) < term_q[s].overrun));
-      if (term_q[s].enable) begin
-        visit_sum = visit_sum + SumWidth'(term_q[s].visit);
-        if (term_q[s].visit < visit_min) begin
-          visit_min = term_q[s].visit;
+        PageMstrTimeout: begin
+          page_src.ack_timeout = clamp_timeout(write_q.data[TimeoutWidth-1:0]);
+          page_src.release_timeout = clamp_timeout(write_q.data[16+:TimeoutWidth]);
         end
-        round     = round + RoundWidth'(term_q[s].share) + RoundWidth'(term_q[s].handoff);
-        shift_sum = shift_sum + SumWidth'(term_q[s].swing) + SumWidth'(term_q[s].handoff);
-      end
+        PageUpdTimeout: page_src.response_window = write_q.data[31:24];
+        default: ;
+      endcase
     end
   end
 
+  // Quantum table, and the one a check pass fills for its write
+  logic [NumSubch-1:0][SliceWidth-1:0] share_q;
+  logic [NumSubch-1:0] clamped_q;
+  logic [NumSubch-1:0][SliceWidth-1:0] pending_share_q;
+  logic [NumSubch-1:0] pending_clamped_q;
+
+  // Sums over the enabled pages, from the last quantum pass
   logic short_any_q;
   logic [SumWidth-1:0] visit_sum_q;
   logic [TermWidth-1:0] visit_min_q;
   logic [RoundWidth-1:0] round_q;
   logic [SumWidth-1:0] shift_sum_q;
-  term_t [NumSubch-1:0] sum_term_q;
-  logic engine_sum_q;
-  logic check_sum_q;
+
+  // Operand stage. The fairness inequality of page s,
+  // (R - q_s) * (q_s + 2*e) + q_s * (E - e + H) <= 13,107 * q_s, is tested as
+  // (R - q_s) * (q_s + 2*e) <= q_s * (13,107 - (E - e + H)), and a negative
+  // right-hand factor fails it outright.
+  logic [TermWidth-1:0] swing_now;
+  logic [SumWidth-1:0] shift_others;
+  logic spare_negative;
+  logic [SpareWidth-1:0] spare;
+  logic [SliceWidth-1:0] own_share;
+  logic fits;
+
+  assign swing_now = TermWidth'(glb_src.slice_min) + TermWidth'(SwingMargin);
+  assign shift_others = shift_sum_q - SumWidth'(swing_now);
+  assign spare_negative = shift_others > SumWidth'(FairSlack);
+  assign spare = spare_negative ? '0 : SpareWidth'(SumWidth'(FairSlack) - shift_others);
+  assign own_share = share_q[index_q];
+  assign fits = !clamped_q[index_q] &&
+                (TermWidth'(own_share) + swing_now <= TermWidth'(page_src.slice_max));
+
+  tag_t tag1_q;
+  logic [MulAWidth-1:0] mul_a_q;
+  logic [MulBWidth-1:0] mul_b_q;
+  // The weight and the quantum unit have gone into the multiplier by now
+  // verilator lint_off UNUSEDSIGNAL
+  rule_page_t page1_q;
+  rule_glb_t glb1_q;
+  // verilator lint_on UNUSEDSIGNAL
+  logic fair_bad1_q;
+  logic [MulAWidth-1:0] mul_a;
+  logic [MulBWidth-1:0] mul_b;
+
+  always_comb begin
+    unique case (issue_op)
+      OP_FAIR_OTHERS: begin
+        mul_a = round_q - RoundWidth'(own_share);
+        mul_b = FactorWidth'(own_share) + {swing_now, 1'b0};
+      end
+      OP_FAIR_OWN: begin
+        mul_a = MulAWidth'(own_share);
+        mul_b = spare;
+      end
+      default: begin
+        mul_a = MulAWidth'(page_src.weight);
+        mul_b = MulBWidth'(glb_src.quantum_unit);
+      end
+    endcase
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      short_any_q  <= 1'b0;
-      visit_sum_q  <= '0;
-      visit_min_q  <= '0;
-      round_q      <= '0;
-      shift_sum_q  <= '0;
-      sum_term_q   <= '0;
-      engine_sum_q <= 1'b0;
-      check_sum_q  <= 1'b0;
+      tag1_q <= '0;
+      mul_a_q <= '0;
+      mul_b_q <= '0;
+      page1_q <= '0;
+      glb1_q <= '0;
+      fair_bad1_q <= 1'b0;
     end else begin
-      short_any_q  <= (short != '0);
-      visit_sum_q  <= visit_sum;
-      visit_min_q  <= visit_min;
-      round_q      <= round;
-      shift_sum_q  <= shift_sum;
-      sum_term_q   <= term_q;
-      engine_sum_q <= engine_term_q;
-      check_sum_q  <= check_term_q;
+      tag1_q.valid <= issue && !rule_write && !restart;
+      tag1_q.op <= issue_op;
+      tag1_q.check <= check_q;
+      tag1_q.first <= (index_q == '0);
+      tag1_q.index <= index_q;
+      mul_a_q <= mul_a;
+      mul_b_q <= mul_b;
+      page1_q <= page_src;
+      glb1_q <= glb_src;
+      fair_bad1_q <= !fits || spare_negative;
     end
   end
 
-  // Verdict stage. With no page enabled the sum is zero and the rule holds.
+  // Product stage, with the page's rule terms
+  tag_t tag2_q;
+  logic [ProductWidth-1:0] product_q;
+  term_t term2_q;
+  logic fair_bad2_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag2_q <= '0;
+      product_q <= '0;
+      term2_q <= '0;
+      fair_bad2_q <= 1'b0;
+    end else begin
+      tag2_q <= tag1_q;
+      tag2_q.valid <= tag1_q.valid && !rule_write && !restart;
+      product_q <= mul_a_q * mul_b_q;
+      term2_q.enable <= page1_q.enable;
+      term2_q.slice_max <= page1_q.slice_max;
+      term2_q.threshold <= TermWidth'(page1_q.ack_timeout) + TermWidth'(glb1_q.slice_min) +
+                           TermWidth'(glb1_q.release_allowance);
+      term2_q.overrun <= TermWidth'(page1_q.ack_timeout) + TermWidth'(glb1_q.slice_min) +
+                         TermWidth'(OverrunMargin);
+      term2_q.visit <= TermWidth'(page1_q.slice_max) + TermWidth'(page1_q.release_timeout) +
+                       TermWidth'(page1_q.response_window) + TermWidth'(VisitMargin);
+      term2_q.swing <= TermWidth'(glb1_q.slice_min) + TermWidth'(SwingMargin);
+      term2_q.handoff <= TermWidth'(page1_q.release_timeout) +
+                         TermWidth'(page1_q.response_window) + TermWidth'(HandoffGap);
+      fair_bad2_q <= fair_bad1_q;
+    end
+  end
+
+  // Use stage. A page's share of the round is its quantum clamped at its
+  // slice maximum, as the scheduler credits it.
+  logic use_valid;
+  logic [QuantumWidth-1:0] quantum;
+  logic clamped;
+  logic [SliceWidth-1:0] share;
+  logic short;
+  logic [ProductWidth-1:0] others_q;
+  logic [NumSubch-1:0] unfair_q;
+
+  assign use_valid = tag2_q.valid && !rule_write && !restart;
+  assign quantum = QuantumWidth'(product_q);
+  assign clamped = quantum > QuantumWidth'(term2_q.slice_max);
+  assign share = clamped ? term2_q.slice_max : SliceWidth'(quantum);
+
+  // One credit must always lift an overrun deficit to a useful limit
+  assign short = term2_q.enable && ((quantum < QuantumWidth'(term2_q.threshold)) ||
+                                    (TermWidth'(term2_q.slice_max) < term2_q.threshold) ||
+                                    (TermWidth'(share) < term2_q.overrun));
+
+  // The shift sum holds every deficit swing and every uncharged release and
+  // handoff, which move a page's visits in time
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      short_any_q <= 1'b0;
+      visit_sum_q <= '0;
+      visit_min_q <= '0;
+      round_q     <= '0;
+      shift_sum_q <= '0;
+    end else if (use_valid && tag2_q.op == OP_QUANTUM) begin
+      if (tag2_q.first) begin
+        short_any_q <= short;
+        visit_sum_q <= term2_q.enable ? SumWidth'(term2_q.visit) : '0;
+        visit_min_q <= term2_q.enable ? term2_q.visit : '1;
+        round_q     <= term2_q.enable ?
+                       RoundWidth'(share) + RoundWidth'(term2_q.handoff) : '0;
+        shift_sum_q <= term2_q.enable ?
+                       SumWidth'(term2_q.swing) + SumWidth'(term2_q.handoff) : '0;
+      end else begin
+        short_any_q <= short_any_q || short;
+        if (term2_q.enable) begin
+          visit_sum_q <= visit_sum_q + SumWidth'(term2_q.visit);
+          if (term2_q.visit < visit_min_q) begin
+            visit_min_q <= term2_q.visit;
+          end
+          round_q <= round_q + RoundWidth'(share) + RoundWidth'(term2_q.handoff);
+          shift_sum_q <= shift_sum_q + SumWidth'(term2_q.swing) + SumWidth'(term2_q.handoff);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      share_q <= '0;
+      clamped_q <= '0;
+      pending_share_q <= '0;
+      pending_clamped_q <= '0;
+    end else if (restart) begin
+      share_q <= pending_share_q;
+      clamped_q <= pending_clamped_q;
+    end else if (use_valid && tag2_q.op == OP_QUANTUM) begin
+      if (tag2_q.check) begin
+        pending_share_q[tag2_q.index] <= share;
+        pending_clamped_q[tag2_q.index] <= clamped;
+      end else begin
+        share_q[tag2_q.index] <= share;
+        clamped_q[tag2_q.index] <= clamped;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      others_q <= '0;
+      unfair_q <= '0;
+    end else if (use_valid && tag2_q.op == OP_FAIR_OTHERS) begin
+      others_q <= product_q;
+    end else if (use_valid && tag2_q.op == OP_FAIR_OWN) begin
+      unfair_q[tag2_q.index] <= term2_q.enable && (fair_bad2_q || (others_q > product_q));
+    end
+  end
+
+  assign quantum_o = share_q;
+  assign clamped_o = clamped_q;
+  assign unfair_o  = unfair_q;
+
+  // Verdict, on the engine enable the write leaves. With no page enabled the
+  // visit sum is zero and the grant rule holds.
   logic grant_over;
   logic done_q;
   logic refuse_q;
@@ -305,119 +556,46 @@ module coc_regs_check
       done_q   <= 1'b0;
       refuse_q <= 1'b0;
     end else if (start_i) begin
-      done_q   <= 1'b0;
+      done_q   <= !rule_write;
       refuse_q <= 1'b0;
-    end else if (check_sum_q) begin
+    end else if (verdict) begin
       done_q   <= 1'b1;
-      refuse_q <= engine_sum_q && (short_any_q || grant_over);
+      refuse_q <= glb_src.engine_enable && (short_any_q || grant_over);
     end
   end
 
   assign done_o   = done_q;
   assign refuse_o = refuse_q;
 
-  // Fairness rule, one page a cycle on snapshots of the current settings
-  index_t index_q;
-  // The fairness rule reads no threshold, overrun, visit or handoff term of a
-  // page, because the sums already hold what it needs of them
-  // verilator lint_off UNUSEDSIGNAL
-  term_t page_term;
-  // verilator lint_on UNUSEDSIGNAL
-  logic [SmallWidth-1:0] quantum_small;
-  logic quantum_large;
-
-  assign page_term = sum_term_q[index_q];
-  assign quantum_large = page_term.quantum > QuantumWidth'(page_term.share);
-  assign quantum_small = page_term.share;
-
-  logic [RoundWidth-1:0] others_q;
-  logic [FactorWidth-1:0] factor_q;
-  logic [SumWidth-1:0] shift_others_q;
-  logic [SmallWidth-1:0] quantum_q;
-  logic fits_q;
-  logic enable_q;
-  logic fair_valid_q;
-  index_t fair_index_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      index_q        <= '0;
-      others_q       <= '0;
-      factor_q       <= '0;
-      shift_others_q <= '0;
-      quantum_q      <= '0;
-      fits_q         <= 1'b0;
-      enable_q       <= 1'b0;
-      fair_valid_q   <= 1'b0;
-      fair_index_q   <= '0;
-    end else begin
-      index_q <= (index_q == index_t'(NumSubch - 1)) ? '0 : index_q + 1'b1;
-      others_q <= round_q - RoundWidth'(quantum_small);
-      factor_q <= FactorWidth'(quantum_small) + {page_term.swing, 1'b0};
-      shift_others_q <= shift_sum_q - SumWidth'(page_term.swing);
-      quantum_q <= quantum_small;
-      fits_q <= !quantum_large && (FactorWidth'(quantum_small) + FactorWidth'(page_term.swing) <=
-                                   FactorWidth'(page_term.slice_max));
-      enable_q <= page_term.enable;
-      fair_valid_q <= !check_sum_q;
-      fair_index_q <= index_q;
-    end
-  end
-
-  logic [LhsWidth-1:0] lhs_q;
-  logic [LhsWidth-1:0] rhs_q;
-  logic fits_lhs_q;
-  logic enable_lhs_q;
-  logic fair_valid_lhs_q;
-  index_t fair_index_lhs_q;
-  logic [NumSubch-1:0] unfair_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lhs_q            <= '0;
-      rhs_q            <= '0;
-      fits_lhs_q       <= 1'b0;
-      enable_lhs_q     <= 1'b0;
-      fair_valid_lhs_q <= 1'b0;
-      fair_index_lhs_q <= '0;
-      unfair_q         <= '0;
-    end else begin
-      lhs_q <= LhsWidth'(others_q) * LhsWidth'(factor_q) +
-               LhsWidth'(quantum_q) * LhsWidth'(shift_others_q);
-      rhs_q <= LhsWidth'(quantum_q) * LhsWidth'(FairSlack);
-      fits_lhs_q <= fits_q;
-      enable_lhs_q <= enable_q;
-      fair_valid_lhs_q <= fair_valid_q;
-      fair_index_lhs_q <= fair_index_q;
-      if (fair_valid_lhs_q) begin
-        unfair_q[fair_index_lhs_q] <= enable_lhs_q && (!fits_lhs_q || (lhs_q > rhs_q));
-      end
-    end
-  end
-
-  assign unfair_o = unfair_q;
-
   `COC_ASSERT_INIT(subch_range_a, NumSubch >= 1 && NumSubch <= MaxSubch)
-  `COC_ASSERT(verdict_after_start_a, start_i |=> !done_o)
+  `COC_ASSERT_INIT(product_width_a, QuantumWidth <= ProductWidth)
+  `COC_ASSERT(verdict_after_start_a, rule_write |=> !done_o)
+  `COC_ASSERT(plain_write_at_once_a, start_i && !rule_write |=> done_o && !refuse_o)
   `COC_ASSERT(refuse_with_verdict_a, refuse_o |-> done_o)
+  `COC_ASSERT(commit_after_verdict_a, commit_i |-> done_o && !refuse_o)
+  `COC_ASSERT(check_only_summed_a, tag2_q.valid && tag2_q.check |-> tag2_q.op == OP_QUANTUM)
 
 `ifndef SYNTHESIS
-  // The verdict arrives four cycles after an undisturbed start
-  logic [2:0] since_q;
+  // The verdict arrives NumSubch + 4 cycles after the start of a write that
+  // the rules read
+  localparam int unsigned VerdictCycles = NumSubch + 4;
+  int unsigned since_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       since_q <= '1;
-    end else if (start_i) begin
-      since_q <= '0;
+    end else if (rule_write) begin
+      since_q <= 0;
     end else if (since_q != '1) begin
-      since_q <= since_q + 1'b1;
+      since_q <= since_q + 1;
     end
   end
 
-  `COC_ASSERT(verdict_in_four_a, since_q == 3'd3 |-> done_o)
+  `COC_ASSERT(verdict_in_time_a, since_q < VerdictCycles - 1 |-> !done_o)
+  `COC_ASSERT(verdict_on_time_a, since_q == VerdictCycles - 1 |-> done_o)
 `endif
   `COC_COVER(refused_c, done_o && refuse_o)
   `COC_COVER(unfair_c, unfair_o != '0)
+  `COC_COVER(restart_in_fair_c, restart && state_q == SEQ_FAIR)
 
 endmodule

@@ -28,12 +28,6 @@ module coc_regs_page
   output logic mapped_o,
   output logic [WordWidth-1:0] rdata_o,
 
-  // Engine enable check
-  input  logic [11:0] quantum_unit_i,
-  input  logic [11:0] slice_min_i,
-  input  logic [9:0] release_allow_i,
-  output logic quantum_short_o,
-
   // Configuration and requests
   output page_cfg_t cfg_o,
   output logic job_submit_o,
@@ -196,8 +190,6 @@ module coc_regs_page
   localparam logic [SliceWidth-1:0] SliceMaxLimit = SliceWidth'(SliceMaxCycles);
   localparam logic [TimeoutWidth-1:0] TimeoutLimit = TimeoutWidth'(2000);
   localparam logic [MaxRanks-1:0] RankMask = MaxRanks'((1 << NumRanks) - 1);
-  localparam int unsigned QuantumWidth = 20;
-  localparam int unsigned ThresholdWidth = 14;
   localparam logic [NumErrCauses-1:0] CauseMask = ~NumErrCauses'(1);
 
   localparam page_cfg_t CfgReset = '{
@@ -223,7 +215,9 @@ module coc_regs_page
       track_step: 4'd1,
       track_interval: 16'd4096,
       wr_drift_gain: 16'd256,
-      host_vref: 8'(1 << (CodeWidth - 1))
+      host_vref: 8'(1 << (CodeWidth - 1)),
+      quantum: '0,
+      quantum_clamped: 1'b0
   };
 
   page_cfg_t cfg_d, cfg_q;
@@ -244,9 +238,6 @@ module coc_regs_page
   logic recovery_done;
   logic [NumCounters-1:0][EventCountWidth-1:0] count_q;
   logic [NumCounters-1:0][IncrementWidth-1:0] count_increment;
-  logic [QuantumWidth-1:0] quantum_q;
-  logic [ThresholdWidth-1:0] threshold_q;
-  logic quantum_short_q;
 
   function automatic logic [TimeoutWidth-1:0] clamp_timeout(logic [TimeoutWidth-1:0] value);
     return (value > TimeoutLimit) ? TimeoutLimit : value;
@@ -501,25 +492,6 @@ module coc_regs_page
 
     `COC_ASSERT(count_saturates_a, count_q[c] == '1 |=> count_q[c] == '1)
   end
-
-  // Quantum check for the engine enable. The product and the comparison take
-  // one stage each, and both settle before the next APB access can read them,
-  // because accesses are at least three cycles apart.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      quantum_q <= '0;
-      threshold_q <= '0;
-      quantum_short_q <= 1'b0;
-    end else begin
-      quantum_q <= cfg_q.weight * quantum_unit_i;
-      threshold_q <= ThresholdWidth'(cfg_q.mstr_ack_timeout) + ThresholdWidth'(slice_min_i) +
-                     ThresholdWidth'(release_allow_i);
-      quantum_short_q <= (quantum_q < QuantumWidth'(threshold_q)) ||
-                         (ThresholdWidth'(cfg_q.slice_max) < threshold_q);
-    end
-  end
-
-  assign quantum_short_o = cfg_q.enable && quantum_short_q;
 
   // Read select
   status_reg_t rd_status;

@@ -64,7 +64,6 @@ module coc_sched_subch
   // verilator lint_on UNUSEDSIGNAL
 
   localparam int unsigned QueueDepth = 2;
-  localparam int unsigned ProductWidth = 20;
   localparam int unsigned CalcWidth = BudgetWidth + 2;
   localparam int unsigned TimerWidth = 24;
   // The deficit cap carries an unused slice tail (below slice_min + 16 cycles)
@@ -77,8 +76,11 @@ module coc_sched_subch
   typedef logic signed [DeficitWidth-1:0] deficit_t;
   typedef logic signed [CalcWidth-1:0] calc_t;
 
-  // Configuration, registered once
-  logic [ProductWidth-1:0] product_q;
+  // Configuration, registered once. The quantum comes clamped from the
+  // register block's setting checker and takes one more stage, as long as
+  // the product it replaces took, so every derived value settles together.
+  logic [SliceWidth-1:0] quantum_in_q;
+  logic clamped_in_q;
   logic [SliceWidth-1:0] slice_max_q;
   logic [SliceWidth-1:0] quantum_q;
   logic clamped_q;
@@ -86,8 +88,6 @@ module coc_sched_subch
   calc_t avail_base_q;
   calc_t threshold_q;
   logic [SliceWidth-1:0] slice_max_d;
-  logic [SliceWidth-1:0] quantum_d;
-  logic clamped_d;
 
   // Jobs
   logic [NumClasses-1:0] push_single;
@@ -142,12 +142,11 @@ module coc_sched_subch
   // Configuration stage
   assign slice_max_d = (page_cfg_i.slice_max > SliceWidth'(SliceMaxCycles)) ?
                        SliceWidth'(SliceMaxCycles) : page_cfg_i.slice_max;
-  assign clamped_d = product_q > ProductWidth'(slice_max_q);
-  assign quantum_d = clamped_d ? slice_max_q : product_q[SliceWidth-1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      product_q    <= '0;
+      quantum_in_q <= '0;
+      clamped_in_q <= 1'b0;
       slice_max_q  <= '0;
       quantum_q    <= '0;
       clamped_q    <= 1'b0;
@@ -155,11 +154,12 @@ module coc_sched_subch
       avail_base_q <= '0;
       threshold_q  <= '0;
     end else begin
-      product_q <= page_cfg_i.weight * glb_cfg_i.quantum_unit;
+      quantum_in_q <= page_cfg_i.quantum;
+      clamped_in_q <= page_cfg_i.quantum_clamped;
       slice_max_q <= slice_max_d;
-      quantum_q <= quantum_d;
-      clamped_q <= clamped_d;
-      cap_q <= deficit_t'(quantum_d) + deficit_t'(glb_cfg_i.slice_min) + deficit_t'(SwingMargin);
+      quantum_q <= quantum_in_q;
+      clamped_q <= clamped_in_q;
+      cap_q <= deficit_t'(quantum_in_q) + deficit_t'(glb_cfg_i.slice_min) + deficit_t'(SwingMargin);
       avail_base_q <= calc_t'(page_cfg_i.budget) - calc_t'(glb_cfg_i.release_allowance);
       threshold_q  <= calc_t'(page_cfg_i.budget) - calc_t'(glb_cfg_i.release_allowance) -
                       calc_t'(page_cfg_i.mstr_ack_timeout) - calc_t'(glb_cfg_i.slice_min);
@@ -294,8 +294,10 @@ module coc_sched_subch
   assign work = active_q || dirty_i;
   assign deficit_clear = fenced_i || (!active_q && queues_empty && !dirty_i);
   assign sum = deficit_q + deficit_t'(quantum_q);
+  // A lower cap waits for the request to fall, because capping a slice in
+  // progress would charge the rest of it below the overrun floor
   assign deficit_base  = (grant_i || credit_i) ? credited_q :
-                         (deficit_q > cap_q) ? cap_q : deficit_q;
+                         (!request_i && deficit_q > cap_q) ? cap_q : deficit_q;
 
   always_comb begin
     deficit_d = deficit_base;
@@ -452,7 +454,7 @@ module coc_sched_subch
   `COC_ASSERT(budget_kept_a, !excused_q && !config_changed |-> used_q <= page_cfg_i.budget)
 `endif
 
-  `COC_ASSERT(deficit_capped_a, $stable(cap_q) |-> deficit_q <= cap_q)
+  `COC_ASSERT(deficit_capped_a, $stable(cap_q) && $past(!request_i) |-> deficit_q <= cap_q)
   `COC_ASSERT(limit_capped_a, limit_q <= SliceWidth'(SliceMaxCycles))
   `COC_ASSERT(grant_needs_work_a, grant_i |-> work)
   `COC_ASSERT(grant_eligible_a, grant_i && $stable(quantum_q) && $stable(threshold_q)

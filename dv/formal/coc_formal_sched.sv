@@ -43,6 +43,10 @@ module coc_formal_sched
   localparam int unsigned ResponseWindow = 2;
   localparam int unsigned RecoverTime = 2;
 
+  // Quantum as the register block clamps it for the scheduler
+  localparam int unsigned Quantum = (Weight * QuantumUnit > SliceMax) ? SliceMax :
+                                    Weight * QuantumUnit;
+
   // Budget left that makes a subchannel eligible
   localparam int unsigned Threshold = Budget - ReleaseAllowance - MstrAckTimeout - SliceMin;
 
@@ -71,6 +75,8 @@ module coc_formal_sched
       page_cfg[s].upd_backoff = 8'(UpdBackoff);
       page_cfg[s].response_window = 8'(ResponseWindow);
       page_cfg[s].recover_time = TimeoutWidth'(RecoverTime);
+      page_cfg[s].quantum = SliceWidth'(Quantum);
+      page_cfg[s].quantum_clamped = (Weight * QuantumUnit > SliceMax);
     end
   end
 

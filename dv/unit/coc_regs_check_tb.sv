@@ -7,8 +7,8 @@ module coc_regs_check_tb;
 
   localparam int unsigned WaitTarget = 40_000;
   localparam int unsigned FairSlack = 13_107;
-  localparam int unsigned VerdictCycles = 4;
-  localparam int unsigned FlagCycles = 2 * NumSubch + 6;
+  localparam int unsigned VerdictCycles = NumSubch + 4;
+  localparam int unsigned FlagCycles = 3 * NumSubch + 4;
   localparam int unsigned MaxPrints = 20;
 
   // Word offsets from the interface specification
@@ -36,8 +36,11 @@ module coc_regs_check_tb;
   subch_id_t subch;
   logic [5:0] offset;
   logic [31:0] wdata;
+  logic commit;
   logic done;
   logic refuse;
+  logic [NumSubch-1:0][SliceWidth-1:0] quantum;
+  logic [NumSubch-1:0] clamped;
   logic [NumSubch-1:0] unfair;
 
   coc_regs_check #(
@@ -53,8 +56,11 @@ module coc_regs_check_tb;
       .subch_i(subch),
       .offset_i(offset),
       .wdata_i(wdata),
+      .commit_i(commit),
       .done_o(done),
       .refuse_o(refuse),
+      .quantum_o(quantum),
+      .clamped_o(clamped),
       .unfair_o(unfair)
   );
 
@@ -126,6 +132,12 @@ module coc_regs_check_tb;
         longint'(FairSlack) * q[s];
   endfunction
 
+  // Writes to these registers wait for the rules, the others answer at once
+  function automatic bit rule_register(bit is_global, logic [5:0] off);
+    if (is_global) return off inside {GlbCtrl, GlbQuantum, GlbSliceMin, GlbReleaseAllow};
+    return off inside {PageCtrl, PageWeight, PageSliceMax, PageMstrTimeout, PageUpdTimeout};
+  endfunction
+
   // Register write of the interface specification
   function automatic void apply(ref glb_cfg_t g, ref page_cfg_t p[NumSubch], input bit is_global,
                                 input int s, input logic [5:0] off, input logic [31:0] data);
@@ -166,6 +178,8 @@ module coc_regs_check_tb;
   int unsigned refused_enable = 0;
   int unsigned flags_seen = 0;
   int unsigned clear_seen = 0;
+  int unsigned clamps_seen = 0;
+  longint last_rule_write = 0;
 
   task automatic drive_model();
     glb_cfg = glb_model;
@@ -175,6 +189,19 @@ module coc_regs_check_tb;
   task automatic tick();
     @(negedge clk);
     cycle++;
+  endtask
+
+  // Each page's quantum, clamped at its slice maximum, from the cycle after a store
+  task automatic check_quanta(string where);
+    for (int s = 0; s < NumSubch; s++) begin
+      longint product = longint'(page_model[s].weight) * glb_model.quantum_unit;
+      bit expected_clamped = product > page_model[s].slice_max;
+      longint expected = expected_clamped ? page_model[s].slice_max : product;
+      if (quantum[s] !== SliceWidth'(expected) || clamped[s] !== expected_clamped)
+        fail($sformatf("%s: subch %0d quantum %0d clamped %b, expected %0d clamped %b", where, s,
+                       quantum[s], clamped[s], expected, expected_clamped));
+      if (expected_clamped) clamps_seen++;
+    end
   endtask
 
   task automatic check_flags(string where);
@@ -193,8 +220,9 @@ module coc_regs_check_tb;
     glb_cfg_t g = glb_model;
     page_cfg_t p[NumSubch] = page_model;
     bit expected;
+    bit rule = rule_register(is_global, off);
     apply(g, p, is_global, s, off, data);
-    expected = g.engine_enable && !(no_progress_ok(g, p) && grant_ok(p));
+    expected = rule && g.engine_enable && !(no_progress_ok(g, p) && grant_ok(p));
 
     start = 1'b1;
     global_write = is_global;
@@ -208,11 +236,12 @@ module coc_regs_check_tb;
     page_write = $urandom;
     offset = 6'($urandom);
     wdata = $urandom;
-    for (int i = 1; i < int'(VerdictCycles); i++) begin
-      if (done) fail("verdict before its fourth cycle");
+    for (int i = 1; i < (rule ? int'(VerdictCycles) : 1); i++) begin
+      if (done) fail($sformatf("verdict %0d cycles after the start, expected after %0d", i,
+                               VerdictCycles));
       tick();
     end
-    if (!done) fail("no verdict four cycles after the start");
+    if (!done) fail($sformatf("no verdict %0d cycles after the start", rule ? VerdictCycles : 1));
     if (refuse !== expected)
       fail($sformatf("%s write offset 0x%02h subch %0d data 0x%08h: refuse %b, rules say %b",
                      is_global ? "global" : "page", off, s, data, refuse, expected));
@@ -221,17 +250,27 @@ module coc_regs_check_tb;
       if (!grant_ok(p)) refused_grant++;
       if (is_global && off == GlbCtrl && !glb_model.engine_enable) refused_enable++;
     end else begin
+      // stored at the end of the decision cycle, in place from the next one
       accepted++;
+      commit = 1'b1;
+      tick();
+      commit = 1'b0;
       glb_model = g;
       page_model = p;
       drive_model();
+      check_quanta($sformatf("after a store at offset 0x%02h", off));
     end
+    // the response cycle, with pready high
+    if (rule) last_rule_write = expected ? cycle + 1 : cycle;
     for (int i = 0; i < pick(0, 3); i++) tick();
   endtask
 
+  // Flags follow the last write to a register the rules read within
+  // FlagCycles of its response
   task automatic settle_and_check_flags(string where);
-    for (int i = 0; i < int'(FlagCycles); i++) tick();
+    while (cycle < last_rule_write + longint'(FlagCycles)) tick();
     check_flags(where);
+    check_quanta(where);
   endtask
 
   // Values near the rules' edges
@@ -252,7 +291,7 @@ module coc_regs_check_tb;
     case (off)
       PageCtrl: return 32'(pick(0, 4) != 0);
       PageWeight: return 32'(pick(1, 8));
-      PageSliceMax: return 32'(pick(3500, 5000));
+      PageSliceMax: return (pick(0, 5) == 0) ? 32'(pick(400, 2000)) : 32'(pick(3500, 5000));
       PageMstrTimeout: begin
         int unsigned release_timeout = (pick(0, 9) < 3) ? pick(8, 300) : pick(1500, 2100);
         return {4'h0, 12'(release_timeout), 4'h0, 12'(pick(8, 300))};
@@ -325,9 +364,10 @@ module coc_regs_check_tb;
   task automatic finish_test();
     $display("writes accepted %0d, refused %0d for no progress and %0d for the grant rule (%0d engine enables)",
              accepted, refused_progress, refused_grant, refused_enable);
-    $display("fairness flags checked: %0d set, %0d clear", flags_seen, clear_seen);
+    $display("fairness flags checked: %0d set, %0d clear, clamped quanta seen %0d", flags_seen,
+             clear_seen, clamps_seen);
     if (test_name == "random" && (refused_progress == 0 || refused_grant == 0 || flags_seen == 0 ||
-                                  clear_seen == 0 || accepted == 0))
+                                  clear_seen == 0 || accepted == 0 || clamps_seen == 0))
       fail("a rule outcome was never reached");
     if (errors == 0) $display("TEST PASSED: %s seed=%0d", test_name, seed);
     else $display("TEST FAILED: %s seed=%0d: %0d mismatches, first at %s", test_name, seed, errors,
@@ -359,6 +399,7 @@ module coc_regs_check_tb;
     end
     drive_model();
     start = 1'b0;
+    commit = 1'b0;
     global_write = 1'b0;
     page_write = 1'b0;
     subch = '0;
@@ -369,6 +410,8 @@ module coc_regs_check_tb;
     repeat (3) tick();
     rst_n = 1'b1;
     repeat (2) tick();
+    last_rule_write = cycle;
+    settle_and_check_flags("after reset");
 
     case (test_name)
       "random": test_random(4000);

@@ -386,12 +386,22 @@ module coc_sched_tb;
       dirty_q[s] = 1'b1;
     endtask
 
+    // The register block adds the quantum, clamped at the slice maximum, which
+    // its write clamp keeps at 4,096 at most
+    function automatic page_cfg_t with_quantum(page_cfg_t page);
+      longint product = longint'(page.weight) * glb_next.quantum_unit;
+      longint slice_max = page.slice_max > SliceMaxCycles ? SliceMaxCycles : page.slice_max;
+      page.quantum_clamped = product > slice_max;
+      page.quantum = page.quantum_clamped ? SliceWidth'(slice_max) : SliceWidth'(product);
+      return page;
+    endfunction
+
     task drive();
       if (glb_cfg !== glb_next) config_changed = cycle;
       glb_cfg = glb_next;
       for (int s = 0; s < NumSubch; s++) begin
-        if (page_cfg[s] !== page_next[s]) config_changed = cycle;
-        page_cfg[s] = page_next[s];
+        if (page_cfg[s] !== with_quantum(page_next[s])) config_changed = cycle;
+        page_cfg[s] = with_quantum(page_next[s]);
         job_submit[s] = submit_pending[s];
         job_in[s] = submit_pending[s] ? submit_job[s] : job_t'($urandom);
         fenced[s] = fenced_q[s];

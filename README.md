@@ -94,9 +94,15 @@ for hold. This is before placement, with ideal clocks and no wire delay. The
 figures above are from a run before the scheduler's turn rule, today's
 scheduler charge, the Vref commit group and the fold's tie rules, and the
 whole design has not been synthesized again since. A synthesis with the
-fold's first tie rule alone gave +733 ps setup and +1.7 ps hold. The largest units are the tracking unit
-(64,455 cells) and the register block (43,204 cells, most of it the setting
-rules of `coc_regs_check`).
+fold's first tie rule alone gave +733 ps setup and +1.7 ps hold. The largest units in that run
+were the tracking unit (64,455 cells) and the register block (43,204 cells,
+most of it the setting rules of `coc_regs_check`). The setting checker now
+works one page a cycle through one multiplier. Synthesized alone as the top
+module at the default build, with the synthesis step of `make pnr
+PNR_BUILD=default PNR_UNITS=regs` (the same Yosys settings as `make synth`,
+stopped after synthesis), the register block went from 46,541 cells
+(7,078 um2) before that change to 26,068 cells (4,310 um2) after it. The
+whole design has not been synthesized with it.
 
 `make pnr` lays out on ASAP7 with the OpenROAD flow, from the same
 `syn/config.mk` and SDC as `make synth` plus the floorplan settings of
