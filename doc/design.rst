@@ -124,18 +124,26 @@ Scheduling
 ----------
 
 The scheduler visits subchannels in round-robin order and credits each visit
-with a quantum of ``weight * quantum_unit`` cycles. The quantum is clamped at
-the slice maximum of the page, and the clamp is shown in the page status. The
-deficit is capped at ``q + e``, one quantum plus the deficit swing
-``e = slice_min + 32``. The swing covers the unused tail of a slice, which is
-shorter than ``slice_min + 16`` cycles when ``slice_min`` covers the costliest
-piece of work of the tables, and the overrun margin of 16 cycles, the most a
-slice's PHY-master request may stay high past its limit. The cap keeps the
-deficit bounded and still carries every unused tail to the next visit. A write
-that lowers the cap during a slice takes effect when the request falls,
-because the slice was granted against its credited deficit and capping it
-in flight would charge the rest of the slice below the floor of -16. The quantum the scheduler
-credits is the one the register block computes (Checked writes). The deficit is
+with a quantum of ``weight * quantum_unit`` cycles. Two terms recur below.
+The overrun margin ``o = 16 + port_stall`` (``PORT_STALL``, ``L`` for short)
+is the most a slice's PHY-master request may stay high past its limit: 16
+cycles of slice end plus the port stalls that a PHY meeting ``L`` may add
+(Handshakes and fencing). The page's effective slice maximum is
+``slice_max' = min(slice_max, 4,096 - o)``, so that such a slice still ends
+before the 4,096-cycle ownership watchdog. The quantum is clamped at
+``slice_max'``, and the clamp is shown in the page status. The quantum the
+scheduler credits is the one the register block computes (Checked writes).
+
+The deficit is capped at ``q + e``, one quantum plus the deficit swing
+``e = slice_min + 32 + L``. The swing covers the unused tail of a slice,
+which is shorter than ``slice_min + 16`` cycles because ``slice_min`` covers
+the costliest first piece of work of the tables (the table rule below), and
+the overrun margin. The cap keeps the deficit bounded and still carries every
+unused tail to the next visit. A write that lowers the cap during a slice
+takes effect when the request falls, because the slice was granted against
+its credited deficit and capping it in flight would charge the rest of the
+slice below the floor. The floor is ``-o``: the deficit is not charged below
+it, which a slice of a PHY that meets ``L`` never reaches. The deficit is
 cleared whenever the subchannel has neither a job nor a cleanup to run.
 
 A subchannel is eligible when all of these hold:
@@ -146,11 +154,16 @@ A subchannel is eligible when all of these hold:
 * its deficit plus one quantum is positive, because the visit's credit comes
   before the test,
 * its budget left in the current budget window is at least
-  ``release_allowance + mstr_ack_timeout + slice_min``,
+  ``b + mstr_ack_timeout + slice_min``, with the budget reserve
+  ``b = max(release_allowance, release_timeout) + o``,
 * ``coc_dfi`` can raise its PHY-master request (no PHY-update window open).
 
-The slice limit is the smallest of the page's slice maximum (at most 4,096),
-the deficit, and the budget left less the release allowance. The slice is
+The slice limit is the smallest of ``slice_max'``, the deficit, and the
+budget left less ``b``. The reserve holds the longest release the handshake
+unit accepts and the overrun, so the DFI occupancy of a window stays within
+the budget for every release up to the release timeout and every PHY that
+meets ``L``. The scheduler reads these settings when it computes the limit
+at the grant, so a later write changes the next slice, not this one. The slice is
 counted from the cycle the PHY-master request rises. The deficit is charged
 one cycle for every cycle from the request rising to the request falling, which
 is the slice itself. The release, from the request falling to the acknowledge
@@ -180,19 +193,20 @@ its turn a subchannel gets one quantum (capped at ``q + e``) and is granted
 in the same turn if the credited deficit is positive. A subchannel whose
 deficit is still not positive after the credit is passed over and keeps the
 credit. A slice charges at most its limit plus the overrun margin, and its
-limit is at most its credited deficit, so its deficit never falls below -16.
-The no-progress rule below keeps every clamped quantum at least
-``mstr_ack_timeout + slice_min + 16``, so one credit lifts such a deficit to at
+limit is at most its credited deficit, so its deficit never falls below
+``-o``. The no-progress rule below keeps every clamped quantum at least
+``mstr_ack_timeout + slice_min + o``, so one credit lifts such a deficit to at
 least ``mstr_ack_timeout + slice_min``. The limit of the next slice then holds
-the longest acknowledge wait and a useful slice after it, every acknowledge
-comes within its limit, and every subchannel that has work is granted at each
-of its turns. A slice limited by its budget is as long, because eligibility
-asks for ``release_allowance + mstr_ack_timeout + slice_min`` of budget left.
-For example, at the defaults a slice of page 0 that runs to its limit of 560
-leaves a deficit of 0, or -16 at worst. Its next turn credits at least 544 and
-grants it, and an acknowledge after 200 cycles still leaves at least 344
-cycles of work. However late the controller releases, the release is not
-charged and cannot cost a turn.
+the longest acknowledge wait and a first piece of work after it, every
+acknowledge comes within its limit, and every subchannel that has work is
+granted at each of its turns. A slice limited by its budget is as long,
+because eligibility asks for ``b + mstr_ack_timeout + slice_min`` of budget
+left. For example, at the defaults a slice of page 0 that runs to its limit
+of 540 leaves a deficit of 0, or -32 at worst. Its next turn credits at
+least 508 and grants it, and an acknowledge after 63 cycles still leaves at
+least 445 cycles, one more than the costliest first piece of the example
+tables (444). However late the controller releases, the release is not
+charged to the deficit and cannot cost a turn.
 
 When no subchannel can be granted and some that can raise their requests lack
 deficit, they are all credited, again until one of them can be granted.
@@ -207,9 +221,10 @@ and moves past each stand-in. The round-robin pointer stays on the candidate
 and passes are not credited for a stand-in grant, so the candidate keeps its
 turn and its deficit, and it is granted at the next handoff at which its
 request can rise. The stand-in itself is credited one quantum at its grant,
-as at a turn, and must be eligible, so its deficit (at least -16 before the
-credit) gives it a limit of at least ``mstr_ack_timeout + slice_min`` under
-the no-progress rule, and its slice leaves the deficit at -16 or above. A
+as at a turn, and must be eligible, so its deficit (at least ``-o`` before
+the credit) gives it a limit of at least ``mstr_ack_timeout + slice_min``
+under the no-progress rule, and its slice leaves the deficit at ``-o`` or
+above. A
 stand-in other than the old owner raises its request three
 cycles after the old acknowledge falls. When the old owner is its own
 stand-in, or passes had to be credited first, the stand-in waits for its
@@ -217,9 +232,9 @@ deficit to settle and is granted after the handoff settling of three cycles.
 While a stand-in runs, the candidate stays announced, so
 ``coc_dfi`` holds off its new update requests and only the window already
 open must drain. For example, at the defaults with eight pages, a window of
-page 7 acknowledged just before page 7 is announced closes within 65 cycles
-of the announcement at the default build (33 for the batch stop in Tracking
-and the release timeout of 32). If page 6's visit ends sooner, page 0 stands
+page 7 acknowledged just before page 7 is announced closes within 97 cycles
+of the announcement at the default build (33 for the batch stop in Tracking,
+the release timeout of 32 and ``2*L``). If page 6's visit ends sooner, page 0 stands
 in for one slice and page 7 is granted after it. A fenced subchannel takes no submits, and each one
 sets submit-dropped. The periodic timer runs only while the page is enabled
 and unfenced. ``coc_dfi`` withdraws an unacknowledged PHY-update request of
@@ -253,7 +268,7 @@ the round (``h_j`` below).
 The bound follows from the deficit. Each visit of a subchannel that always has
 work charges its quantum on average, because the deficit carries what a slice
 leaves unused and what it overruns. Before a credit the deficit of page ``j``
-stays between -16 and ``slice_min + 16``, a range of ``e_j``, so one visit
+stays between ``-o`` and ``slice_min + 16``, a range of ``e_j``, so one visit
 charges at most ``q_j + e_j``. Every visit also takes time that is charged to
 nobody: the release, up to ``release_timeout_j``, and the handoff, up to
 ``response_window_j + 8`` cycles. We take that time at its worst,
@@ -267,15 +282,15 @@ others and the releases and handoffs of every page, which move its visits in
 time. Dividing by ``rho_s * 262,144`` and asking for 5% at most gives the
 fairness rule. Every enabled page ``s`` must satisfy
 
-* ``q_s + e_s <= slice_max_s``, so the quantum is not clamped and a credited
+* ``q_s + e_s <= slice_max'_s``, so the quantum is not clamped and a credited
   deficit fits in one slice, and
 * ``(R - q_s) * (q_s + 2*e_s) + q_s * (E - e_s + H) <= 13,107 * q_s``,
 
-with ``q_j = weight_j * quantum_unit``, ``e_j = slice_min + 32`` and ``h_j``
-as above. In ``R`` a clamped quantum counts at its slice maximum, because
-that is what its page takes each round. The rule also assumes that ``slice_min`` covers the
-costliest code step, commit group or table entry of the tables (firmware owns
-the tables, so this part is not checked) and that no budget runs out, because
+with ``q_j = weight_j * quantum_unit``, ``e_j = slice_min + 32 + L`` and
+``h_j`` as above. In ``R`` a clamped quantum counts at ``slice_max'``, because
+that is what its page takes each round. The rule also assumes that
+``slice_min`` covers the costliest first piece of the tables, which the table
+rule enforces, and that no budget runs out, because
 a budget deliberately caps a share below the weight's share. It counts every
 slice as one of a long job. A slice in which a job ends stops early, and the
 next credit keeps at most ``e`` of what it left, so each job end within a
@@ -293,31 +308,70 @@ refusal would forbid legal settings such as acknowledge timeouts near their
 2,000-cycle limit, whose handshakes alone make a round too long to hold 5% of
 a small share. ``coc_regs_check`` evaluates the rule on the current settings
 whenever no write is being checked (Checked writes), and the flag follows the
-last write to a register that the rules read within ``3*NumSubch + 4`` cycles
-of that write's response.
+last write to a register that the rules read within ``10*NumSubch + 4``
+cycles of that write's response.
 
-The default registers are chosen so that all three rules hold at eight
-enabled pages of equal weight. ``slice_min`` 294 covers the costliest piece of
-work of the tables, a code step at the default data timeout of 256 (a
-write-leveling commit group at ``NumNibbles`` 10 needs 198). The quantum unit
-140 at weight 4 gives ``q`` 560, the smallest quantum the no-progress rule
-accepts at the default acknowledge timeout of 200 and release allowance of 64.
-The release timeout of 32 suits a memory controller that drops its
-acknowledge a few cycles after the request falls. With the default response
-window of 8 and slice maximum of 4,096 this gives ``e`` 326 and ``h`` 48 on
-every page, and the rule's bound at eight enabled pages is 4.57%. The bound
-passes 5% at a release timeout of 77 or a response window of 53, so at eight
-equal pages a memory controller that needs a longer release timeout leaves its
-pages flagged as outside the rule.
-These figures are the rule's, computed from its formula, and not measured.
+Defaults. The register defaults are chosen so that the no-progress, table,
+budget and grant rules hold at eight enabled pages of equal weight with every
+example step table of the interface specification (Example step tables), at
+acknowledges and releases one cycle before their timeouts. They are a
+``DATA_TIMEOUT`` of 32 (the plant's read latency of 24 and 8 cycles to
+spare), a ``PORT_STALL`` of 16, a PHY-master acknowledge timeout of 64 with a
+release timeout of 32, a response window of 8, ``SLICE_MIN`` 444 and a
+quantum unit of 135. The table below gives each example table's
+``work_k`` at these defaults, from the formula of the table rule.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - ``work_k``
+     - Largest term
+   * - write leveling
+     - 330
+     - first piece, the commit group of 198
+   * - read gate
+     - 304
+     - first piece, the commit group of 138
+   * - read centering
+     - 364
+     - first piece, a code step of 140
+   * - write centering
+     - 334
+     - first piece, a code step of 146
+   * - read Vref 2D
+     - 384
+     - first piece, a final deskew step of 140
+   * - write Vref 2D
+     - 444
+     - resumed row, ``76 + 8 + 59 + 146 + 155``
+   * - write drift
+     - 243
+     - first piece, a prologue with two MRRs
+
+``work_max`` is 444, and the block's bound is at most 444 for every example
+table, so ``SLICE_MIN`` 444 meets the table rule with every one of them. With ``o`` 32 the no-progress rule asks for a clamped quantum
+of ``64 + 444 + 32 = 540``, which weight 4 and the quantum unit of 135 give
+exactly. The budget rule asks for ``96 + 64 + 444 = 604`` cycles of budget,
+and the grant bound is ``7 * (4,064 + 16 + 32 + 8 + 64) = 29,288`` cycles.
+
+The fairness rule does not hold at these defaults. With ``q`` 540, ``e`` 492
+and ``h`` 48 on eight equal pages its bound is 5.94%, so every enabled page
+shows ``fairness_unmet`` at the reset values. No ``SLICE_MIN`` that admits
+the write Vref 2D example can do better, because the swing ``e`` enters the
+bound once for every page and twice for the page itself, and even the
+smallest quantum the no-progress rule allows leaves it above 5%. The largest
+``SLICE_MIN`` that meets 5% at these defaults is 356, with a quantum unit of
+113 (bound 4.99%). That covers the write leveling, read gate, write centering
+and write drift examples but not read centering, read Vref 2D or write Vref
+2D, so firmware that runs only the former can lower both registers and have
+all rules met. These figures are the rules', computed from their formulas,
+and not measured.
 
 A share of only a few minimum slices per window cannot be held to 5% by any
-slicing scheduler, and the rule says how few is too few. At the defaults the
-widest weight spread the rule accepts is about 1.9 to 1, for example one page
-at weight 19 and seven at weight 10 with quantum unit 56 (bounds of 3.7% for
-the heavy page and 4.99% for the light ones). A page at weight 1 needs a
-quantum unit of at least 558 under the no-progress rule, and no spread of the
-form ``k,1,1,1,1,1,1,1`` with ``k`` above 1 is then accepted.
+slicing scheduler, and the rule says how few is too few. A page at weight 1
+needs a quantum unit of at least 540 under the no-progress rule at the
+defaults, so unequal weights cost fairness quickly.
 
 Grant bound and job wait
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -328,17 +382,18 @@ moves past a candidate that cannot raise its request. So at most one
 visit of every other enabled page comes first, the owner's visit in progress
 included. One visit of page ``j`` takes at most
 
-``v_j = slice_max_j + release_timeout_j + response_window_j + 64``
+``v_j = slice_max'_j + L + release_timeout_j + response_window_j + 64``
 
 cycles from the engine becoming free to the engine becoming free again. The
 acknowledge wait is inside the slice limit, because the no-progress rule below
-keeps ``slice_max_j`` at least ``mstr_ack_timeout_j + slice_min``, so a
-window opening just before its timeout still ends within the slice maximum.
+keeps ``slice_max'_j`` at least ``mstr_ack_timeout_j + slice_min + o``, so a
+window opening just before its timeout still ends within the slice maximum,
+and port stalls within ``L`` add at most ``L``.
 The release takes wall-clock time even though it is charged to nobody's
 deficit. The response window appears because a withdrawn update request of the
 next candidate must be allowed its crossed grant before the PHY-master request
 rises, and 64 cycles cover the handoff, the settling of the deficit and the
-16-cycle overrun margin. The
+16 cycles of the overrun margin that are not port stalls. The
 grant bound of subchannel ``s`` is the sum of ``v_j`` over the other enabled
 pages. It also bounds the wait of an active job for the engine, from the job
 becoming active to its first slice and between any two of its slices, as long
@@ -349,56 +404,103 @@ rule guarantees (Scheduling). It also assumes that a candidate's update window, 
 closes within the visit in progress. Each stand-in slice granted while it is
 still open adds one visit of the stand-in to the wait. A batch stops at the
 announcement of its subchannel (Tracking), so that window closes within
-``2*(NumNibbles*(NumRanks - 1) + 1) + NumRanks + 9 + release_timeout_s``
+``2*(NumNibbles*(NumRanks - 1) + 1) + NumRanks + 9 + release_timeout_s + 2*L``
 cycles of the announcement, and a stand-in is needed only when the visit in
-progress ends sooner. Each cycle in which the PHY holds ``dly_ready_i`` low
-adds one, so only this part of the bound still depends on the delay port.
+progress ends sooner. The ``2*L`` covers a stall of the candidate's own
+tracking write and one of another source's write that it waits behind, each
+within ``L``.
 
 Grant rule. The grant bound of every enabled page must be at most 40,000
-cycles, the wait target. At the register limits the bound would be
-7 * (4,096 + 2,000 + 255 + 64) = 44,905 cycles, so such settings are refused.
-At the defaults it is 7 * (4,096 + 32 + 8 + 64) = 29,400 cycles. The widest
-settings it accepts at eight enabled pages have both PHY-master timeouts at
-2,000, the default response window of 8 and slice maxima up to 3,642, which
-gives 7 * (3,642 + 2,000 + 8 + 64) = 39,998 cycles. The no-progress rule then
-needs a quantum of at least 2,358 cycles at the default ``slice_min`` and
-release allowance.
+cycles, the wait target. At the register limits (``L`` 1,023, so
+``slice_max'`` 3,057) the bound would be
+7 * (3,057 + 1,023 + 2,000 + 255 + 64) = 44,793 cycles, so such settings are
+refused. At the defaults it is 7 * (4,064 + 16 + 32 + 8 + 64) = 29,288
+cycles. The widest settings it accepts at eight enabled pages with ``L`` 16
+have both PHY-master timeouts at 2,000, the default response window of 8 and
+slice maxima up to 3,626, which gives 7 * (3,626 + 16 + 2,000 + 8 + 64) =
+39,998 cycles. The no-progress rule then needs a quantum of at least 2,476
+cycles at the default ``slice_min``.
 
 No-progress rule
 ~~~~~~~~~~~~~~~~
 
 Settings whose quantum is below the PHY-master acknowledge timeout plus the
-costliest indivisible code step plus the release allowance can grant a
-subchannel forever without progress. Firmware programs ``slice_min`` at least
-as large as the costliest code step of its tables. Every enabled page must
-have ``weight * quantum_unit`` and ``slice_max`` both at least
-``mstr_ack_timeout + slice_min + release_allowance``. Its quantum, clamped at
-its slice maximum, must also be at least ``mstr_ack_timeout + slice_min + 16``,
-so that one credit lifts the deficit left by any slice (at worst -16, the
-overrun margin) to a limit that holds the acknowledge wait and a useful slice,
-and no turn is skipped (Scheduling). With a release allowance of 16 or more
-this part follows from the first.
+costliest first piece of a slice can grant a subchannel forever without
+progress. Every enabled page must have its quantum clamped at
+``slice_max'``, ``min(q_s, slice_max'_s)``, at least
+``mstr_ack_timeout + slice_min + o``, so that one credit lifts the deficit
+left by any slice (at worst ``-o``) to a limit that holds the acknowledge
+wait and the costliest first piece, and no turn is skipped (Scheduling). The
+release is not in this rule, because it is not charged to the deficit, and
+the budget has a rule of its own.
+
+Table rule. ``slice_min`` must cover the costliest first piece of a slice
+that the step tables can ask for, counted exactly as the sequencer's fit
+checks count it (Slices and the sequencer). For each kind ``k`` of the
+programmed tables (kind 7 and kinds whose first entry is ``OP_END`` are left
+out) and each enabled page ``s``, with ``pass_start = 32 + 2*NumNibbles + 24``
+and the exit ``X_k`` (the write-back of the swept field, the Vref restore of
+a Vref kind, the epilogue, and 16):
+
+``work_k = max(pass_start + prologue_k + max(piece) + X_k, cleanup_k + 16, pass_start + prologue_k + row_start_k + step_k + X_k)``
+
+The pieces are every code step (with ``data_timeout_s``), every commit group
+(with the pair wait), every other body entry, and for a Vref kind its row
+start, row fold and fold commit group. ``cleanup_k`` is the cleanup piece of
+Dirty record and cleanup (pass start, pair replay for a kind with paired
+commits, write-back, exit entries, and for a Vref kind the Vref restore and
+the fold commit group). The last term, for a Vref kind, is the slice that
+resumes a row. An MRR anywhere costs ``1 + wait + data_timeout_s``. Every
+enabled page must have ``slice_min >= work_max_s``, the largest ``work_k``.
+
+The block bounds ``work_k`` from above, never below what a fit check asks.
+It takes the largest code step of the kind for ``step_k``, the largest
+write-back of its sweeps in ``X_k``, the largest row start, Vref restore and
+fold commit group of its ``OP_VREF`` entries, and counts a normal commit
+group for every sweep, a row sweep included. Each of the three terms is a
+fixed part plus a number of ``data_timeout_s`` terms, and the block keeps
+for each kind the largest fixed part and the largest number, and checks
+``fixed_k + count_k * data_timeout_s <= slice_min``. For the example tables
+at the default data timeout the bound is ``work_k`` for read centering,
+write centering, write Vref 2D and write drift. It is 362 for write leveling
+and 336 for read gate, because their commit groups, which have no data
+timeout, are costlier than their code steps, and 444 for read Vref 2D,
+because the final deskew step is counted in the resumed row.
+
+Budget rule. Every enabled page must have a ``BUDGET`` of at least
+``b + mstr_ack_timeout + slice_min``, with ``b = max(release_allowance,
+release_timeout) + o``, because a page with less is never eligible and its
+job would wait for ever with its budget untouched.
 
 Checked writes
 ~~~~~~~~~~~~~~
 
-``coc_regs_check`` applies the grant rule and the no-progress rule to the
-settings a write would leave. A write that sets the engine enable is refused
-with ``pslverr``, and changes nothing, when the settings break either rule.
-While the engine is enabled, a write to a global ``QUANTUM``, ``SLICE_MIN`` or
-``RELEASE_ALLOW``, or to a page ``CTRL``, ``WEIGHT``, ``SLICE_MAX``,
-``MSTR_TIMEOUT`` or ``UPD_TIMEOUT`` is refused in the same way when the
-settings after it would break either rule. Both rules are evaluated over the
-enabled pages, so disabling a page is never refused, and while the engine is
-enabled the settings always meet both rules.
+``coc_regs_check`` applies the no-progress, table, budget and grant rules to
+the settings a write would leave. A write that sets the engine enable is
+refused with ``pslverr``, and changes nothing, when the settings break any of
+them. While the engine is enabled, a write to a global ``QUANTUM``,
+``SLICE_MIN``, ``RELEASE_ALLOW`` or ``PORT_STALL``, or to a page ``CTRL``,
+``WEIGHT``, ``BUDGET``, ``SLICE_MAX``, ``MSTR_TIMEOUT``, ``UPD_TIMEOUT`` or
+``DATA_TIMEOUT`` is refused in the same way when the settings after it would
+break one. The rules are evaluated over the enabled pages, so disabling a
+page is never refused, and while the engine is enabled the settings always
+meet them.
 
-The checker has one multiplier and works one page a cycle. A write to any of
-the registers above, whatever the engine state, starts a pass over the pages
-with the write applied. Each page gets its product ``weight * quantum_unit``,
-its quantum clamped at its slice maximum and its rule terms, and the sums of
-the grant and fairness rules build up as the pages go by. The verdict comes
-``NumSubch + 4`` cycles after the setup phase, and the APB response waits
-for it. Other writes are not checked and do not wait.
+Step-table writes are refused while the engine is enabled, so the tables are
+read once, at the engine enable, and hold until it is cleared. ``coc_regs_cost``
+reads every entry of the seven tables in 33 cycles a kind (the last one
+closes the kind) when the sequencer leaves the table RAM free, and keeps each
+kind's fixed part and count of data timeouts (Table rule above).
+
+The checker has one multiplier and works one product a cycle. A write to any
+of the registers above, whatever the engine state, starts a pass over the
+pages with the write applied. Each page gets its product
+``weight * quantum_unit``, its quantum clamped at ``slice_max'``, its rule
+terms and then one product ``count_k * data_timeout_s`` for each kind, and
+the sums of the grant and fairness rules build up as the pages go by. The
+verdict comes ``8*NumSubch + 4`` cycles after the setup phase (after the
+walk of the tables for an engine enable), and the APB response waits for it.
+Other writes are not checked and do not wait.
 
 The clamped quanta of a pass are kept aside and become the current ones in
 the cycle the write is stored, so a refused write leaves them alone. This is

@@ -237,30 +237,36 @@ return zero.
    * - ``0x8000`` to ``0xFFFF``
      - shadow readback, subchannel ``s``, rank ``r``, nibble ``n``, slot ``f`` at ``0x8000 + s*0x1000 + r*0x400 + n*0x40 + f*4``
 
-A step-table or mode-register-table write while the engine is not idle
-returns ``pslverr`` and changes nothing. Table reads are always allowed.
+A mode-register-table write while the engine is not idle returns ``pslverr``
+and changes nothing. A step-table write while the engine enable is set, or
+while the engine is not idle, returns ``pslverr`` and changes nothing, so
+the tables stay as they were when the engine was enabled. Table reads are
+always allowed.
 
 A write that would leave the engine enabled with settings that break the
-grant rule or the no-progress rule of the design specification (Scheduling)
-returns ``pslverr`` and changes nothing. This covers the global ``CTRL`` write
-that enables the engine and, while it is enabled, writes to the global
-``QUANTUM``, ``SLICE_MIN`` and ``RELEASE_ALLOW`` and to a page's ``CTRL``,
-``WEIGHT``, ``SLICE_MAX``, ``MSTR_TIMEOUT`` and ``UPD_TIMEOUT``. The rules
-are evaluated on the settings after the write, clamps applied, over the
-enabled pages. A write that disables the engine or a page is never refused.
+no-progress, table, budget or grant rule of the design specification
+(Scheduling) returns ``pslverr`` and changes nothing. This covers the global
+``CTRL`` write that enables the engine and, while it is enabled, writes to
+the global ``QUANTUM``, ``SLICE_MIN``, ``RELEASE_ALLOW`` and ``PORT_STALL``
+and to a page's ``CTRL``, ``WEIGHT``, ``BUDGET``, ``SLICE_MAX``,
+``MSTR_TIMEOUT``, ``UPD_TIMEOUT`` and ``DATA_TIMEOUT``. The rules are
+evaluated on the settings after the write, clamps applied, over the enabled
+pages, and the table rule on the step tables as they were read at the last
+engine enable. A write that disables the engine or a page is never refused.
 ``STATUS.fairness_unmet`` of an enabled page is set while its settings are
 outside the fairness rule, and it follows the last write to a register that
-the rules read within ``3*NumSubch + 4`` cycles of that write's response. It
-refuses nothing.
+the rules read within ``10*NumSubch + 4`` cycles of that write's response.
+It refuses nothing.
 
 A register read completes with exactly one wait state. A write to one of the
-registers that the setting rules read (the global ``CTRL``, ``QUANTUM``,
-``SLICE_MIN`` and ``RELEASE_ALLOW``, and a page's ``CTRL``, ``WEIGHT``,
-``SLICE_MAX``, ``MSTR_TIMEOUT`` and ``UPD_TIMEOUT``) completes with exactly
-``NumSubch + 4`` wait states (12 at the default build), whether or not the
-engine is enabled, because the rules are checked one page a cycle. Every
-other register write, a mode-register table write and the low word of a step
-entry complete with exactly one. A step-table read takes at least two wait
+registers listed above completes with exactly ``8*NumSubch + 4`` wait states
+(68 at the default build), whether or not the engine is enabled, because the
+rules are checked one product a cycle, eight for each page. A global
+``CTRL`` write that sets the engine enable while it is clear first reads
+every entry of the seven step tables, which adds ``7*33 + 2`` wait states
+(233) plus one for every cycle in which the sequencer reads the table RAM.
+Every other register write, a mode-register table write and the low word of
+a step entry complete with exactly one. A step-table read takes at least two wait
 states and the high word of a step entry at least one. The sequencer has
 priority at the table RAM, but after eight consecutive cycles of table reads
 it leaves the RAM free for one cycle. A step-table access therefore waits
@@ -382,7 +388,7 @@ Global page
    * - ``0x10``
      - ``QUANTUM``
      - RW
-     - 140
+     - 135
      - [11:0] quantum unit in cycles
    * - ``0x14``
      - ``BUDGET_WINDOW``
@@ -392,7 +398,7 @@ Global page
    * - ``0x18``
      - ``SLICE_MIN``
      - RW
-     - 294
+     - 444
      - [11:0] minimum useful slice in cycles
    * - ``0x1C``
      - ``RELEASE_ALLOW``
@@ -407,7 +413,7 @@ Global page
    * - ``0x24``
      - ``PORT_STALL``
      - RW
-     - 32
+     - 16
      - [9:0] port-stall limit in cycles (design specification, Handshakes and fencing)
 
 Subchannel page
@@ -459,7 +465,7 @@ Subchannel page
    * - ``0x1C``
      - ``MSTR_TIMEOUT``
      - RW
-     - 200, 32
+     - 64, 32
      - [11:0] PHY-master acknowledge timeout, [27:16] release timeout, each clamped at 2,000
    * - ``0x20``
      - ``UPD_TIMEOUT``
@@ -474,7 +480,7 @@ Subchannel page
    * - ``0x28``
      - ``DATA_TIMEOUT``
      - RW
-     - 256
+     - 32
      - [15:0] data timeout in cycles
    * - ``0x2C``
      - ``PERIODIC_TIMER``

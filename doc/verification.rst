@@ -117,10 +117,10 @@ are named in the known-issues list beside it, with their reasons.
      - fixed and PRBS patterns, thresholds, burst counting with other subchannels active, data timeout, write bursts, MRR capture
      - in regression
    * - scheduler unit tests
-     - class queues, fairness at equal weights and at the widest spread the fairness rule accepts, each share's worst error relative to that share, quantum clamp, budgets, slice limits, cleanup grants, a PHY-update window held open for 150,000 cycles, slices that overrun their deficit at every grant, a candidate kept in its turn behind one stand-in
+     - class queues, fairness at equal weights and at the widest spread the fairness rule accepts, each share's worst error relative to that share, quantum clamp, budgets, budget occupancy with releases of 250 to 299 cycles against an allowance of 64 (``budget_release``), slice limits, cleanup grants, a PHY-update window held open for 150,000 cycles, slices that overrun their deficit at every grant, a candidate kept in its turn behind one stand-in
      - in regression
    * - setting-rule unit tests (``sched_check``)
-     - random and directed writes against the grant, no-progress and fairness rules written from the specification, verdict timing, the fairness flag after each write
+     - random and directed writes against the no-progress, table, budget, grant and fairness rules written from the specification, with random table summaries and walk times, the register defaults with the summary of the example tables, verdict timing, each page's clamped quantum after each store, the fairness flag after each write, and the walk of the example tables against their fixed parts and data-timeout counts worked out by hand (``cost``)
      - in regression
    * - tracking unit tests
      - the loop against a NumPy model, step limit and dead band, the step limit lowered while moves wait, holds, retrain wins, refused windows, fence and dirty, write drift, landed write-drift moves through a commit, a disable and a fence, batches

@@ -206,11 +206,11 @@ module coc_regs
 
   localparam glb_cfg_t GlbCfgReset = '{
       engine_enable: 1'b0,
-      quantum_unit: 12'd140,
+      quantum_unit: 12'd135,
       budget_window: BudgetWidth'(65536),
-      slice_min: 12'd294,
+      slice_min: 12'd444,
       release_allowance: 10'd64,
-      port_stall: 10'd32
+      port_stall: 10'd16
   };
 
   // Setup phase
@@ -253,6 +253,13 @@ module coc_regs
   logic check_done;
   logic check_refused;
   logic [NumSubch-1:0] page_unfair;
+  logic walk_start;
+  logic walk_busy;
+  logic walk_req;
+  logic [StepAddrWidth-1:0] walk_addr;
+  logic [NumKinds-1:0] kind_valid;
+  logic [NumKinds-1:0][12:0] kind_fixed;
+  logic [NumKinds-1:0][5:0] kind_count;
 
   // Step table RAM port
   sweep_state_e sweep_state_q;
@@ -397,6 +404,11 @@ module coc_regs
     .rst_ni    (rst_ni),
     .glb_cfg_i (glb_cfg_q),
     .page_cfg_i(page_cfg),
+    .kind_valid_i(kind_valid),
+    .kind_fixed_i(kind_fixed),
+    .kind_count_i(kind_count),
+    .walk_start_o(walk_start),
+    .walk_busy_i(walk_busy),
     .start_i   (setup && pwrite_i),
     .global_i  (region_d == REGION_GLOBAL),
     .page_i    (region_d == REGION_PAGE),
@@ -409,6 +421,25 @@ module coc_regs
     .quantum_o (quantum),
     .clamped_o (quantum_clamped),
     .unfair_o  (page_unfair)
+  );
+
+  // Cost summary of the step tables, from a walk at each engine enable. A
+  // write set up during the initialization sweep starts its walk at once, so
+  // the walk waits for the sweep to finish.
+  coc_regs_cost #(
+    .NumNibbles(NumNibbles)
+  ) u_cost (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .start_i     (walk_start),
+    .busy_o      (walk_busy),
+    .rd_req_o    (walk_req),
+    .rd_addr_o   (walk_addr),
+    .rd_gnt_i    (table_free && sweep_state_q == SWEEP_DONE),
+    .rd_data_i   (step_entry_t'(ram_rdata)),
+    .kind_valid_o(kind_valid),
+    .fixed_o     (kind_fixed),
+    .count_o     (kind_count)
   );
 
   always_comb begin
@@ -563,8 +594,10 @@ module coc_regs
               respond_error = write_q && (strobe_error_q || !engine_idle_i);
               commit = !respond_error;
             end
+            // Step-table writes wait for the engine to be disabled and idle,
+            // because the setting checker holds a cost summary of the tables
             REGION_STEP: begin
-              if (write_q && (strobe_error_q || !engine_idle_i)) begin
+              if (write_q && (strobe_error_q || !engine_idle_i || glb_cfg_q.engine_enable)) begin
                 respond = 1'b1;
                 respond_error = 1'b1;
               end else if (write_q && !step_high_word) begin
@@ -694,6 +727,9 @@ module coc_regs
       ram_we = 1'b1;
       ram_addr = sweep_addr_q;
       ram_wdata = '0;
+    end else if (walk_req) begin
+      ram_req  = 1'b1;
+      ram_addr = walk_addr;
     end else if (table_read || table_write) begin
       ram_req = 1'b1;
       ram_we  = table_write;
@@ -799,7 +835,8 @@ module coc_regs
 
   // The sequencer always gets the table RAM
   `COC_ASSERT(step_priority_a, step_rd_req_i |-> ram_req && !ram_we && ram_addr == step_rd_addr_i)
-  `COC_ASSERT(table_write_idle_a, table_write |-> engine_idle_i)
+  `COC_ASSERT(table_write_idle_a, table_write |-> engine_idle_i && !glb_cfg_q.engine_enable)
+  `COC_ASSERT(walk_alone_a, walk_req |-> !table_read && !table_write && !sweep_write)
 
   // Shadow read handshake with coc_dly
   `COC_ASSERT(shadow_req_hold_a, shadow_rd_req_o && !shadow_rd_gnt_i |=> shadow_rd_req_o)

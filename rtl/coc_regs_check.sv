@@ -1,10 +1,11 @@
 // Setting rules of the scheduler
 //
-// One page a cycle goes through a single multiplier. A write to a register
-// that the rules read runs a pass over the settings it would leave and waits
-// for the verdict, while the rest of the time we walk the current settings to
-// keep each page's clamped quantum for the scheduler and to flag the pages
-// outside the fairness rule, which takes two products a page.
+// Every product goes through a single multiplier, one a cycle. A write to a
+// register that the rules read runs a pass over the settings it would leave,
+// a quantum and one table term per kind for each page, and waits for the
+// verdict. The rest of the time we walk the current settings to keep each
+// page's clamped quantum for the scheduler and to flag the pages outside the
+// fairness rule, which takes two products a page.
 
 `include "coc_assert.svh"
 
@@ -18,6 +19,8 @@ module coc_regs_check
   import coc_pkg::*;
 #(
   parameter int unsigned NumSubch = 8,
+  localparam int unsigned FixedWidth = 13,
+  localparam int unsigned CountWidth = 6,
   localparam int unsigned OffsetWidth = 6,
   localparam int unsigned WordWidth = 32
 ) (
@@ -27,6 +30,13 @@ module coc_regs_check
   // Current settings
   input  glb_cfg_t glb_cfg_i,
   input  page_cfg_t [NumSubch-1:0] page_cfg_i,
+
+  // Cost summary of the step tables, walked at an engine enable
+  input  logic [NumKinds-1:0] kind_valid_i,
+  input  logic [NumKinds-1:0][FixedWidth-1:0] kind_fixed_i,
+  input  logic [NumKinds-1:0][CountWidth-1:0] kind_count_i,
+  output logic walk_start_o,
+  input  logic walk_busy_i,
 
   // Write in its setup phase, held by APB until its response
   input  logic start_i,
@@ -58,11 +68,14 @@ module coc_regs_check
   localparam logic [OffsetWidth-1:0] GlbQuantum = 6'h04;
   localparam logic [OffsetWidth-1:0] GlbSliceMin = 6'h06;
   localparam logic [OffsetWidth-1:0] GlbReleaseAllow = 6'h07;
+  localparam logic [OffsetWidth-1:0] GlbPortStall = 6'h09;
   localparam logic [OffsetWidth-1:0] PageCtrl = 6'h00;
   localparam logic [OffsetWidth-1:0] PageWeight = 6'h04;
+  localparam logic [OffsetWidth-1:0] PageBudget = 6'h05;
   localparam logic [OffsetWidth-1:0] PageSliceMax = 6'h06;
   localparam logic [OffsetWidth-1:0] PageMstrTimeout = 6'h07;
   localparam logic [OffsetWidth-1:0] PageUpdTimeout = 6'h08;
+  localparam logic [OffsetWidth-1:0] PageDataTimeout = 6'h0A;
 
   localparam logic [TimeoutWidth-1:0] TimeoutLimit = TimeoutWidth'(2000);
   localparam logic [SliceWidth-1:0] SliceMaxLimit = SliceWidth'(SliceMaxCycles);
@@ -71,9 +84,10 @@ module coc_regs_check
   localparam int unsigned WaitTarget = 40_000;
   localparam int unsigned VisitMargin = 64;
   localparam int unsigned SwingMargin = 32;
-  localparam int unsigned OverrunMargin = 16;
+  localparam int unsigned EndMargin = 16;
   localparam int unsigned HandoffGap = 8;
   localparam int unsigned FairSlack = 13_107;
+  localparam int unsigned TableOps = NumKinds;
 
   localparam int unsigned QuantumWidth = 20;
   localparam int unsigned TermWidth = 14;
@@ -85,18 +99,24 @@ module coc_regs_check
   localparam int unsigned MulBWidth = 15;
   localparam int unsigned ProductWidth = MulAWidth + MulBWidth;
   localparam int unsigned IndexWidth = (NumSubch > 1) ? $clog2(NumSubch) : 1;
+  localparam int unsigned OpIndexWidth = 3;
+  localparam int unsigned KindWidth = 3;
   localparam int unsigned DrainCycles = 2;
+  localparam int unsigned OverrunWidth = 11;
 
   typedef logic [IndexWidth-1:0] index_t;
+  typedef logic [OpIndexWidth-1:0] op_index_t;
 
   // Settings the rules read
   typedef struct packed {
     logic enable;
     logic [7:0] weight;
+    logic [BudgetWidth-1:0] budget;
     logic [SliceWidth-1:0] slice_max;
     logic [TimeoutWidth-1:0] ack_timeout;
     logic [TimeoutWidth-1:0] release_timeout;
     logic [7:0] response_window;
+    logic [CycleCountWidth-1:0] data_timeout;
   } rule_page_t;
 
   typedef struct packed {
@@ -104,6 +124,7 @@ module coc_regs_check
     logic [11:0] quantum_unit;
     logic [11:0] slice_min;
     logic [9:0] release_allowance;
+    logic [9:0] port_stall;
   } rule_glb_t;
 
   // The write being checked
@@ -115,17 +136,19 @@ module coc_regs_check
     logic [WordWidth-1:0] data;
   } write_t;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     SEQ_SUM,
     SEQ_DRAIN,
     SEQ_FAIR,
-    SEQ_VERDICT
+    SEQ_VERDICT,
+    SEQ_WALK
   } seq_state_e;
 
-  // Uses of the multiplier: a page's quantum, then the two sides of its
-  // fairness inequality
+  // Uses of the multiplier: a page's quantum, its data-timeout term of each
+  // kind, then the two sides of its fairness inequality
   typedef enum logic [1:0] {
     OP_QUANTUM,
+    OP_TABLE,
     OP_FAIR_OTHERS,
     OP_FAIR_OWN
   } op_e;
@@ -136,14 +159,17 @@ module coc_regs_check
     logic check;
     logic first;
     index_t index;
+    logic [KindWidth-1:0] kind;
   } tag_t;
 
-  // Per-page terms of the no-progress and grant rules
+  // Per-page terms of the no-progress, budget, table and grant rules
   typedef struct packed {
     logic enable;
     logic [SliceWidth-1:0] slice_max;
     logic [TermWidth-1:0] threshold;
-    logic [TermWidth-1:0] overrun;
+    logic [TermWidth-1:0] budget_need;
+    logic [BudgetWidth-1:0] budget;
+    logic [11:0] slice_min;
     logic [TermWidth-1:0] visit;
     logic [TermWidth-1:0] swing;
     logic [TermWidth-1:0] handoff;
@@ -161,6 +187,7 @@ module coc_regs_check
     rules.quantum_unit = cfg.quantum_unit;
     rules.slice_min = cfg.slice_min;
     rules.release_allowance = cfg.release_allowance;
+    rules.port_stall = cfg.port_stall;
     return rules;
   endfunction
 
@@ -168,10 +195,12 @@ module coc_regs_check
     rule_page_t rules;
     rules.enable = cfg.enable;
     rules.weight = cfg.weight;
+    rules.budget = cfg.budget;
     rules.slice_max = cfg.slice_max;
     rules.ack_timeout = cfg.mstr_ack_timeout;
     rules.release_timeout = cfg.release_timeout;
     rules.response_window = cfg.response_window;
+    rules.data_timeout = cfg.data_timeout;
     return rules;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
@@ -182,11 +211,12 @@ module coc_regs_check
     hit = 1'b0;
     if (global_write) begin
       hit = (offset == GlbCtrl) || (offset == GlbQuantum) || (offset == GlbSliceMin) ||
-            (offset == GlbReleaseAllow);
+            (offset == GlbReleaseAllow) || (offset == GlbPortStall);
     end
     if (page_write) begin
-      hit = (offset == PageCtrl) || (offset == PageWeight) || (offset == PageSliceMax) ||
-            (offset == PageMstrTimeout) || (offset == PageUpdTimeout);
+      hit = (offset == PageCtrl) || (offset == PageWeight) || (offset == PageBudget) ||
+            (offset == PageSliceMax) || (offset == PageMstrTimeout) ||
+            (offset == PageUpdTimeout) || (offset == PageDataTimeout);
     end
     return hit;
   endfunction
@@ -197,6 +227,11 @@ module coc_regs_check
   logic rule_write_q;
 
   assign rule_write = start_i && rule_offset(global_i, page_i, offset_i);
+
+  // The tables cannot change while the engine is enabled, so only an enable
+  // from disabled walks them
+  assign walk_start_o = rule_write && global_i && (offset_i == GlbCtrl) && wdata_i[0] &&
+                        !glb_cfg_i.engine_enable;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -216,6 +251,7 @@ module coc_regs_check
   seq_state_e state_q, state_d;
   logic check_q, check_d;
   index_t index_q, index_d;
+  op_index_t op_index_q, op_index_d;
   logic second_q, second_d;
   logic [0:0] drain_q, drain_d;
   logic issue;
@@ -231,6 +267,7 @@ module coc_regs_check
     state_d  = state_q;
     check_d  = check_q;
     index_d  = index_q;
+    op_index_d = op_index_q;
     second_d = second_q;
     drain_d  = drain_q;
     issue    = 1'b0;
@@ -240,11 +277,22 @@ module coc_regs_check
     unique case (state_q)
       SEQ_SUM: begin
         issue = 1'b1;
-        if (index_q == index_t'(NumSubch - 1)) begin
-          state_d = SEQ_DRAIN;
-          drain_d = '0;
-        end else begin
-          index_d = index_q + 1'b1;
+        issue_op = (op_index_q == '0) ? OP_QUANTUM : OP_TABLE;
+        op_index_d = op_index_q + 1'b1;
+        if (32'(op_index_q) == TableOps) begin
+          op_index_d = '0;
+          if (index_q == index_t'(NumSubch - 1)) begin
+            state_d = SEQ_DRAIN;
+            drain_d = '0;
+          end else begin
+            index_d = index_q + 1'b1;
+          end
+        end
+      end
+
+      SEQ_WALK: begin
+        if (!walk_busy_i) begin
+          state_d = SEQ_SUM;
         end
       end
 
@@ -282,9 +330,10 @@ module coc_regs_check
     endcase
 
     if (rule_write || restart) begin
-      state_d  = SEQ_SUM;
+      state_d  = walk_start_o ? SEQ_WALK : SEQ_SUM;
       check_d  = rule_write;
       index_d  = '0;
+      op_index_d = '0;
       second_d = 1'b0;
     end
   end
@@ -294,12 +343,14 @@ module coc_regs_check
       state_q  <= SEQ_SUM;
       check_q  <= 1'b0;
       index_q  <= '0;
+      op_index_q <= '0;
       second_q <= 1'b0;
       drain_q  <= '0;
     end else begin
       state_q  <= state_d;
       check_q  <= check_d;
       index_q  <= index_d;
+      op_index_q <= op_index_d;
       second_q <= second_d;
       drain_q  <= drain_d;
     end
@@ -320,6 +371,7 @@ module coc_regs_check
         GlbQuantum: glb_src.quantum_unit = write_q.data[11:0];
         GlbSliceMin: glb_src.slice_min = write_q.data[11:0];
         GlbReleaseAllow: glb_src.release_allowance = write_q.data[9:0];
+        GlbPortStall: glb_src.port_stall = write_q.data[9:0];
         default: ;
       endcase
     end
@@ -327,6 +379,8 @@ module coc_regs_check
       unique case (write_q.offset)
         PageCtrl: page_src.enable = write_q.data[0];
         PageWeight: page_src.weight = write_q.data[7:0];
+        PageBudget: page_src.budget = write_q.data[BudgetWidth-1:0];
+        PageDataTimeout: page_src.data_timeout = write_q.data[CycleCountWidth-1:0];
         PageSliceMax: begin
           page_src.slice_max = (write_q.data[SliceWidth-1:0] > SliceMaxLimit) ?
                                SliceMaxLimit : write_q.data[SliceWidth-1:0];
@@ -354,6 +408,14 @@ module coc_regs_check
   logic [RoundWidth-1:0] round_q;
   logic [SumWidth-1:0] shift_sum_q;
 
+  // Overrun margin o = 16 + L and the slice maximum clamped at 4,096 - o
+  function automatic logic [SliceWidth-1:0] slice_max_clamped(logic [SliceWidth-1:0] slice_max,
+                                                              logic [9:0] port_stall);
+    logic [SliceWidth-1:0] ceiling;
+    ceiling = SliceWidth'(SliceMaxCycles - EndMargin) - SliceWidth'(port_stall);
+    return (slice_max > ceiling) ? ceiling : slice_max;
+  endfunction
+
   // Operand stage. The fairness inequality of page s,
   // (R - q_s) * (q_s + 2*e) + q_s * (E - e + H) <= 13,107 * q_s, is tested as
   // (R - q_s) * (q_s + 2*e) <= q_s * (13,107 - (E - e + H)), and a negative
@@ -364,19 +426,24 @@ module coc_regs_check
   logic [SpareWidth-1:0] spare;
   logic [SliceWidth-1:0] own_share;
   logic fits;
+  logic [KindWidth-1:0] issue_kind;
 
-  assign swing_now = TermWidth'(glb_src.slice_min) + TermWidth'(SwingMargin);
+  assign swing_now = TermWidth'(glb_src.slice_min) + TermWidth'(SwingMargin) +
+                     TermWidth'(glb_src.port_stall);
   assign shift_others = shift_sum_q - SumWidth'(swing_now);
   assign spare_negative = shift_others > SumWidth'(FairSlack);
   assign spare = spare_negative ? '0 : SpareWidth'(SumWidth'(FairSlack) - shift_others);
   assign own_share = share_q[index_q];
   assign fits = !clamped_q[index_q] &&
-                (TermWidth'(own_share) + swing_now <= TermWidth'(page_src.slice_max));
+                (TermWidth'(own_share) + swing_now <=
+                 TermWidth'(slice_max_clamped(page_src.slice_max, glb_src.port_stall)));
+  assign issue_kind = KindWidth'(op_index_q - 1'b1);
 
   tag_t tag1_q;
   logic [MulAWidth-1:0] mul_a_q;
   logic [MulBWidth-1:0] mul_b_q;
-  // The weight and the quantum unit have gone into the multiplier by now
+  // The weight, the quantum unit and the data timeout have gone into the
+  // multiplier by now
   // verilator lint_off UNUSEDSIGNAL
   rule_page_t page1_q;
   rule_glb_t glb1_q;
@@ -387,6 +454,10 @@ module coc_regs_check
 
   always_comb begin
     unique case (issue_op)
+      OP_TABLE: begin
+        mul_a = MulAWidth'(page_src.data_timeout);
+        mul_b = MulBWidth'(kind_count_i[issue_kind]);
+      end
       OP_FAIR_OTHERS: begin
         mul_a = round_q - RoundWidth'(own_share);
         mul_b = FactorWidth'(own_share) + {swing_now, 1'b0};
@@ -414,8 +485,9 @@ module coc_regs_check
       tag1_q.valid <= issue && !rule_write && !restart;
       tag1_q.op <= issue_op;
       tag1_q.check <= check_q;
-      tag1_q.first <= (index_q == '0);
+      tag1_q.first <= (index_q == '0) && (op_index_q == '0);
       tag1_q.index <= index_q;
+      tag1_q.kind <= issue_kind;
       mul_a_q <= mul_a;
       mul_b_q <= mul_b;
       page1_q <= page_src;
@@ -429,6 +501,12 @@ module coc_regs_check
   logic [ProductWidth-1:0] product_q;
   term_t term2_q;
   logic fair_bad2_q;
+  logic [OverrunWidth-1:0] overrun1;
+  logic [TimeoutWidth-1:0] reserve1;
+
+  assign overrun1 = OverrunWidth'(EndMargin) + OverrunWidth'(glb1_q.port_stall);
+  assign reserve1 = (TimeoutWidth'(glb1_q.release_allowance) > page1_q.release_timeout) ?
+                    TimeoutWidth'(glb1_q.release_allowance) : page1_q.release_timeout;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -441,14 +519,18 @@ module coc_regs_check
       tag2_q.valid <= tag1_q.valid && !rule_write && !restart;
       product_q <= mul_a_q * mul_b_q;
       term2_q.enable <= page1_q.enable;
-      term2_q.slice_max <= page1_q.slice_max;
+      term2_q.slice_max <= slice_max_clamped(page1_q.slice_max, glb1_q.port_stall);
       term2_q.threshold <= TermWidth'(page1_q.ack_timeout) + TermWidth'(glb1_q.slice_min) +
-                           TermWidth'(glb1_q.release_allowance);
-      term2_q.overrun <= TermWidth'(page1_q.ack_timeout) + TermWidth'(glb1_q.slice_min) +
-                         TermWidth'(OverrunMargin);
-      term2_q.visit <= TermWidth'(page1_q.slice_max) + TermWidth'(page1_q.release_timeout) +
+                           TermWidth'(overrun1);
+      term2_q.budget_need <= TermWidth'(reserve1) + TermWidth'(overrun1) +
+                             TermWidth'(page1_q.ack_timeout) + TermWidth'(glb1_q.slice_min);
+      term2_q.budget <= page1_q.budget;
+      term2_q.slice_min <= glb1_q.slice_min;
+      term2_q.visit <= TermWidth'(slice_max_clamped(page1_q.slice_max, glb1_q.port_stall)) +
+                       TermWidth'(glb1_q.port_stall) + TermWidth'(page1_q.release_timeout) +
                        TermWidth'(page1_q.response_window) + TermWidth'(VisitMargin);
-      term2_q.swing <= TermWidth'(glb1_q.slice_min) + TermWidth'(SwingMargin);
+      term2_q.swing <= TermWidth'(glb1_q.slice_min) + TermWidth'(SwingMargin) +
+                       TermWidth'(glb1_q.port_stall);
       term2_q.handoff <= TermWidth'(page1_q.release_timeout) +
                          TermWidth'(page1_q.response_window) + TermWidth'(HandoffGap);
       fair_bad2_q <= fair_bad1_q;
@@ -462,6 +544,7 @@ module coc_regs_check
   logic clamped;
   logic [SliceWidth-1:0] share;
   logic short;
+  logic table_short;
   logic [ProductWidth-1:0] others_q;
   logic [NumSubch-1:0] unfair_q;
 
@@ -470,10 +553,15 @@ module coc_regs_check
   assign clamped = quantum > QuantumWidth'(term2_q.slice_max);
   assign share = clamped ? term2_q.slice_max : SliceWidth'(quantum);
 
-  // One credit must always lift an overrun deficit to a useful limit
-  assign short = term2_q.enable && ((quantum < QuantumWidth'(term2_q.threshold)) ||
-                                    (TermWidth'(term2_q.slice_max) < term2_q.threshold) ||
-                                    (TermWidth'(share) < term2_q.overrun));
+  // One credit must always lift an overrun deficit to a useful limit, and the
+  // budget must leave room for such a slice and its worst release
+  assign short = term2_q.enable && ((TermWidth'(share) < term2_q.threshold) ||
+                                    (term2_q.budget < BudgetWidth'(term2_q.budget_need)));
+
+  // The costliest first piece of a kind must fit in slice_min
+  assign table_short = term2_q.enable && kind_valid_i[tag2_q.kind] &&
+                       ((ProductWidth'(kind_fixed_i[tag2_q.kind]) + product_q) >
+                        ProductWidth'(term2_q.slice_min));
 
   // The shift sum holds every deficit swing and every uncharged release and
   // handoff, which move a page's visits in time
@@ -484,6 +572,8 @@ module coc_regs_check
       visit_min_q <= '0;
       round_q     <= '0;
       shift_sum_q <= '0;
+    end else if (use_valid && tag2_q.op == OP_TABLE) begin
+      short_any_q <= short_any_q || table_short;
     end else if (use_valid && tag2_q.op == OP_QUANTUM) begin
       if (tag2_q.first) begin
         short_any_q <= short;
@@ -573,19 +663,27 @@ module coc_regs_check
   `COC_ASSERT(plain_write_at_once_a, start_i && !rule_write |=> done_o && !refuse_o)
   `COC_ASSERT(refuse_with_verdict_a, refuse_o |-> done_o)
   `COC_ASSERT(commit_after_verdict_a, commit_i |-> done_o && !refuse_o)
-  `COC_ASSERT(check_only_summed_a, tag2_q.valid && tag2_q.check |-> tag2_q.op == OP_QUANTUM)
+  `COC_ASSERT(check_only_summed_a,
+              tag2_q.valid && tag2_q.check |-> tag2_q.op inside {OP_QUANTUM, OP_TABLE})
+  `COC_ASSERT(walk_before_pass_a, state_q == SEQ_WALK |-> check_q)
 
 `ifndef SYNTHESIS
-  // The verdict arrives NumSubch + 4 cycles after the start of a write that
-  // the rules read
-  localparam int unsigned VerdictCycles = NumSubch + 4;
+  // The verdict arrives NumSubch * (NumKinds + 1) + 4 cycles after the start
+  // of a write that the rules read, and an engine enable also waits for the
+  // walk of the tables
+  localparam int unsigned VerdictCycles = NumSubch * (TableOps + 1) + 4;
   int unsigned since_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       since_q <= '1;
-    end else if (rule_write) begin
+    end else if (rule_write && !walk_start_o) begin
       since_q <= 0;
+    end else if (rule_write || state_q == SEQ_WALK) begin
+      since_q <= '1;
+    end else if (state_q == SEQ_SUM && since_q == '1 && check_q && index_q == '0 &&
+                 op_index_q == '0) begin
+      since_q <= 1;
     end else if (since_q != '1) begin
       since_q <= since_q + 1;
     end

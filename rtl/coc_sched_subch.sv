@@ -67,11 +67,12 @@ module coc_sched_subch
   localparam int unsigned CalcWidth = BudgetWidth + 2;
   localparam int unsigned TimerWidth = 24;
   // The deficit cap carries an unused slice tail (below slice_min + 16 cycles)
-  // and absorbs a request held up to 16 cycles past the slice limit.
+  // and absorbs a request held up to o = 16 + port_stall cycles past the
+  // slice limit, which is also the floor of the deficit.
   localparam int unsigned SwingMargin = 32;
+  localparam int unsigned EndMargin = 16;
   localparam int unsigned FlushWidth = 3;
 
-  localparam logic signed [DeficitWidth-1:0] DeficitMin = {1'b1, {(DeficitWidth - 1) {1'b0}}};
 
   typedef logic signed [DeficitWidth-1:0] deficit_t;
   typedef logic signed [CalcWidth-1:0] calc_t;
@@ -88,6 +89,10 @@ module coc_sched_subch
   calc_t avail_base_q;
   calc_t threshold_q;
   logic [SliceWidth-1:0] slice_max_d;
+  logic [SliceWidth-1:0] slice_ceiling;
+  logic [TimeoutWidth-1:0] release_reserve;
+  calc_t reserve;
+  deficit_t floor_q;
 
   // Jobs
   logic [NumClasses-1:0] push_single;
@@ -140,8 +145,17 @@ module coc_sched_subch
   logic job_done_q;
 
   // Configuration stage
-  assign slice_max_d = (page_cfg_i.slice_max > SliceWidth'(SliceMaxCycles)) ?
-                       SliceWidth'(SliceMaxCycles) : page_cfg_i.slice_max;
+  // The slice maximum is clamped at 4,096 - o, so that a slice whose port
+  // stalls stay within the limit still ends before the ownership watchdog.
+  // The budget reserve covers the worst accepted release and the overrun.
+  assign slice_ceiling = SliceWidth'(SliceMaxCycles - EndMargin) -
+                         SliceWidth'(glb_cfg_i.port_stall);
+  assign slice_max_d = (page_cfg_i.slice_max > slice_ceiling) ? slice_ceiling :
+                                                                 page_cfg_i.slice_max;
+  assign release_reserve = (TimeoutWidth'(glb_cfg_i.release_allowance) >
+                            page_cfg_i.release_timeout) ?
+                           TimeoutWidth'(glb_cfg_i.release_allowance) : page_cfg_i.release_timeout;
+  assign reserve = calc_t'(release_reserve) + calc_t'(EndMargin) + calc_t'(glb_cfg_i.port_stall);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -153,16 +167,19 @@ module coc_sched_subch
       cap_q        <= '0;
       avail_base_q <= '0;
       threshold_q  <= '0;
+      floor_q      <= '0;
     end else begin
       quantum_in_q <= page_cfg_i.quantum;
       clamped_in_q <= page_cfg_i.quantum_clamped;
       slice_max_q <= slice_max_d;
       quantum_q <= quantum_in_q;
       clamped_q <= clamped_in_q;
-      cap_q <= deficit_t'(quantum_in_q) + deficit_t'(glb_cfg_i.slice_min) + deficit_t'(SwingMargin);
-      avail_base_q <= calc_t'(page_cfg_i.budget) - calc_t'(glb_cfg_i.release_allowance);
-      threshold_q  <= calc_t'(page_cfg_i.budget) - calc_t'(glb_cfg_i.release_allowance) -
+      cap_q <= deficit_t'(quantum_in_q) + deficit_t'(glb_cfg_i.slice_min) +
+               deficit_t'(SwingMargin) + deficit_t'(glb_cfg_i.port_stall);
+      avail_base_q <= calc_t'(page_cfg_i.budget) - reserve;
+      threshold_q  <= calc_t'(page_cfg_i.budget) - reserve -
                       calc_t'(page_cfg_i.mstr_ack_timeout) - calc_t'(glb_cfg_i.slice_min);
+      floor_q <= -(deficit_t'(EndMargin) + deficit_t'(glb_cfg_i.port_stall));
     end
   end
 
@@ -301,7 +318,7 @@ module coc_sched_subch
 
   always_comb begin
     deficit_d = deficit_base;
-    if (request_i && deficit_base != DeficitMin) begin
+    if (request_i && deficit_base > floor_q) begin
       deficit_d = deficit_base - 1'b1;
     end
     if (deficit_clear) begin
@@ -402,9 +419,9 @@ module coc_sched_subch
 
 `ifndef SYNTHESIS
   // Budget check. A slice may charge its limit, or the acknowledge timeout
-  // if that is longer, plus the release allowance. A slice that charges more
-  // had a release or acknowledge outside those limits, and a fence or a
-  // budget register write also excuses the rest of the window.
+  // if that is longer, plus the budget reserve. A slice that charges more
+  // had a release, acknowledge or port stall outside those limits, and a
+  // fence or a budget register write also excuses the rest of the window.
   localparam int unsigned RunWidth = BudgetWidth;
 
   logic [RunWidth-1:0] run_q;
@@ -415,12 +432,16 @@ module coc_sched_subch
   logic [BudgetWidth-1:0] budget_q;
   logic [BudgetWidth-1:0] budget_window_q;
   logic [9:0] allowance_q;
+  logic [9:0] port_stall_q;
+  logic [TimeoutWidth-1:0] release_timeout_q;
   logic [11:0] slice_min_q;
   logic [TimeoutWidth-1:0] ack_timeout_q;
 
   assign config_changed = (page_cfg_i.budget != budget_q) ||
                           (glb_cfg_i.budget_window != budget_window_q) ||
                           (glb_cfg_i.release_allowance != allowance_q) ||
+                          (glb_cfg_i.port_stall != port_stall_q) ||
+                          (page_cfg_i.release_timeout != release_timeout_q) ||
                           (glb_cfg_i.slice_min != slice_min_q) ||
                           (page_cfg_i.mstr_ack_timeout != ack_timeout_q);
   assign excuse = fenced_i || config_changed || (busy_i && run_q >= bound_q);
@@ -433,6 +454,8 @@ module coc_sched_subch
       budget_q        <= '0;
       budget_window_q <= '0;
       allowance_q     <= '0;
+      port_stall_q    <= '0;
+      release_timeout_q <= '0;
       slice_min_q     <= '0;
       ack_timeout_q   <= '0;
     end else begin
@@ -441,10 +464,12 @@ module coc_sched_subch
       budget_q        <= page_cfg_i.budget;
       budget_window_q <= glb_cfg_i.budget_window;
       allowance_q     <= glb_cfg_i.release_allowance;
+      port_stall_q    <= glb_cfg_i.port_stall;
+      release_timeout_q <= page_cfg_i.release_timeout;
       slice_min_q     <= glb_cfg_i.slice_min;
       ack_timeout_q   <= page_cfg_i.mstr_ack_timeout;
       if (grant_i) begin
-        bound_q <= RunWidth'(glb_cfg_i.release_allowance) +
+        bound_q <= RunWidth'(reserve) +
                    ((limit_q > SliceWidth'(page_cfg_i.mstr_ack_timeout)) ?
                     RunWidth'(limit_q) : RunWidth'(page_cfg_i.mstr_ack_timeout));
       end
@@ -455,6 +480,7 @@ module coc_sched_subch
 `endif
 
   `COC_ASSERT(deficit_capped_a, $stable(cap_q) && $past(!request_i) |-> deficit_q <= cap_q)
+  `COC_ASSERT(deficit_floor_a, $stable(floor_q) && $past(deficit_q >= floor_q) |-> deficit_q >= floor_q)
   `COC_ASSERT(limit_capped_a, limit_q <= SliceWidth'(SliceMaxCycles))
   `COC_ASSERT(grant_needs_work_a, grant_i |-> work)
   `COC_ASSERT(grant_eligible_a, grant_i && $stable(quantum_q) && $stable(threshold_q)

@@ -25,12 +25,16 @@ module coc_formal_sched
   input  err_info_t finish_err_i
 );
 
-  // Register values of the proof. They keep the grant bound shallow and
-  // meet the programming rules of the design specification: quantum at
-  // least ack timeout plus minimum slice plus release allowance, update
-  // backoff at least the response window.
+  // Register values of the proof. They keep the grant bound shallow. The
+  // budget meets the budget rule (reserve max(allowance, release timeout) +
+  // o, o = 16 with a port-stall limit of 0, plus the acknowledge timeout and
+  // the minimum slice), and the update backoff is at least the response
+  // window. The quantum is below the no-progress rule's ack + slice_min + o,
+  // which would make the slices, and the grant bound, much longer. The
+  // sequencer stand-in never overruns by more than slice_min, so one credit
+  // still makes every deficit positive.
   localparam int unsigned BudgetWindow = 32;
-  localparam int unsigned Budget = 12;
+  localparam int unsigned Budget = 24;
   localparam int unsigned ReleaseAllowance = 2;
   localparam int unsigned SliceMin = 2;
   localparam int unsigned QuantumUnit = 8;
@@ -43,12 +47,16 @@ module coc_formal_sched
   localparam int unsigned ResponseWindow = 2;
   localparam int unsigned RecoverTime = 2;
 
-  // Quantum as the register block clamps it for the scheduler
+  // Quantum as the register block clamps it for the scheduler, and the
+  // budget reserve
   localparam int unsigned Quantum = (Weight * QuantumUnit > SliceMax) ? SliceMax :
                                     Weight * QuantumUnit;
+  localparam int unsigned Overrun = 16;
+  localparam int unsigned Reserve = ((ReleaseAllowance > ReleaseTimeout) ? ReleaseAllowance :
+                                     ReleaseTimeout) + Overrun;
 
   // Budget left that makes a subchannel eligible
-  localparam int unsigned Threshold = Budget - ReleaseAllowance - MstrAckTimeout - SliceMin;
+  localparam int unsigned Threshold = Budget - Reserve - MstrAckTimeout - SliceMin;
 
   // Grant bound of the design specification at these registers
   localparam int unsigned GrantBound = (NumSubch - 1) * (SliceMax + ReleaseTimeout + ResponseWindow + 64);
@@ -274,7 +282,8 @@ module coc_formal_sched
   end
 
 `ifdef COC_FORMAL_BUDGET
-  // The controller drops an acknowledge within the release allowance
+  // The controller drops an acknowledge within the release timeout, as the
+  // handshake unit accepts
   logic [NumSubch-1:0][3:0] late_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -289,7 +298,7 @@ module coc_formal_sched
 
   always_comb begin
     for (int s = 0; s < NumSubch; s++) begin
-      assume (mstr_req[s] || !dfi_phymstr_ack_i[s] || 32'(late_q[s]) < ReleaseAllowance);
+      assume (mstr_req[s] || !dfi_phymstr_ack_i[s] || 32'(late_q[s]) < ReleaseTimeout);
     end
   end
 `endif
@@ -326,6 +335,37 @@ module coc_formal_sched
     assert (32'(u_sched.state_q) != 1 || active_q || slice_start || u_sched.done_seen_q);
     assert (!active_q || (32'(u_sched.state_q) == 1 && !u_sched.done_seen_q &&
                           u_sched.owner_q == slice_subch_q));
+  end
+
+  // A slice never holds a limit above the budget less the reserve, and its
+  // request falls by the limit or slice_min after a late acknowledge
+  always_comb begin
+    assert (!active_q || 32'(slice_limit_q) <= Budget - Reserve);
+    assert (!active_q || !rose_q || 32'(used_q) <= Budget - Reserve + MstrAckTimeout + SliceMin);
+  end
+
+  for (genvar s = 0; s < NumSubch; s++) begin : g_limit
+    always_comb begin
+      assert (32'(u_sched.g_subch[s].u_subch.limit_q) <= Budget - Reserve);
+    end
+  end
+
+  // A PHY-master request belongs to the slice in progress or to the one
+  // that ended in the cycle before
+  logic [NumSubch-1:0] released_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      released_q <= '0;
+    end else begin
+      released_q <= finish ? slice_mask : '0;
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < NumSubch; s++) begin
+      assert (!mstr_req[s] || (active_q && slice_mask[s]) || released_q[s]);
+    end
   end
 
   // A handshake settling after reset (state 5) waits out an acknowledge that

@@ -254,9 +254,22 @@ module coc_sched_tb;
 
     // Register helpers
 
+    // Overrun margin o = 16 + port_stall, and the slice maximum clamped at 4,096 - o
+    function automatic longint overrun();
+      return OverrunMax + longint'(glb_cfg.port_stall);
+    endfunction
+
     function automatic int unsigned slice_max_of(int s);
       int unsigned value = page_cfg[s].slice_max;
-      return value > SliceMaxCycles ? SliceMaxCycles : value;
+      int unsigned ceiling = SliceMaxCycles - int'(overrun());
+      return value > ceiling ? ceiling : value;
+    endfunction
+
+    // Budget reserve: the worst accepted release and the overrun
+    function automatic longint reserve(int s);
+      longint release_term = glb_cfg.release_allowance > page_cfg[s].release_timeout ?
+                             glb_cfg.release_allowance : page_cfg[s].release_timeout;
+      return release_term + overrun();
     endfunction
 
     function automatic longint quantum_of(int s);
@@ -265,11 +278,11 @@ module coc_sched_tb;
     endfunction
 
     function automatic longint cap_of(int s);
-      return quantum_of(s) + glb_cfg.slice_min + SwingMargin;
+      return quantum_of(s) + glb_cfg.slice_min + SwingMargin + glb_cfg.port_stall;
     endfunction
 
-    function automatic longint margin();
-      return longint'(glb_cfg.release_allowance) + glb_cfg.slice_min;
+    function automatic longint margin(int s);
+      return reserve(s) + glb_cfg.slice_min;
     endfunction
 
     function automatic longint budget_left(int s, int p);
@@ -292,7 +305,7 @@ module coc_sched_tb;
     endfunction
 
     function automatic bit budget_ok(int s, int p);
-      return budget_left(s, p) >= longint'(page_cfg[s].mstr_ack_timeout) + margin();
+      return budget_left(s, p) >= longint'(page_cfg[s].mstr_ack_timeout) + margin(s);
     endfunction
 
     function automatic bit budget_ok_any(int s);
@@ -390,7 +403,8 @@ module coc_sched_tb;
     // its write clamp keeps at 4,096 at most
     function automatic page_cfg_t with_quantum(page_cfg_t page);
       longint product = longint'(page.weight) * glb_next.quantum_unit;
-      longint slice_max = page.slice_max > SliceMaxCycles ? SliceMaxCycles : page.slice_max;
+      longint ceiling = SliceMaxCycles - OverrunMax - longint'(glb_next.port_stall);
+      longint slice_max = page.slice_max > ceiling ? ceiling : page.slice_max;
       page.quantum_clamped = product > slice_max;
       page.quantum = page.quantum_clamped ? SliceWidth'(slice_max) : SliceWidth'(product);
       return page;
@@ -460,7 +474,8 @@ module coc_sched_tb;
       // whole handshake (request rise to acknowledge fall) to the budget
       for (int s = 0; s < NumSubch; s++) begin
         if (mstr_req[s]) begin
-          deficit[s]--;
+          // the deficit stops at its floor of -o
+          if (deficit[s] > -overrun()) deficit[s]--;
           charged_total[s]++;
         end
         if (mstr_busy[s]) begin
@@ -572,7 +587,7 @@ module coc_sched_tb;
       if (!budget_ok_any(j))
         fail(cycle, $sformatf("grant to subch %0d with budget left %0d below %0d", j,
                               budget_left(j, BudgetPhaseSpan),
-                              longint'(page_cfg[j].mstr_ack_timeout) + margin()));
+                              longint'(page_cfg[j].mstr_ack_timeout) + margin(j)));
       if (slice_grant.cleanup !== dirty_q[j])
         fail(cycle, $sformatf("grant to subch %0d cleanup %b with dirty %b", j,
                               slice_grant.cleanup, dirty_q[j]));
@@ -677,7 +692,7 @@ module coc_sched_tb;
       // Limit against every budget phase still in the running
       for (int slack = 0; slack <= int'(clear_slack[j]) && matching == '0; slack++) begin
         for (int p = 0; p < NumPhases; p++) begin
-          longint budget_term = budget_left(j, p) - glb_cfg.release_allowance;
+          longint budget_term = budget_left(j, p) - reserve(j);
           expected = slice_max_of(j);
           if (deficit[j] + slack < expected) expected = deficit[j] + slack;
           if (budget_term < expected) expected = budget_term;
@@ -689,20 +704,20 @@ module coc_sched_tb;
       // A clear that may have come one cycle early stays open until a limit
       // set by the deficit settles it
       if (slice_grant.limit < slice_max_of(j) &&
-          slice_grant.limit < budget_left(j, BudgetPhaseSpan) - glb_cfg.release_allowance)
+          slice_grant.limit < budget_left(j, BudgetPhaseSpan) - reserve(j))
         clear_slack[j] = 1'b0;
       // A register write that lands within a few cycles of the grant reaches
       // the RTL's registered quantum and cap later than the model, so the
       // limit is not checked and the model takes the granted deficit.
       if (matching == '0 && cycle - config_changed <= SettleCycles) begin
-        longint budget_term = budget_left(j, BudgetPhaseSpan) - glb_cfg.release_allowance;
+        longint budget_term = budget_left(j, BudgetPhaseSpan) - reserve(j);
         if (slice_grant.limit < slice_max_of(j) && slice_grant.limit < budget_term)
           deficit[j] = slice_grant.limit;
         matching = '1;
         config_races++;
       end
       if (matching == '0) begin
-        longint budget_term = budget_left(j, BudgetPhaseSpan) - glb_cfg.release_allowance;
+        longint budget_term = budget_left(j, BudgetPhaseSpan) - reserve(j);
         fail(cycle, $sformatf(
              "grant to subch %0d limit %0d, model min(slice max %0d, deficit %0d, budget %0d)", j,
              slice_grant.limit, slice_max_of(j), deficit[j], budget_term));
@@ -711,7 +726,7 @@ module coc_sched_tb;
       end
       limit_checks++;
       begin
-        longint budget_term = budget_left(j, BudgetPhaseSpan) - glb_cfg.release_allowance;
+        longint budget_term = budget_left(j, BudgetPhaseSpan) - reserve(j);
         if (budget_term < slice_max_of(j) && budget_term <= deficit[j]) limit_by_budget++;
         else if (deficit[j] < slice_max_of(j)) limit_by_deficit++;
         else limit_by_max++;
@@ -1035,7 +1050,7 @@ module coc_sched_tb;
       bound = 0.0;
       for (int s = 0; s < NumSubch; s++) begin
         q[s] = longint'(weights[s]) * glb_next.quantum_unit;
-        e[s] = longint'(glb_next.slice_min) + SwingMargin;
+        e[s] = longint'(glb_next.slice_min) + SwingMargin + glb_next.port_stall;
         h[s] = longint'(page_next[s].release_timeout) + page_next[s].response_window +
             HandoffAllowance;
         round += (q[s] > page_next[s].slice_max ? page_next[s].slice_max : q[s]) + h[s];
@@ -1048,9 +1063,8 @@ module coc_sched_tb;
         real relative = real'(lhs) / real'(q[s]) / real'(FairWindow);
         if (relative > bound) bound = relative;
         if (q[s] + e[s] > page_next[s].slice_max || lhs > 13_107 * q[s]) ok = 1'b0;
-        if (q[s] < longint'(page_next[s].mstr_ack_timeout) + glb_next.slice_min +
-                   glb_next.release_allowance) ok = 1'b0;
-        if (clamped < longint'(page_next[s].mstr_ack_timeout) + glb_next.slice_min + OverrunMax)
+        if (clamped < longint'(page_next[s].mstr_ack_timeout) + glb_next.slice_min + OverrunMax +
+                      glb_next.port_stall)
           ok = 1'b0;
       end
       return ok;
@@ -1441,6 +1455,32 @@ module coc_sched_tb;
       report_common();
     endtask
 
+    // Releases far longer than the release allowance: the budget reserve takes
+    // the release timeout, so a slice limited by its budget still keeps every
+    // window's occupancy within the budget
+    task test_budget_release();
+      glb_next.budget_window = 16_384;
+      glb_next.release_allowance = 64;
+      for (int s = 0; s < NumSubch; s++) begin
+        page_next[s].budget = s % 2 == 0 ? 1000 : 2600;
+        page_next[s].release_timeout = 300;
+        page_next[s].slice_max = 2048;
+      end
+      glb_next.quantum_unit = 512;
+      ack_latency_min = 2;
+      ack_latency_max = 150;
+      release_latency_min = 250;
+      release_latency_max = 299;
+      early_end_percent = 10;
+      overrun_percent = 0;
+      check_occupancy = 1'b1;
+      run(4);
+      start_all_busy(JOB_INITIAL);
+      run(400_000);
+      check_phases("budget_release");
+      report_common();
+    endtask
+
     task test_limits();
       fail_percent = 15;
       toggle_ready = 1'b1;
@@ -1501,6 +1541,7 @@ module coc_sched_tb;
       "fair_weighted": bench.test_fair(1'b1, 800_000);
       "clamp": bench.test_clamp();
       "budget": bench.test_budget();
+      "budget_release": bench.test_budget_release();
       "limits": bench.test_limits();
       "held_update": bench.test_held_update(1'b0);
       "held_short": bench.test_held_update(1'b1);

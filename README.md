@@ -36,8 +36,10 @@ the others. One clock, the 333 MHz DFI clock.
 
 - The full top level with every unit: APB register pages, step and
   mode-register tables over APB, shadow readback, scheduler with job queues,
-  deficit round robin, budget windows and setting rules checked on every
-  register write, both DFI handshakes with timeouts,
+  deficit round robin, budget windows with a reserve for the worst release,
+  setting rules (no-progress, table, budget and grant) checked on every write
+  of a register they read, with a cost summary of the step tables read at
+  each engine enable, both DFI handshakes with timeouts,
   fencing, crossed grants and recovery, the table-driven sequencer, the
   640-bit compare, the streaming eye search with wrap handling, the tracking
   loop with write drift, and the delay port with its shadow RAM.
@@ -77,7 +79,7 @@ See the known issues below for what is not built or not yet shown by a test.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | trained read and write centers within one step of the plant's true center | 99% | 100% in `train_accuracy` (640 read and 640 write centers over eight subchannels and two ranks in each of two default-build runs, 640 and 640 on the first and last of four ranks at the maximum build, 20 and 20 at the minimum build); 100% in `rd_center` (80 centers per default run, 91 wrapped eyes in `rd_center_wrap`) and in `wr_center` and `wr_center_wrap` (80 centers per default run) | `make test` |
-| worst share error over sliding 262,144-cycle windows, eight subchannels, relative to each weight's share, counted over PHY-master request cycles | 5% | top level: 2.0% at equal weights (`fairness_top`), 2.1% at the longest round the fairness rule accepts at the register defaults, quantum unit 184 (`share_equal`), 4.4% at weights 2,1,1,1,1,1,1,1 with quantum unit 400 and `SLICE_MIN` 128 (`fairness_weighted`), 1.7% at weights 7,5,6,5,7,5,6,5 with quantum unit 79 and `SLICE_MIN` 128 (`share_unequal`), 2.1% at the widest spread the rule accepts at the defaults, 60,31,31,31,31,31,31,31 with quantum unit 18 (`share_spread`). The `share_*` tests keep a second job queued on every page; with only one, `share_spread` missed 5% (5.5% and 6.9%), because each job end then gives up the credit left in its slice; 1.8% in the scheduler unit tests at equal and unequal weights, 1.3% with every slice overrunning its limit (`overrun`). The fairness rule's own bound at the default registers is 4.57% (from its formula, not measured) | `make test` |
+| worst share error over sliding 262,144-cycle windows, eight subchannels, relative to each weight's share, counted over PHY-master request cycles | 5% | top level: 2.0% at equal weights (`fairness_top`), 2.1% at the longest round the fairness rule accepts at the register defaults, quantum unit 184 (`share_equal`), 4.4% at weights 2,1,1,1,1,1,1,1 with quantum unit 400 and `SLICE_MIN` 128 (`fairness_weighted`), 1.7% at weights 7,5,6,5,7,5,6,5 with quantum unit 79 and `SLICE_MIN` 128 (`share_unequal`), 2.1% at the widest spread the rule accepts at the defaults, 60,31,31,31,31,31,31,31 with quantum unit 18 (`share_spread`). The `share_*` tests keep a second job queued on every page; with only one, `share_spread` missed 5% (5.5% and 6.9%), because each job end then gives up the credit left in its slice; 1.8% in the scheduler unit tests at equal and unequal weights, 1.3% with every slice overrunning its limit (`overrun`). The fairness rule's own bound at the default registers is 5.94% (from its formula, not measured, see the known issues) | `make test` |
 | largest wait of an active job for the engine | 40,000 cycles | 6,609 top level in the fairness and sharing tests; 35,382 at the worst settings the grant rule accepts (slice maximum 3,642, both PHY-master timeouts 2,000), with acknowledges and releases one cycle before each timeout (`wait_worst`); 8,993 in the scheduler unit tests at accepted settings, 29,705 with slices stopping 10 cycles short at quantum 4,096 (`overrun_wait`). A case at the defaults with acknowledges late inside their timeout and a long code step misses (fourth review P2, known issues) | `make test` |
 | fence after a stuck acknowledge | 2,048 cycles | 2,000 (the programmed timeout) on every handshake | `make test` |
 | tracking updates lost by the other seven subchannels | under 1% | none lost in the isolation tests | `make test` |
@@ -174,23 +176,23 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   in the tracking error between the row that set the center and the commit,
   and tracking is held only to two steps. Other seeds and slice schedules
   miss by two steps, so the bound is not met by the design as specified.
-- Missed wait target at the defaults with late acknowledges (fourth review
-  case P2, high). The no-progress rule counts `slice_min` as the costliest
-  piece of work, but the fit check of a slice adds the write-back, the Vref
-  restore, the epilogue and 16 cycles. With the read Vref 2D example table at
-  the defaults a row's code step needs 425 cycles after the acknowledge, and
-  a credited deficit of 544 to 560 with the acknowledge at 199 cycles leaves
-  345 to 361, so no step runs and working slices of a job come two rounds
-  apart (up to 58,800 cycles). A code step at the default data timeout of 256
-  already costs 355 cycles, above the default `slice_min` of 294. The fix
-  (`slice_min` as the whole fit check, with defaults that meet the rules) is
-  not landed. The measured waits in `make test` stay under 40,000 cycles
-  because their controllers acknowledge early or their tables are short.
-- The budget invariant holds only while the memory controller releases within
-  the release allowance. Nothing requires the allowance to cover the release
-  timeout, so at an allowance of 64 and a release timeout of 300 a slice
-  limited by its budget can overrun it by 235 cycles (fourth review case P4).
-  Not fixed.
+- Wait at the defaults with late acknowledges (fourth review case P2, high).
+  The table rule now refuses an engine enable, and while enabled a setting
+  write, that leaves `slice_min` below the costliest first piece of the
+  programmed tables, and the register defaults (`SLICE_MIN` 444, quantum
+  unit 135, acknowledge timeout 64, `DATA_TIMEOUT` 32, `PORT_STALL` 16) meet
+  it with every example table. The sequencer's fit check must ask no more
+  than the rule counts (an MRR costed with the data timeout, the Vref
+  restore in every exit), which is being built on the sequencer side, and no
+  top-level test has yet measured the wait at the defaults with the example
+  tables and late acknowledges.
+- Missed target at the register defaults: the fairness rule's bound is 5.94%
+  at eight equal pages, above 5%, so every enabled page shows
+  `STATUS.fairness_unmet` at the reset values. `SLICE_MIN` must be 444 for
+  the write Vref 2D example table, and no `SLICE_MIN` above 356 meets 5% at
+  the default timeouts. Firmware that runs only write leveling, read gate,
+  write centering and write drift can lower `SLICE_MIN` to 356 and the
+  quantum unit to 113 and meet every rule (bound 4.99%, from the formula).
 - The grant bound is checked only by bounded model checking (88 cycles at
   small register values). Its unbounded proof is undecided: abc pdr ran 25
   minutes without a result, and k-induction with helper invariants still
@@ -212,11 +214,6 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   It leaves out the tests on this list. Every fence cause counts as one cover
   point, because Verilator merges the covers of a generate loop, and the
   eye's extension by raw passes has no cover point.
-- The cleanup runs in pieces of one kind and one rank, and a piece costlier
-  than the slice limit is never run, so the subchannel is granted again and
-  again without progress. The specification asks firmware to program
-  `slice_min` at least as large as the costliest piece (`clean_max`), but
-  nothing in the design checks `slice_min` against the step tables.
 - A reset that lands between the two writes of a gate or leveling pair leaves
   that pair split in the PHY until the nibble is trained again. No cleanup can
   repair it, because the block keeps no delay code across a reset (the pair
@@ -228,10 +225,6 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   (at most the step limit) until the nibble is next committed. This was found
   by reasoning, and `top_track_disable_batch` and `top_track_fence_batch`
   show it.
-- The fairness rule holds at the defaults (bound 4.57%) only because the
-  default release timeout is 32 cycles. At eight equal pages it is met up to
-  a release timeout of 76 or a response window of 52, so a memory
-  controller that releases later leaves its pages flagged as outside the rule.
 - A PHY that stalls the command port or the delay port during a slice can
   hold it past its limit up to the 4,096-cycle ownership watchdog, beyond
   the budget and the deficit swing, and a visit can then outlast the grant
