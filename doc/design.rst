@@ -435,8 +435,9 @@ release is not in this rule, because it is not charged to the deficit, and
 the budget has a rule of its own.
 
 Table rule. ``slice_min`` must cover the costliest first piece of a slice
-that the step tables can ask for, counted exactly as the sequencer's fit
-checks count it (Slices and the sequencer). For each kind ``k`` of the
+that the step tables can ask for, with the costs of the sequencer's fit
+checks (Slices and the sequencer), which never ask more than the terms
+below. For each kind ``k`` of the
 programmed tables (kind 7 and kinds whose first entry is ``OP_END`` are left
 out) and each enabled page ``s``, with ``pass_start = 32 + 2*NumNibbles + 24``
 and the exit ``X_k`` (the write-back of the swept field, the Vref restore of
