@@ -622,7 +622,9 @@ APB, so no unit update meets them.
    * - ``CTRL`` recover write and a fence
      - the recover acts only if ``fenced_o`` is already high when it arrives. Otherwise it is ignored, even in the cycle the fence is raised, and firmware writes it again after reading ``STATUS.fenced``
    * - step-table or mode-register-table write and a sequencer read
-     - never in the same cycle. Writes are refused with ``pslverr`` unless the global ``STATUS.engine_idle`` is set, and a write is stored in a cycle with no sequencer read. A table written between two slices of a job is used from the job's next slice on, so firmware changes tables while no job is active
+     - never in the same cycle. Step-table writes are refused with ``pslverr`` unless the global ``STATUS.engine_idle`` is set and the engine enable is clear, and mode-register-table writes unless ``STATUS.engine_idle`` is set. A write is stored in a cycle with no sequencer read. A mode-register table written between two slices of a job is used from the job's next slice on, so firmware changes tables while no job is active
+   * - engine-enable write and a sequencer read of the step tables
+     - the walk of the tables reads only in cycles with no sequencer read, so it waits one cycle for each of them
    * - step-table read and a sequencer read in the same cycle
      - the sequencer reads first and APB waits, at most eight cycles as stated above
    * - low word of a step entry and a read of that entry
