@@ -1,9 +1,10 @@
 // APB register block of Cochin-PHY
 //
 // We decode each access in its setup phase and answer from flops at least one
-// cycle later. Register accesses take one wait state, while step-table reads
-// and writes wait for cycles in which the sequencer leaves the table RAM free,
-// and shadow reads go out to coc_dly and come back. After reset the table RAM
+// cycle later. Register accesses take one wait state, except writes to the
+// registers the setting rules read, which wait for the checker's verdict.
+// Step-table reads and writes wait for cycles in which the sequencer leaves
+// the table RAM free, and shadow reads go out to coc_dly and come back. After reset the table RAM
 // is swept to zero, and every access stretches until that sweep and the other
 // units' sweeps are done.
 
@@ -205,11 +206,11 @@ module coc_regs
 
   localparam glb_cfg_t GlbCfgReset = '{
       engine_enable: 1'b0,
-      quantum_unit: 12'd140,
+      quantum_unit: 12'd135,
       budget_window: BudgetWidth'(65536),
-      slice_min: 12'd294,
+      slice_min: 12'd444,
       release_allowance: 10'd64,
-      port_stall: 10'd32
+      port_stall: 10'd16
   };
 
   // Setup phase
@@ -243,14 +244,22 @@ module coc_regs
   logic [NumSubch-1:0] page_select;
   logic [NumSubch-1:0] page_mapped;
   logic [NumSubch-1:0][WordWidth-1:0] page_rdata;
-  logic [NumSubch-1:0] quantum_short;
+  page_cfg_t [NumSubch-1:0] page_cfg;
+  logic [NumSubch-1:0][SliceWidth-1:0] quantum;
+  logic [NumSubch-1:0] quantum_clamped;
   logic page_hit;
   logic [WordWidth-1:0] page_word;
   logic [WordWidth-1:0] glb_word;
-  logic enable_refused;
   logic check_done;
   logic check_refused;
   logic [NumSubch-1:0] page_unfair;
+  logic walk_start;
+  logic walk_busy;
+  logic walk_req;
+  logic [StepAddrWidth-1:0] walk_addr;
+  logic [NumKinds-1:0] kind_valid;
+  logic [NumKinds-1:0][12:0] kind_fixed;
+  logic [NumKinds-1:0][5:0] kind_count;
 
   // Step table RAM port
   sweep_state_e sweep_state_q;
@@ -385,24 +394,61 @@ module coc_regs
     end
   end
 
-  // Setting rules, checked on every write before it commits
+  // Setting rules, checked on every write before it commits. The checker
+  // also keeps each page's clamped quantum, which goes to the scheduler with
+  // the page settings.
   coc_regs_check #(
     .NumSubch(NumSubch)
   ) u_check (
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
     .glb_cfg_i (glb_cfg_q),
-    .page_cfg_i(page_cfg_o),
+    .page_cfg_i(page_cfg),
+    .kind_valid_i(kind_valid),
+    .kind_fixed_i(kind_fixed),
+    .kind_count_i(kind_count),
+    .walk_start_o(walk_start),
+    .walk_busy_i(walk_busy),
     .start_i   (setup && pwrite_i),
     .global_i  (region_d == REGION_GLOBAL),
     .page_i    (region_d == REGION_PAGE),
     .subch_i   (setup_page.subch),
     .offset_i  (setup_page.offset),
     .wdata_i   (pwdata_i),
+    .commit_i  (commit && write_q && (region_q == REGION_GLOBAL || region_q == REGION_PAGE)),
     .done_o    (check_done),
     .refuse_o  (check_refused),
+    .quantum_o (quantum),
+    .clamped_o (quantum_clamped),
     .unfair_o  (page_unfair)
   );
+
+  // Cost summary of the step tables, from a walk at each engine enable. A
+  // write set up during the initialization sweep starts its walk at once, so
+  // the walk waits for the sweep to finish.
+  coc_regs_cost #(
+    .NumNibbles(NumNibbles)
+  ) u_cost (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .start_i     (walk_start),
+    .busy_o      (walk_busy),
+    .rd_req_o    (walk_req),
+    .rd_addr_o   (walk_addr),
+    .rd_gnt_i    (table_free && sweep_state_q == SWEEP_DONE),
+    .rd_data_i   (step_entry_t'(ram_rdata)),
+    .kind_valid_o(kind_valid),
+    .fixed_o     (kind_fixed),
+    .count_o     (kind_count)
+  );
+
+  always_comb begin
+    for (int s = 0; s < NumSubch; s++) begin
+      page_cfg_o[s] = page_cfg[s];
+      page_cfg_o[s].quantum = quantum[s];
+      page_cfg_o[s].quantum_clamped = quantum_clamped[s];
+    end
+  end
 
   assign page_write = (commit && write_q) ? page_select : '0;
 
@@ -418,11 +464,7 @@ module coc_regs
       .wdata_i        (pwdata_i),
       .mapped_o       (page_mapped[s]),
       .rdata_o        (page_rdata[s]),
-      .quantum_unit_i (glb_cfg_q.quantum_unit),
-      .slice_min_i    (glb_cfg_q.slice_min),
-      .release_allow_i(glb_cfg_q.release_allowance),
-      .quantum_short_o(quantum_short[s]),
-      .cfg_o          (page_cfg_o[s]),
+      .cfg_o          (page_cfg[s]),
       .job_submit_o   (job_submit_o[s]),
       .job_o          (job_o[s]),
       .recover_o      (recover_o[s]),
@@ -468,10 +510,6 @@ module coc_regs
       default: ;
     endcase
   end
-
-  // Enabling the engine is refused while an enabled page has a quantum too
-  // small to make progress
-  assign enable_refused = (access_glb.offset == GLB_CTRL) && pwdata_i[0] && (quantum_short != '0);
 
   always_comb begin
     glb_cfg_d = glb_cfg_q;
@@ -539,7 +577,7 @@ module coc_regs
             REGION_GLOBAL: begin
               respond = 1'b1;
               respond_data = write_q ? '0 : glb_word;
-              respond_error = write_q && (strobe_error_q || enable_refused || check_refused);
+              respond_error = write_q && (strobe_error_q || check_refused);
               commit = !respond_error;
             end
             // An unmapped page offset writes nothing in the page, so the
@@ -556,8 +594,10 @@ module coc_regs
               respond_error = write_q && (strobe_error_q || !engine_idle_i);
               commit = !respond_error;
             end
+            // Step-table writes wait for the engine to be disabled and idle,
+            // because the setting checker holds a cost summary of the tables
             REGION_STEP: begin
-              if (write_q && (strobe_error_q || !engine_idle_i)) begin
+              if (write_q && (strobe_error_q || !engine_idle_i || glb_cfg_q.engine_enable)) begin
                 respond = 1'b1;
                 respond_error = 1'b1;
               end else if (write_q && !step_high_word) begin
@@ -687,6 +727,9 @@ module coc_regs
       ram_we = 1'b1;
       ram_addr = sweep_addr_q;
       ram_wdata = '0;
+    end else if (walk_req) begin
+      ram_req  = 1'b1;
+      ram_addr = walk_addr;
     end else if (table_read || table_write) begin
       ram_req = 1'b1;
       ram_we  = table_write;
@@ -792,7 +835,8 @@ module coc_regs
 
   // The sequencer always gets the table RAM
   `COC_ASSERT(step_priority_a, step_rd_req_i |-> ram_req && !ram_we && ram_addr == step_rd_addr_i)
-  `COC_ASSERT(table_write_idle_a, table_write |-> engine_idle_i)
+  `COC_ASSERT(table_write_idle_a, table_write |-> engine_idle_i && !glb_cfg_q.engine_enable)
+  `COC_ASSERT(walk_alone_a, walk_req |-> !table_read && !table_write && !sweep_write)
 
   // Shadow read handshake with coc_dly
   `COC_ASSERT(shadow_req_hold_a, shadow_rd_req_o && !shadow_rd_gnt_i |=> shadow_rd_req_o)
@@ -841,10 +885,10 @@ module coc_regs
   `COC_COVER(setup_in_access_c, setup && penable_i)
   `COC_COVER(shadow_wait_c, shadow_rd_req_o && !shadow_rd_gnt_i)
 
-  // Engine enable only after initialization and with no page short of quantum
+  // Engine enable only after initialization and an accepted check
   `COC_ASSERT(init_done_stays_a, init_done_q |=> init_done_q)
   `COC_ASSERT(enable_after_init_a, glb_cfg_q.engine_enable |-> init_done_q)
-  `COC_ASSERT(enable_checked_a, $rose(glb_cfg_q.engine_enable) |-> $past(quantum_short == '0))
+  `COC_ASSERT(enable_checked_a, $rose(glb_cfg_q.engine_enable) |-> $past(check_done && !check_refused))
 
   `COC_ASSERT_KNOWN(pready_known_a, pready_o)
   `COC_ASSERT_KNOWN(shadow_req_known_a, shadow_rd_req_o)
