@@ -439,6 +439,11 @@ so the writes of a write-leveling commit group cost ``2*(W + 4*NumNibbles)``.
    * - a new kind or rank inside the slice
      - starts only if ``32 + 2*NumNibbles + 24`` cycles remain, for the table walk and shadow reads
 
+In the code step cost, ``2*W`` and ``settle`` are the scratch writes and the
+wait after them, ``bursts*g`` is the issue of the bursts, ``data_timeout`` the
+data return after the last read, and ``NumNibbles + 8`` the compare and the
+hand-off to the eye.
+
 The extra prologue and epilogue cycles pay for the table RAM cycle that the
 sequencer leaves free for APB after eight reads in a row. A single entry
 can lose that cycle too, and the 16-cycle margin covers it. A scan of a
@@ -469,8 +474,8 @@ At the slice end the restore writes of the swept field and the epilogue run
 side by side. The sequencer then waits for the last entry's wait, any MRR
 data, every delay write and the eye, and pulses the release, the slice
 result, a fence (on failure) and the job end together. An MRR holds the next
-entry until its data returns, and missing data after ``data_timeout`` fails
-the job with a data timeout after the epilogue. A job with no kind or no rank
+entry until its data returns, and missing data ``data_timeout`` cycles after
+the MRR transferred fails the job with a data timeout after the epilogue. A job with no kind or no rank
 of the build completes in its first window.
 
 Sweep codes are scratch writes, which change the PHY and leave the shadow
@@ -618,11 +623,21 @@ the same seed, in the same order, so the data read back should equal the data
 written.
 
 A data timeout is raised when ``data_timeout`` cycles pass with no burst while
-bursts of the step are still missing. The count starts with the compare,
-before the WR commands of a write-first step, so ``data_timeout`` must cover
-the write phase plus the read latency. The counter restarts at the step start
-and at every counted burst. A data timeout restores the codes and runs the
-epilogue while the window holds, then fences.
+bursts of the step are still missing. The count starts in the cycle in which
+the step's last burst command transfers at the command port (its last RD, or
+its last WR in write leveling), and it restarts at every counted burst after
+that. A burst that comes exactly ``data_timeout`` cycles after the last
+restart still counts. Before that transfer no data timeout is raised, however
+long the PHY holds ``cmd_ready_i`` low, because read data cannot be late
+before its command has gone out. ``data_timeout`` therefore covers only the
+read latency and the gaps between returning bursts. For example, with a
+``data_timeout`` of 64 and a read latency of 24 cycles, a code step whose RDs
+wait 400 cycles at the command port still completes. A data timeout restores
+the codes and runs the epilogue while the window holds, then fences.
+
+An MRR has its own data timeout, which starts in the cycle the MRR
+transfers. Its data may come up to ``data_timeout + 1`` cycles after that
+cycle.
 
 An MRR result is the first valid read burst of the owner after the MRR is
 issued. The device of nibble ``n`` returns its 8-bit value on DQ ``4n``, bit

@@ -114,7 +114,7 @@ are named in the known-issues list beside it, with their reasons.
      - random patterns and hysteresis, wraps, glitches, ties, empty and whole-circle eyes, edge search, restarts, and the fold per nibble and shared over random regions with wraps, split cuts, ties, empty regions, 32 rows, restarted sweeps, repeated fold results and the row fold time against its cost
      - in regression
    * - compare unit tests
-     - fixed and PRBS patterns, thresholds, burst counting with other subchannels active, data timeout, write bursts, MRR capture
+     - fixed and PRBS patterns, thresholds, burst counting with other subchannels active, data timeout counted from the transfer of the last burst command (command stalls past the timeout before it), write bursts, MRR capture
      - in regression
    * - scheduler unit tests
      - class queues, fairness at equal weights and at the widest spread the fairness rule accepts, each share's worst error relative to that share, quantum clamp, budgets, slice limits, cleanup grants, a PHY-update window held open for 150,000 cycles, slices that overrun their deficit at every grant, a candidate kept in its turn behind one stand-in

@@ -4,8 +4,9 @@
 // bursts (or training samples) through a registered select, a compare stage
 // and a per-bit accumulator, one burst a cycle with no stall. When the step's
 // last burst has been accumulated we pulse done_o with the per-bit pass
-// vector, or timeout_o if the data stopped coming. A second pattern generator
-// feeds the write bursts, and an MRR capture grabs one burst of the owner.
+// vector, or timeout_o if the data stopped coming once the step's last burst
+// command had transferred. A second pattern generator feeds the write bursts,
+// and an MRR capture grabs one burst of the owner.
 
 `include "coc_assert.svh"
 
@@ -39,6 +40,7 @@ module coc_cmp
   output logic done_o,
   output logic [NumBits-1:0] pass_o,
   output logic timeout_o,
+  input  logic issued_i,
 
   // Write bursts, advanced by each WR that transfers
   input  logic wr_advance_i,
@@ -95,6 +97,7 @@ module coc_cmp
   logic active_q;
   logic [BurstCountWidth-1:0] remaining_q;
   logic [TimerWidth-1:0] wait_q;
+  logic timing_q;
   logic mrr_armed_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -155,20 +158,29 @@ module coc_cmp
   assign last_burst   = count_burst && (remaining_q == BurstCountWidth'(1'b1));
   assign mrr_capture  = mrr_armed_q && !mrr_start_i && rd_valid_i[owner_q];
   assign data_capture = (count_burst && (source_q == CMP_SRC_READ)) || mrr_capture;
-  assign timeout_hit  = active_q && !start_i && !owner_valid && (wait_q >= timeout_limit_q);
+  assign timeout_hit  = active_q && timing_q && !start_i && !owner_valid &&
+                        (wait_q >= timeout_limit_q);
 
   // Step control and data timeout
+
+  // The timer waits for the transfer of the step's last burst command, so a
+  // stalled command port is never taken for missing read data.
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q <= 1'b0;
       remaining_q <= '0;
       wait_q <= '0;
+      timing_q <= 1'b0;
     end else if (start_i) begin
       active_q <= (step_i.bursts != '0);
       remaining_q <= step_i.bursts;
       wait_q <= TimerWidth'(1'b1);
+      timing_q <= 1'b0;
     end else if (active_q) begin
+      if (issued_i) begin
+        timing_q <= 1'b1;
+      end
       if (count_burst) begin
         remaining_q <= remaining_q - BurstCountWidth'(1'b1);
         wait_q <= TimerWidth'(1'b1);
@@ -177,6 +189,8 @@ module coc_cmp
         end
       end else if (timeout_hit) begin
         active_q <= 1'b0;
+      end else if (issued_i || !timing_q) begin
+        wait_q <= TimerWidth'(1'b1);
       end else if (wait_q != TimerMax) begin
         wait_q <= wait_q + TimerWidth'(1'b1);
       end
@@ -426,6 +440,7 @@ module coc_cmp
               start_i |-> step_i.source inside {CMP_SRC_READ, CMP_SRC_WLFB, CMP_SRC_GATE})
   `COC_ASSERT(start_known_a, start_i |-> !$isunknown(step_i))
   `COC_ASSERT(start_advance_a, !(start_i && wr_advance_i))
+  `COC_ASSERT(start_issued_a, !(start_i && issued_i))
   `COC_ASSERT(mrr_owner_a, mrr_start_i && active_q |-> SubchSelWidth'(step_i.subch) == owner_q)
   `COC_ASSERT(remaining_range_a, active_q |-> remaining_q != '0 && remaining_q <= bursts_q)
   `COC_ASSERT(count_range_a, s2_valid_q |-> counts_in_range(s2_count_q))
@@ -441,6 +456,7 @@ module coc_cmp
 
   `COC_COVER(restart_c, start_i && active_q)
   `COC_COVER(timeout_c, timeout_o)
+  `COC_COVER(issued_before_data_c, issued_i && active_q && remaining_q == bursts_q)
   `COC_COVER(saturate_c, s2_valid_q && acc_q[0] == AccMax)
   `COC_COVER(mrr_c, mrr_valid_o)
 

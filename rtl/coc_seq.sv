@@ -59,6 +59,7 @@ module coc_seq
   input  logic cmp_done_i,
   input  logic [NumBits-1:0] cmp_pass_i,
   input  logic cmp_timeout_i,
+  output logic cmp_issued_o,
   output logic mrr_start_o,
   input  logic mrr_valid_i,
   input  logic [NumNibbles-1:0][MrDataWidth-1:0] mrr_data_i,
@@ -213,6 +214,7 @@ module coc_seq
   logic cmd_req_valid;
   step_entry_t cmd_req_entry;
   logic cmd_req_burst;
+  logic cmd_req_last;
   logic [ColumnWidth-1:0] cmd_req_column;
   logic cmd_req_ready;
   logic cmd_idle;
@@ -279,6 +281,7 @@ module coc_seq
   logic burst_valid;
   step_entry_t burst_entry;
   logic [ColumnWidth-1:0] burst_column;
+  logic burst_last;
 
 
   // Vref rows of the two-dimensional kinds
@@ -666,16 +669,19 @@ module coc_seq
       cmd_req_valid  = 1'b1;
       cmd_req_entry  = vref_cmd_entry;
       cmd_req_burst  = 1'b0;
+      cmd_req_last   = 1'b0;
       cmd_req_column = '0;
     end else if (state == ST_SWEEP) begin
       cmd_req_valid  = burst_valid;
       cmd_req_entry  = burst_entry;
       cmd_req_burst  = 1'b1;
+      cmd_req_last   = burst_last;
       cmd_req_column = burst_column;
     end else begin
       cmd_req_valid  = exec_en && entry_valid;
       cmd_req_entry  = entry;
       cmd_req_burst  = 1'b0;
+      cmd_req_last   = 1'b0;
       cmd_req_column = '0;
     end
   end
@@ -695,12 +701,14 @@ module coc_seq
     .req_valid_i   (cmd_req_valid),
     .req_entry_i   (cmd_req_entry),
     .req_burst_i   (cmd_req_burst),
+    .req_last_i    (cmd_req_last),
     .req_column_i  (cmd_req_column),
     .mrw_valid_i   (vref_cmd_valid && vref_cmd_data_valid),
     .mrw_data_i    (vref_cmd_data),
     .req_ready_o   (cmd_req_ready),
     .idle_o        (cmd_idle),
     .mrr_timeout_o (mrr_timeout),
+    .last_xfer_o   (cmp_issued_o),
     .cmd_valid_o   (cmd_valid_o),
     .cmd_ready_i   (cmd_ready_i),
     .cmd_o         (cmd_o),
@@ -811,6 +819,7 @@ module coc_seq
     .burst_valid_o   (burst_valid),
     .burst_entry_o   (burst_entry),
     .burst_column_o  (burst_column),
+    .burst_last_o    (burst_last),
     .burst_ready_i   (cmd_req_ready),
     .cmp_start_o     (cmp_start_o),
     .cmp_step_o      (cmp_step_o),

@@ -30,12 +30,14 @@ module coc_seq_cmd
   input  logic req_valid_i,
   input  step_entry_t req_entry_i,
   input  logic req_burst_i,
+  input  logic req_last_i,
   input  logic [ColumnWidth-1:0] req_column_i,
   input  logic mrw_valid_i,
   input  logic [MrDataWidth-1:0] mrw_data_i,
   output logic req_ready_o,
   output logic idle_o,
   output logic mrr_timeout_o,
+  output logic last_xfer_o,
 
   // Command port
   output logic cmd_valid_o,
@@ -56,6 +58,7 @@ module coc_seq_cmd
   logic [WaitWidth-1:0] wait_q;
   logic [WaitWidth-1:0] wait_load_q;
   logic is_mrr_q;
+  logic last_q;
   mrr_dest_e mrr_dest_q;
   logic mrr_wait_q;
   mrr_dest_e mrr_wait_dest_q;
@@ -98,11 +101,13 @@ module coc_seq_cmd
       wait_q <= '0;
       wait_load_q <= '0;
       is_mrr_q <= 1'b0;
+      last_q <= 1'b0;
       mrr_dest_q <= MRR_TO_NONE;
     end else if (flush_i) begin
       pend_q   <= 1'b0;
       wait_q   <= '0;
       is_mrr_q <= 1'b0;
+      last_q   <= 1'b0;
     end else begin
       if (wait_q != '0) begin
         wait_q <= wait_q - 1'b1;
@@ -117,6 +122,7 @@ module coc_seq_cmd
             pend_q <= 1'b1;
             wait_load_q <= wait_args.wait_cycles;
             is_mrr_q <= (req_entry_i.op == OP_MRR);
+            last_q <= req_burst_i && req_last_i;
             mrr_dest_q <= mr_args.mrr_dest;
           end
           OP_WAIT: begin
@@ -225,6 +231,8 @@ module coc_seq_cmd
   // The compare unit takes the next read burst of the owner as the MRR data
   assign mrr_start_o = xfer && is_mrr_q;
   assign mrr_timeout_o = mrr_timeout_q;
+  // The data timeout of a code step counts from here
+  assign last_xfer_o = xfer && last_q;
   assign osc_valid_o = osc_valid_q;
   assign osc_tag_o = osc_tag_q;
   assign osc_data_o = osc_data_q;

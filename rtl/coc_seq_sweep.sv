@@ -69,6 +69,7 @@ module coc_seq_sweep
   output logic burst_valid_o,
   output step_entry_t burst_entry_o,
   output logic [ColumnWidth-1:0] burst_column_o,
+  output logic burst_last_o,
   input  logic burst_ready_i,
 
   // Compare unit
@@ -231,6 +232,7 @@ module coc_seq_sweep
     walk_follow_o = 1'b0;
     result_clear_o = 1'b0;
     burst_valid_o = 1'b0;
+    burst_last_o = 1'b0;
     eye_load_start = 1'b0;
     eye_load_code = 1'b0;
     eye_load_finish = 1'b0;
@@ -295,15 +297,15 @@ module coc_seq_sweep
           settle_d = settle_q - 1'b1;
         end
       end
+      // The data timeout starts with the transfer of the last command, so it
+      // cannot end a step here
       SW_BURST: begin
-        if (cmp_timeout_q) begin
-          fail_o = 1'b1;
-          fail_cause_o = ERR_DATA_TIMEOUT;
-          state_d = SW_IDLE;
-        end else if (sweep_q.bursts == '0) begin
+        if (sweep_q.bursts == '0) begin
           state_d = SW_RESULT;
         end else begin
           burst_valid_o = 1'b1;
+          burst_last_o = (burst_count_q == sweep_q.bursts - 1'b1) &&
+                         (!write_phase_q || write_only);
           if (burst_ready_i) begin
             column_d = (column_q + BurstColumns) % ColumnWrap;
             burst_count_d = burst_count_q + 1'b1;
@@ -370,6 +372,7 @@ module coc_seq_sweep
       walk_start_o = 1'b0;
       walk_follow_o = 1'b0;
       burst_valid_o = 1'b0;
+      burst_last_o = 1'b0;
       eye_load_start = 1'b0;
       eye_load_code = 1'b0;
       eye_load_finish = 1'b0;
@@ -534,7 +537,8 @@ module coc_seq_sweep
   `COC_ASSERT(gate_no_eye_a, gate_pair && state_q != SW_IDLE |-> !eye_valid_q)
   `COC_ASSERT(
       burst_hold_a,
-      burst_valid_o && !burst_ready_i && !abort_i |=> burst_valid_o || cmp_timeout_q || abort_i)
+      burst_valid_o && !burst_ready_i && !abort_i |=> burst_valid_o || abort_i)
+  `COC_ASSERT(burst_no_timeout_a, state_q == SW_BURST |-> !cmp_timeout_q)
   `COC_ASSERT_KNOWN(eye_valid_known_a, eye_valid_o)
   `COC_ASSERT_KNOWN(cmp_start_known_a, cmp_start_o)
 

@@ -128,6 +128,7 @@ module coc_top
   logic cmp_done;
   logic [NumBits-1:0] cmp_pass;
   logic cmp_timeout;
+  logic cmp_issued;
   logic mrr_start;
   logic mrr_valid;
   logic [NumNibbles-1:0][MrDataWidth-1:0] mrr_data;
@@ -317,6 +318,7 @@ module coc_top
     .cmp_done_i        (cmp_done),
     .cmp_pass_i        (cmp_pass),
     .cmp_timeout_i     (cmp_timeout),
+    .cmp_issued_o      (cmp_issued),
     .mrr_start_o       (mrr_start),
     .mrr_valid_i       (mrr_valid),
     .mrr_data_i        (mrr_data),
@@ -367,6 +369,7 @@ module coc_top
     .done_o      (cmp_done),
     .pass_o      (cmp_pass),
     .timeout_o   (cmp_timeout),
+    .issued_i    (cmp_issued),
     .wr_advance_i(wr_advance),
     .wdata_o     (cmd_wdata_o),
     .mrr_start_i (mrr_start),

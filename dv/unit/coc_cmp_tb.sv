@@ -18,10 +18,11 @@ module coc_cmp_tb;
   // burst (done_o), from the end of the data timeout (timeout_o) and from the
   // captured burst (mrr_valid_o). The first WR of a step may transfer two
   // cycles after start_i. We drive no owner burst in the start cycle, keep
-  // step_i stable until the next start, name the MRR owner in step_i.subch and
-  // keep write phases inside the data timeout, because it counts from start_i.
-  // A step that times out may raise done_o only together with timeout_o, and
-  // its pass_o is not checked.
+  // step_i stable until the next start and name the MRR owner in step_i.subch.
+  // The step's last burst command transfers once per step, in a cycle after
+  // start_i (issued_i), and the data timeout counts from it or from the last
+  // counted burst, whichever is later. A step that times out may raise done_o
+  // only together with timeout_o, and its pass_o is not checked.
   localparam int unsigned DoneLatencyMax = 16;
   localparam int unsigned TimeoutLatencyMax = 8;
   localparam int unsigned MrrLatencyMax = 16;
@@ -61,6 +62,7 @@ module coc_cmp_tb;
   logic done;
   bits_t pass;
   logic timeout;
+  logic issued;
   logic wr_advance;
   burst_t wdata;
   logic mrr_start;
@@ -85,6 +87,7 @@ module coc_cmp_tb;
       .done_o(done),
       .pass_o(pass),
       .timeout_o(timeout),
+      .issued_i(issued),
       .wr_advance_i(wr_advance),
       .wdata_o(wdata),
       .mrr_start_i(mrr_start),
@@ -210,6 +213,7 @@ module coc_cmp_tb;
     int stop_after;
     int unsigned exact_gap;
     logic use_exact_gap;
+    int unsigned issue_stall;
   } step_plan_t;
 
   // Driven inputs of the coming cycle
@@ -292,6 +296,7 @@ module coc_cmp_tb;
       end
       @(negedge clk);
       start = 1'b0;
+      issued = 1'b0;
       mrr_start = 1'b0;
       wr_advance = 1'b0;
       check_wdata_next = 1'b0;
@@ -345,10 +350,11 @@ module coc_cmp_tb;
       int unsigned data_timeout = page_cfg[plan.subch].data_timeout;
       int unsigned sent = 0;
       logic expect_timeout = (plan.stop_after >= 0);
+      int unsigned issue_at;
 
-      // The data timeout runs from the start, so the write phase is kept inside it
-      if (plan.write_first && plan.bursts + 6 > data_timeout) plan.bursts = data_timeout - 6;
       if (plan.stop_after >= int'(plan.bursts)) plan.stop_after = plan.bursts - 1;
+      // The last read goes out before its own data, and before the data stops
+      issue_at = pick(0, expect_timeout ? plan.stop_after : plan.bursts - 1);
 
       expect_no_events($sformatf("before %s", label));
       for (int d = 0; d < num_bits; d++) begin
@@ -385,7 +391,7 @@ module coc_cmp_tb;
           wdata_expected_next = expand(write_gen.next_beats());
           clock_cycle();
           written.push_back(wdata_seen);
-          if (3 * plan.bursts + 8 < data_timeout) idle($urandom % 3, 1'b0);
+          idle($urandom % 3, 1'b0);
         end
       end
 
@@ -394,6 +400,14 @@ module coc_cmp_tb;
         burst_t expected = expand(read_gen.next_beats());
         burst_t data = plan.write_first ? written[k] : expected;
         int unsigned gap;
+
+        // A command stall before the last read is not missing data
+        if (k == int'(issue_at)) begin
+          idle(plan.issue_stall, 1'b0);
+          issued = 1'b1;
+          restart_cycle = cycle;
+          clock_cycle();
+        end
         if (expect_timeout && k == plan.stop_after) break;
         gap = plan.use_exact_gap ? plan.exact_gap : pick(1, plan.max_gap);
         if (k == 0 && plan.write_first && !plan.use_exact_gap) gap = pick(1, 4);
@@ -587,6 +601,11 @@ module coc_cmp_tb;
       plan.stop_after = -1;
       plan.exact_gap = 0;
       plan.use_exact_gap = 1'b0;
+      case ($urandom % 8)
+        0: plan.issue_stall = page_cfg[plan.subch].data_timeout + pick(1, 40);
+        1: plan.issue_stall = pick(4, 20);
+        default: plan.issue_stall = pick(0, 3);
+      endcase
       return plan;
     endfunction
 
@@ -632,9 +651,11 @@ module coc_cmp_tb;
         limit = page_cfg[plan.subch].data_timeout;
         plan.bursts = (i >= 16) ? pick(1, 2) : pick(1, 6);
 
-        // Gap of exactly the data timeout still counts
+        // Gap of exactly the data timeout still counts, and a command stall
+        // past the timeout before the last read is no timeout
         plan.use_exact_gap = 1'b1;
         plan.exact_gap = limit;
+        plan.issue_stall = (i < 16) ? limit + pick(1, 20) : pick(0, 3);
         run_step(plan, $sformatf("gap of exactly the timeout %0d", i));
         idle(pick(0, 4), 1'b1);
 
@@ -692,6 +713,7 @@ module coc_cmp_tb;
     // Assert reset with an edge, so that asynchronous resets act before the first clock
     #1 rst_n = 1'b0;
     start = 1'b0;
+    issued = 1'b0;
     wr_advance = 1'b0;
     mrr_start = 1'b0;
     step = cmp_step_t'({$urandom, $urandom});

@@ -236,11 +236,6 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   epilogue) before the limit and runs it with the request held, is not
   built. `top_slice_cut_cmd` and `top_slice_cut_dly` check the withdrawn cut
   and fail.
-- The data timeout of a code step counts while the step's commands wait at
-  the command port, so a PHY that holds `cmd_ready_i` low for longer than
-  `data_timeout` inside a code step fences a healthy subchannel with a data
-  timeout. Found by a probe with a 400-cycle command stall on a scratch copy
-  of the testbench (`rd_center`, seed 1), no test in the regression.
 - The fairness rule does not count job ends. Each job end within a slice can
   forfeit up to `q - e` cycles of credit, and a page with no job queued when
   its job ends loses the whole credit left. At the widest spread the rule
