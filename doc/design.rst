@@ -406,8 +406,9 @@ A slice runs as follows.
    recorded kinds and a restore of the swept fields from the shadow).
 3. It loads the subchannel's context, runs the prologue of the current kind for
    the current rank, and resumes the sweep where it stopped.
-4. Before each code step it checks that the step's worst-case cost, the
-   write-back of the swept field and the epilogue all fit in the cycles left.
+4. Before each piece of work it checks that the piece's worst-case cost, the
+   write-back of the swept field, the Vref restore and the epilogue all fit
+   in the cycles left.
 5. At the slice end it writes the swept field back from the shadow (restore
    writes), restores Vref, runs the epilogue and releases the request.
 
@@ -433,9 +434,9 @@ so the writes of a write-leveling commit group cost ``2*(W + 4*NumNibbles)``.
    * - write-back of the swept field
      - ``2*W``
    * - prologue or epilogue
-     - the sum of ``1 + wait_cycles`` over its entries, plus one cycle for every eight entries or part of eight
+     - the sum of the entry costs over its entries, plus one cycle for every eight entries or part of eight
    * - another table entry
-     - ``1 + wait_cycles``
+     - ``1 + wait_cycles``, plus ``data_timeout`` for an MRR
    * - a new kind or rank inside the slice
      - starts only if ``32 + 2*NumNibbles + 24`` cycles remain, for the table walk and shadow reads
 
@@ -450,9 +451,24 @@ can lose that cycle too, and the 16-cycle margin covers it. A scan of a
 whole table loses at most four, which the 24 spare cycles of a new kind or
 rank cover.
 
-The costs assume the command port accepts a command every cycle. A PHY that
-stalls the command port longer can push a slice up to the ownership
-watchdog, which fences the subchannel.
+The costs assume that the command port takes a command every cycle and the
+delay port a sequencer write every two cycles. A cycle of delay beyond those
+rates is a stall cycle, counted as Handshakes and fencing describes. Every
+piece of work started under the fit check ends by its costed end plus its own
+stall cycles, and the exit that follows it does the same, because a counted
+stall cycle delays the slice by at most one cycle. A slice with ``s`` counted
+stall cycles therefore releases by ``rise + limit - 1 + s``, where ``rise`` is
+the cycle in which the PHY-master request rises. The count never passes
+``port_stall`` without a fence, so the request stays high at most
+``port_stall`` cycles past the limit, inside the overrun margin of Scheduling,
+and the clamp of the limit keeps it below the 4,096-cycle ownership
+watchdog.
+
+A piece that stalls toward the limit is not cut. A cut at a reserve point
+followed by the exit would leave a commit group half written in live traffic,
+for example a new DRAM Vref with some nibbles still on their old write DQ
+codes, and a cut code step would throw away its measurement. The bound above
+holds without a cut.
 
 A code step runs in this order. At code 0 the eye is told that a new sweep
 starts. Scratch writes of the code go to every bit (or nibble) of the swept
@@ -539,30 +555,26 @@ kind whose record has the Vref bit the Vref restore of that rank, after the
 roll-forward of a group record (Two-dimensional eyes). Each piece is fit-checked
 like any other work, and the slice runs as many pieces as fit. The dirty
 record keeps the next kind and rank, so the next grant continues there. Each
-piece is indivisible, so the no-progress rule of Scheduling must count the
-costliest one in ``slice_min``. We call it ``clean_max``, the largest over the
-kinds of the programmed tables of
+piece is indivisible. With its margin it costs
 
 ``32 + 2*NumNibbles + 24 + epilogue + 2*W + 18 + 16``
 
-cycles, that is the table walk and shadow reads, the kind's epilogue, the
-write-back of its swept field with the most writes, a pair replay and the
-margin. A Vref kind adds its Vref restore and its fold commit group, which a
-roll-forward costs. Firmware programs ``slice_min`` at least as large as ``clean_max`` as
-well as the costliest code step. A piece that does not fit in a whole slice is
-never run, and the subchannel is granted again and again without progress.
+cycles, that is the table walk and shadow reads, the kind's epilogue (an MRR
+in it with its ``data_timeout``), the write-back of its swept field with the
+most writes, a pair replay and the margin. A Vref kind adds its Vref restore
+and its fold commit group, which a roll-forward costs. No prologue runs in a
+cleanup, and the exit is part of the piece, so nothing else is added. This is
+the cleanup term of the table rule of Scheduling, which refuses settings whose
+``slice_min`` is below it, so every piece fits in a slice that gets its turn.
 For example, an epilogue of a PRE and an MRW, each with a 32-cycle wait,
-costs 67 cycles, so at the default build ``clean_max`` is
-76 + 67 + 80 + 34 = 257 cycles. That is below the ``SLICE_MIN`` reset value
-of 294, so these tables fit the default. A write Vref 2D table with the same
+costs 67 cycles, so at the default build the piece of a read centering table
+costs 76 + 67 + 80 + 34 = 257 cycles. A write Vref 2D table with the same
 epilogue and a Vref wait of 32 cycles adds 33 for the restore MRW and 131 for
-the commit group, so its piece costs 421 cycles and needs a larger
-``SLICE_MIN``. Their cleanup after
-reset costs about 28 * 143 = 4,004 cycles at 4 ranks, so with a 1,024-cycle
-quantum and a 200-cycle acknowledge wait it runs five pieces a slice over six
-slices. A wait field holds up to 65,535 cycles, so a single entry can make a
-piece larger than the 4,096-cycle slice maximum, and such a table cannot be
-used.
+the commit group, so its piece costs 421 cycles. Their cleanup after reset
+costs about 28 * 143 = 4,004 cycles at 4 ranks, so with a 1,024-cycle quantum
+and a 200-cycle acknowledge wait it runs five pieces a slice over six slices.
+A wait field holds up to 65,535 cycles, so a single entry can make a piece
+larger than any slice, and the table rule refuses such a table.
 
 Two commits come in pairs that live traffic must never see split: read gate
 coarse with read gate fine, and write DQS from write leveling with the
@@ -633,11 +645,14 @@ before its command has gone out. ``data_timeout`` therefore covers only the
 read latency and the gaps between returning bursts. For example, with a
 ``data_timeout`` of 64 and a read latency of 24 cycles, a code step whose RDs
 wait 400 cycles at the command port still completes. A data timeout restores
-the codes and runs the epilogue while the window holds, then fences.
+the codes and runs the epilogue while the window holds, then fences. The
+sequencer latches the page's ``data_timeout`` at the grant, and a write to
+``DATA_TIMEOUT`` during a slice applies from the next grant, because the
+slice's fit checks were made with the old value.
 
-An MRR has its own data timeout, which starts in the cycle the MRR
-transfers. Its data may come up to ``data_timeout + 1`` cycles after that
-cycle.
+An MRR has its own data timeout, counted in the same way from the cycle in
+which the MRR transfers, so its data burst may come up to ``data_timeout``
+cycles after that cycle.
 
 An MRR result is the first valid read burst of the owner after the MRR is
 issued. The device of nibble ``n`` returns its 8-bit value on DQ ``4n``, bit
@@ -1384,6 +1399,24 @@ only, one at a time and in issue order per source. The
 read port serves the pipeline first, then sequencer reads, then APB readback,
 and an APB read waits at most 16 cycles.
 
+The unit also counts the port stalls of each source for Handshakes and
+fencing. The sources are the sequencer and the tracking batch of each
+subchannel. A write of a source waits while it is on offer at the port, or
+queued (in the pipeline or at the source's output) behind the write on offer.
+A cycle counts for a source when a write of it waits and none of its writes
+transfers, in this cycle and in the cycle before. The costs pay two cycles a
+write, so the first cycle of a wait is free and a port that takes one write
+every two cycles never counts. A write queued behind another source's
+stalled write counts for both sources, because the port is shared. For
+example, a sequencer write that finds ``dly_ready_i`` low for three cycles
+counts two, and a sequencer write that alternates with tracking writes while
+``dly_ready_i`` is high on every other cycle counts two per write, which is
+the delay it suffers beyond the guaranteed share. At a port-stall fence the
+write on offer of the fenced window is withdrawn in the fence cycle
+(``dly_valid_o`` falls without a transfer) and reported to its source as
+dropped. Writes of that window still in the pipeline drop as after any lost
+window.
+
 Handshakes and fencing
 ----------------------
 
@@ -1424,6 +1457,12 @@ cycle the acknowledge falls. Such a valid may fall without a transfer.
    * - read data missing past ``data_timeout``
      - ``coc_cmp``
      - codes restored and epilogue run while the window holds, then fenced
+   * - more than ``port_stall`` counted stall cycles in a slice
+     - ``coc_seq``, ``coc_dly``
+     - command or write on offer withdrawn, request dropped, fenced, dirty record kept
+   * - more than ``port_stall`` counted stall cycles in a PHY-update window
+     - ``coc_dly``, ``coc_dfi``
+     - write on offer withdrawn, request dropped, fenced
    * - empty eye or dead lane
      - ``coc_eye``
      - good bits committed, failing bit keeps its code, restore and epilogue, job stopped, fenced
@@ -1445,8 +1484,9 @@ handshake model of the protocol models document checks.
   window fences, and so does an acknowledge of either kind that rises while
   the other handshake is open.
 * A protocol fault on either handshake while a PHY-master window holds fences
-  at once and counts as a lost window. Only an empty eye, a dead lane and a
-  data timeout finish the restore and epilogue first.
+  at once and counts as a lost window, and so does a port stall of the slice.
+  Only an empty eye, a dead lane and a data timeout finish the restore and
+  epilogue first.
 * While fenced, both acknowledges are ignored except that either one high
   restarts the low-time count of a recovery.
 * The update backoff must be at least the response window, so that a crossed
@@ -1460,8 +1500,10 @@ handshake model of the protocol models document checks.
 Timeouts count exactly. A PHY-master request without an acknowledge stays
 high for ``mstr_ack_timeout`` cycles and the fence is raised in the cycle it
 falls. An acknowledge still high ``release_timeout`` cycles after its request
-fell fences in that cycle. A timeout register of 0 acts as 1. The sequencer
-must release by the cycle ``rise + limit - 1``, and a release in the cycle the
+fell fences in that cycle. A timeout register of 0 acts as 1. The release
+timeout of a slice's release is the value latched at its grant. The sequencer
+must release by the cycle ``rise + limit - 1 + s``, with ``s`` the slice's
+counted stall cycles (Port stalls below), and a release in the cycle the
 watchdog expires counts as a release. A sequencer fence (empty eye, dead lane,
 data timeout) takes effect in the cycle after the acknowledge falls. An update
 acknowledge first seen within ``response_window`` cycles after a withdrawal is
@@ -1480,6 +1522,50 @@ subchannel rejoins the round robin with a cleared deficit and fresh tracking
 state. The acknowledge and release timeouts are limited to 2,000 cycles, so
 detection and fencing land within 2,048 cycles of the cycle in which the
 acknowledge should have changed.
+
+Port stalls
+~~~~~~~~~~~
+
+The PHY may hold ``cmd_ready_i`` or ``dly_ready_i`` low, but the bounds of
+Scheduling hold only for a PHY that meets the port-stall limit
+``port_stall`` (global ``PORT_STALL``): within any one window the block never
+counts more than ``port_stall`` stall cycles. A stall cycle is delay beyond
+the rates that the costs pay for, one command a cycle and one sequencer write
+every two cycles. Each window has its own count.
+
+* A slice counts from its grant to the fall of its PHY-master request. A
+  cycle counts once when the owner's command is on offer with ``cmd_ready_i``
+  low, or when the delay port counts a cycle for the sequencer (Delay port
+  and shadow), or both.
+* A PHY-update window counts from the acknowledge rise to the request fall,
+  in the cycles in which the delay port counts for that subchannel's tracking
+  batch.
+* ``port_stall`` is latched at the grant of a slice and at the acknowledge
+  rise of a PHY-update window, and a new value applies from the next window.
+
+When a count passes ``port_stall`` in a cycle, the window's subchannel is
+fenced with ``ERR_PORT_STALL`` in the next cycle. In that fence cycle the
+command or delay write on offer for the window falls without a transfer, and
+a withdrawn write is reported to its source as dropped. Without this, a
+command stalled at the fence could reach the DRAM after the request fell,
+while the acknowledge still waits out its release. For a slice the fence is a
+lost window: the request falls at once, because the restore would need the
+stalled port itself, and the dirty record stays for the cleanup after
+recovery. Its ``ERROR_INFO`` record names the slice's kind and rank. For a
+PHY-update window it is an update-window fault. Moves that transferred are in
+the PHY and the shadow together, and the Tracking section says what becomes
+of a move started on some ranks.
+
+The delay port is shared, so a write queued behind another source's stalled
+write counts for both. A PHY that holds ``dly_ready_i`` low past
+``port_stall`` therefore fences every subchannel whose work waited through
+the stall, the owner of the engine included, and no other. The command port
+serves only the owner, so a command stall fences the owner alone.
+
+For example, with ``port_stall`` 16, a slice whose RD waits 16 cycles for
+``cmd_ready_i`` releases at most 16 cycles late and is not fenced. Had the RD
+waited 17 cycles, the owner would be fenced in the cycle after the 17th, with
+the RD withdrawn.
 
 RAMs
 ----

@@ -125,8 +125,10 @@ A command transfers in a cycle where ``cmd_valid_o`` and ``cmd_ready_i`` are
 both high. ``cmd_valid_o`` is high only for the subchannel that owns the engine
 and only in cycles where that subchannel's PHY-master window is granted and
 ``dfi_phymstr_ack_i`` is high in the same cycle. When the acknowledge falls,
-``cmd_valid_o`` falls in that cycle without a transfer. Apart from that case,
-a valid command stays stable until it transfers. A WR carries its burst on
+``cmd_valid_o`` falls in that cycle without a transfer. It also falls without
+a transfer in the cycle in which the owner is fenced for a port stall (design
+specification, Handshakes and fencing). Apart from these cases, a valid
+command stays stable until it transfers. A WR carries its burst on
 ``cmd_wdata_o`` in the same cycle, with beat ``b`` of DQ ``d`` at bit
 ``b*4*NumNibbles + d``.
 
@@ -166,8 +168,10 @@ high. ``dly_valid_o`` is high only while the write's own subchannel has a
 granted window with its acknowledge high in the same cycle: the PHY-master
 window for sequencer writes and the PHY-update window for tracking writes.
 When that acknowledge falls, ``dly_valid_o`` falls in the same cycle without a
-transfer and the write is dropped. Apart from that case, a valid write stays
-stable until it transfers. Writes of one source transfer in the order they
+transfer and the write is dropped. The same happens in the cycle in which the
+write's subchannel is fenced for a port stall of the write's own window (design
+specification, Handshakes and fencing). Apart from these cases, a valid write
+stays stable until it transfers. Writes of one source transfer in the order they
 were issued. The order between sequencer and tracking writes is free, because
 they never target one subchannel at the same time.
 
@@ -285,7 +289,9 @@ clears.
 ``IRQ_STATUS.job_done`` is set in the cycle a job completes and stays set
 until it is cleared. ``JOB_COUNT`` counts completed jobs only, so a job that
 fails moves neither. For a dead lane ``ERROR_INFO`` names the nibble with bit
-0.
+0. For a port stall of a slice (``ERR_PORT_STALL``) it names the kind and rank
+the slice was working on, with nibble and bit 0, and a port stall of a
+PHY-update window gives a handshake record.
 
 ``ERROR_INFO`` records the first cause error (bits 1 to 11) that arrives while
 no cause bit stays set. When the sequencer and the handshake unit report in

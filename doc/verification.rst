@@ -21,7 +21,7 @@ Environment
      - What it does
    * - top-level testbench
      - ``dv/tb``
-     - drives APB, the DFI acknowledges, read capture and samples, with random command and delay backpressure
+     - drives APB, the DFI acknowledges, read capture and samples, with random command and delay backpressure that meets the port-stall limit (it counts every held-back cycle against each subchannel with a request up and holds both readies high once a window reaches ``PORT_STALL``), and forced stalls for the stall tests
    * - plant model
      - ``dv/tb``
      - PHY delay codes from the delay port, DRAM mode registers from MRW, per-bit read and write eyes, leveling feedback, gate samples, eyes that narrow away from the best Vref, dead bits and nibbles, read latency, MRR data
@@ -33,7 +33,7 @@ Environment
      - recomputes each code step's pass vector from the returned data, feedback and gate samples and predicts every committed center, leveling edge, gate pair, 2D Vref and the fault record of a failed sweep
    * - top-port assertions
      - ``dv/tb``
-     - ownership, window and stability rules of the interface specification, in every top-level test
+     - ownership, window and stability rules of the interface specification (a valid that falls without a transfer outside an acknowledge fall must be followed by a fence of its subchannel), in every top-level test
    * - eye unit testbench
      - ``dv/unit``
      - an independent implementation of the circular eye rule against random and directed pass patterns, and of the two-dimensional fold against random and directed Vref regions

@@ -24,7 +24,8 @@ module coc_cmp
   input  logic clk_i,
   input  logic rst_ni,
 
-  input  page_cfg_t [NumSubch-1:0] page_cfg_i,
+  // Data timeout of the owner, latched by the sequencer at the grant
+  input  logic [CycleCountWidth-1:0] data_timeout_i,
 
   // Capture inputs of every subchannel
   input  logic [NumSubch-1:0] rd_valid_i,
@@ -116,7 +117,7 @@ module coc_cmp
       bursts_q <= step_i.bursts;
       threshold_q <= step_i.threshold;
       owner_q <= SubchSelWidth'(step_i.subch);
-      timeout_limit_q <= page_cfg_i[SubchSelWidth'(step_i.subch)].data_timeout;
+      timeout_limit_q <= data_timeout_i;
     end else if (mrr_start_i) begin
       owner_q <= SubchSelWidth'(step_i.subch);
     end

@@ -18,12 +18,15 @@ module coc_dfi
   import coc_pkg::*;
 #(
   parameter int unsigned NumSubch = 8,
-  parameter int unsigned NumRanks = 2
+  parameter int unsigned NumRanks = 2,
+  // Width of the PORT_STALL field
+  localparam int unsigned StallWidth = 10
 ) (
   input  logic clk_i,
   input  logic rst_ni,
 
   input  page_cfg_t [NumSubch-1:0] page_cfg_i,
+  input  logic [StallWidth-1:0] port_stall_i,
   input  logic [NumSubch-1:0] recover_i,
 
   // DFI PHY-master
@@ -45,10 +48,13 @@ module coc_dfi
   input  logic [NumSubch-1:0] mstr_release_i,
   input  logic [NumSubch-1:0] seq_fence_i,
   input  err_info_t seq_fence_err_i,
+  input  logic [NumSubch-1:0] seq_stall_fault_i,
 
   // PHY-update demand from coc_track
   input  logic [NumSubch-1:0] upd_want_i,
   input  logic [NumSubch-1:0] upd_done_i,
+  input  logic [NumSubch-1:0] upd_stall_i,
+  output logic [NumSubch-1:0] upd_stall_fault_o,
 
   // Window state
   output logic [NumSubch-1:0] mstr_win_o,
@@ -111,6 +117,7 @@ module coc_dfi
       .release_i    (mstr_release_i[s]),
       .seq_fence_i  (seq_fence_i[s]),
       .seq_cause_i  (seq_fence_err_i.cause),
+      .stall_fault_i(seq_stall_fault_i[s]),
       .req_o        (dfi_phymstr_req_o[s]),
       .type_o       (dfi_phymstr_type_o[s]),
       .cs_state_o   (dfi_phymstr_cs_state_o[s]),
@@ -134,8 +141,11 @@ module coc_dfi
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .page_cfg_i   (page_cfg_i[s]),
+      .stall_limit_i(port_stall_i),
       .want_i       (upd_want_i[s]),
       .done_i       (upd_done_i[s]),
+      .stall_i      (upd_stall_i[s]),
+      .stall_fault_o(upd_stall_fault_o[s]),
       .mstr_idle_i  (mstr_idle),
       .hold_i       (hold),
       .req_o        (dfi_phyupd_req_o[s]),

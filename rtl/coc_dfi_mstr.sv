@@ -1,10 +1,11 @@
 // PHY-master handshake of one subchannel
 //
 // The request rises the cycle after a slice start and stays up until the
-// sequencer releases it, the acknowledge misbehaves or the ownership watchdog
-// runs out. The FENCED state is the subchannel's fence, so recovery also lives
-// here. Faults are reported to coc_dfi, which merges them with the PHY-update
-// side and answers with fence_i in the same cycle.
+// sequencer releases it, the acknowledge misbehaves, the sequencer reports a
+// port stall past its limit or the ownership watchdog runs out. The FENCED
+// state is the subchannel's fence, so recovery also lives here. Faults are
+// reported to coc_dfi, which merges them with the PHY-update side and answers
+// with fence_i in the same cycle.
 
 `include "coc_assert.svh"
 
@@ -32,6 +33,7 @@ module coc_dfi_mstr
   input  logic release_i,
   input  logic seq_fence_i,
   input  err_cause_e seq_cause_i,
+  input  logic stall_fault_i,
 
   // DFI
   output logic req_o,
@@ -77,6 +79,7 @@ module coc_dfi_mstr
   logic [1:0] type_q, type_d;
   logic [NumRanks-1:0] cs_q, cs_d;
   logic seq_pending_q, seq_pending_d;
+  logic [TimeoutWidth-1:0] release_timeout_q, release_timeout_d;
   err_cause_e seq_cause_q, seq_cause_d;
   logic recover_armed_q, recover_armed_d;
   logic [RecoverWidth-1:0] low_count_q, low_count_d;
@@ -84,6 +87,7 @@ module coc_dfi_mstr
 
   logic [CountWidth:0] count_next;
   logic ack_timeout;
+  logic [TimeoutWidth-1:0] release_limit;
   logic release_stuck;
   logic watchdog;
   logic acks_low;
@@ -92,7 +96,9 @@ module coc_dfi_mstr
   // Timeouts of zero act as one cycle
   assign count_next = {1'b0, count_q} + 1'b1;
   assign ack_timeout = count_next >= (CountWidth + 1)'(page_cfg_i.mstr_ack_timeout);
-  assign release_stuck = count_next >= (CountWidth + 1)'(page_cfg_i.release_timeout);
+  // The release of a slice is timed against the value latched at its grant
+  assign release_limit = (state_q == M_REL) ? release_timeout_q : page_cfg_i.release_timeout;
+  assign release_stuck = count_next >= (CountWidth + 1)'(release_limit);
   assign watchdog = count_q >= WatchdogLast;
 
   assign acks_low = !ack_i && !upd_ack_i;
@@ -123,6 +129,9 @@ module coc_dfi_mstr
         if (!ack_i) begin
           fault_o       = 1'b1;
           fault_cause_o = ERR_MSTR_ACK_DROP;
+        end else if (stall_fault_i) begin
+          fault_o       = 1'b1;
+          fault_cause_o = ERR_PORT_STALL;
         end else if (!release_i && watchdog) begin
           fault_o       = 1'b1;
           fault_cause_o = ERR_WATCHDOG;
@@ -157,6 +166,7 @@ module coc_dfi_mstr
     cs_d            = cs_q;
     seq_pending_d   = seq_pending_q;
     seq_cause_d     = seq_cause_q;
+    release_timeout_d = release_timeout_q;
     recover_armed_d = recover_armed_q;
     low_count_d     = low_count_q;
     recovered_d     = 1'b0;
@@ -168,6 +178,7 @@ module coc_dfi_mstr
           count_d = '0;
           type_d  = page_cfg_i.mstr_type;
           cs_d    = ranks_i;
+          release_timeout_d = page_cfg_i.release_timeout;
         end
       end
       M_REQ: begin
@@ -243,6 +254,7 @@ module coc_dfi_mstr
       cs_q            <= '0;
       seq_pending_q   <= 1'b0;
       seq_cause_q     <= ERR_NONE;
+      release_timeout_q <= '0;
       recover_armed_q <= 1'b0;
       low_count_q     <= '0;
       recovered_q     <= 1'b0;
@@ -255,6 +267,7 @@ module coc_dfi_mstr
       cs_q            <= cs_d;
       seq_pending_q   <= seq_pending_d;
       seq_cause_q     <= seq_cause_d;
+      release_timeout_q <= release_timeout_d;
       recover_armed_q <= recover_armed_d;
       low_count_q     <= low_count_d;
       recovered_q     <= recovered_d;
@@ -283,6 +296,7 @@ module coc_dfi_mstr
   `COC_ASSERT(mstr_release_in_window_a,
               release_i |-> state_q == M_REQ || state_q == M_WIN || state_q == M_FENCED)
   `COC_ASSERT(mstr_fault_cause_a, fault_o |-> fault_cause_o != ERR_NONE)
+  `COC_ASSERT(mstr_stall_in_window_a, stall_fault_i |-> state_q inside {M_WIN, M_FENCED} || !ack_i)
   `COC_ASSERT(mstr_fence_drops_req_a, fence_i |=> !req_o)
   `COC_ASSERT_KNOWN(mstr_req_known_a, req_o)
   `COC_ASSERT_KNOWN(mstr_ack_known_a, ack_i)

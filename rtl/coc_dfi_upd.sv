@@ -5,7 +5,8 @@
 // candidate. A request that times out or is withdrawn for the candidate goes
 // to BACKOFF, where an acknowledge within the response window is a crossed
 // grant (CROSS): no window opens and the acknowledge only has to fall again.
-// The PHY-update side never fences for a refusal.
+// The PHY-update side never fences for a refusal. It fences when the delay
+// port holds the batch back for more counted cycles than the port-stall limit.
 
 `include "coc_assert.svh"
 
@@ -18,16 +19,21 @@
 module coc_dfi_upd
   import coc_pkg::*;
 #(
-  parameter int unsigned NumRanks = 2
+  parameter int unsigned NumRanks = 2,
+  // Width of the PORT_STALL field
+  localparam int unsigned StallWidth = 10
 ) (
   input  logic clk_i,
   input  logic rst_ni,
 
   input  page_cfg_t page_cfg_i,
+  input  logic [StallWidth-1:0] stall_limit_i,
 
   // Tracking demand
   input  logic want_i,
   input  logic done_i,
+  input  logic stall_i,
+  output logic stall_fault_o,
 
   // PHY-master side and scheduler
   input  logic mstr_idle_i,
@@ -73,6 +79,10 @@ module coc_dfi_upd
   logic refused_q, refused_d;
   logic timed_out_q, timed_out_d;
 
+  logic [StallWidth-1:0] stall_limit_q;
+  logic [StallWidth:0] stall_count_q;
+  logic stall_over;
+
   logic ack_timeout;
   logic release_stuck;
   logic in_response;
@@ -83,6 +93,21 @@ module coc_dfi_upd
   assign release_stuck = (count_q + 1'b1) >= CountWidth'(page_cfg_i.release_timeout);
   assign in_response   = count_q < CountWidth'(page_cfg_i.response_window);
   assign backoff_done  = !in_response && (count_q >= CountWidth'(page_cfg_i.upd_backoff));
+
+  // Stall cycles of the window against the limit latched at the acknowledge rise
+  assign stall_over = (state_q == U_WIN) && (stall_count_q > (StallWidth + 1)'(stall_limit_q));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stall_limit_q <= '0;
+      stall_count_q <= '0;
+    end else if (state_q == U_REQ) begin
+      stall_limit_q <= stall_limit_i;
+      stall_count_q <= '0;
+    end else if (state_q == U_WIN && stall_i && !stall_over) begin
+      stall_count_q <= stall_count_q + 1'b1;
+    end
+  end
 
   // Fault detection, none while fenced
   always_comb begin
@@ -100,6 +125,9 @@ module coc_dfi_upd
           if (!ack_i) begin
             fault_o       = 1'b1;
             fault_cause_o = ERR_UPD_ACK_DROP;
+          end else if (stall_over) begin
+            fault_o       = 1'b1;
+            fault_cause_o = ERR_PORT_STALL;
           end
         end
         U_REL, U_CROSS: begin
@@ -217,6 +245,7 @@ module coc_dfi_upd
   assign refused_o  = refused_q;
   assign win_o      = win_q;
   assign live_o     = win_q && ack_i;
+  assign stall_fault_o = stall_over && !fenced_i;
 
   // The PHY-master request may rise once a late acknowledge of a withdrawn
   // update request can no longer arrive as a crossed grant.
@@ -229,6 +258,7 @@ module coc_dfi_upd
   `COC_ASSERT(upd_rise_needs_idle_master_a, $rose(req_o) |-> $past(mstr_idle_i && !hold_i))
   `COC_ASSERT(upd_done_in_window_a, done_i |-> state_q == U_WIN || fenced_i || fence_i)
   `COC_ASSERT(upd_fault_cause_a, fault_o |-> fault_cause_o != ERR_NONE)
+  `COC_ASSERT(upd_stall_fences_a, stall_fault_o && ack_i |-> fault_o)
   `COC_ASSERT_KNOWN(upd_req_known_a, req_o)
   `COC_ASSERT_KNOWN(upd_ack_known_a, ack_i)
 

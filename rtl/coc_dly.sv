@@ -41,6 +41,12 @@ module coc_dly
   input  logic [NumSubch-1:0] mstr_live_i,
   input  logic [NumSubch-1:0] upd_live_i,
 
+  // Port-stall counts and the writes withdrawn at a port-stall fence
+  output logic seq_stall_o,
+  output logic [NumSubch-1:0] trk_stall_o,
+  input  logic seq_kill_i,
+  input  logic [NumSubch-1:0] trk_kill_i,
+
   // Delay write port
   output logic dly_valid_o,
   input  logic dly_ready_i,
@@ -176,6 +182,7 @@ module coc_dly
   logic [SubchSel-1:0] c_subch;
   logic c_live;
   logic c_live_prev;
+  logic c_kill;
   logic transfer;
   logic drop;
   logic c_leave;
@@ -185,13 +192,15 @@ module coc_dly
   assign c_subch = c_write_q.subch[SubchSel-1:0];
   assign c_live = (c_src_q == SRC_TRK) ? upd_live_i[c_subch] : mstr_live_i[c_subch];
   assign c_live_prev = (c_src_q == SRC_TRK) ? upd_live_q[c_subch] : mstr_live_q[c_subch];
+  assign c_kill = (c_src_q == SRC_TRK) ? trk_kill_i[c_subch] : seq_kill_i;
 
   // A write waits through the cycle in which its live flag falls, because the
   // window flag may still be up then. Low in this cycle and the one before
-  // means the window is gone.
-  assign dly_valid_o = c_valid_q & c_live;
+  // means the window is gone. A port-stall fence withdraws the write on offer
+  // at once, because its window is being closed for that very stall.
+  assign dly_valid_o = c_valid_q & c_live & ~c_kill;
   assign transfer = dly_valid_o & dly_ready_i;
-  assign drop = c_valid_q & ~c_live & ~c_live_prev;
+  assign drop = c_valid_q & ((~c_live & ~c_live_prev) | c_kill);
   assign c_leave = transfer | drop;
   assign c_free = ~c_valid_q | c_leave;
   assign landing = transfer & c_wshadow_q;
@@ -204,6 +213,47 @@ module coc_dly
     end else begin
       mstr_live_q <= mstr_live_i;
       upd_live_q  <= upd_live_i;
+    end
+  end
+
+  // Port-stall counts. A cycle counts for a source when a write of it waits
+  // (on offer, or queued behind the write on offer) without a transfer of the
+  // source, in this cycle and in the one before. The costs pay two cycles a
+  // write, so one cycle of waiting is free, a port that takes one write every
+  // two cycles never counts, and a write queued behind another source's
+  // stalled write counts for both.
+  logic c_offer;
+  logic seq_waiting;
+  logic seq_transfer;
+  logic seq_waited_q;
+  logic [NumSubch-1:0] trk_waiting;
+  logic [NumSubch-1:0] trk_transfer;
+  logic [NumSubch-1:0] trk_waited_q;
+
+  assign c_offer = dly_valid_o;
+  assign seq_waiting = (c_offer & (c_src_q == SRC_SEQ)) |
+                       (c_offer & (seq_valid_i | (b_valid_q & (b_src_q == SRC_SEQ))));
+  assign seq_transfer = transfer & (c_src_q == SRC_SEQ);
+  assign seq_stall_o = seq_waiting & ~seq_transfer & seq_waited_q;
+
+  always_comb begin
+    for (int unsigned s = 0; s < NumSubch; s++) begin
+      trk_waiting[s] = (c_offer & (c_src_q == SRC_TRK) & (32'(c_subch) == s)) |
+                       (c_offer & ((trk_valid_i & (32'(trk_req_i.write.subch) == s)) |
+                                   (b_valid_q & (b_src_q == SRC_TRK) &
+                                    (32'(b_req_q.write.subch) == s))));
+      trk_transfer[s] = transfer & (c_src_q == SRC_TRK) & (32'(c_subch) == s);
+      trk_stall_o[s] = trk_waiting[s] & ~trk_transfer[s] & trk_waited_q[s];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seq_waited_q <= 1'b0;
+      trk_waited_q <= '0;
+    end else begin
+      seq_waited_q <= seq_waiting & ~seq_transfer;
+      trk_waited_q <= trk_waiting & ~trk_transfer;
     end
   end
 
@@ -437,7 +487,8 @@ module coc_dly
   `COC_ASSERT(port_stable_a, dly_valid_o && !dly_ready_i |=> c_valid_q && $stable(dly_write_o))
   `COC_ASSERT(port_live_a, dly_valid_o |-> c_live)
   `COC_ASSERT(port_code_a, dly_valid_o |-> (32'(dly_write_o.code) >> CodeWidth) == 0)
-  `COC_ASSERT(drop_dead_window_a, drop |-> !c_live && !c_live_prev)
+  `COC_ASSERT(drop_dead_window_a, drop |-> (!c_live && !c_live_prev) || c_kill)
+  `COC_COVER(kill_c, c_valid_q && c_kill)
 
   // Sources
   logic a_in_range;

@@ -12,8 +12,8 @@
 // The assertion macros sample rst_ni in their disable condition, and the
 // linter takes that for a synchronous use of the asynchronous reset.
 // verilator lint_off SYNCASYNCNET
-// The engine enable is applied by the scheduler, so no global field is read
-// here and glb_cfg_i stays unused.
+// The engine enable is applied by the scheduler, so only the port-stall limit
+// is read from glb_cfg_i.
 // verilator lint_off UNUSEDSIGNAL
 module coc_seq
   import coc_pkg::*;
@@ -60,6 +60,7 @@ module coc_seq
   input  logic [NumBits-1:0] cmp_pass_i,
   input  logic cmp_timeout_i,
   output logic cmp_issued_o,
+  output logic [CycleCountWidth-1:0] cmp_timeout_limit_o,
   output logic mrr_start_o,
   input  logic mrr_valid_i,
   input  logic [NumNibbles-1:0][MrDataWidth-1:0] mrr_data_i,
@@ -79,6 +80,11 @@ module coc_seq
   input  logic dly_ready_i,
   input  logic dly_done_i,
   input  logic dly_drop_i,
+  input  logic dly_stall_i,
+
+  // Port stall past the limit, for coc_dfi and coc_dly
+  output logic [NumSubch-1:0] stall_fault_o,
+  output logic stall_kill_o,
   output logic shadow_rd_req_o,
   output shadow_addr_t shadow_rd_addr_o,
   input  logic shadow_rd_gnt_i,
@@ -137,6 +143,11 @@ module coc_seq
   logic [CycleCountWidth-1:0] data_timeout;
   logic slice_busy;
   logic lost;
+  logic port_stall;
+  logic stall_fault;
+  logic stall_event;
+  err_info_t stall_err;
+  logic owner_live;
   logic flush_drop;
   logic exec_en;
   logic exec_done;
@@ -347,6 +358,21 @@ module coc_seq
   kind_info_t cur_info;
 
   assign owner_index = SubchIndexWidth'(owner);
+
+  // Port stalls of the slice. A command or write on offer is withdrawn in the
+  // cycle of a port-stall fence.
+  assign port_stall = (cmd_valid_o && !cmd_ready_i) || dly_stall_i;
+  assign owner_live = mstr_live_i[owner_index] && !stall_fault;
+  assign stall_fault_o = stall_fault ? (NumSubch'(1) << owner_index) : '0;
+  assign stall_kill_o = stall_fault;
+  assign cmp_timeout_limit_o = data_timeout;
+
+  always_comb begin
+    stall_err = '0;
+    stall_err.cause = ERR_PORT_STALL;
+    stall_err.kind = cur_kind;
+    stall_err.rank = cur_rank;
+  end
   assign cur_kind = clean ? rec_kind : kind;
   assign cur_rank = clean ? rec_rank : rank;
   assign cur_info = kind_info(cur_kind);
@@ -412,6 +438,10 @@ module coc_seq
     .mstr_live_i        (mstr_live_i),
     .fenced_i           (fenced_i),
     .dly_drop_i         (dly_drop_i),
+    .port_stall_i       (glb_cfg_i.port_stall),
+    .stall_i            (port_stall),
+    .stall_fault_o      (stall_fault),
+    .stall_event_o      (stall_event),
     .state_o            (state),
     .state_next_o       (state_next),
     .owner_o            (owner),
@@ -628,6 +658,8 @@ module coc_seq
     .job_done_i    (ctx_save && state == ST_DRAIN && end_job_done),
     .job_failed_i  (ctx_save && state == ST_DRAIN && end_fail),
     .err_i         (end_err),
+    .stall_event_i (stall_event),
+    .stall_err_i   (stall_err),
     .fenced_i      (fenced_i),
     .pair_dirty_i  (pair_dirty | vref_group_dirty),
     .dirty_o       (dirty_o),
@@ -639,6 +671,7 @@ module coc_seq
   ) u_table (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
+    .data_timeout_i(data_timeout),
     .scan_start_i  (scan_start),
     .scan_kind_i   (cur_kind),
     .scan_busy_o   (scan_busy),
@@ -693,7 +726,7 @@ module coc_seq
     .rst_ni        (rst_ni),
     .owner_i       (owner),
     .rank_i        (cur_rank),
-    .live_i        (mstr_live_i[owner_index]),
+    .live_i        (owner_live),
     .baseline_i    (cur_info.osc_baseline),
     .data_timeout_i(data_timeout),
     .flush_i       (cmd_flush),
@@ -728,7 +761,7 @@ module coc_seq
     .rst_ni           (rst_ni),
     .owner_i          (owner),
     .rank_i           (cur_rank),
-    .live_i           (mstr_live_i[owner_index]),
+    .live_i           (owner_live),
     .flush_i          (walk_flush),
     .shadow_start_i   (shadow_start),
     .shadow_busy_o    (shadow_busy),

@@ -64,7 +64,7 @@ module coc_seq_cmd
   mrr_dest_e mrr_wait_dest_q;
   rank_id_t mrr_rank_q;
   logic mrr_baseline_q;
-  logic [CycleCountWidth-1:0] mrr_timer_q;
+  logic [CycleCountWidth:0] mrr_timer_q;
   logic mrr_timeout_q;
   logic [BankWidth-1:0] act_bank_q;
   logic [RowWidth-1:0] act_row_q;
@@ -202,7 +202,9 @@ module coc_seq_cmd
         mrr_wait_dest_q <= mrr_dest_q;
         mrr_rank_q <= cmd_q.rank;
         mrr_baseline_q <= baseline_i;
-        mrr_timer_q <= data_timeout_i;
+        // The capture reaches us two cycles after its burst, so a burst
+        // data_timeout cycles after the transfer still counts
+        mrr_timer_q <= {1'b0, data_timeout_i} + 1'b1;
       end else if (mrr_wait_q) begin
         if (mrr_valid_i) begin
           mrr_wait_q <= 1'b0;

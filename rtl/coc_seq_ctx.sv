@@ -68,6 +68,8 @@ module coc_seq_ctx
   input  logic job_done_i,
   input  logic job_failed_i,
   input  err_info_t err_i,
+  input  logic stall_event_i,
+  input  err_info_t stall_err_i,
   input  logic [NumSubch-1:0] fenced_i,
   input  logic [NumSubch-1:0] pair_dirty_i,
 
@@ -175,6 +177,12 @@ module coc_seq_ctx
         fail_event_q[owner] <= 1'b1;
         err_q[owner] <= err_i;
       end
+      // A port-stall fence ends the slice as a lost window, so its record
+      // comes from here and not from a slice end
+      if (stall_event_i) begin
+        fail_event_q[owner] <= 1'b1;
+        err_q[owner] <= stall_err_i;
+      end
       for (int s = 0; s < NumSubch; s++) begin
         if (fenced_i[s]) begin
           trained_q[s] <= 1'b0;
@@ -215,5 +223,6 @@ module coc_seq_ctx
   `COC_ASSERT(owner_in_range_a, int'(owner_i) < NumSubch)
   `COC_ASSERT(end_exclusive_a, !(job_done_i && job_failed_i))
   `COC_ASSERT(end_with_save_a, (job_done_i || job_failed_i) |-> save_i)
+  `COC_ASSERT(stall_not_at_end_a, !(stall_event_i && job_failed_i))
 
 endmodule

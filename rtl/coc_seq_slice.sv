@@ -12,6 +12,8 @@ module coc_seq_slice
   parameter int unsigned NumNibbles = 10,
   parameter int unsigned CostWidth = 22,
   parameter int unsigned EndMargin = 16,
+  // Width of the PORT_STALL field
+  localparam int unsigned StallWidth = 10,
   localparam int unsigned NumBits = BitsPerNibble * NumNibbles,
   localparam int unsigned IndexWidth = StepIndexWidth + 1,
   localparam int unsigned UsedWidth = SliceWidth + 1
@@ -31,6 +33,12 @@ module coc_seq_slice
   input  logic [NumSubch-1:0] mstr_live_i,
   input  logic [NumSubch-1:0] fenced_i,
   input  logic dly_drop_i,
+
+  // Port stalls of the slice
+  input  logic [StallWidth-1:0] port_stall_i,
+  input  logic stall_i,
+  output logic stall_fault_o,
+  output logic stall_event_o,
 
   // Slice state
   output seq_state_e state_o,
@@ -170,6 +178,9 @@ module coc_seq_slice
   logic scanned_q;
   train_kind_e scanned_kind_q;
   logic clean_vref_q;
+  logic [StallWidth-1:0] stall_limit_q;
+  logic [StallWidth:0] stall_count_q;
+  logic stall_fault_q;
 
   // Slice end
   logic slice_done_q;
@@ -182,6 +193,7 @@ module coc_seq_slice
   // Slice control
   logic owner_live;
   logic slice_busy;
+  logic stall_fault;
   logic lost;
   logic exec_en;
   logic exec_pop;
@@ -213,6 +225,32 @@ module coc_seq_slice
   assign owner_live = mstr_win_i[owner_index] && mstr_live_i[owner_index];
   assign slice_busy = !(state_q inside {ST_IDLE, ST_ABANDON});
 
+  // Port stalls past the limit latched at the grant fence the owner. The
+  // command or write on offer is withdrawn in the same cycle, and the slice
+  // ends as a lost window once the fence is seen.
+  assign stall_fault = slice_busy && owner_live &&
+                       (stall_count_q > (StallWidth + 1)'(stall_limit_q));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stall_limit_q <= '0;
+      stall_count_q <= '0;
+      stall_fault_q <= 1'b0;
+    end else begin
+      stall_fault_q <= stall_fault;
+      if (state_q == ST_IDLE && slice_start_i) begin
+        stall_limit_q <= port_stall_i;
+        stall_count_q <= '0;
+      end else if (slice_busy && stall_i &&
+                   stall_count_q <= (StallWidth + 1)'(stall_limit_q)) begin
+        stall_count_q <= stall_count_q + 1'b1;
+      end
+    end
+  end
+
+  assign stall_fault_o = stall_fault;
+  assign stall_event_o = stall_fault && !stall_fault_q;
+
   // A window is lost when it falls, when the owner is fenced, or when a
   // delay write is dropped, whichever is seen first
   assign lost = slice_busy && (fenced_i[owner_index] || dly_drop_i || (win_seen_q && !owner_live));
@@ -225,8 +263,14 @@ module coc_seq_slice
   assign start_fits = (int'(used_q) + PassStartCost) <= int'(limit_q);
 
   assign entry_args = step_wait_t'(entry_i.args);
-  assign entry_cost = (entry_i.op inside {OP_MRW, OP_MRR, OP_CMD, OP_WAIT}) ?
-                      CostWidth'(entry_args.wait_cycles) + 1'b1 : CostWidth'(1);
+  // An MRR holds the next entry until its data is in, for up to the data timeout
+  always_comb begin
+    unique case (entry_i.op)
+      OP_MRW, OP_CMD, OP_WAIT: entry_cost = CostWidth'(entry_args.wait_cycles) + 1'b1;
+      OP_MRR: entry_cost = CostWidth'(entry_args.wait_cycles) + CostWidth'(data_timeout_q) + 1'b1;
+      default: entry_cost = CostWidth'(1);
+    endcase
+  end
 
   // Slice state machine
   always_comb begin
@@ -629,9 +673,16 @@ module coc_seq_slice
   // Assertions
   `COC_ASSERT_INIT(subch_range_a, NumSubch >= 1 && NumSubch <= MaxSubch)
 
-  // Command-port stalls are legal and unbounded, so the limit is a cover here:
-  // tests with a prompt command port and delay port should never hit it
+  // A slice overruns its limit by at most its counted stall cycles, which the
+  // handshake unit bounds, so the overrun is a cover here
   `COC_COVER(limit_overrun_c, slice_busy && !released_q && (used_q > UsedWidth'(limit_q)))
+  `COC_COVER(stall_fault_c, stall_event_o)
+
+  // The release pulse leaves by rise + limit - 1 plus the counted stall cycles
+  `COC_ASSERT(release_by_limit_a,
+              ctx_save && state_q == ST_DRAIN && win_seen_q
+              |-> (UsedWidth + 2)'(used_q) + (UsedWidth + 2)'(2) <=
+                  (UsedWidth + 2)'(limit_q) + (UsedWidth + 2)'(stall_count_q))
 
   `COC_ASSERT(start_when_idle_a, slice_start_i |-> state_q == ST_IDLE)
   `COC_ASSERT(release_owner_a, mstr_release_o != '0 |-> mstr_release_o == (NumSubch'(1) << owner_q))

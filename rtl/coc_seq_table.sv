@@ -21,6 +21,9 @@ module coc_seq_table
   input  logic clk_i,
   input  logic rst_ni,
 
+  // An MRR is costed with its data timeout
+  input  logic [CycleCountWidth-1:0] data_timeout_i,
+
   // Scan of one table
   input  logic scan_start_i,
   input  train_kind_e scan_kind_i,
@@ -60,14 +63,16 @@ module coc_seq_table
 
   typedef logic [StepIndexWidth-1:0] step_index_t;
 
-  function automatic logic [CostWidth-1:0] entry_cost(step_entry_t entry);
+  function automatic logic [CostWidth-1:0] entry_cost(step_entry_t entry,
+                                                     logic [CycleCountWidth-1:0] data_timeout);
     // verilator lint_off UNUSEDSIGNAL
     // Only the wait field, which every opcode with a wait keeps at one place
     step_wait_t args;
     // verilator lint_on UNUSEDSIGNAL
     args = step_wait_t'(entry.args);
     unique case (entry.op)
-      OP_MRW, OP_MRR, OP_CMD, OP_WAIT: entry_cost = CostWidth'(args.wait_cycles) + 1'b1;
+      OP_MRW, OP_CMD, OP_WAIT: entry_cost = CostWidth'(args.wait_cycles) + 1'b1;
+      OP_MRR: entry_cost = CostWidth'(args.wait_cycles) + CostWidth'(data_timeout) + 1'b1;
       default: entry_cost = CostWidth'(1);
     endcase
   endfunction
@@ -215,7 +220,8 @@ module coc_seq_table
           pro_open_q <= 1'b0;
           pro_end_q  <= IndexWidth'(data_index_q);
         end else begin
-          pro_cost_q  <= pro_cost_q + entry_cost(data_q) + CostWidth'(pro_group_q == '0);
+          pro_cost_q  <= pro_cost_q + entry_cost(data_q, data_timeout_i) +
+                         CostWidth'(pro_group_q == '0);
           pro_group_q <= pro_group_q + 1'b1;
         end
       end
@@ -229,7 +235,8 @@ module coc_seq_table
         epi_open_q  <= 1'b1;
         epi_start_q <= IndexWidth'(data_index_q) + 1'b1;
       end else if (epi_open_q) begin
-        epi_cost_q  <= epi_cost_q + entry_cost(data_q) + CostWidth'(epi_group_q == '0);
+        epi_cost_q  <= epi_cost_q + entry_cost(data_q, data_timeout_i) +
+                       CostWidth'(epi_group_q == '0);
         epi_group_q <= epi_group_q + 1'b1;
       end
     end

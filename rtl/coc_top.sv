@@ -122,6 +122,13 @@ module coc_top
   logic [NumSubch-1:0] upd_want;
   logic [NumSubch-1:0] upd_done;
 
+  // Port stalls
+  logic seq_dly_stall;
+  logic [NumSubch-1:0] trk_dly_stall;
+  logic [NumSubch-1:0] seq_stall_fault;
+  logic seq_stall_kill;
+  logic [NumSubch-1:0] upd_stall_fault;
+
   // Compare and eye
   logic cmp_start;
   cmp_step_t cmp_step;
@@ -129,6 +136,7 @@ module coc_top
   logic [NumBits-1:0] cmp_pass;
   logic cmp_timeout;
   logic cmp_issued;
+  logic [CycleCountWidth-1:0] cmp_timeout_limit;
   logic mrr_start;
   logic mrr_valid;
   logic [NumNibbles-1:0][MrDataWidth-1:0] mrr_data;
@@ -259,6 +267,7 @@ module coc_top
     .clk_i                 (clk_i),
     .rst_ni                (rst_sync_n),
     .page_cfg_i            (page_cfg),
+    .port_stall_i          (glb_cfg.port_stall),
     .recover_i             (recover),
     .dfi_phymstr_req_o     (dfi_phymstr_req_o),
     .dfi_phymstr_type_o    (dfi_phymstr_type_o),
@@ -274,8 +283,11 @@ module coc_top
     .mstr_release_i        (mstr_release),
     .seq_fence_i           (seq_fence),
     .seq_fence_err_i       (seq_fence_err),
+    .seq_stall_fault_i     (seq_stall_fault),
     .upd_want_i            (upd_want),
     .upd_done_i            (upd_done),
+    .upd_stall_i           (trk_dly_stall),
+    .upd_stall_fault_o     (upd_stall_fault),
     .mstr_win_o            (mstr_win),
     .mstr_live_o           (mstr_live),
     .upd_win_o             (upd_win),
@@ -319,6 +331,7 @@ module coc_top
     .cmp_pass_i        (cmp_pass),
     .cmp_timeout_i     (cmp_timeout),
     .cmp_issued_o      (cmp_issued),
+    .cmp_timeout_limit_o(cmp_timeout_limit),
     .mrr_start_o       (mrr_start),
     .mrr_valid_i       (mrr_valid),
     .mrr_data_i        (mrr_data),
@@ -334,6 +347,9 @@ module coc_top
     .dly_ready_i       (seq_dly_ready),
     .dly_done_i        (seq_dly_done),
     .dly_drop_i        (seq_dly_drop),
+    .dly_stall_i       (seq_dly_stall),
+    .stall_fault_o     (seq_stall_fault),
+    .stall_kill_o      (seq_stall_kill),
     .shadow_rd_req_o   (seq_shadow_req),
     .shadow_rd_addr_o  (seq_shadow_addr),
     .shadow_rd_gnt_i   (seq_shadow_gnt),
@@ -357,7 +373,7 @@ module coc_top
   ) u_cmp (
     .clk_i       (clk_i),
     .rst_ni      (rst_sync_n),
-    .page_cfg_i  (page_cfg),
+    .data_timeout_i(cmp_timeout_limit),
     .rd_valid_i  (rd_valid_i),
     .rd_data_i   (rd_data_i),
     .wl_valid_i  (wl_valid_i),
@@ -447,6 +463,10 @@ module coc_top
     .trk_drop_o    (trk_dly_drop),
     .mstr_live_i   (mstr_live),
     .upd_live_i    (upd_live),
+    .seq_stall_o   (seq_dly_stall),
+    .trk_stall_o   (trk_dly_stall),
+    .seq_kill_i    (seq_stall_kill),
+    .trk_kill_i    (upd_stall_fault),
     .dly_valid_o   (dly_valid_o),
     .dly_ready_i   (dly_ready_i),
     .dly_write_o   (dly_write_o),

@@ -23,6 +23,8 @@ module coc_formal_dly
   input  err_info_t seq_fence_err_i,
   input  logic [NumSubch-1:0] upd_want_i,
   input  logic [NumSubch-1:0] upd_done_i,
+  input  logic [9:0] port_stall_i,
+  input  logic [NumSubch-1:0] seq_stall_fault_i,
 
   input  logic seq_valid_i,
   input  dly_req_t seq_req_i,
@@ -49,6 +51,9 @@ module coc_formal_dly
   logic [NumSubch-1:0] mstr_ready;
   logic [NumSubch-1:0] fenced;
   dfi_status_t [NumSubch-1:0] dfi_status;
+  logic seq_stall;
+  logic [NumSubch-1:0] trk_stall;
+  logic [NumSubch-1:0] upd_stall_fault;
 
   coc_dfi #(
     .NumSubch(NumSubch),
@@ -57,6 +62,7 @@ module coc_formal_dly
     .clk_i                 (clk_i),
     .rst_ni                (rst_ni),
     .page_cfg_i            (page_cfg_i),
+    .port_stall_i          (port_stall_i),
     .recover_i             (recover_i),
     .dfi_phymstr_req_o     (mstr_req),
     .dfi_phymstr_type_o    (mstr_type),
@@ -72,8 +78,11 @@ module coc_formal_dly
     .mstr_release_i        (mstr_release_i),
     .seq_fence_i           (seq_fence_i),
     .seq_fence_err_i       (seq_fence_err_i),
+    .seq_stall_fault_i     (seq_stall_fault_i),
     .upd_want_i            (upd_want_i),
     .upd_done_i            (upd_done_i),
+    .upd_stall_i           (trk_stall),
+    .upd_stall_fault_o     (upd_stall_fault),
     .mstr_win_o            (mstr_win),
     .mstr_live_o           (mstr_live),
     .upd_win_o             (upd_win),
@@ -122,6 +131,10 @@ module coc_formal_dly
     .trk_drop_o    (trk_drop),
     .mstr_live_i   (mstr_live),
     .upd_live_i    (upd_live),
+    .seq_stall_o   (seq_stall),
+    .trk_stall_o   (trk_stall),
+    .seq_kill_i    (|seq_stall_fault_i),
+    .trk_kill_i    (upd_stall_fault),
     .dly_valid_o   (dly_valid),
     .dly_ready_i   (dly_ready_i),
     .dly_write_o   (dly_write),

@@ -32,7 +32,12 @@ module coc_formal_isolation
   input  logic [NumSubch-1:0] upd_want_a_i,
   input  logic upd_want_b_i,
   input  logic [NumSubch-1:0] upd_done_a_i,
-  input  logic upd_done_b_i
+  input  logic upd_done_b_i,
+  input  logic [9:0] port_stall_i,
+  input  logic [NumSubch-1:0] seq_stall_fault_a_i,
+  input  logic seq_stall_fault_b_i,
+  input  logic [NumSubch-1:0] upd_stall_a_i,
+  input  logic upd_stall_b_i
 );
 
   // Copy B sees the inputs of subchannel 1 unchanged and its own inputs for
@@ -46,6 +51,8 @@ module coc_formal_isolation
   logic [NumSubch-1:0] seq_fence_b;
   logic [NumSubch-1:0] upd_want_b;
   logic [NumSubch-1:0] upd_done_b;
+  logic [NumSubch-1:0] seq_stall_fault_b;
+  logic [NumSubch-1:0] upd_stall_b;
 
   always_comb begin
     page_cfg_b = page_cfg_a_i;
@@ -58,6 +65,8 @@ module coc_formal_isolation
     seq_fence_b = {seq_fence_a_i[1], seq_fence_b_i};
     upd_want_b = {upd_want_a_i[1], upd_want_b_i};
     upd_done_b = {upd_done_a_i[1], upd_done_b_i};
+    seq_stall_fault_b = {seq_stall_fault_a_i[1], seq_stall_fault_b_i};
+    upd_stall_b = {upd_stall_a_i[1], upd_stall_b_i};
   end
 
   // Slice starts for subchannel 1 are the same in both copies
@@ -114,6 +123,7 @@ module coc_formal_isolation
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
       .page_cfg_i            (c == 0 ? page_cfg_a_i : page_cfg_b),
+      .port_stall_i          (port_stall_i),
       .recover_i             (c == 0 ? recover_a_i : recover_b),
       .dfi_phymstr_req_o     (mstr_req),
       .dfi_phymstr_type_o    (mstr_type),
@@ -129,8 +139,11 @@ module coc_formal_isolation
       .mstr_release_i        (c == 0 ? release_a_i : release_b),
       .seq_fence_i           (c == 0 ? seq_fence_a_i : seq_fence_b),
       .seq_fence_err_i       (seq_fence_err_i),
+      .seq_stall_fault_i     (c == 0 ? seq_stall_fault_a_i : seq_stall_fault_b),
       .upd_want_i            (c == 0 ? upd_want_a_i : upd_want_b),
       .upd_done_i            (c == 0 ? upd_done_a_i : upd_done_b),
+      .upd_stall_i           (c == 0 ? upd_stall_a_i : upd_stall_b),
+      .upd_stall_fault_o     (),
       .mstr_win_o            (mstr_win),
       .mstr_live_o           (mstr_live),
       .upd_win_o             (upd_win),
@@ -206,6 +219,12 @@ module coc_formal_isolation
             g_copy[1].u_dfi.g_subch[1].u_upd.refused_q);
     assert (g_copy[0].u_dfi.g_subch[1].u_upd.timed_out_q ==
             g_copy[1].u_dfi.g_subch[1].u_upd.timed_out_q);
+    assert (g_copy[0].u_dfi.g_subch[1].u_mstr.release_timeout_q ==
+            g_copy[1].u_dfi.g_subch[1].u_mstr.release_timeout_q);
+    assert (g_copy[0].u_dfi.g_subch[1].u_upd.stall_limit_q ==
+            g_copy[1].u_dfi.g_subch[1].u_upd.stall_limit_q);
+    assert (g_copy[0].u_dfi.g_subch[1].u_upd.stall_count_q ==
+            g_copy[1].u_dfi.g_subch[1].u_upd.stall_count_q);
     assert (g_copy[0].u_dfi.g_subch[1].fence_event_q == g_copy[1].u_dfi.g_subch[1].fence_event_q);
     assert (g_copy[0].u_dfi.g_subch[1].cause_q == g_copy[1].u_dfi.g_subch[1].cause_q);
   end

@@ -492,6 +492,10 @@ package coc_tb_tests_pkg;
       wait_jobs(pages, 1, BringUpCycles);
     endtask
 
+    // Refusals withdrawn by the controller model just before and just after each
+    // REFUSAL_COUNT read, because a withdrawal can land while the read is in flight
+    int unsigned withdrawn_at_read[MaxSubch][2];
+
     task read_counts(run_record rec, bit after);
       logic [31:0] data;
       for (int s = 0; s < num_subch; s++) begin
@@ -501,7 +505,9 @@ package coc_tb_tests_pkg;
         read_field(s, PageUpdateCount, data);
         if (after) rec.update_count[s] = data[15:0] - rec.update_count[s];
         else rec.update_count[s] = data[15:0];
+        withdrawn_at_read[s][0] = upd_mc[s].withdrawn;
         read_field(s, PageRefusalCount, data);
+        withdrawn_at_read[s][1] = upd_mc[s].withdrawn;
         if (after) rec.refusal_count[s] = data[15:0] - rec.refusal_count[s];
         else rec.refusal_count[s] = data[15:0];
       end
@@ -668,9 +674,11 @@ package coc_tb_tests_pkg;
           $display("victim: %0d update requests withdrawn, %0d refusals counted", withdrawn,
                    faulty.refusal_count[victim]);
           if (withdrawn == 0) tb_fail("no update request was refused");
-          if (faulty.refusal_count[victim] != withdrawn)
-            tb_fail($sformatf("%0d refusals counted for %0d withdrawn requests",
-                              faulty.refusal_count[victim], withdrawn));
+          if (faulty.refusal_count[victim] < withdrawn_at_read[victim][0] ||
+              faulty.refusal_count[victim] > withdrawn_at_read[victim][1])
+            tb_fail($sformatf("%0d refusals counted for %0d to %0d withdrawn requests",
+                              faulty.refusal_count[victim], withdrawn_at_read[victim][0],
+                              withdrawn_at_read[victim][1]));
         end
       endcase
 

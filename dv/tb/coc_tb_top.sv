@@ -159,13 +159,34 @@ module coc_tb_top
     );
   end
 
-  // Backpressure
+  // Backpressure. The random part models a PHY that meets the port-stall
+  // limit: it counts every cycle with a command or delay write held back as a
+  // stall of each subchannel with a request up, which is never less than the
+  // design counts, and holds both readies high once a window reaches the
+  // limit. The forced values of the stall tests bypass this.
+  int unsigned window_stalls[NumSubch];
+  bit stall_budget_spent;
+
   always @(posedge clk) begin
+    bit cmd_random;
+    bit dly_random;
+    stall_budget_spent = 1'b0;
+    for (int s = 0; s < NumSubch; s++) begin
+      if (!rst_n || !(phymstr_req[s] || phyupd_req[s])) begin
+        window_stalls[s] = 0;
+      end else begin
+        if ((cmd_valid && !cmd_ready && int'(cmd.subch) == s) || (dly_valid && !dly_ready))
+          window_stalls[s]++;
+        if (window_stalls[s] >= int'(u_dut.glb_cfg.port_stall)) stall_budget_spent = 1'b1;
+      end
+    end
+    cmd_random = backpressure_rng.percent(cmd_ready_pct) || stall_budget_spent;
+    dly_random = backpressure_rng.percent(dly_ready_pct) || stall_budget_spent;
     if (cmd_ready_force == 1) cmd_ready <= 1'b0;
-    else cmd_ready <= backpressure_rng.percent(cmd_ready_pct);
+    else cmd_ready <= cmd_random;
     if (dly_ready_force == 1) dly_ready <= 1'b0;
     else if (dly_ready_force == 2) dly_ready <= 1'b1;
-    else dly_ready <= backpressure_rng.percent(dly_ready_pct);
+    else dly_ready <= dly_random;
   end
 
   coc_tlm #(

@@ -130,14 +130,47 @@ module coc_top_sva
       else coc_tb_pkg::tb_fail($sformatf("assertion one_request: subch %0d", s));
   end
 
-  // Stability until transfer
+  // Stability until transfer. A stalled valid may also fall at a port-stall
+  // fence, which shows as the subchannel fenced in the next cycle.
+  logic cmd_withdrawn;
+  logic dly_withdrawn;
+  logic cmd_withdrawn_q;
+  logic dly_withdrawn_q;
+  subch_id_t cmd_withdrawn_subch_q;
+  subch_id_t dly_withdrawn_subch_q;
+
+  assign cmd_withdrawn = cmd_stalled_q && !cmd_held && !cmd_ack_fell;
+  assign dly_withdrawn = dly_stalled_q && !dly_held && !dly_ack_fell;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_withdrawn_q <= 1'b0;
+      dly_withdrawn_q <= 1'b0;
+      cmd_withdrawn_subch_q <= '0;
+      dly_withdrawn_subch_q <= '0;
+    end else begin
+      cmd_withdrawn_q <= cmd_withdrawn;
+      dly_withdrawn_q <= dly_withdrawn;
+      cmd_withdrawn_subch_q <= cmd_q.subch;
+      dly_withdrawn_subch_q <= dly_write_q.subch;
+    end
+  end
+
   cmd_stable: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    cmd_stalled_q |-> cmd_held || cmd_ack_fell)
+    cmd_withdrawn |-> !cmd_valid_i && cmd_q.subch < NumSubch)
     else coc_tb_pkg::tb_fail("assertion cmd_stable");
 
   dly_stable: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    dly_stalled_q |-> dly_held || dly_ack_fell)
+    dly_withdrawn |-> !dly_valid_i && dly_write_q.subch < NumSubch)
     else coc_tb_pkg::tb_fail("assertion dly_stable");
+
+  cmd_withdrawn_fenced: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cmd_withdrawn_q |-> fenced_i[cmd_withdrawn_subch_q])
+    else coc_tb_pkg::tb_fail("assertion cmd_withdrawn_fenced");
+
+  dly_withdrawn_fenced: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    dly_withdrawn_q |-> fenced_i[dly_withdrawn_subch_q])
+    else coc_tb_pkg::tb_fail("assertion dly_withdrawn_fenced");
 
   // Valid withdrawn without a transfer
   cmd_withdrawn_c: cover property (@(posedge clk_i) disable iff (!rst_ni)

@@ -75,7 +75,7 @@ module coc_cmp_tb;
   ) dut (
       .clk_i(clk),
       .rst_ni(rst_n),
-      .page_cfg_i(page_cfg),
+      .data_timeout_i(page_cfg[step.subch].data_timeout),
       .rd_valid_i(rd_valid),
       .rd_data_i(rd_data),
       .wl_valid_i(wl_valid),

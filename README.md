@@ -226,16 +226,13 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   default release timeout is 32 cycles. At eight equal pages it is met up to
   a release timeout of 76 or a response window of 52, so a memory
   controller that releases later leaves its pages flagged as outside the rule.
-- A PHY that stalls the command port or the delay port during a slice can
-  hold it past its limit up to the 4,096-cycle ownership watchdog, beyond
-  the budget and the deficit swing, and a visit can then outlast the grant
-  rule's slice maximum. A cut at the limit that drops the pending work and
-  leaves the cleanup to the next window was built and withdrawn, because it
-  hands live traffic the slice's scratch codes and training mode until that
-  cleanup. The fix, which reserves the exit (restore, Vref restore and
-  epilogue) before the limit and runs it with the request held, is not
-  built. `top_slice_cut_cmd` and `top_slice_cut_dly` check the withdrawn cut
-  and fail.
+- `top_slice_cut_cmd` and `top_slice_cut_dly` still check the withdrawn cut
+  at the slice limit, so they fail. The design now bounds a stalled slice
+  with the port-stall limit (`PORT_STALL`): a slice releases by its limit
+  plus its counted stall cycles, and a count past the limit fences the
+  subchannel with `ERR_PORT_STALL`. The two tests are to be rewritten to that
+  rule, and so is `top_grant_upd_held`, which holds the delay port low for
+  150,000 cycles under a PHY-update window and expects no fence.
 - The fairness rule does not count job ends. Each job end within a slice can
   forfeit up to `q - e` cycles of credit, and a page with no job queued when
   its job ends loses the whole credit left. At the widest spread the rule
@@ -244,10 +241,6 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   the previous one ended. With the next job queued, as continuous requests
   have it, `top_share_spread` measures 2.1% and 1.9%, so the target at that
   spread rests on measurement, not on the rule.
-- A candidate's tracking batch stops at its announcement, but a write
-  already offered to the delay port keeps the PHY-update window open while
-  the PHY holds `dly_ready_i` low. Each stand-in slice granted while it stays
-  open adds one visit to the candidate's wait.
 - `make pnr` does not lay out the whole design. The minimum build is
   71,915 cells after synthesis, so only units are laid out, each with the
   reset as an input port. Recovery and removal of the reset tree, the wiring
