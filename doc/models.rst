@@ -258,6 +258,13 @@ with three sequencer requests, all four code values and a "can always
 retire" liveness property, ran past five minutes and was cut down to the
 sizes above. The bounded progress check replaces the liveness property.
 
+Neither model has the port-stall fence. The handshake model's port is
+always ready, and in the pipeline model a write at stage C drops only after
+its live flag has been low for two cycles, while the hardware also drops it
+in the cycle of a port-stall fence of its window. That drop also happens at
+stage C, one at a time and in issue order per source, which is all that the
+drop notices rely on.
+
 Neither model checks timing beyond the small counters, fairness, or the
 40,000-cycle and 2,048-cycle bounds, which are left to simulation and
 formal proofs.
