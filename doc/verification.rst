@@ -21,7 +21,7 @@ Environment
      - What it does
    * - top-level testbench
      - ``dv/tb``
-     - drives APB, the DFI acknowledges, read capture and samples, with random command and delay backpressure
+     - drives APB, the DFI acknowledges, read capture and samples, with random command and delay backpressure that meets the port-stall limit (it counts every held-back cycle against each subchannel with a request up and holds both readies high once a window reaches ``PORT_STALL``), and forced stalls for the stall tests
    * - plant model
      - ``dv/tb``
      - PHY delay codes from the delay port, DRAM mode registers from MRW, per-bit read and write eyes, leveling feedback, gate samples, eyes that narrow away from the best Vref, dead bits and nibbles, read latency, MRR data
@@ -33,7 +33,7 @@ Environment
      - recomputes each code step's pass vector from the returned data, feedback and gate samples and predicts every committed center, leveling edge, gate pair, 2D Vref and the fault record of a failed sweep
    * - top-port assertions
      - ``dv/tb``
-     - ownership, window and stability rules of the interface specification, in every top-level test
+     - ownership, window and stability rules of the interface specification (a valid that falls without a transfer outside an acknowledge fall must be followed by a fence of its subchannel), in every top-level test
    * - eye unit testbench
      - ``dv/unit``
      - an independent implementation of the circular eye rule against random and directed pass patterns, and of the two-dimensional fold against random and directed Vref regions
@@ -114,7 +114,7 @@ are named in the known-issues list beside it, with their reasons.
      - random patterns and hysteresis, wraps, glitches, ties, empty and whole-circle eyes, edge search, restarts, and the fold per nibble and shared over random regions with wraps, split cuts, ties, empty regions, 32 rows, restarted sweeps, repeated fold results and the row fold time against its cost
      - in regression
    * - compare unit tests
-     - fixed and PRBS patterns, thresholds, burst counting with other subchannels active, data timeout, write bursts, MRR capture
+     - fixed and PRBS patterns, thresholds, burst counting with other subchannels active, data timeout counted from the transfer of the last burst command (command stalls past the timeout before it), write bursts, MRR capture
      - in regression
    * - scheduler unit tests
      - class queues, fairness at equal weights and at the widest spread the fairness rule accepts, each share's worst error relative to that share, quantum clamp, budgets, budget occupancy with releases of 250 to 299 cycles against an allowance of 64 (``budget_release``), slice limits, cleanup grants, a PHY-update window held open for 150,000 cycles, slices that overrun their deficit at every grant, a candidate kept in its turn behind one stand-in

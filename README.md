@@ -251,10 +251,6 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   the previous one ended. With the next job queued, as continuous requests
   have it, `top_share_spread` measures 2.1% and 1.9%, so the target at that
   spread rests on measurement, not on the rule.
-- A candidate's tracking batch stops at its announcement, but a write
-  already offered to the delay port keeps the PHY-update window open while
-  the PHY holds `dly_ready_i` low. Each stand-in slice granted while it stays
-  open adds one visit to the candidate's wait.
 - `make pnr` does not lay out the whole design. The minimum build is
   71,915 cells after synthesis, so only units are laid out, each with the
   reset as an input port. Recovery and removal of the reset tree, the wiring
