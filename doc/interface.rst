@@ -660,3 +660,331 @@ is written as two 32-bit words, low word first. Reserved fields must be zero.
 
 Wait fields count cycles after the command transfers and before the next
 entry starts. MRW and MRR go to the rank being trained.
+
+Example step tables
+-------------------
+
+The tables below are what firmware programs for a DDR5 part at the default
+build, with the DFI clock at 333 MHz (3.0 ns a cycle) and the DRAM at
+5,333 MT/s. The top-level tests program exactly these tables. Each kind uses
+its own table, and a kind that no job names may keep ``OP_END`` in entry 0.
+
+Wait fields are DDR5 timings rounded up to whole cycles with a little margin:
+6 cycles (18 ns) after an ACT for tRCD and after a PRE for tRP, and 8 cycles
+(24 ns) after an MRW or MRR for tMRD and tMRR. The host Vref settles in 32
+cycles and the DRAM DQ Vref in 50 (150 ns). Every sweep uses the same
+fields, listed here once.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``OP_SWEEP`` field
+     - Value
+     - Reason
+   * - pattern kind, pattern
+     - fixed, ``0x5A3C``
+     - the read training pattern of MR26 and MR27, so a read in training mode returns it
+   * - hysteresis
+     - 3
+     - a glitch of one or two codes neither opens nor splits an eye
+   * - threshold
+     - 0
+     - a bit passes a code only with no error
+   * - bursts
+     - 3
+     - an odd count, so the write-leveling and gate majorities are strict
+   * - burst gap
+     - 2
+     - tCCD_L of two cycles between bursts to one bank group
+   * - settle
+     - 4
+     - cycles for a delay line to settle after its last code write
+   * - write first
+     - 1 for write centering and write Vref 2D, 0 elsewhere
+     - write leveling ignores it
+
+Every kind uses bank 0 and row 0 for its reads and writes. The mode-register
+table holds these entries, whose addresses follow the DDR5 map. The other MR2
+bits are zero in this example.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entry
+     - Word
+     - Register and data
+     - Use
+   * - 0
+     - ``0x3C1A``
+     - MR26, ``0x3C``
+     - read pattern, low byte
+   * - 1
+     - ``0x5A1B``
+     - MR27, ``0x5A``
+     - read pattern, high byte
+   * - 2
+     - ``0x0119``
+     - MR25, ``0x01``
+     - enter read training mode
+   * - 3
+     - ``0x0019``
+     - MR25, ``0x00``
+     - leave read training mode
+   * - 4
+     - ``0x0202``
+     - MR2, ``0x02``
+     - enter write leveling
+   * - 5
+     - ``0x0002``
+     - MR2, ``0x00``
+     - leave write leveling or read preamble training
+   * - 6
+     - ``0x0102``
+     - MR2, ``0x01``
+     - enter read preamble training (read gate)
+   * - 7
+     - ``0x200A``
+     - MR10, ``0x20``
+     - DQ Vref, restored while a rank has no trained DRAM Vref
+   * - 8
+     - ``0x102D``
+     - MR45, ``0x10``
+     - start the DQS interval oscillator for 256 clocks
+   * - 9
+     - ``0x002E``
+     - MR46
+     - oscillator count, low byte
+   * - 10
+     - ``0x002F``
+     - MR47
+     - oscillator count, high byte
+   * - 11
+     - ``0x002D``
+     - MR45, ``0x00``
+     - stop the oscillator
+
+Each entry below gives its 64-bit value as high word and low word.
+
+Write leveling (kind 0):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entry
+     - Value
+     - Contents
+   * - 0
+     - ``0x10000000_00040008``
+     - ``OP_MRW`` entry 4, wait 8
+   * - 1
+     - ``0x50830003_02045A3C``
+     - ``OP_SWEEP`` ``DLY_WR_DQS``
+   * - 2
+     - ``0x70000000_00000000``
+     - ``OP_EPILOGUE``
+   * - 3
+     - ``0x10000000_00050008``
+     - ``OP_MRW`` entry 5, wait 8
+   * - 4
+     - ``0x00000000_00000000``
+     - ``OP_END``
+
+Read gate (kind 1):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entry
+     - Value
+     - Contents
+   * - 0
+     - ``0x10000000_00060008``
+     - ``OP_MRW`` entry 6, wait 8
+   * - 1
+     - ``0x30000000_00000006``
+     - ``OP_CMD`` ACT bank 0 row 0, wait 6
+   * - 2
+     - ``0x50430003_02045A3C``
+     - ``OP_SWEEP`` ``DLY_GATE_COARSE``
+   * - 3
+     - ``0x50630003_02045A3C``
+     - ``OP_SWEEP`` ``DLY_GATE_FINE``
+   * - 4
+     - ``0x70000000_00000000``
+     - ``OP_EPILOGUE``
+   * - 5
+     - ``0x30000380_00000006``
+     - ``OP_CMD`` PRE all banks, wait 6
+   * - 6
+     - ``0x10000000_00050008``
+     - ``OP_MRW`` entry 5, wait 8
+   * - 7
+     - ``0x00000000_00000000``
+     - ``OP_END``
+
+Read centering (kind 2):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entry
+     - Value
+     - Contents
+   * - 0
+     - ``0x10000000_00000008``
+     - ``OP_MRW`` entry 0, wait 8
+   * - 1
+     - ``0x10000000_00010008``
+     - ``OP_MRW`` entry 1, wait 8
+   * - 2
+     - ``0x10000000_00020008``
+     - ``OP_MRW`` entry 2, wait 8
+   * - 3
+     - ``0x30000000_00000006``
+     - ``OP_CMD`` ACT bank 0 row 0, wait 6
+   * - 4
+     - ``0x50030003_02045A3C``
+     - ``OP_SWEEP`` ``DLY_RD_DQ``
+   * - 5
+     - ``0x70000000_00000000``
+     - ``OP_EPILOGUE``
+   * - 6
+     - ``0x30000380_00000006``
+     - ``OP_CMD`` PRE all banks, wait 6
+   * - 7
+     - ``0x10000000_00030008``
+     - ``OP_MRW`` entry 3, wait 8
+   * - 8
+     - ``0x00000000_00000000``
+     - ``OP_END``
+
+Write centering (kind 3):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entry
+     - Value
+     - Contents
+   * - 0
+     - ``0x30000000_00000006``
+     - ``OP_CMD`` ACT bank 0 row 0, wait 6
+   * - 1
+     - ``0x50AB0003_02045A3C``
+     - ``OP_SWEEP`` ``DLY_WR_DQ``, write first
+   * - 2
+     - ``0x70000000_00000000``
+     - ``OP_EPILOGUE``
+   * - 3
+     - ``0x30000380_00000006``
+     - ``OP_CMD`` PRE all banks, wait 6
+   * - 4
+     - ``0x00000000_00000000``
+     - ``OP_END``
+
+Read Vref 2D (kind 4) sweeps host Vref rows 20, 24, ... 48 at 4 codes a row
+and ends with a per-bit deskew:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entry
+     - Value
+     - Contents
+   * - 0
+     - ``0x10000000_00000008``
+     - ``OP_MRW`` entry 0, wait 8
+   * - 1
+     - ``0x10000000_00010008``
+     - ``OP_MRW`` entry 1, wait 8
+   * - 2
+     - ``0x10000000_00020008``
+     - ``OP_MRW`` entry 2, wait 8
+   * - 3
+     - ``0x30000000_00000006``
+     - ``OP_CMD`` ACT bank 0 row 0, wait 6
+   * - 4
+     - ``0x60000140_84040020``
+     - ``OP_VREF`` host, first row 20, 8 rows, row step 4, 4 codes a row, wait 32
+   * - 5
+     - ``0x50230003_02045A3C``
+     - ``OP_SWEEP`` row sweep, ``DLY_RD_DQS``
+   * - 6
+     - ``0x50030003_02045A3C``
+     - ``OP_SWEEP`` final deskew, ``DLY_RD_DQ``
+   * - 7
+     - ``0x70000000_00000000``
+     - ``OP_EPILOGUE``
+   * - 8
+     - ``0x30000380_00000006``
+     - ``OP_CMD`` PRE all banks, wait 6
+   * - 9
+     - ``0x10000000_00030008``
+     - ``OP_MRW`` entry 3, wait 8
+   * - 10
+     - ``0x00000000_00000000``
+     - ``OP_END``
+
+Write Vref 2D (kind 5) sweeps DRAM Vref rows 20, 24, ... 48 through MR10:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entry
+     - Value
+     - Contents
+   * - 0
+     - ``0x30000000_00000006``
+     - ``OP_CMD`` ACT bank 0 row 0, wait 6
+   * - 1
+     - ``0x60027140_84040032``
+     - ``OP_VREF`` DRAM, entry 7, first row 20, 8 rows, row step 4, 4 codes a row, wait 50
+   * - 2
+     - ``0x50AB0003_02045A3C``
+     - ``OP_SWEEP`` row sweep, ``DLY_WR_DQ``, write first
+   * - 3
+     - ``0x70000000_00000000``
+     - ``OP_EPILOGUE``
+   * - 4
+     - ``0x30000380_00000006``
+     - ``OP_CMD`` PRE all banks, wait 6
+   * - 5
+     - ``0x00000000_00000000``
+     - ``OP_END``
+
+Write drift (kind 6) runs the oscillator for 256 clocks (32 cycles), waits
+for the count, and hands both bytes to tracking:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entry
+     - Value
+     - Contents
+   * - 0
+     - ``0x10000000_00080008``
+     - ``OP_MRW`` entry 8, wait 8
+   * - 1
+     - ``0x40000000_00000030``
+     - ``OP_WAIT`` 48
+   * - 2
+     - ``0x20000000_00290008``
+     - ``OP_MRR`` entry 9, destination 1 (low byte), wait 8
+   * - 3
+     - ``0x20000000_004A0008``
+     - ``OP_MRR`` entry 10, destination 2 (high byte), wait 8
+   * - 4
+     - ``0x70000000_00000000``
+     - ``OP_EPILOGUE``
+   * - 5
+     - ``0x10000000_000B0008``
+     - ``OP_MRW`` entry 11, wait 8
+   * - 6
+     - ``0x00000000_00000000``
+     - ``OP_END``
+
+The write kinds here leave the write-drift baseline alone. Firmware that
+tracks write drift adds the two ``OP_MRR`` entries of the write drift table
+to the epilogue of write centering and write Vref 2D, so each write retrain
+reads a fresh baseline. Each ``OP_MRR`` then adds its wait and the data
+timeout to the kind's exit cost.
