@@ -90,19 +90,37 @@ are named in the known-issues list beside it, with their reasons.
      - the same at the register defaults with the longest round the fairness rule accepts at equal weights (quantum unit 184), at weights 7,5,6,5,7,5,6,5 and at the widest spread it accepts (60 and seven times 31, quantum unit 18), a second job always queued, worst relative error per subchannel
      - in regression
    * - ``wait_worst``
-     - every active job's wait for the engine at the worst settings the grant rule accepts, with every acknowledge and release one cycle before its timeout, multi-slice and single-slice jobs
+     - every active job's wait for the engine at the worst settings the rules accept (both PHY-master timeouts 2,000, the longest slice maximum the grant rule accepts), with the example step tables, read Vref 2D jobs on even pages and write-drift jobs on odd ones, every acknowledge and release one cycle before its timeout: the wait for a grant and for a working slice (one that sends a read, a write or a mode-register read, or ends its job) within 40,000 cycles, every grant against the model
+     - in regression
+   * - ``wait_default_wl``, ``wait_default_gate``, ``wait_default_rd``, ``wait_default_wr``, ``wait_default_rd_vref``, ``wait_default_wr_vref``, ``wait_default_drift``
+     - the same at the register defaults, with jobs of one kind on even pages, for each kind: the defaults inside the rules with every example table, the engine enable accepted, every wait for a working slice within 40,000 cycles
+     - in regression
+   * - ``table_rule``
+     - a step-table write while the engine is enabled refused with the entry kept, the engine enable refused with a table whose costliest piece outgrows ``SLICE_MIN`` and accepted with the example tables, and while enabled a ``DATA_TIMEOUT``, ``SLICE_MIN``, ``BUDGET`` and ``PORT_STALL`` write refused or accepted as the rules say
+     - in regression
+   * - ``budget_release``
+     - eight pages at a release allowance of 64 and a release timeout of 300, every release one cycle before it, slices limited by a budget of the reserve, acknowledge timeout, ``SLICE_MIN`` and 200 cycles: occupancy per budget window within the budget on every page, every grant against the model
+     - in regression
+   * - ``dly_half_rate``
+     - the delay port ready every other cycle through read and write centering jobs on every page: no port-stall fence
+     - in regression
+   * - ``rd_center_stall``
+     - a read centering with ``PORT_STALL`` 200 and ``DATA_TIMEOUT`` 64, the command port held low for 104 cycles from a read once a slice: no data timeout, no fence, every center against the model
      - in regression
    * - ``grant_upd_held``
      - the candidate's PHY-update window held open by delay-port backpressure: the others granted within the grant bound, stand-ins with the pointer kept on the candidate, the candidate granted after its window closes
      - in regression
    * - ``slice_cut_cmd``, ``slice_cut_dly``
-     - with 600 cycles of budget left, the PHY holds ``cmd_ready_i`` low from the epilogue (or ``dly_ready_i`` low from the middle of the slice) for 3,000 cycles: the request high at most the slice limit, the budget per window kept, no fence, the next window a cleanup that leaves the committed codes in the PHY and the DRAM out of training mode, every grant against the model
+     - in a slice limited by its budget, the PHY holds ``cmd_ready_i`` low from the epilogue (or ``dly_ready_i`` low 200 cycles into the slice) for 3,000 cycles: the fence with ``ERR_PORT_STALL`` (error bit, ``ERROR_INFO`` cause, fence interrupt, ``FENCE_COUNT``) within four cycles of the count passing ``PORT_STALL``, nothing of the subchannel transferred after it, the other subchannels unfenced and granted as the model says, the budget per window kept, and after recovery a cleanup that leaves the committed codes in the PHY and the DRAM out of training mode
+     - in regression
+   * - ``stall_cmd_under``, ``stall_dly_under``, ``stall_cmd_over``, ``stall_dly_over``
+     - the same with exactly ``PORT_STALL`` counted stall cycles (no fence, the request down by the limit plus the stall cycles, no scratch code or training mode left, no dirty record) and with one more (fenced as above). Delay-port stall cycles are counted past the costed rate of one write every two cycles
      - in regression
    * - ``batch_stop``
      - a candidate's PHY-update window open at the grant of the turn before its own: the window closes, no stand-in after a visit longer than twice the batch-stop bound and release, every read DQS move of a window on every rank of its nibble, the candidate's wait within the grant bound
      - in regression
    * - ``setting_rules``
-     - engine enable and writes while enabled against the grant and no-progress rules (``pslverr`` and nothing changed exactly when a rule breaks), ``STATUS.fairness_unmet`` against the fairness rule, directed and random writes near both edges
+     - engine enable and writes while enabled against the grant, no-progress, table and budget rules (``pslverr`` and nothing changed exactly when a rule breaks), including ``PORT_STALL`` and ``BUDGET`` writes, ``STATUS.fairness_unmet`` against the fairness rule, directed and random writes near the edges
      - in regression, known issue
    * - ``table_apb_wait``
      - step-table reads and refused writes back to back while the sequencer walks a long table in short slices, wait states against the interface bound

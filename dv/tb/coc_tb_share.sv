@@ -25,8 +25,7 @@ package coc_tb_share_pkg;
   localparam int unsigned HoldCycles = 24000;
   localparam int unsigned DriftWait = 600;
 
-  // Slice cut under a port stall: budget left at the slice, stall, and where it starts
-  localparam int unsigned CutBudget = 600;
+  // Slice cut under a port stall: budget window, stall, and where it starts
   localparam int unsigned CutWindow = 8192;
   localparam int unsigned CutHold = 3000;
   localparam int unsigned CutInto = 200;
@@ -39,17 +38,33 @@ package coc_tb_share_pkg;
     int unsigned quantum_unit;
     int unsigned slice_min;
     int unsigned release_allow;
+    int unsigned port_stall;
     bit enable[MaxSubch];
     int unsigned weight[MaxSubch];
     int unsigned slice_max[MaxSubch];
     int unsigned ack_timeout[MaxSubch];
     int unsigned release_timeout[MaxSubch];
     int unsigned response_window[MaxSubch];
+    int unsigned budget[MaxSubch];
+    // costliest piece of the programmed tables with the exit, per page (table rule)
+    longint work_max[MaxSubch];
   } share_settings_t;
 
   localparam longint WaitTarget = 40000;
   localparam int unsigned StFairnessUnmet = 7;
   localparam longint FairSlack = 13107;
+
+  // Overrun margin past the limit, and the slice maximum clamped so that the overrun
+  // stays inside the ownership watchdog
+  function automatic longint overrun_of(share_settings_t cfg);
+    return 16 + longint'(cfg.port_stall);
+  endfunction
+
+  function automatic longint slice_max_of(share_settings_t cfg, int unsigned s);
+    longint top;
+    top = longint'(SliceMaxCycles) - overrun_of(cfg);
+    return (cfg.slice_max[s] > top) ? top : longint'(cfg.slice_max[s]);
+  endfunction
 
   // Grant rule: for every enabled page, one visit of every other enabled page
   function automatic longint grant_bound_of(share_settings_t cfg, int unsigned subch,
@@ -58,8 +73,8 @@ package coc_tb_share_pkg;
     bound = 0;
     for (int j = 0; j < subchs; j++)
       if (cfg.enable[j] && j != subch)
-        bound += longint'(cfg.slice_max[j]) + cfg.release_timeout[j] + cfg.response_window[j] +
-                 64;
+        bound += slice_max_of(cfg, j) + cfg.port_stall + cfg.release_timeout[j] +
+                 cfg.response_window[j] + 64;
     return bound;
   endfunction
 
@@ -71,29 +86,66 @@ package coc_tb_share_pkg;
     return "";
   endfunction
 
-  // No-progress rule: quantum and slice maximum cover acknowledge, minimum slice and allowance,
-  // and the clamped quantum covers acknowledge, minimum slice and the 16-cycle overrun margin
+  // No-progress rule: one credit lifts the deficit left by any slice (at worst the
+  // overrun margin below zero) to a limit past the acknowledge and a minimum slice
   function automatic string progress_rule_issue(share_settings_t cfg, int unsigned subchs);
     for (int s = 0; s < subchs; s++) begin
-      longint needed;
       longint quantum;
       if (!cfg.enable[s]) continue;
-      needed = longint'(cfg.ack_timeout[s]) + cfg.slice_min + cfg.release_allow;
       quantum = longint'(cfg.weight[s]) * cfg.quantum_unit;
-      if (quantum < needed || cfg.slice_max[s] < needed)
-        return $sformatf("subch %0d quantum %0d and slice maximum %0d against %0d", s, quantum,
-                         cfg.slice_max[s], needed);
-      // one credit must lift the deficit left by any slice to a limit past the acknowledge
-      if (quantum > cfg.slice_max[s]) quantum = cfg.slice_max[s];
-      if (quantum < longint'(cfg.ack_timeout[s]) + cfg.slice_min + 16)
-        return $sformatf("subch %0d clamped quantum %0d below acknowledge timeout %0d, slice_min %0d and 16",
-                         s, quantum, cfg.ack_timeout[s], cfg.slice_min);
+      if (quantum > slice_max_of(cfg, s)) quantum = slice_max_of(cfg, s);
+      if (quantum < longint'(cfg.ack_timeout[s]) + cfg.slice_min + overrun_of(cfg))
+        return $sformatf("subch %0d clamped quantum %0d below acknowledge timeout %0d, slice_min %0d and overrun %0d",
+                         s, quantum, cfg.ack_timeout[s], cfg.slice_min, overrun_of(cfg));
     end
     return "";
   endfunction
 
+  // Table rule: the minimum slice holds the costliest piece of the tables with its exit
+  function automatic string table_rule_issue(share_settings_t cfg, int unsigned subchs);
+    for (int s = 0; s < subchs; s++)
+      if (cfg.enable[s] && cfg.work_max[s] > cfg.slice_min)
+        return $sformatf("subch %0d costliest piece %0d above slice_min %0d", s,
+                         cfg.work_max[s], cfg.slice_min);
+    return "";
+  endfunction
+
+  // Budget rule: a page with its whole budget left is eligible
+  function automatic longint budget_reserve_of(share_settings_t cfg, int unsigned s);
+    longint release_part;
+    release_part = (cfg.release_timeout[s] > cfg.release_allow) ? cfg.release_timeout[s] :
+                   cfg.release_allow;
+    return release_part + overrun_of(cfg);
+  endfunction
+
+  function automatic string budget_rule_issue(share_settings_t cfg, int unsigned subchs);
+    for (int s = 0; s < subchs; s++)
+      if (cfg.enable[s] &&
+          cfg.budget[s] < budget_reserve_of(cfg, s) + cfg.ack_timeout[s] + cfg.slice_min)
+        return $sformatf("subch %0d budget %0d below reserve %0d, acknowledge timeout %0d and slice_min %0d",
+                         s, cfg.budget[s], budget_reserve_of(cfg, s), cfg.ack_timeout[s],
+                         cfg.slice_min);
+    return "";
+  endfunction
+
+  // Every refused rule, empty when all hold
+  function automatic string refused_rules_issue(share_settings_t cfg, int unsigned subchs);
+    string why;
+    why = grant_rule_issue(cfg, subchs);
+    if (progress_rule_issue(cfg, subchs) != "")
+      why = (why == "") ? progress_rule_issue(cfg, subchs) :
+                          {why, ", ", progress_rule_issue(cfg, subchs)};
+    if (table_rule_issue(cfg, subchs) != "")
+      why = (why == "") ? table_rule_issue(cfg, subchs) :
+                          {why, ", ", table_rule_issue(cfg, subchs)};
+    if (budget_rule_issue(cfg, subchs) != "")
+      why = (why == "") ? budget_rule_issue(cfg, subchs) :
+                          {why, ", ", budget_rule_issue(cfg, subchs)};
+    return why;
+  endfunction
+
   function automatic longint swing_of(share_settings_t cfg, int unsigned s);
-    return longint'(cfg.slice_min) + 32;
+    return longint'(cfg.slice_min) + 32 + cfg.port_stall;
   endfunction
 
   // Time of a visit charged to nobody: the release and the handoff
@@ -115,15 +167,190 @@ package coc_tb_share_pkg;
     for (int j = 0; j < subchs; j++)
       if (cfg.enable[j]) begin
         quantum = longint'(cfg.weight[j]) * cfg.quantum_unit;
-        if (quantum > cfg.slice_max[j]) quantum = cfg.slice_max[j];
+        if (quantum > slice_max_of(cfg, j)) quantum = slice_max_of(cfg, j);
         round += quantum + uncharged_of(cfg, j);
         swings += swing_of(cfg, j);
         uncharged += uncharged_of(cfg, j);
       end
     quantum = longint'(cfg.weight[s]) * cfg.quantum_unit;
-    if (quantum + swing_of(cfg, s) > cfg.slice_max[s]) return 1'b1;
+    if (quantum + swing_of(cfg, s) > slice_max_of(cfg, s)) return 1'b1;
     return (round - quantum) * (quantum + 2 * swing_of(cfg, s)) +
            quantum * (swings - swing_of(cfg, s) + uncharged) > FairSlack * quantum;
+  endfunction
+
+  // Example step tables and mode-register table of the interface specification, entry
+  // by entry, and the fields the plants and models need to follow them
+  localparam int unsigned ExampleEntries = 11;
+  localparam logic [63:0] ExampleTables[NumKinds][ExampleEntries] = '{
+      '{64'h10000000_00040008, 64'h50830003_02045A3C, 64'h70000000_00000000,
+        64'h10000000_00050008, 64'h0, 64'h0, 64'h0, 64'h0, 64'h0, 64'h0, 64'h0},
+      '{64'h10000000_00060008, 64'h30000000_00000006, 64'h50430003_02045A3C,
+        64'h50630003_02045A3C, 64'h70000000_00000000, 64'h30000380_00000006,
+        64'h10000000_00050008, 64'h0, 64'h0, 64'h0, 64'h0},
+      '{64'h10000000_00000008, 64'h10000000_00010008, 64'h10000000_00020008,
+        64'h30000000_00000006, 64'h50030003_02045A3C, 64'h70000000_00000000,
+        64'h30000380_00000006, 64'h10000000_00030008, 64'h0, 64'h0, 64'h0},
+      '{64'h30000000_00000006, 64'h50AB0003_02045A3C, 64'h70000000_00000000,
+        64'h30000380_00000006, 64'h0, 64'h0, 64'h0, 64'h0, 64'h0, 64'h0, 64'h0},
+      '{64'h10000000_00000008, 64'h10000000_00010008, 64'h10000000_00020008,
+        64'h30000000_00000006, 64'h60000140_84040020, 64'h50230003_02045A3C,
+        64'h50030003_02045A3C, 64'h70000000_00000000, 64'h30000380_00000006,
+        64'h10000000_00030008, 64'h0},
+      '{64'h30000000_00000006, 64'h60027140_84040032, 64'h50AB0003_02045A3C,
+        64'h70000000_00000000, 64'h30000380_00000006, 64'h0, 64'h0, 64'h0, 64'h0, 64'h0,
+        64'h0},
+      '{64'h10000000_00080008, 64'h40000000_00000030, 64'h20000000_00290008,
+        64'h20000000_004A0008, 64'h70000000_00000000, 64'h10000000_000B0008, 64'h0, 64'h0,
+        64'h0, 64'h0, 64'h0}};
+  localparam int unsigned ExampleMrEntries = 12;
+  localparam logic [15:0] ExampleMrTable[ExampleMrEntries] = '{
+      16'h3C1A, 16'h5A1B, 16'h0119, 16'h0019, 16'h0202, 16'h0002, 16'h0102, 16'h200A,
+      16'h102D, 16'h002E, 16'h002F, 16'h002D};
+  localparam logic [15:0] ExamplePattern = 16'h5A3C;
+  localparam int unsigned ExampleBursts = 3;
+  localparam int unsigned ExampleGap = 2;
+  localparam int unsigned ExampleSettle = 4;
+  localparam int unsigned ExampleRcd = 6;
+  localparam int unsigned ExampleRp = 6;
+  localparam int unsigned ExampleMrd = 8;
+  localparam byte unsigned ExampleTrainAddress = 8'd25;
+  localparam byte unsigned ExamplePatternLowAddress = 8'd26;
+  localparam byte unsigned ExamplePatternHighAddress = 8'd27;
+  localparam byte unsigned ExampleModeAddress = 8'd2;
+  localparam byte unsigned ExampleVrefAddress = 8'd10;
+  localparam byte unsigned ExampleOscLowAddress = 8'd46;
+  localparam byte unsigned ExampleOscHighAddress = 8'd47;
+
+  // Step-table costs of the Slices and the sequencer section for the table rule. A kind
+  // costs the largest of its first piece after the pass start and the prologue with the
+  // exit, its cleanup piece with the margin, and for a Vref kind a resumed row's Vref
+  // write and first code step after the pass start and the prologue with the exit. The
+  // exit is the write-back of the kind's widest swept field, the Vref restore, the
+  // epilogue and 16 cycles. Returns -1 for a table with nothing to run.
+  function automatic longint entry_cost(logic [63:0] entry, longint data_timeout);
+    longint cost;
+    cost = 1 + longint'(entry[15:0]);
+    if (entry[63:60] == 4'd2) cost += data_timeout;
+    return cost;
+  endfunction
+
+  function automatic longint table_work(logic [63:0] entries[], int unsigned kind,
+                                        int unsigned nibbles, longint data_timeout);
+    int first_body;
+    int epilogue_at;
+    int end_at;
+    longint pass_start;
+    longint prologue;
+    longint epilogue;
+    longint worst_piece;
+    longint widest_back;
+    longint vref_restore;
+    longint vref_fold;
+    longint row_start;
+    longint row_step;
+    longint cleanup;
+    longint exit_cost;
+    longint work;
+    int count;
+    first_body = -1;
+    epilogue_at = -1;
+    end_at = entries.size();
+    foreach (entries[i])
+      if (entries[i][63:60] == 4'd0) begin
+        end_at = i;
+        break;
+      end
+    if (end_at == 0) return -1;
+    for (int i = 0; i < end_at; i++) begin
+      if (first_body < 0 && (entries[i][63:60] == 4'd5 || entries[i][63:60] == 4'd6))
+        first_body = i;
+      if (epilogue_at < 0 && entries[i][63:60] == 4'd7) epilogue_at = i;
+    end
+    if (first_body < 0) first_body = (epilogue_at < 0) ? end_at : epilogue_at;
+    pass_start = 32 + 2 * longint'(nibbles) + 24;
+
+    prologue = 0;
+    count = 0;
+    for (int i = 0; i < first_body && i < ((epilogue_at < 0) ? end_at : epilogue_at); i++) begin
+      prologue += entry_cost(entries[i], data_timeout);
+      count++;
+    end
+    prologue += (count + 7) / 8;
+    epilogue = 0;
+    count = 0;
+    if (epilogue_at >= 0)
+      for (int i = epilogue_at + 1; i < end_at; i++) begin
+        epilogue += entry_cost(entries[i], data_timeout);
+        count++;
+      end
+    epilogue += (count + 7) / 8;
+
+    // Vref kinds: row start, fold and Vref restore of the first OP_VREF
+    vref_restore = 0;
+    vref_fold = 0;
+    row_start = -1;
+    row_step = 0;
+    worst_piece = 0;
+    widest_back = 0;
+    for (int i = first_body; i < end_at && (epilogue_at < 0 || i < epilogue_at); i++)
+      if (entries[i][63:60] == 4'd6 && (kind == KIND_RD_VREF || kind == KIND_WR_VREF)) begin
+        longint wait_cycles;
+        wait_cycles = entries[i][15:0];
+        if (kind == KIND_RD_VREF) begin
+          vref_restore = 2 * longint'(nibbles);
+          vref_fold = 5 * longint'(nibbles) + 8;
+          row_start = 2 * longint'(nibbles) + wait_cycles + 8;
+        end else begin
+          vref_restore = 1 + wait_cycles;
+          vref_fold = 1 + wait_cycles + 9 * longint'(nibbles) + 8;
+          row_start = 1 + wait_cycles + 8;
+        end
+        worst_piece = longint'(nibbles) + 48;
+        if (vref_fold > worst_piece) worst_piece = vref_fold;
+        break;
+      end
+
+    // sweeps and the other body entries, each with the largest exit of the kind
+    for (int i = first_body; i < end_at && (epilogue_at < 0 || i < epilogue_at); i++) begin
+      logic [63:0] e;
+      e = entries[i];
+      if (e[63:60] == 4'd5) begin
+        int unsigned field;
+        longint writes;
+        longint step;
+        longint gap;
+        longint commit;
+        bit row_sweep;
+        field = e[55:53];
+        row_sweep = (vref_restore != 0) && i > 0 && entries[i-1][63:60] == 4'd6;
+        if (row_sweep) field = (kind == KIND_RD_VREF) ? DLY_RD_DQS : DLY_WR_DQ;
+        if (kind == KIND_RD_GATE) writes = 2 * longint'(nibbles);
+        else if (field == DLY_RD_DQ || field == DLY_WR_DQ) writes = 4 * longint'(nibbles);
+        else writes = nibbles;
+        gap = (e[31:24] == 0) ? 1 : e[31:24];
+        step = 2 * writes + e[23:16] + longint'(e[39:32]) * gap + data_timeout +
+               longint'(nibbles) + 8;
+        if (e[51] && kind != KIND_WR_LEVEL) step += longint'(e[39:32]) * gap;
+        if (kind == KIND_WR_LEVEL) commit = 19 * longint'(nibbles) + 8;
+        else if (kind == KIND_RD_GATE) commit = 13 * longint'(nibbles) + 8;
+        else commit = 2 * writes + longint'(nibbles) + 8;
+        if (step > worst_piece) worst_piece = step;
+        if (commit > worst_piece) worst_piece = commit;
+        if (row_sweep) row_step = step;
+        if (2 * writes > widest_back) widest_back = 2 * writes;
+      end else if (e[63:60] != 4'd6) begin
+        if (entry_cost(e, data_timeout) > worst_piece) worst_piece = entry_cost(e, data_timeout);
+      end
+    end
+
+    exit_cost = widest_back + vref_restore + epilogue + 16;
+    cleanup = pass_start + widest_back + epilogue + vref_restore + vref_fold + 16;
+    if (kind == KIND_WR_LEVEL || kind == KIND_RD_GATE) cleanup += 18;
+    work = pass_start + prologue + worst_piece + exit_cost;
+    if (cleanup > work) work = cleanup;
+    if (row_start >= 0 && pass_start + prologue + row_start + row_step + exit_cost > work)
+      work = pass_start + prologue + row_start + row_step + exit_cost;
+    return work;
   endfunction
 
   class tb_share_tests extends tb_track_tests;
@@ -151,6 +378,17 @@ package coc_tb_share_pkg;
     longint release_latency_max;
     bit [1:0] share_upd_q[MaxSubch];
 
+    // Waits for a working slice: one that sends a read, write or mode-register read of
+    // its subchannel, which every code step and every OP_MRR does, or in which the job
+    // ends. A slice that only commits counts as not working, so this measure can only
+    // run long.
+    longint share_work_from[MaxSubch];
+    longint share_work_wait[MaxSubch];
+    longint share_largest_work_wait[MaxSubch];
+    bit share_worked[MaxSubch];
+    int unsigned share_idle_slices[MaxSubch];
+    int unsigned share_jobs_q[MaxSubch];
+
     function new(virtual coc_tb_if bus, apb_driver driver, rd_center_model model,
                  int unsigned subchs, int unsigned nibbles, int unsigned ranks,
                  int unsigned width);
@@ -170,6 +408,12 @@ package coc_tb_share_pkg;
         share_rises[s] = 0;
         share_rise_at[s] = -1;
         share_fall_at[s] = -1;
+        share_work_from[s] = -1;
+        share_work_wait[s] = -1;
+        share_largest_work_wait[s] = 0;
+        share_worked[s] = 1'b0;
+        share_idle_slices[s] = 0;
+        share_jobs_q[s] = grant_check.outstanding[s];
       end
       share_ack_fall = -1;
       ack_latency_min = 1 << 30;
@@ -205,6 +449,28 @@ package coc_tb_share_pkg;
           if (now - share_fall_at[s] > release_latency_max)
             release_latency_max = now - share_fall_at[s];
         end
+        // working slices
+        if (req && !share_req_q[s]) begin
+          share_work_wait[s] = (share_work_from[s] >= 0) ? now - share_work_from[s] : -1;
+          share_worked[s] = 1'b0;
+        end
+        if (req && vif.cmd_valid && vif.cmd_ready && vif.cmd.subch == s &&
+            (vif.cmd.kind == CMD_RD || vif.cmd.kind == CMD_WR || vif.cmd.kind == CMD_MRR))
+          share_worked[s] = 1'b1;
+        if (grant_check.outstanding[s] < share_jobs_q[s]) share_worked[s] = 1'b1;
+        if (!req && share_req_q[s]) begin
+          if (share_worked[s]) begin
+            if (share_work_wait[s] > share_largest_work_wait[s] && !share_skip[s])
+              share_largest_work_wait[s] = share_work_wait[s];
+            share_work_from[s] = -1;
+          end else begin
+            share_idle_slices[s]++;
+          end
+        end
+        if (grant_check.outstanding[s] == 0) share_work_from[s] = -1;
+        else if (!req && !ack && share_work_from[s] < 0) share_work_from[s] = now;
+        share_jobs_q[s] = grant_check.outstanding[s];
+
         if (req && !share_req_q[s]) begin
           share_rises[s]++;
           if (share_wait_from[s] >= 0 && !share_skip[s] &&
@@ -539,94 +805,199 @@ package coc_tb_share_pkg;
       report_fairness(start);
     endtask
 
-    // Even pages run read-centering jobs of many slices, so that the wait between two
-    // slices of one job is measured, and odd pages write-drift jobs of one slice each,
-    // which end within the run
-    task submit_wait_job(int unsigned subch);
-      if (subch % 2 == 0) submit(subch, MaxRanks'(1));
-      else submit_kind(subch, KIND_WR_DRIFT, 1);
+    // Plants, models and sweep fields of the example tables. Every eye spans the whole
+    // circle, so that each kind finds its edges and centers on every page.
+    task example_start();
+      train_start();
+      setup.pattern = ExamplePattern;
+      setup.hyst = 3;
+      setup.threshold = 0;
+      setup.bursts = ExampleBursts;
+      setup.burst_gap = ExampleGap;
+      setup.settle = ExampleSettle;
+      setup.trcd = ExampleRcd;
+      setup.trp = ExampleRp;
+      setup.tmrd = ExampleMrd;
+      setup.bank = 0;
+      setup.row = 0;
+      tlm.set_sweep(setup.pattern, setup.threshold, setup.bursts, setup.hyst);
+      train.set_sweep(setup.pattern, setup.threshold, setup.bursts, setup.hyst);
+      train.wl_addr = ExampleModeAddress;
+      train.wl_mask = 8'h02;
+      train.gate_addr = ExampleModeAddress;
+      train.gate_mask = 8'h01;
+      train.vref_addr = ExampleVrefAddress;
+      vref_address = ExampleVrefAddress;
+      rtm_address = ExampleTrainAddress;
+      for (int s = 0; s < num_subch; s++) begin
+        plants[s].rtm_addr = ExampleTrainAddress;
+        plants[s].rtm_mask = 8'h01;
+        plants[s].pattern_low_addr = ExamplePatternLowAddress;
+        plants[s].pattern_high_addr = ExamplePatternHighAddress;
+        plants[s].wl_addr = ExampleModeAddress;
+        plants[s].wl_mask = 8'h02;
+        plants[s].gate_addr = ExampleModeAddress;
+        plants[s].gate_mask = 8'h01;
+        plants[s].dram_vref_addr = ExampleVrefAddress;
+        plants[s].settle_cycles = ExampleSettle;
+        plants[s].trcd_cycles = ExampleRcd;
+        make_vref_plant(s);
+      end
     endtask
 
-    // Every active job's wait for the engine at the worst settings the grant rule
-    // accepts, with every controller acknowledging one cycle before its timeout and
-    // releasing one cycle before the release timeout
-    task test_wait_worst();
+    task program_example_tables();
+      for (int i = 0; i < ExampleMrEntries; i++)
+        apb.write(mr_addr(i), {16'h0, ExampleMrTable[i]});
+      for (int k = 0; k < NumKinds; k++)
+        for (int e = 0; e < ExampleEntries; e++) begin
+          write_step(k, e, ExampleTables[k][e]);
+          if (ExampleTables[k][e] == 64'h0) break;
+        end
+    endtask
+
+    // Costliest piece of the example tables at a data timeout
+    function longint example_work(longint data_timeout);
+      longint worst;
+      worst = 0;
+      for (int k = 0; k < NumKinds; k++) begin
+        logic [63:0] entries[];
+        entries = new[ExampleEntries];
+        for (int e = 0; e < ExampleEntries; e++) entries[e] = ExampleTables[k][e];
+        if (table_work(entries, k, num_nibbles, data_timeout) > worst)
+          worst = table_work(entries, k, num_nibbles, data_timeout);
+      end
+      return worst;
+    endfunction
+
+    // Settings as the registers hold them
+    task read_settings(ref share_settings_t cfg);
+      logic [31:0] data;
+      apb.read(GlbCtrl, data);
+      cfg.engine_enable = data[0];
+      apb.read(GlbQuantum, data);
+      cfg.quantum_unit = data[11:0];
+      apb.read(GlbSliceMin, data);
+      cfg.slice_min = data[11:0];
+      apb.read(GlbReleaseAllow, data);
+      cfg.release_allow = data[9:0];
+      apb.read(GlbPortStall, data);
+      cfg.port_stall = data[9:0];
+      for (int s = 0; s < MaxSubch; s++) begin
+        cfg.enable[s] = 1'b0;
+        cfg.work_max[s] = 0;
+        if (s >= num_subch) continue;
+        read_field(s, PageCtrl, data);
+        cfg.enable[s] = data[0];
+        read_field(s, PageWeight, data);
+        cfg.weight[s] = data[7:0];
+        read_field(s, PageBudget, data);
+        cfg.budget[s] = data[19:0];
+        read_field(s, PageSliceMax, data);
+        cfg.slice_max[s] = data[12:0];
+        read_field(s, PageMstrTimeout, data);
+        cfg.ack_timeout[s] = (data[11:0] == 0) ? 1 : data[11:0];
+        cfg.release_timeout[s] = (data[27:16] == 0) ? 1 : data[27:16];
+        read_field(s, PageUpdTimeout, data);
+        cfg.response_window[s] = data[31:24];
+        read_field(s, PageDataTimeout, data);
+        cfg.work_max[s] = example_work(data[15:0]);
+      end
+    endtask
+
+    // Even pages run jobs of the kind under test, which take many slices, so that the
+    // wait between two slices of one job is measured. Odd pages run write-drift jobs of
+    // one slice each, which end within the run, so that the wait of a job that has just
+    // become active is measured too.
+    train_kind_e wait_kind;
+
+    task submit_wait_job(int unsigned subch);
+      if (subch % 2 == 0) submit_kind(subch, wait_kind, MaxRanks'(1));
+      else submit_kind(subch, KIND_WR_DRIFT, MaxRanks'(1));
+    endtask
+
+    // Every active job's wait for the engine with the example tables programmed and every
+    // controller acknowledging one cycle before its timeout and releasing one cycle before
+    // the release timeout. With `worst` clear the registers keep their reset values;
+    // with it set, both PHY-master timeouts are 2,000 and the slice maxima as long as the
+    // grant rule accepts.
+    task test_wait_worst(train_kind_e kind, bit worst);
       share_settings_t cfg;
       logic [MaxSubch-1:0] pages;
       logic [31:0] data;
       longint start;
-      longint worst;
+      longint worst_wait;
+      longint worst_work;
       int unsigned worst_subch;
-      int unsigned timeout;
-      int unsigned slice_max;
-      int unsigned jobs_before[MaxSubch];
       int unsigned jobs_done[MaxSubch];
+      int unsigned idle_slices;
+      string label;
 
-      monitor.cycle_budget = 500000;
-      choose_addresses();
+      monitor.cycle_budget = 900000;
+      wait_kind = kind;
+      label = worst ? "worst settings" : "register defaults";
+      example_start();
       set_backpressure(100, 100);
       focus = 0;
       pages = MaxSubch'((1 << num_subch) - 1);
-      timeout = 2000;
-      start_run(0);
       grant_check_start();
+      program_example_tables();
+      for (int s = 0; s < num_subch; s++) apb.write(page_addr(s, PageCtrl), 32'h1);
+      read_settings(cfg);
 
-      // the largest slice maximum that keeps every grant bound within the wait target
-      cfg.engine_enable = 1'b1;
-      cfg.quantum_unit = 0;
-      cfg.slice_min = 294;
-      cfg.release_allow = 64;
-      for (int s = 0; s < MaxSubch; s++) begin
-        cfg.enable[s] = s < num_subch;
-        cfg.weight[s] = 1;
-        cfg.ack_timeout[s] = timeout;
-        cfg.release_timeout[s] = timeout;
-        cfg.response_window[s] = 8;
+      // the longest slices that keep every grant bound within the wait target, at weight
+      // 1 and a quantum unit of the slice maximum
+      if (worst) begin
+        longint slice_max;
+        slice_max = longint'(SliceMaxCycles) - overrun_of(cfg);
+        for (int s = 0; s < num_subch; s++) begin
+          cfg.weight[s] = 1;
+          cfg.ack_timeout[s] = 2000;
+          cfg.release_timeout[s] = 2000;
+        end
+        if (num_subch > 1)
+          slice_max = WaitTarget / (num_subch - 1) - cfg.port_stall - 2000 -
+                      cfg.response_window[0] - 64;
+        if (slice_max > longint'(SliceMaxCycles) - overrun_of(cfg))
+          slice_max = longint'(SliceMaxCycles) - overrun_of(cfg);
+        cfg.quantum_unit = int'(slice_max);
+        for (int s = 0; s < num_subch; s++) cfg.slice_max[s] = int'(slice_max);
+        apb.write(GlbQuantum, cfg.quantum_unit);
+        for (int s = 0; s < num_subch; s++) begin
+          apb.write(page_addr(s, PageWeight), 32'd1);
+          apb.write(page_addr(s, PageSliceMax), cfg.slice_max[s]);
+          apb.write(page_addr(s, PageMstrTimeout), {4'h0, 12'd2000, 4'h0, 12'd2000});
+        end
       end
-      slice_max = SliceMaxCycles;
-      if (num_subch > 1)
-        slice_max = int'(WaitTarget / (num_subch - 1)) - timeout - 8 - 64;
-      if (slice_max > SliceMaxCycles) slice_max = SliceMaxCycles;
-      cfg.quantum_unit = slice_max;
-      for (int s = 0; s < MaxSubch; s++) cfg.slice_max[s] = slice_max;
-      if (grant_rule_issue(cfg, num_subch) != "" || progress_rule_issue(cfg, num_subch) != "")
-        tb_fail($sformatf("settings outside the rules: %s%s", grant_rule_issue(cfg, num_subch),
-                          progress_rule_issue(cfg, num_subch)));
+      cfg.engine_enable = 1'b1;
+      $display("WAIT_SETTINGS %s kind=%s quantum_unit=%0d slice_min=%0d release_allow=%0d port_stall=%0d weight=%0d slice_max=%0d ack_timeout=%0d release_timeout=%0d response_window=%0d costliest_piece=%0d grant_bound=%0d",
+               label, kind.name(), cfg.quantum_unit, cfg.slice_min, cfg.release_allow,
+               cfg.port_stall, cfg.weight[0], cfg.slice_max[0], cfg.ack_timeout[0],
+               cfg.release_timeout[0], cfg.response_window[0], cfg.work_max[0],
+               grant_bound_of(cfg, 0, num_subch));
+      if (refused_rules_issue(cfg, num_subch) != "")
+        tb_fail($sformatf("%s outside the rules with the example tables: %s", label,
+                          refused_rules_issue(cfg, num_subch)));
 
       // controllers at the edge of both timeouts
       for (int s = 0; s < num_subch; s++) begin
-        make_plain_eyes(s);
         mstr_mc[s].mode = MC_DELAY;
-        mstr_mc[s].delay_cycles = timeout - 2;
-        mstr_mc[s].release_min = timeout - 2;
-        mstr_mc[s].release_max = timeout - 2;
-      end
-      program_tables(DLY_RD_DQ);
-      program_quiet_drift_table(DriftWait);
-      apb.write(GlbQuantum, cfg.quantum_unit);
-      apb.write(GlbSliceMin, cfg.slice_min);
-      apb.write(GlbReleaseAllow, cfg.release_allow);
-      for (int s = 0; s < num_subch; s++) begin
-        apb.write(page_addr(s, PageWeight), 32'd1);
-        apb.write(page_addr(s, PageSliceMax), slice_max);
-        apb.write(page_addr(s, PageMstrTimeout), {4'h0, 12'(timeout), 4'h0, 12'(timeout)});
-        apb.write(page_addr(s, PageDataTimeout), 32'd128);
+        mstr_mc[s].delay_cycles = cfg.ack_timeout[s] - 2;
+        mstr_mc[s].release_min = cfg.release_timeout[s] - 2;
+        mstr_mc[s].release_max = cfg.release_timeout[s] - 2;
         apb.write(page_addr(s, PageIrqEnable), 32'h2);
-        apb.write(page_addr(s, PageCtrl), 32'h1);
       end
       apb.write(GlbCtrl, 32'h1);
-      apb.check(GlbCtrl, 32'h1, 32'h1, "engine enable at the worst accepted settings");
-      wait_clean(pages, 200000);
+      apb.check(GlbCtrl, 32'h1, 32'h1, $sformatf("engine enable at the %s", label));
+      wait_clean(pages, 400000);
       grant_check.active = 1'b1;
       grant_check.defer = 1'b1;
-      for (int s = 0; s < num_subch; s++) jobs_before[s] = 0;
 
       share_skip = '0;
       share_clear();
       share_watch_on = 1'b1;
       for (int s = 0; s < num_subch; s++) submit_wait_job(s);
 
-      // six wait targets of continuous retraining; the controller's answer is timed once
+      // six wait targets of continuous retraining
       start = now;
       while (now - start < 6 * WaitTarget) begin
         apb.read(GlbIrqSummary, data);
@@ -640,33 +1011,40 @@ package coc_tb_share_pkg;
       end
       share_watch_on = 1'b0;
 
-      worst = 0;
+      worst_wait = 0;
+      worst_work = 0;
       worst_subch = 0;
+      idle_slices = 0;
       for (int s = 0; s < num_subch; s++) begin
         read_field(s, PageJobCount, data);
-        jobs_done[s] = data[15:0] - jobs_before[s];
-        $display("JOB_WAIT_SUBCH subch=%0d largest=%0d slices=%0d jobs_done=%0d", s,
-                 share_largest_wait[s], share_rises[s], jobs_done[s]);
-        if (share_largest_wait[s] > worst) begin
-          worst = share_largest_wait[s];
+        jobs_done[s] = data[15:0];
+        idle_slices += share_idle_slices[s];
+        $display("JOB_WAIT_SUBCH subch=%0d largest=%0d largest_to_working_slice=%0d slices=%0d slices_without_work=%0d jobs_done=%0d",
+                 s, share_largest_wait[s], share_largest_work_wait[s], share_rises[s],
+                 share_idle_slices[s], jobs_done[s]);
+        if (share_largest_wait[s] > worst_wait) worst_wait = share_largest_wait[s];
+        if (share_largest_work_wait[s] > worst_work) begin
+          worst_work = share_largest_work_wait[s];
           worst_subch = s;
         end
       end
-      $display("JOB_WAIT_WORST largest=%0d subch=%0d bound=%0d slice_max=%0d ack_latency=%0d..%0d release_latency=%0d..%0d grant_bound=%0d",
-               worst, worst_subch, WaitTarget, slice_max, ack_latency_min, ack_latency_max,
-               release_latency_min, release_latency_max, grant_bound_of(cfg, 0, num_subch));
+      $display("JOB_WAIT_WORST %s kind=%s largest=%0d largest_to_working_slice=%0d subch=%0d bound=%0d slices_without_work=%0d ack_latency=%0d..%0d release_latency=%0d..%0d grant_bound=%0d",
+               label, kind.name(), worst_wait, worst_work, worst_subch, WaitTarget, idle_slices,
+               ack_latency_min, ack_latency_max, release_latency_min, release_latency_max,
+               grant_bound_of(cfg, 0, num_subch));
       grant_check.report("wait");
-      // the acknowledge comes in the last cycle before the request would time out, and
-      // falls in the last cycle before the release timeout would fence
-      if (ack_latency_min != timeout - 1 || ack_latency_max != timeout - 1 ||
-          release_latency_min != timeout - 1 || release_latency_max != timeout - 1)
-        tb_fail($sformatf("controller answered after %0d..%0d and released after %0d..%0d cycles, intended %0d",
+      if (ack_latency_min != cfg.ack_timeout[0] - 1 || ack_latency_max != cfg.ack_timeout[0] - 1 ||
+          release_latency_min != cfg.release_timeout[0] - 1 ||
+          release_latency_max != cfg.release_timeout[0] - 1)
+        tb_fail($sformatf("controller answered after %0d..%0d and released after %0d..%0d cycles, intended %0d and %0d",
                           ack_latency_min, ack_latency_max, release_latency_min,
-                          release_latency_max, timeout - 1));
+                          release_latency_max, cfg.ack_timeout[0] - 1,
+                          cfg.release_timeout[0] - 1));
       for (int s = 0; s < num_subch; s++)
         if (share_rises[s] < 4) tb_fail($sformatf("subch %0d had %0d slices", s, share_rises[s]));
-      if (worst > WaitTarget)
-        tb_fail($sformatf("subch %0d job waited %0d cycles for the engine", worst_subch, worst));
+      if (worst_work > WaitTarget)
+        tb_fail($sformatf("subch %0d job waited %0d cycles for a working slice", worst_subch,
+                          worst_work));
       for (int s = 1; s < num_subch; s += 2)
         if (jobs_done[s] == 0)
           tb_fail($sformatf("subch %0d finished no job in %0d cycles", s, 6 * WaitTarget));
@@ -731,11 +1109,69 @@ package coc_tb_share_pkg;
         end
     endtask
 
-    // The PHY holds cmd_ready_i (or dly_ready_i) low for 3,000 cycles from the middle of
-    // a slice that had 600 cycles of budget left. The slice is cut at its limit, the
-    // budget holds, the next window is a cleanup that leaves the committed codes in the
-    // PHY, and every grant of the others follows the model.
-    task test_slice_cut(bit hold_delay);
+    // Stall cycles of the victim's slice counted at the pins, and the force on the port
+    // released once the count reaches its target. A command counts in every cycle it is
+    // on offer with cmd_ready_i low. A delay write counts only past the costed rate of
+    // one write every two cycles: the sequencer earns a token a cycle up to two, a
+    // transfer leaves none, and a cycle with its write on offer, no transfer and two
+    // tokens counts. The count starts the fence model's clock when it passes the
+    // port-stall limit. From the fence to the victim's next request nothing of the
+    // victim may transfer, because the valid on offer falls with the fence.
+    bit stall_on;
+    bit stall_delay_port;
+    int unsigned stall_target;
+    int unsigned stall_limit;
+    longint stall_count;
+    longint stall_passed_at;
+    int unsigned stall_tokens;
+    int unsigned stall_late_transfers;
+
+    task stall_watch();
+      bit fenced_window;
+      fenced_window = 1'b0;
+      stall_tokens = 0;
+      forever begin
+        bit transfer;
+        @(posedge vif.clk);
+        #2;
+        if (!vif.rst_n) continue;
+        transfer = vif.dly_valid && vif.dly_ready && vif.dly_write.subch == cut_subch;
+        if (stall_on && vif.phymstr_req[cut_subch]) begin
+          if ((!stall_delay_port && vif.cmd_valid && !vif.cmd_ready &&
+               vif.cmd.subch == cut_subch) ||
+              (stall_delay_port && vif.dly_valid && !vif.dly_ready &&
+               vif.dly_write.subch == cut_subch && stall_tokens == 2))
+            stall_count++;
+          if (stall_count == stall_limit + 1 && stall_passed_at < 0) begin
+            stall_passed_at = now;
+            fences.reference_seen(cut_subch, now);
+          end
+        end
+        stall_tokens = transfer ? 0 : ((stall_tokens < 2) ? stall_tokens + 1 : 2);
+        if (stall_on && stall_target != 0 && stall_count >= stall_target) begin
+          if (stall_delay_port) dly_ready_force = 0;
+          else cmd_ready_force = 0;
+        end
+
+        if (vif.fenced[cut_subch]) fenced_window = 1'b1;
+        if (vif.phymstr_req[cut_subch] && !vif.fenced[cut_subch]) fenced_window = 1'b0;
+        if (fenced_window && ((vif.cmd_valid && vif.cmd_ready && vif.cmd.subch == cut_subch) ||
+                              transfer))
+          stall_late_transfers++;
+      end
+    endtask
+
+    // The PHY stalls the command port (or the delay port) of one subchannel in a slice
+    // whose limit comes from its budget, for exactly the port-stall limit (`stall` 1),
+    // one cycle more (2), or 3,000 cycles (0). Within the limit the slice ends by its
+    // limit plus the stall cycles, leaves no scratch code and no training mode, and
+    // nothing is fenced. Past it the subchannel is fenced with the port-stall cause as soon as
+    // the count passes the limit, the others go on, and after recovery the cleanup window
+    // puts the committed codes back. The budget per window holds throughout, and every
+    // grant follows the model. The command port stalls from the epilogue's first
+    // command, and the delay port 200 cycles into the slice.
+    task test_slice_cut(bit hold_delay, int unsigned stall);
+      share_settings_t cfg;
       logic [MaxSubch-1:0] pages;
       logic [MaxSubch-1:0] others;
       logic [31:0] data;
@@ -743,39 +1179,50 @@ package coc_tb_share_pkg;
       longint held_from;
       longint cut_fall;
       longint slice_rise;
+      longint budget;
+      longint reserve;
+      longint limit;
       int unsigned victim;
       int unsigned rises;
       int unsigned scratch_left;
+      int unsigned target;
       bit left_in_training;
-      int unsigned limit;
+      bit expect_fence;
       string port;
 
-      monitor.cycle_budget = 600000;
+      monitor.cycle_budget = 900000;
       port = hold_delay ? "dly_ready" : "cmd_ready";
-      choose_addresses();
+      example_start();
       set_backpressure(100, 100);
       victim = pick_victim();
       focus = victim;
       pages = MaxSubch'((1 << num_subch) - 1);
       others = pages & ~(MaxSubch'(1) << victim);
-      start_run(0);
       grant_check_start();
       for (int s = 0; s < num_subch; s++) make_plain_eyes(s);
-      program_tables(DLY_RD_DQ);
+      program_example_tables();
       apb.write(GlbBudgetWindow, CutWindow);
       for (int s = 0; s < num_subch; s++) begin
-        apb.write(page_addr(s, PageDataTimeout), 32'd128);
         apb.write(page_addr(s, PageIrqEnable), 32'h2);
         apb.write(page_addr(s, PageCtrl), 32'h1);
       end
+      // a double weight, so that the victim's limits come from its budget
+      apb.write(page_addr(victim, PageWeight), 32'd8);
+      read_settings(cfg);
+      cfg.engine_enable = 1'b1;
+      if (refused_rules_issue(cfg, num_subch) != "")
+        tb_fail($sformatf("settings outside the rules: %s", refused_rules_issue(cfg, num_subch)));
       apb.write(GlbCtrl, 32'h1);
       apb.check(GlbCtrl, 32'h1, 32'h1, "engine enable at the register defaults");
-      wait_clean(pages, 60000);
+      wait_clean(pages, 200000);
       grant_check.active = 1'b1;
+      stall_limit = cfg.port_stall;
+      target = (stall == 0) ? 0 : stall_limit + stall - 1;
+      expect_fence = stall != 1;
 
       // a first job commits every read DQ code of rank 0 of the victim
       submit(victim, MaxRanks'(1));
-      wait_jobs(MaxSubch'(1 << victim), 1, 200000);
+      wait_jobs(MaxSubch'(1 << victim), 1, 400000);
       apb.write(page_addr(victim, PageIrqStatus), 32'h2);
       for (int d = 0; d < num_bits; d++) begin
         apb.read(shadow_addr(victim, 0, d / BitsPerNibble, d % BitsPerNibble), data);
@@ -783,8 +1230,12 @@ package coc_tb_share_pkg;
         committed[d] = data[7:0];
       end
 
-      // every slice of the victim now starts with 600 cycles of budget left
-      apb.write(page_addr(victim, PageBudget), CutBudget);
+      // every slice of the victim now starts with enough budget for one slice of 300
+      // cycles of work after the longest acknowledge
+      reserve = longint'((cfg.release_timeout[victim] > cfg.release_allow) ?
+                         cfg.release_timeout[victim] : cfg.release_allow) + overrun_of(cfg);
+      budget = reserve + cfg.ack_timeout[victim] + cfg.slice_min + 300;
+      apb.write(page_addr(victim, PageBudget), 32'(budget));
       cut_subch = victim;
       foreach (cut_used[p]) begin
         cut_used[p] = 0;
@@ -798,16 +1249,13 @@ package coc_tb_share_pkg;
       for (int s = 0; s < num_subch; s++) if (others[s]) submit(s, MaxRanks'(1));
       submit(victim, MaxRanks'(1));
 
-      // the stall starts in the middle of the victim's second slice of the job
+      // the stall starts in the victim's second slice of the job
       rises = mstr_rise_count[victim];
       start = now;
       while (mstr_rise_count[victim] < rises + 2 || !vif.phymstr_ack[victim]) begin
         tick();
-        if (now - start > 100000) tb_fail("no second slice of the victim's job");
+        if (now - start > 200000) tb_fail("no second slice of the victim's job");
       end
-      // A command stall inside a code step is a data timeout by design (Compare
-      // datapath), so the command port stalls from the epilogue's first command on, and
-      // the delay port in the middle of the slice.
       if (hold_delay) begin
         while (now - cut_rise < CutInto) tick();
       end else begin
@@ -819,21 +1267,28 @@ package coc_tb_share_pkg;
       if (!(vif.phymstr_req[victim] && vif.phymstr_ack[victim]))
         tb_fail("the victim's slice ended before the stall");
       limit = grant_check.limit_high[victim];
-      if (limit != CutBudget - 64)
-        tb_fail($sformatf("the victim's slice has limit %0d, not its budget less the allowance",
-                          limit));
+      if (limit != budget - reserve)
+        tb_fail($sformatf("the victim's slice has limit %0d, not its budget %0d less the reserve %0d",
+                          limit, budget, reserve));
+      if (expect_fence) fences.predict(victim, ERR_PORT_STALL, REF_PORT_STALL, 4);
+      stall_delay_port = hold_delay;
+      stall_target = target;
+      stall_count = 0;
+      stall_passed_at = -1;
+      stall_late_transfers = 0;
+      stall_on = 1'b1;
       if (hold_delay) dly_ready_force = 1;
       else cmd_ready_force = 1;
       held_from = now;
       slice_rise = cut_rise;
-      $display("%s held low at cycle %0d, %0d cycles into a slice of subch %0d with limit %0d",
-               port, now, now - cut_rise, victim, limit);
+      $display("%s held low at cycle %0d, %0d cycles into a slice of subch %0d with limit %0d, stall target %0d, limit %0d",
+               port, now, now - cut_rise, victim, limit, target, stall_limit);
       cut_fall = -1;
       scratch_left = 0;
       left_in_training = 1'b0;
-      while (now - held_from < CutHold || cut_fall < 0) begin
+      while ((target == 0 && now - held_from < CutHold) || cut_fall < 0) begin
         tick();
-        if (now - held_from == CutHold) begin
+        if (target == 0 && now - held_from == CutHold) begin
           if (hold_delay) dly_ready_force = 0;
           else cmd_ready_force = 0;
         end
@@ -848,43 +1303,86 @@ package coc_tb_share_pkg;
         if (now - held_from > CutHold + SliceMaxCycles)
           tb_fail("the victim's request still high a slice maximum after the stall");
       end
-      $display("SLICE_CUT_FALL port=%s request_high=%0d limit=%0d scratch_codes=%0d training_mode=%0d",
-               port, cut_fall - slice_rise, limit, scratch_left, left_in_training);
-      if (cut_fall - slice_rise > limit)
-        tb_fail($sformatf("request high %0d cycles with %s low, limit %0d", cut_fall - slice_rise,
-                          port, limit));
-      read_field(victim, PageStatus, data);
-      if (!data[StDirty]) tb_fail($sformatf("subch %0d not dirty after a cut slice, status 0x%08h",
-                                            victim, data));
+      ticks(8);
+      stall_on = 1'b0;
+      $display("SLICE_CUT_FALL port=%s request_high=%0d limit=%0d stall_cycles=%0d count_passed_limit_at=%0d scratch_codes=%0d training_mode=%0d",
+               port, cut_fall - slice_rise, limit, stall_count,
+               (stall_passed_at < 0) ? -1 : stall_passed_at - held_from, scratch_left,
+               left_in_training);
+      if (target != 0 && stall_count != target)
+        tb_fail($sformatf("%0d stall cycles counted, the test aimed at %0d", stall_count, target));
+      if (cut_fall - slice_rise > limit + ((stall_count > overrun_of(cfg)) ? overrun_of(cfg) : stall_count))
+        tb_fail($sformatf("request high %0d cycles with %0d stall cycles, limit %0d", cut_fall - slice_rise,
+                          stall_count, limit));
+      if (expect_fence && stall_passed_at >= 0 && cut_fall - stall_passed_at > 4)
+        tb_fail($sformatf("request fell %0d cycles after the stall count passed the limit",
+                          cut_fall - stall_passed_at));
 
-      // the next window of the victim is its cleanup
-      rises = mstr_rise_count[victim];
-      window_closed = 1'b0;
-      fork
-        begin
-          while (!(mstr_rise_count[victim] > rises && !vif.phymstr_req[victim] &&
-                   !vif.phymstr_ack[victim]))
-            tick();
-          for (int d = 0; d < num_bits; d++)
-            window_end_code[d] = plants[victim].phy_code(0, d / BitsPerNibble,
-                                                         d % BitsPerNibble, DLY_RD_DQ);
-          window_in_training = plants[victim].in_training(0);
-          window_closed = 1'b1;
+      if (!expect_fence) begin
+        // a stall within the limit: the exit ran in the slice
+        read_field(victim, PageStatus, data);
+        if (data[StDirty] || data[StFenced])
+          tb_fail($sformatf("subch %0d status 0x%08h after a slice with %0d stall cycles",
+                            victim, data, stall_count));
+        if (scratch_left != 0 || left_in_training)
+          tb_fail($sformatf("%0d scratch read DQ codes and training mode %0d left after the slice",
+                            scratch_left, left_in_training));
+      end else begin
+        // fenced for the stall, and the cleanup after recovery puts the codes back
+        wait_fence(victim, 100);
+        read_field(victim, PageError, data);
+        if (!data[ERR_PORT_STALL])
+          tb_fail($sformatf("subch %0d ERROR 0x%08h without the port-stall cause", victim, data));
+        read_field(victim, PageErrorInfo, data);
+        if (data[3:0] != ERR_PORT_STALL)
+          tb_fail($sformatf("subch %0d ERROR_INFO 0x%08h, cause %0d expected", victim, data,
+                            ERR_PORT_STALL));
+        read_field(victim, PageIrqStatus, data);
+        if (!data[0]) tb_fail($sformatf("subch %0d IRQ_STATUS 0x%08h without the fence", victim, data));
+        read_field(victim, PageFenceCount, data);
+        if (data[15:0] != 1) tb_fail($sformatf("subch %0d FENCE_COUNT %0d", victim, data[15:0]));
+        if (stall_late_transfers != 0)
+          tb_fail($sformatf("%0d commands or delay writes of subch %0d transferred after its fence",
+                            stall_late_transfers, victim));
+        read_field(victim, PageStatus, data);
+        if (!data[StDirty]) tb_fail($sformatf("subch %0d not dirty after a lost window, status 0x%08h",
+                                              victim, data));
+        if (scratch_left == 0 && !left_in_training)
+          tb_fail("the stall left no scratch code and no training mode, nothing to clean");
+        for (int k = 0; k < 4; k++) begin
+          resubmit_done(others);
+          ticks(2000);
         end
-      join_none
-      start = now;
-      while (!window_closed) begin
-        resubmit_done(others);
-        ticks(16);
-        if (now - start > 60000) tb_fail("no window of the victim after the stall");
+        if ((vif.fenced & others) != '0) tb_fail($sformatf("fenced %b", vif.fenced));
+
+        rises = mstr_rise_count[victim];
+        window_closed = 1'b0;
+        fork
+          begin
+            recover_and_clean(victim);
+            for (int d = 0; d < num_bits; d++)
+              window_end_code[d] = plants[victim].phy_code(0, d / BitsPerNibble,
+                                                           d % BitsPerNibble, DLY_RD_DQ);
+            window_in_training = plants[victim].in_training(0);
+            window_closed = 1'b1;
+          end
+        join_none
+        start = now;
+        while (!window_closed) begin
+          resubmit_done(others);
+          ticks(16);
+          if (now - start > 80000) tb_fail("no cleanup window of the victim after the stall");
+        end
+        for (int d = 0; d < num_bits; d++) begin
+          apb.read(shadow_addr(victim, 0, d / BitsPerNibble, d % BitsPerNibble), data);
+          if (window_end_code[d] != int'(data[7:0]) || data[7:0] != committed[d])
+            tb_fail($sformatf("dq %0d after the cleanup window: PHY %0d, shadow %0d, committed %0d",
+                              d, window_end_code[d], data[7:0], committed[d]));
+        end
+        if (window_in_training) tb_fail("DRAM left in read training mode after the cleanup window");
+        apb.write(page_addr(victim, PageIrqStatus), 32'h7);
+        submit(victim, MaxRanks'(1));
       end
-      for (int d = 0; d < num_bits; d++) begin
-        apb.read(shadow_addr(victim, 0, d / BitsPerNibble, d % BitsPerNibble), data);
-        if (window_end_code[d] != int'(data[7:0]) || data[7:0] != committed[d])
-          tb_fail($sformatf("dq %0d after the cleanup window: PHY %0d, shadow %0d, committed %0d",
-                            d, window_end_code[d], data[7:0], committed[d]));
-      end
-      if (window_in_training) tb_fail("DRAM left in read training mode after the cleanup window");
 
       // the job goes on to its end with the budget back
       cut_watch_on = 1'b0;
@@ -894,22 +1392,403 @@ package coc_tb_share_pkg;
         resubmit_done(others);
         ticks(64);
         read_field(victim, PageJobCount, data);
-        if (now - start > 200000) tb_fail("the victim's job did not end after the cut");
+        if (now - start > 400000) tb_fail("the victim's job did not end after the stall");
       end while (data[15:0] < 2);
 
-      $display("SLICE_CUT port=%s subch=%0d limit=%0d request_high=%0d stall_to_fall=%0d scratch_codes=%0d longest_request=%0d over_model_limit=%0d budget=%0d worst_window_use=%0d",
-               port, victim, limit, cut_fall - slice_rise, cut_fall - held_from, scratch_left,
-               cut_longest, cut_over_limit, CutBudget, cut_budget_worst());
+      $display("SLICE_CUT port=%s subch=%0d target=%0d port_stall=%0d limit=%0d request_high=%0d stall_cycles=%0d fenced=%0d scratch_codes=%0d longest_request=%0d over_model_limit=%0d budget=%0d worst_window_use=%0d",
+               port, victim, target, stall_limit, limit, cut_fall - slice_rise, stall_count,
+               expect_fence, scratch_left, cut_longest, cut_over_limit, budget,
+               cut_budget_worst());
       grant_check.report("cut");
-      if (cut_over_limit != 0)
-        tb_fail($sformatf("%0d requests of subch %0d high past their limit", cut_over_limit,
-                          victim));
-      if (cut_budget_worst() > CutBudget)
+      if (cut_budget_worst() > budget)
         tb_fail($sformatf("subch %0d used %0d cycles of a budget window, budget %0d", victim,
-                          cut_budget_worst(), CutBudget));
-      if (scratch_left == 0 && !left_in_training)
-        tb_fail("the cut left no scratch code and no training mode, nothing to clean");
+                          cut_budget_worst(), budget));
+      if ((vif.fenced & others) != '0) tb_fail($sformatf("fenced %b", vif.fenced));
+    endtask
+
+    // Setting-rule writes of one register: refused or accepted as the rules say, and a
+    // refused one changes nothing
+    task expect_write(logic [15:0] addr, logic [31:0] value, bit refuse, string what,
+                      ref string issue);
+      logic [31:0] value_before;
+      logic [31:0] value_after;
+      logic [31:0] unused;
+      bit error;
+      apb.read(addr, value_before);
+      apb.access(1'b1, addr, value, 4'hF, unused, error);
+      apb.read(addr, value_after);
+      $display("RULE_WRITE %s: 0x%04h <= 0x%08h %s, expected %s", what, addr, value,
+               answer_text(error), answer_text(refuse));
+      if (error != refuse && issue == "")
+        issue = $sformatf("%s: write %s, the rules say %s", what, answer_text(error),
+                          answer_text(refuse));
+      if (error && value_after != value_before && issue == "")
+        issue = $sformatf("%s: refused write changed 0x%04h from 0x%08h to 0x%08h", what, addr,
+                          value_before, value_after);
+    endtask
+
+    // Table rule and the engine-enabled table lock: a step-table write while the engine
+    // is enabled is refused and changes nothing; with a table whose costliest piece
+    // outgrows SLICE_MIN the engine enable is refused; while enabled, writes that would
+    // make a table outgrow SLICE_MIN (DATA_TIMEOUT, SLICE_MIN) or break the budget rule
+    // are refused, and the same writes inside the rules are accepted.
+    task test_table_rule();
+      share_settings_t cfg;
+      share_settings_t next;
+      logic [31:0] data;
+      logic [31:0] low;
+      logic [31:0] high;
+      logic [63:0] long_entry;
+      logic [63:0] entries[];
+      longint long_work;
+      longint budget_floor;
+      string issue;
+      issue = "";
+      monitor.cycle_budget = 400000;
+      example_start();
+      set_backpressure(100, 100);
+      focus = 0;
+      grant_check_start();
+      program_example_tables();
+      for (int s = 0; s < num_subch; s++) begin
+        apb.write(page_addr(s, PageIrqEnable), 32'h2);
+        apb.write(page_addr(s, PageCtrl), 32'h1);
+      end
+      read_settings(cfg);
+      cfg.engine_enable = 1'b1;
+      $display("TABLE_RULE slice_min=%0d costliest_piece=%0d data_timeout_costs: 32 %0d, 64 %0d, 128 %0d, 256 %0d",
+               cfg.slice_min, cfg.work_max[0], example_work(32), example_work(64),
+               example_work(128), example_work(256));
+      if (refused_rules_issue(cfg, num_subch) != "")
+        tb_fail($sformatf("register defaults outside the rules with the example tables: %s",
+                          refused_rules_issue(cfg, num_subch)));
+      expect_write(GlbCtrl, 32'h1, 1'b0, "engine enable with the example tables", issue);
+
+      // the write-centering precharge with a wait past SLICE_MIN, written while enabled
+      long_entry = ExampleTables[KIND_WR_CENTER][3];
+      long_entry[15:0] = 16'(cfg.slice_min + 100);
+      entries = new[ExampleEntries];
+      for (int e = 0; e < ExampleEntries; e++) entries[e] = ExampleTables[KIND_WR_CENTER][e];
+      entries[3] = long_entry;
+      long_work = table_work(entries, KIND_WR_CENTER, num_nibbles, 0);
+      apb.read(step_addr(KIND_WR_CENTER, 3), low);
+      apb.read(step_addr(KIND_WR_CENTER, 3) + 16'd4, high);
+      expect_write(step_addr(KIND_WR_CENTER, 3), long_entry[31:0], 1'b1,
+                   "step-table low word while enabled", issue);
+      expect_write(step_addr(KIND_WR_CENTER, 3) + 16'd4, long_entry[63:32], 1'b1,
+                   "step-table high word while enabled", issue);
+      apb.check(step_addr(KIND_WR_CENTER, 3), 32'hFFFF_FFFF, low, "entry low word kept");
+      apb.check(step_addr(KIND_WR_CENTER, 3) + 16'd4, 32'hFFFF_FFFF, high, "entry high word kept");
+
+      // engine off: the table takes the entry, and the enable is refused
+      expect_write(GlbCtrl, 32'h0, 1'b0, "engine disable", issue);
+      write_step(KIND_WR_CENTER, 3, long_entry);
+      apb.check(step_addr(KIND_WR_CENTER, 3), 32'hFFFF_FFFF, long_entry[31:0],
+                "long entry low word");
+      apb.check(step_addr(KIND_WR_CENTER, 3) + 16'd4, 32'hFFFF_FFFF, long_entry[63:32],
+                "long entry high word");
+      $display("TABLE_RULE long precharge wait %0d, write centering costs at least %0d",
+               long_entry[15:0], long_work);
+      expect_write(GlbCtrl, 32'h1, 1'b1, "engine enable with a table past SLICE_MIN", issue);
+      write_step(KIND_WR_CENTER, 3, ExampleTables[KIND_WR_CENTER][3]);
+      expect_write(GlbCtrl, 32'h1, 1'b0, "engine enable with the table back", issue);
+
+      // while enabled: data timeout, minimum slice and budget against the rules
+      next = cfg;
+      next.work_max[0] = example_work(4000);
+      expect_write(page_addr(0, PageDataTimeout), 32'd4000,
+                   refused_rules_issue(next, num_subch) != "", "data timeout 4000", issue);
+      expect_write(GlbSliceMin, 32'd100, 1'b1, "SLICE_MIN 100 below the tables", issue);
+      budget_floor = budget_reserve_of(cfg, 0) + cfg.ack_timeout[0] + cfg.slice_min;
+      expect_write(page_addr(0, PageBudget), 32'(budget_floor - 1), 1'b1,
+                   "budget one below the reserve, acknowledge timeout and SLICE_MIN", issue);
+      expect_write(page_addr(0, PageBudget), 32'(budget_floor), 1'b0,
+                   "budget at the reserve, acknowledge timeout and SLICE_MIN", issue);
+      next = cfg;
+      next.port_stall = 1023;
+      expect_write(GlbPortStall, 32'd1023, refused_rules_issue(next, num_subch) != "",
+                   "PORT_STALL 1023", issue);
+      if (issue != "") tb_fail(issue);
       if (vif.fenced != '0) tb_fail($sformatf("fenced %b", vif.fenced));
+    endtask
+
+    // A read centering whose command port stalls inside code steps for longer than the
+    // data timeout but within the port-stall limit, once a slice: no data timeout, no
+    // fence, and every center as the model predicts
+    localparam int unsigned StallDataTimeout = 64;
+    localparam int unsigned StallLimit = 200;
+    localparam int unsigned StallLength = 104;
+    int unsigned stalls_done;
+    longint longest_stall_window;
+    bit inject_on;
+
+    task rd_stall_inject(int unsigned victim);
+      while (inject_on) begin
+        longint window_stalls;
+        longint start;
+        @(posedge vif.clk);
+        #2;
+        if (!vif.phymstr_req[victim] || !inject_on) continue;
+        // one stall a slice, from a read on offer to the one after it
+        window_stalls = 0;
+        while (vif.phymstr_req[victim] &&
+               !(vif.cmd_valid && vif.cmd.subch == victim && vif.cmd.kind == CMD_RD)) begin
+          @(posedge vif.clk);
+          #2;
+        end
+        if (vif.phymstr_req[victim]) begin
+          cmd_ready_force = 1;
+          start = now;
+          while (now - start < StallLength && vif.phymstr_req[victim]) begin
+            @(posedge vif.clk);
+            #2;
+            if (vif.cmd_valid && !vif.cmd_ready && vif.cmd.subch == victim) window_stalls++;
+          end
+          cmd_ready_force = 0;
+          stalls_done++;
+        end
+        while (vif.phymstr_req[victim]) begin
+          @(posedge vif.clk);
+          #2;
+        end
+        if (window_stalls > longest_stall_window) longest_stall_window = window_stalls;
+      end
+    endtask
+
+    task test_rd_center_stall();
+      share_settings_t cfg;
+      int unsigned victim;
+      int unsigned none[MaxBits];
+      longint slice_min;
+      longint quantum;
+      monitor.cycle_budget = 3000000;
+      example_start();
+      set_backpressure(100, 100);
+      victim = pick_victim();
+      focus = victim;
+      grant_check_start();
+      make_plain_eyes(victim);
+      plants[victim].vref_model = 1'b0;
+      program_example_tables();
+      foreach (none[d]) none[d] = 0;
+
+      // a port-stall limit above the stall, and the minimum slice and quantum that the
+      // rules then ask for
+      apb.write(GlbPortStall, StallLimit);
+      apb.write(page_addr(victim, PageDataTimeout), StallDataTimeout);
+      apb.write(page_addr(victim, PageIrqEnable), 32'h2);
+      apb.write(page_addr(victim, PageCtrl), 32'h1);
+      read_settings(cfg);
+      slice_min = cfg.slice_min;
+      if (cfg.work_max[victim] > slice_min) slice_min = cfg.work_max[victim];
+      quantum = cfg.ack_timeout[victim] + slice_min + overrun_of(cfg);
+      cfg.slice_min = int'(slice_min);
+      cfg.quantum_unit = int'((quantum + cfg.weight[victim] - 1) / cfg.weight[victim]);
+      if (cfg.budget[victim] < budget_reserve_of(cfg, victim) + cfg.ack_timeout[victim] +
+                               slice_min)
+        tb_fail("the default budget is below the budget rule at these settings");
+      apb.write(GlbSliceMin, cfg.slice_min);
+      apb.write(GlbQuantum, cfg.quantum_unit);
+      cfg.engine_enable = 1'b1;
+      $display("RD_STALL port_stall=%0d data_timeout=%0d stall=%0d slice_min=%0d quantum_unit=%0d",
+               cfg.port_stall, StallDataTimeout, StallLength, cfg.slice_min, cfg.quantum_unit);
+      if (refused_rules_issue(cfg, num_subch) != "")
+        tb_fail($sformatf("settings outside the rules: %s", refused_rules_issue(cfg, num_subch)));
+      apb.write(GlbCtrl, 32'h1);
+      apb.check(GlbCtrl, 32'h1, 32'h1, "engine enable with a long port-stall limit");
+      wait_clean(MaxSubch'(1 << victim), 200000);
+      grant_check.active = 1'b1;
+
+      train.clear();
+      stalls_done = 0;
+      longest_stall_window = 0;
+      inject_on = 1'b1;
+      fork
+        rd_stall_inject(victim);
+      join_none
+      submit_kinds(victim, NumKinds'(1 << KIND_RD_CENTER), all_ranks());
+      wait_jobs(MaxSubch'(1 << victim), 1, 2000000);
+      inject_on = 1'b0;
+      ticks(StallLength + 8);
+      cmd_ready_force = 0;
+      ticks(200);
+      for (int r = 0; r < num_ranks; r++) check_dq(DLY_RD_DQ, victim, r, '0, none);
+      $display("RD_STALL stalls=%0d longest_window_stall=%0d limit=%0d", stalls_done,
+               longest_stall_window, StallLimit);
+      report_accuracy("rd_center_stall", 1'b0);
+      report_misses("read centering under command stalls");
+      if (stalls_done < 4) tb_fail($sformatf("only %0d stalls placed", stalls_done));
+      if (longest_stall_window > StallLimit)
+        tb_fail($sformatf("a window stalled %0d cycles, the test meant at most %0d",
+                          longest_stall_window, StallLimit));
+      if (vif.fenced != '0) tb_fail($sformatf("fenced %b", vif.fenced));
+    endtask
+
+    // Budget per window of every page at a release allowance of 64 and a release timeout
+    // of 300, with every controller releasing one cycle before that timeout and every
+    // slice limited by its budget
+    localparam int unsigned SlowRelease = 300;
+    localparam int unsigned SlowWindow = 8192;
+    localparam int unsigned SlowWindows = 12;
+    bit budget_watch_on;
+    longint budget_used[MaxSubch][BudgetPhases];
+    longint budget_window_of[MaxSubch][BudgetPhases];
+    longint budget_worst[MaxSubch][BudgetPhases];
+
+    task budget_watch();
+      forever begin
+        @(posedge vif.clk);
+        #2;
+        if (!(budget_watch_on && vif.rst_n)) continue;
+        for (int s = 0; s < num_subch; s++)
+          if (vif.phymstr_req[s] || vif.phymstr_ack[s])
+            for (int p = 0; p < BudgetPhases; p++) begin
+              longint w;
+              w = (now - run_origin - p) / longint'(SlowWindow);
+              if (w != budget_window_of[s][p]) begin
+                budget_window_of[s][p] = w;
+                budget_used[s][p] = 0;
+              end
+              budget_used[s][p]++;
+              if (budget_used[s][p] > budget_worst[s][p]) budget_worst[s][p] = budget_used[s][p];
+            end
+      end
+    endtask
+
+    task test_budget_release();
+      share_settings_t cfg;
+      logic [MaxSubch-1:0] pages;
+      longint budget;
+      longint start;
+      longint worst;
+      int unsigned worst_subch;
+      monitor.cycle_budget = 900000;
+      example_start();
+      set_backpressure(100, 100);
+      focus = 0;
+      pages = MaxSubch'((1 << num_subch) - 1);
+      grant_check_start();
+      for (int s = 0; s < num_subch; s++) make_plain_eyes(s);
+      program_example_tables();
+      apb.write(GlbBudgetWindow, SlowWindow);
+      apb.write(GlbReleaseAllow, 32'd64);
+      for (int s = 0; s < num_subch; s++) begin
+        logic [31:0] data;
+        read_field(s, PageMstrTimeout, data);
+        apb.write(page_addr(s, PageMstrTimeout), {4'h0, 12'(SlowRelease), data[15:0]});
+        apb.write(page_addr(s, PageIrqEnable), 32'h2);
+        apb.write(page_addr(s, PageCtrl), 32'h1);
+        mstr_mc[s].release_min = SlowRelease - 2;
+        mstr_mc[s].release_max = SlowRelease - 2;
+      end
+      read_settings(cfg);
+      budget = budget_reserve_of(cfg, 0) + cfg.ack_timeout[0] + cfg.slice_min + 200;
+      for (int s = 0; s < num_subch; s++) begin
+        apb.write(page_addr(s, PageBudget), 32'(budget));
+        cfg.budget[s] = int'(budget);
+      end
+      cfg.engine_enable = 1'b1;
+      $display("BUDGET_RELEASE release_allow=%0d release_timeout=%0d reserve=%0d budget=%0d window=%0d",
+               cfg.release_allow, SlowRelease, budget_reserve_of(cfg, 0), budget, SlowWindow);
+      if (refused_rules_issue(cfg, num_subch) != "")
+        tb_fail($sformatf("settings outside the rules: %s", refused_rules_issue(cfg, num_subch)));
+      apb.write(GlbCtrl, 32'h1);
+      apb.check(GlbCtrl, 32'h1, 32'h1, "engine enable with slow releases");
+      wait_clean(pages, 400000);
+      grant_check.active = 1'b1;
+      grant_check.defer = 1'b1;
+
+      foreach (budget_used[s, p]) begin
+        budget_used[s][p] = 0;
+        budget_window_of[s][p] = -1;
+        budget_worst[s][p] = 0;
+      end
+      budget_watch_on = 1'b1;
+      for (int s = 0; s < num_subch; s++) submit(s, MaxRanks'(1));
+      start = now;
+      while (now - start < SlowWindows * SlowWindow) begin
+        resubmit_done(pages);
+        if (vif.fenced != '0) tb_fail($sformatf("fenced %b", vif.fenced));
+        ticks(32);
+      end
+      budget_watch_on = 1'b0;
+
+      worst = 0;
+      worst_subch = 0;
+      for (int s = 0; s < num_subch; s++) begin
+        longint best;
+        best = budget_worst[s][0];
+        for (int p = 1; p < BudgetPhases; p++) if (budget_worst[s][p] < best) best = budget_worst[s][p];
+        $display("BUDGET_RELEASE_SUBCH subch=%0d worst_window_use=%0d budget=%0d slices=%0d", s,
+                 best, budget, mstr_rise_count[s]);
+        if (best > worst) begin
+          worst = best;
+          worst_subch = s;
+        end
+      end
+      $display("BUDGET_RELEASE worst_window_use=%0d subch=%0d budget=%0d release_latency=%0d",
+               worst, worst_subch, budget, SlowRelease - 1);
+      grant_check.report("budget");
+      if (worst > budget)
+        tb_fail($sformatf("subch %0d used %0d cycles of a budget window, budget %0d", worst_subch,
+                          worst, budget));
+      if (grant_check.deferred != 0)
+        tb_fail($sformatf("%0d disagreements with the grant model, first: %s",
+                          grant_check.deferred, grant_check.first_deferred));
+    endtask
+
+    // A PHY that takes one delay write every two cycles meets the costed rate, so read and
+    // write centering jobs on every page run to their end with nothing fenced
+    task test_dly_half_rate();
+      logic [MaxSubch-1:0] pages;
+      logic [31:0] data;
+      longint start;
+      bit done;
+      monitor.cycle_budget = 2500000;
+      example_start();
+      set_backpressure(100, 100);
+      focus = 0;
+      pages = MaxSubch'((1 << num_subch) - 1);
+      grant_check_start();
+      for (int s = 0; s < num_subch; s++) make_plain_eyes(s);
+      program_example_tables();
+      for (int s = 0; s < num_subch; s++) begin
+        apb.write(page_addr(s, PageIrqEnable), 32'h2);
+        apb.write(page_addr(s, PageCtrl), 32'h1);
+      end
+      apb.write(GlbCtrl, 32'h1);
+      apb.check(GlbCtrl, 32'h1, 32'h1, "engine enable at the register defaults");
+      inject_on = 1'b1;
+      fork
+        while (inject_on) begin
+          @(posedge vif.clk);
+          #2;
+          if (inject_on) dly_ready_force = (dly_ready_force == 1) ? 2 : 1;
+        end
+      join_none
+      wait_clean(pages, 600000);
+      grant_check.active = 1'b1;
+      for (int s = 0; s < num_subch; s++)
+        submit_kinds(s, NumKinds'((1 << KIND_RD_CENTER) | (1 << KIND_WR_CENTER)),
+                     MaxRanks'(1));
+      start = now;
+      do begin
+        done = 1'b1;
+        ticks(256);
+        for (int s = 0; s < num_subch; s++) begin
+          read_field(s, PageJobCount, data);
+          if (data[15:0] == 0) done = 1'b0;
+        end
+        if (vif.fenced != '0) tb_fail($sformatf("fenced %b with the delay port at half rate",
+                                                vif.fenced));
+        if (now - start > 2000000) tb_fail("jobs not done at half rate");
+      end while (!done);
+      inject_on = 1'b0;
+      ticks(2);
+      dly_ready_force = 0;
+      $display("DLY_HALF_RATE jobs done on every page at cycle %0d, %0d cycles after the submits",
+               now, now - start);
+      grant_check.report("half rate");
     endtask
 
     // A candidate's update window open at the turn before its own: the visit in progress
@@ -1137,6 +2016,8 @@ package coc_tb_share_pkg;
         5: return 32'(cfg.weight[subch]);
         6: return 32'(cfg.slice_max[subch]);
         7: return {4'h0, 12'(cfg.release_timeout[subch]), 4'h0, 12'(cfg.ack_timeout[subch])};
+        9: return 32'(cfg.port_stall);
+        10: return 32'(cfg.budget[subch]);
         default: return {8'(cfg.response_window[subch]), 8'd32, 4'h0, 12'd200};
       endcase
     endfunction
@@ -1151,6 +2032,8 @@ package coc_tb_share_pkg;
         5: return page_addr(subch, PageWeight);
         6: return page_addr(subch, PageSliceMax);
         7: return page_addr(subch, PageMstrTimeout);
+        9: return GlbPortStall;
+        10: return page_addr(subch, PageBudget);
         default: return page_addr(subch, PageUpdTimeout);
       endcase
     endfunction
@@ -1163,6 +2046,8 @@ package coc_tb_share_pkg;
         5: return 32'h0000_00FF;
         6: return 32'h0000_1FFF;
         7: return 32'h0FFF_0FFF;
+        9: return 32'h0000_03FF;
+        10: return 32'h000F_FFFF;
         default: return 32'hFF00_0000;
       endcase
     endfunction
@@ -1184,6 +2069,8 @@ package coc_tb_share_pkg;
           next.ack_timeout[subch] = (data[11:0] > 2000) ? 2000 : data[11:0];
           next.release_timeout[subch] = (data[27:16] > 2000) ? 2000 : data[27:16];
         end
+        9: next.port_stall = data[9:0];
+        10: next.budget[subch] = data[19:0];
         default: next.response_window[subch] = data[31:24];
       endcase
       return next;
@@ -1192,7 +2079,7 @@ package coc_tb_share_pkg;
     // A value for one register kind, drawn near the edges of both rules
     function automatic logic [31:0] rules_draw(share_settings_t cfg, int kind, int unsigned subch);
       int unsigned needed;
-      needed = cfg.ack_timeout[subch] + cfg.slice_min + cfg.release_allow;
+      needed = cfg.ack_timeout[subch] + cfg.slice_min + int'(overrun_of(cfg));
       case (kind)
         0: return 32'(urange(0, 3) != 0);
         1: return 32'(urange(0, 1) ? (needed + 3) / 4 - urange(0, 1) : urange(60, 1200));
@@ -1202,6 +2089,9 @@ package coc_tb_share_pkg;
         5: return 32'(urange(0, 4) == 0 ? urange(0, 1) : urange(2, 12));
         6: return 32'(urange(0, 2) == 0 ? needed - urange(0, 1) : urange(2500, 5000));
         7: return {4'h0, 12'(urange(100, 2300)), 4'h0, 12'(urange(100, 2300))};
+        9: return 32'(urange(0, 3) == 0 ? urange(0, 600) : urange(8, 64));
+        10: return 32'(urange(0, 1) ? needed + budget_reserve_of(cfg, subch) - urange(0, 2) :
+                       urange(400, 4000));
         default: return {8'(urange(0, 255)), 8'd32, 4'h0, 12'd200};
       endcase
     endfunction
@@ -1216,6 +2106,8 @@ package coc_tb_share_pkg;
         5: return "WEIGHT";
         6: return "SLICE_MAX";
         7: return "MSTR_TIMEOUT";
+        9: return "PORT_STALL";
+        10: return "BUDGET";
         default: return "UPD_TIMEOUT";
       endcase
     endfunction
@@ -1240,10 +2132,7 @@ package coc_tb_share_pkg;
       bit expect_refuse;
       string why;
       next = rules_apply(cfg, kind, subch, data);
-      why = grant_rule_issue(next, num_subch);
-      if (progress_rule_issue(next, num_subch) != "")
-        why = (why == "") ? progress_rule_issue(next, num_subch) :
-                            {why, ", ", progress_rule_issue(next, num_subch)};
+      why = refused_rules_issue(next, num_subch);
       expect_refuse = next.engine_enable && why != "";
       apb.access(1'b1, rules_reg_addr(kind, subch), data, 4'hF, unused, error);
       if (error != expect_refuse) begin
@@ -1315,6 +2204,7 @@ package coc_tb_share_pkg;
       cfg.quantum_unit = 128;
       cfg.slice_min = 128;
       cfg.release_allow = 64;
+      cfg.port_stall = 32;
       for (int s = 0; s < MaxSubch; s++) begin
         cfg.enable[s] = 1'b0;
         cfg.weight[s] = 4;
@@ -1322,13 +2212,17 @@ package coc_tb_share_pkg;
         cfg.ack_timeout[s] = 200;
         cfg.release_timeout[s] = 200;
         cfg.response_window[s] = 8;
+        cfg.budget[s] = 65536;
+        cfg.work_max[s] = 0;
       end
       for (int k = 1; k <= 3; k++)
         rules_write(cfg, k, 0, rules_reg_value(cfg, k, 0), "setup", refused, accepted, issue);
+      rules_write(cfg, 9, 0, rules_reg_value(cfg, 9, 0), "setup", refused, accepted, issue);
       for (int s = 0; s < num_subch; s++) begin
         cfg.enable[s] = 1'b1;
         for (int k = 4; k <= 8; k++)
           rules_write(cfg, k, s, rules_reg_value(cfg, k, s), "setup", refused, accepted, issue);
+        rules_write(cfg, 10, s, rules_reg_value(cfg, 10, s), "setup", refused, accepted, issue);
       end
       rules_flags(cfg, "defaults", flags_set, issue);
 
@@ -1336,14 +2230,14 @@ package coc_tb_share_pkg;
       rules_write(cfg, 5, last, 0, "weight 0", refused, accepted, issue);
       rules_write(cfg, 0, 0, 1, "enable with weight 0", refused, accepted, issue);
       rules_write(cfg, 5, last, 4, "weight back", refused, accepted, issue);
-      rules_write(cfg, 6, 0, 200 + 128 + 64 - 1, "slice maximum one short", refused, accepted,
-                  issue);
+      rules_write(cfg, 6, 0, 200 + 128 + 16 + 32 - 1, "slice maximum one short", refused,
+                  accepted, issue);
       rules_write(cfg, 0, 0, 1, "enable with a short slice maximum", refused, accepted, issue);
       rules_write(cfg, 4, 0, 0, "page off", refused, accepted, issue);
       rules_write(cfg, 0, 0, 1, "enable with the short page off", refused, accepted, issue);
       rules_write(cfg, 4, 0, 1, "short page on while enabled", refused, accepted, issue);
       rules_write(cfg, 0, 0, 0, "engine off", refused, accepted, issue);
-      rules_write(cfg, 6, 0, 200 + 128 + 64, "slice maximum at the sum", refused, accepted,
+      rules_write(cfg, 6, 0, 200 + 128 + 16 + 32, "slice maximum at the sum", refused, accepted,
                   issue);
       rules_write(cfg, 4, 0, 1, "page on", refused, accepted, issue);
       rules_write(cfg, 0, 0, 1, "enable at the sum", refused, accepted, issue);
@@ -1368,7 +2262,7 @@ package coc_tb_share_pkg;
       for (steps = 0; steps < 400; steps++) begin
         int kind;
         int unsigned subch;
-        kind = int'(urange(0, 8));
+        kind = int'(urange(0, 10));
         subch = urange(0, num_subch - 1);
         if (kind == 0 && urange(0, 1) == 0) kind = 6;
         rules_write(cfg, kind, subch, rules_draw(cfg, kind, subch),
@@ -1536,13 +2430,25 @@ package coc_tb_share_pkg;
           if (fences.error != "") tb_fail(fences.error);
           if (observe_error != "") tb_fail(observe_error);
         end
-        "wait_worst": begin
+        "wait_worst", "wait_default_wl", "wait_default_gate", "wait_default_rd",
+        "wait_default_wr", "wait_default_rd_vref", "wait_default_wr_vref",
+        "wait_default_drift": begin
           fork
             monitor.run();
             observer();
             share_watch();
+            train_watch();
           join_none
-          test_wait_worst();
+          case (name)
+            "wait_default_wl": test_wait_worst(KIND_WR_LEVEL, 1'b0);
+            "wait_default_gate": test_wait_worst(KIND_RD_GATE, 1'b0);
+            "wait_default_rd": test_wait_worst(KIND_RD_CENTER, 1'b0);
+            "wait_default_wr": test_wait_worst(KIND_WR_CENTER, 1'b0);
+            "wait_default_rd_vref": test_wait_worst(KIND_RD_VREF, 1'b0);
+            "wait_default_wr_vref": test_wait_worst(KIND_WR_VREF, 1'b0);
+            "wait_default_drift": test_wait_worst(KIND_WR_DRIFT, 1'b0);
+            default: test_wait_worst(KIND_RD_VREF, 1'b1);
+          endcase
           if (fences.error != "") tb_fail(fences.error);
           if (observe_error != "") tb_fail(observe_error);
         end
@@ -1573,13 +2479,38 @@ package coc_tb_share_pkg;
           if (fences.error != "") tb_fail(fences.error);
           if (observe_error != "") tb_fail(observe_error);
         end
-        "slice_cut_cmd", "slice_cut_dly": begin
+        "slice_cut_cmd", "slice_cut_dly", "stall_cmd_under", "stall_cmd_over",
+        "stall_dly_under", "stall_dly_over": begin
           fork
             monitor.run();
             observer();
             cut_watch();
+            stall_watch();
           join_none
-          test_slice_cut(name == "slice_cut_dly");
+          case (name)
+            "slice_cut_cmd": test_slice_cut(1'b0, 0);
+            "slice_cut_dly": test_slice_cut(1'b1, 0);
+            "stall_cmd_under": test_slice_cut(1'b0, 1);
+            "stall_cmd_over": test_slice_cut(1'b0, 2);
+            "stall_dly_under": test_slice_cut(1'b1, 1);
+            default: test_slice_cut(1'b1, 2);
+          endcase
+          if (fences.error != "") tb_fail(fences.error);
+          if (observe_error != "") tb_fail(observe_error);
+        end
+        "table_rule", "rd_center_stall", "budget_release", "dly_half_rate": begin
+          fork
+            monitor.run();
+            observer();
+            train_watch();
+            budget_watch();
+          join_none
+          case (name)
+            "table_rule": test_table_rule();
+            "rd_center_stall": test_rd_center_stall();
+            "budget_release": test_budget_release();
+            default: test_dly_half_rate();
+          endcase
           if (fences.error != "") tb_fail(fences.error);
           if (observe_error != "") tb_fail(observe_error);
         end

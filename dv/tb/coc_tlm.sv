@@ -941,7 +941,8 @@ package coc_tlm_pkg;
     REF_MSTR_ACK_DROP,
     REF_UPD_ACK_RISE,
     REF_MSTR_ACK_FALL,
-    REF_UPD_ACK_DROP
+    REF_UPD_ACK_DROP,
+    REF_PORT_STALL
   } fence_ref_e;
 
   // Predicted fences: which subchannel, which cause, and the latest cycle of the flag
@@ -997,6 +998,14 @@ package coc_tlm_pkg;
       if (error == "") error = what;
     endfunction
 
+    // A port stall is counted by the test, which starts the clock when the count passes
+    // the limit
+    function void reference_seen(int unsigned subch, longint cycle);
+      if (!armed[subch] || ref_cycle[subch] >= 0) return;
+      ref_cycle[subch] = cycle;
+      deadline[subch] = cycle + allowance[subch] + FenceFlagLatency;
+    endfunction
+
     function longint latency(int unsigned subch);
       return (fence_cycle[subch] < 0 || ref_cycle[subch] < 0) ? -1 :
              fence_cycle[subch] - ref_cycle[subch];
@@ -1020,6 +1029,7 @@ package coc_tlm_pkg;
             REF_UPD_ACK_RISE: seen = upd_ack[s] && !upd_ack_q[s];
             REF_MSTR_ACK_FALL: seen = 1'b0;
             REF_UPD_ACK_DROP: seen = !upd_ack[s] && upd_ack_q[s] && upd_req[s];
+            REF_PORT_STALL: seen = 1'b0;
             default: seen = 1'b0;
           endcase
           if (seen) begin
@@ -1152,9 +1162,29 @@ package coc_tlm_pkg;
   //    ready subchannel after the second pointer, which moves past each stand-in. The
   //    stand-in is credited its quantum like any grant, and passes are not credited.
   //  - A grant to a subchannel that may have been the candidate is taken as its turn.
+  //  - Stall cycles of a slice are counted at the pins, from the request rise to its fall:
+  //    a cycle with a command of the owner on offer and cmd_ready_i low, or with any write
+  //    on offer, no transfer and two tokens of the owner's sequencer (a token a cycle up
+  //    to two, none after a transfer of its own). A write of the owner queued behind
+  //    another source's cannot be seen, so any stalled write counts, and the count can
+  //    be over the design's, never short.
   localparam int unsigned BudgetPhases = 4;
-  // swing past slice_min: the 16-cycle tail margin and the 16-cycle overrun margin
+  // swing past slice_min and the port-stall limit: the 16-cycle tail margin and the
+  // 16-cycle overrun margin
   localparam int unsigned DeficitSwing = 32;
+  localparam int unsigned OverrunMargin = 16;
+
+  // Register reset values that the scheduling rules read
+  localparam int unsigned ResetQuantumUnit = 140;
+  localparam int unsigned ResetBudgetWindow = 65536;
+  localparam int unsigned ResetSliceMin = 294;
+  localparam int unsigned ResetReleaseAllow = 64;
+  localparam int unsigned ResetPortStall = 32;
+  localparam int unsigned ResetWeight = 4;
+  localparam int unsigned ResetBudget = 65536;
+  localparam int unsigned ResetSliceMax = 4096;
+  localparam int unsigned ResetAckTimeout = 200;
+  localparam int unsigned ResetReleaseTimeout = 32;
 
   class grant_model;
     int unsigned num_subch;
@@ -1173,6 +1203,7 @@ package coc_tlm_pkg;
     int unsigned budget_window;
     int unsigned slice_min;
     int unsigned release_allow;
+    int unsigned port_stall;
     bit page_enable[MaxSubch];
     int unsigned weight[MaxSubch];
     int unsigned budget[MaxSubch];
@@ -1199,6 +1230,9 @@ package coc_tlm_pkg;
     // slice under way
     longint rise_cycle[MaxSubch];
     longint limit_high[MaxSubch];
+    longint stall_cycles[MaxSubch];
+    longint worst_stall[MaxSubch];
+    int unsigned stall_tokens[MaxSubch];
     bit req_q[MaxSubch];
     bit ack_q[MaxSubch];
     bit window_for_job[MaxSubch];
@@ -1225,19 +1259,8 @@ package coc_tlm_pkg;
       active = 1'b0;
       defer = 1'b0;
       reset_release = 0;
-      engine_enable = 1'b0;
-      quantum_unit = 140;
-      budget_window = 65536;
-      slice_min = 294;
-      release_allow = 64;
+      reset_settings();
       for (int s = 0; s < MaxSubch; s++) begin
-        page_enable[s] = 1'b0;
-        weight[s] = 4;
-        budget[s] = 65536;
-        slice_max[s] = 4096;
-        ack_timeout[s] = 200;
-        release_timeout[s] = 32;
-        irq_job_only[s] = 1'b0;
         req_q[s] = 1'b0;
         ack_q[s] = 1'b0;
         window_for_job[s] = 1'b0;
@@ -1250,22 +1273,27 @@ package coc_tlm_pkg;
 
     // Fresh state at a reset; the settings return to their reset values
     function void on_reset(longint cycle);
-      engine_enable = 1'b0;
-      quantum_unit = 140;
-      budget_window = 65536;
-      slice_min = 294;
-      release_allow = 64;
-      for (int s = 0; s < MaxSubch; s++) begin
-        page_enable[s] = 1'b0;
-        weight[s] = 4;
-        budget[s] = 65536;
-        slice_max[s] = 4096;
-        ack_timeout[s] = 200;
-        release_timeout[s] = 32;
-        irq_job_only[s] = 1'b0;
-      end
+      reset_settings();
       reset_release = cycle;
       start();
+    endfunction
+
+    function void reset_settings();
+      engine_enable = 1'b0;
+      quantum_unit = ResetQuantumUnit;
+      budget_window = ResetBudgetWindow;
+      slice_min = ResetSliceMin;
+      release_allow = ResetReleaseAllow;
+      port_stall = ResetPortStall;
+      for (int s = 0; s < MaxSubch; s++) begin
+        page_enable[s] = 1'b0;
+        weight[s] = ResetWeight;
+        budget[s] = ResetBudget;
+        slice_max[s] = ResetSliceMax;
+        ack_timeout[s] = ResetAckTimeout;
+        release_timeout[s] = ResetReleaseTimeout;
+        irq_job_only[s] = 1'b0;
+      end
     endfunction
 
     function void start();
@@ -1274,6 +1302,9 @@ package coc_tlm_pkg;
         deficit[s] = 0;
         rise_cycle[s] = -1;
         limit_high[s] = 0;
+        stall_cycles[s] = 0;
+        worst_stall[s] = 0;
+        stall_tokens[s] = 0;
         slices_of[s] = 0;
         for (int p = 0; p < BudgetPhases; p++) begin
           used[s][p] = 0;
@@ -1311,15 +1342,34 @@ package coc_tlm_pkg;
       return (value > limit) ? limit : value;
     endfunction
 
+    // the most a request may stay high past its limit
+    function longint overrun();
+      return longint'(OverrunMargin) + port_stall;
+    endfunction
+
+    // slice maximum clamped so that an overrun never reaches the ownership watchdog
+    function longint slice_max_clamped(int unsigned s);
+      longint top;
+      top = longint'(SliceMaxCycles) - overrun();
+      return (slice_max[s] > top) ? top : longint'(slice_max[s]);
+    endfunction
+
     function longint quantum(int unsigned s);
       longint q;
       q = longint'(weight[s]) * quantum_unit;
-      return (q > slice_max[s]) ? slice_max[s] : q;
+      return (q > slice_max_clamped(s)) ? slice_max_clamped(s) : q;
     endfunction
 
     // one quantum plus the deficit swing
     function longint deficit_cap(int unsigned s);
-      return quantum(s) + slice_min + DeficitSwing;
+      return quantum(s) + slice_min + DeficitSwing + port_stall;
+    endfunction
+
+    // budget kept back at a grant for the release and the overrun
+    function longint budget_reserve(int unsigned s);
+      longint release_part;
+      release_part = (release_timeout[s] > release_allow) ? release_timeout[s] : release_allow;
+      return release_part + overrun();
     endfunction
 
     function longint window_of(longint cycle, int unsigned phase);
@@ -1344,7 +1394,7 @@ package coc_tlm_pkg;
       for (int p = 0; p < BudgetPhases; p++) begin
         // every term signed, so that an overspent budget compares below the need
         if (budget_left(s, p, cycle) >=
-            longint'(release_allow) + longint'(ack_timeout[s]) + longint'(slice_min))
+            budget_reserve(s) + longint'(ack_timeout[s]) + longint'(slice_min))
           ok_seen = 1'b1;
         else bad_seen = 1'b1;
       end
@@ -1379,6 +1429,7 @@ package coc_tlm_pkg;
           8'h14: budget_window = pwdata[19:0];
           8'h18: slice_min = pwdata[11:0];
           8'h1C: release_allow = pwdata[9:0];
+          8'h24: port_stall = pwdata[9:0];
           default: ;
         endcase
         return;
@@ -1480,11 +1531,11 @@ package coc_tlm_pkg;
       limit = 0;
       for (int p = 0; p < BudgetPhases; p++) begin
         longint term;
-        term = budget_left(j, p, cycle) - longint'(release_allow);
+        term = budget_left(j, p, cycle) - budget_reserve(j);
         if (term > limit) limit = term;
       end
       budget_term = limit;
-      limit = slice_max[j];
+      limit = slice_max_clamped(j);
       if (deficit[j] < limit) limit = deficit[j];
       if (budget_term < limit) limit = budget_term;
       limit_high[j] = limit;
@@ -1531,6 +1582,7 @@ package coc_tlm_pkg;
         if (mstr_req[s] && !req_q[s]) window_for_job[s] = outstanding[s] > 0;
         if (active && mstr_req[s] && !req_q[s]) begin
           rise_cycle[s] = cycle;
+          stall_cycles[s] = 0;
           on_grant(s, cycle - 1);
         end
       end
@@ -1551,16 +1603,21 @@ package coc_tlm_pkg;
         end
         if (outstanding[s] == 0) deficit[s] = 0;
 
-        // the request stays high at most the slice limit
+        // the request stays high at most the slice limit plus its stall cycles, and never
+        // past the overrun margin
         if (!mstr_req[s] && req_q[s] && active && rise_cycle[s] >= 0) begin
           longint margin;
-          margin = limit_high[s] - (cycle - rise_cycle[s]);
+          longint stalls;
+          stalls = (stall_cycles[s] > overrun()) ? overrun() : stall_cycles[s];
+          margin = limit_high[s] + stalls - (cycle - rise_cycle[s]);
           limit_checks++;
+          if (stall_cycles[s] > worst_stall[s]) worst_stall[s] = stall_cycles[s];
           if (margin < worst_limit_margin) worst_limit_margin = margin;
           if (margin < 0) begin
             limit_overruns++;
-            complain($sformatf("cycle %0d: subch %0d request high %0d cycles from its rise at %0d, model limit %0d",
-                               cycle, s, cycle - rise_cycle[s], rise_cycle[s], limit_high[s]));
+            complain($sformatf("cycle %0d: subch %0d request high %0d cycles from its rise at %0d, model limit %0d and %0d stall cycles",
+                               cycle, s, cycle - rise_cycle[s], rise_cycle[s], limit_high[s],
+                               stall_cycles[s]));
           end
           rise_cycle[s] = -1;
         end
@@ -1577,6 +1634,19 @@ package coc_tlm_pkg;
         else wait_seen[s][state] = 1'b1;
         ready = !(upd_req[s] && upd_ack[s]);
         ready_seen[s][ready] = 1'b1;
+      end
+    endfunction
+
+    // Port stalls of the owner seen at the pins, before the sample of the same cycle
+    function void note_ports(logic cmd_valid, logic cmd_ready, int unsigned cmd_subch,
+                             logic dly_valid, logic dly_ready, int unsigned dly_subch);
+      for (int s = 0; s < num_subch; s++) begin
+        bit transfer;
+        transfer = dly_valid && dly_ready && dly_subch == s;
+        if (req_q[s] && ((cmd_valid && !cmd_ready && cmd_subch == s) ||
+                         (dly_valid && !dly_ready && stall_tokens[s] == 2)))
+          stall_cycles[s]++;
+        stall_tokens[s] = transfer ? 0 : ((stall_tokens[s] < 2) ? stall_tokens[s] + 1 : 2);
       end
     endfunction
 
