@@ -116,6 +116,9 @@ are named in the known-issues list beside it, with their reasons.
    * - ``stall_cmd_under``, ``stall_dly_under``, ``stall_cmd_over``, ``stall_dly_over``
      - the same with exactly ``PORT_STALL`` counted stall cycles (no fence, the request down by the limit plus the stall cycles, no scratch code or training mode left, no dirty record) and with one more (fenced as above). Delay-port stall cycles are counted past the costed rate of one write every two cycles
      - in regression
+   * - ``stall_cmd_latched``
+     - ``PORT_STALL`` lowered to 4 inside a slice, then a command stall of the old limit in that slice: no fence, because the slice keeps the limit latched at its grant
+     - in regression
    * - ``batch_stop``
      - a candidate's PHY-update window open at the grant of the turn before its own: the window closes, no stand-in after a visit longer than twice the batch-stop bound and release, every read DQS move of a window on every rank of its nibble, the candidate's wait within the grant bound
      - in regression

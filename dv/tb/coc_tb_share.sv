@@ -1163,9 +1163,10 @@ package coc_tb_share_pkg;
 
     // The PHY stalls the command port (or the delay port) of one subchannel in a slice
     // whose limit comes from its budget, for exactly the port-stall limit (`stall` 1),
-    // one cycle more (2), or 3,000 cycles (0). Within the limit the slice ends by its
-    // limit plus the stall cycles, leaves no scratch code and no training mode, and
-    // nothing is fenced. Past it the subchannel is fenced with the port-stall cause as soon as
+    // one cycle more (2), or 3,000 cycles (0). With `stall` 3 the limit is lowered to 4
+    // in the slice before a stall of the old limit, which still holds for that slice.
+    // Within the limit the slice ends by its limit plus the stall cycles, leaves no
+    // scratch code and no training mode, and nothing is fenced. Past it the subchannel is fenced with the port-stall cause as soon as
     // the count passes the limit, the others go on, and after recovery the cleanup window
     // puts the committed codes back. The budget per window holds throughout, and every
     // grant follows the model. The command port stalls from the epilogue's first
@@ -1217,8 +1218,8 @@ package coc_tb_share_pkg;
       wait_clean(pages, 200000);
       grant_check.active = 1'b1;
       stall_limit = cfg.port_stall;
-      target = (stall == 0) ? 0 : stall_limit + stall - 1;
-      expect_fence = stall != 1;
+      target = (stall == 0) ? 0 : ((stall == 3) ? stall_limit : stall_limit + stall - 1);
+      expect_fence = stall == 0 || stall == 2;
 
       // a first job commits every read DQ code of rank 0 of the victim
       submit(victim, MaxRanks'(1));
@@ -1271,6 +1272,11 @@ package coc_tb_share_pkg;
         tb_fail($sformatf("the victim's slice has limit %0d, not its budget %0d less the reserve %0d",
                           limit, budget, reserve));
       if (expect_fence) fences.predict(victim, ERR_PORT_STALL, REF_PORT_STALL, 4);
+      if (stall == 3) begin
+        apb.write(GlbPortStall, 32'd4);
+        if (!(vif.phymstr_req[victim] && vif.phymstr_ack[victim]))
+          tb_fail("the victim's slice ended before the port-stall write");
+      end
       stall_delay_port = hold_delay;
       stall_target = target;
       stall_count = 0;
@@ -1427,6 +1433,17 @@ package coc_tb_share_pkg;
                           value_before, value_after);
     endtask
 
+    task wait_engine_idle();
+      logic [31:0] data;
+      longint start;
+      start = now;
+      do begin
+        ticks(16);
+        apb.read(GlbStatus, data);
+        if (now - start > 20000) tb_fail("engine not idle 20000 cycles after its disable");
+      end while (!data[1]);
+    endtask
+
     // Table rule and the engine-enabled table lock: a step-table write while the engine
     // is enabled is refused and changes nothing; with a table whose costliest piece
     // outgrows SLICE_MIN the engine enable is refused; while enabled, writes that would
@@ -1480,8 +1497,9 @@ package coc_tb_share_pkg;
       apb.check(step_addr(KIND_WR_CENTER, 3), 32'hFFFF_FFFF, low, "entry low word kept");
       apb.check(step_addr(KIND_WR_CENTER, 3) + 16'd4, 32'hFFFF_FFFF, high, "entry high word kept");
 
-      // engine off: the table takes the entry, and the enable is refused
+      // engine off and idle: the table takes the entry, and the enable is refused
       expect_write(GlbCtrl, 32'h0, 1'b0, "engine disable", issue);
+      wait_engine_idle();
       write_step(KIND_WR_CENTER, 3, long_entry);
       apb.check(step_addr(KIND_WR_CENTER, 3), 32'hFFFF_FFFF, long_entry[31:0],
                 "long entry low word");
@@ -2480,7 +2498,7 @@ package coc_tb_share_pkg;
           if (observe_error != "") tb_fail(observe_error);
         end
         "slice_cut_cmd", "slice_cut_dly", "stall_cmd_under", "stall_cmd_over",
-        "stall_dly_under", "stall_dly_over": begin
+        "stall_dly_under", "stall_dly_over", "stall_cmd_latched": begin
           fork
             monitor.run();
             observer();
@@ -2493,6 +2511,7 @@ package coc_tb_share_pkg;
             "stall_cmd_under": test_slice_cut(1'b0, 1);
             "stall_cmd_over": test_slice_cut(1'b0, 2);
             "stall_dly_under": test_slice_cut(1'b1, 1);
+            "stall_cmd_latched": test_slice_cut(1'b0, 3);
             default: test_slice_cut(1'b1, 2);
           endcase
           if (fences.error != "") tb_fail(fences.error);
