@@ -87,7 +87,7 @@ are named in the known-issues list beside it, with their reasons.
      - eight subchannels retraining at equal weights and at weights 2,1,1,1,1,1,1,1, each share within 5% of its weight's share (relative to that share) over every sliding 262,144-cycle window, largest active-job wait, every grant against the model
      - in regression
    * - ``share_equal``, ``share_unequal``, ``share_spread``
-     - the same at the register defaults with the longest round the fairness rule accepts at equal weights (quantum unit 184), at weights 7,5,6,5,7,5,6,5 and at the widest spread it accepts (60 and seven times 31, quantum unit 18), a second job always queued, worst relative error per subchannel
+     - the same with ``SLICE_MIN`` at the cost of the read-centering table at a data timeout of 24 and the other registers at their defaults, the weights and quantum unit found by search at the edge of the rules: the longest round at equal weights, the longest at weights 7,5,6,5,7,5,6,5, and the widest spread of one heavy page over seven light ones. A second job is always queued, and each subchannel's worst relative error is reported
      - in regression
    * - ``wait_worst``
      - every active job's wait for the engine at the worst settings the rules accept (both PHY-master timeouts 2,000, the longest slice maximum the grant rule accepts), with the example step tables, read Vref 2D jobs on even pages and write-drift jobs on odd ones, every acknowledge and release one cycle before its timeout: the wait for a grant and for a working slice (one that sends a read, a write or a mode-register read, or ends its job) within 40,000 cycles, every grant against the model

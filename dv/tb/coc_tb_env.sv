@@ -841,22 +841,22 @@ package coc_tb_env_pkg;
       global_resets = '{
           '{GlbCtrl, 32'h0000_0001, 32'h0, "CTRL"},
           '{GlbStatus, 32'h0000_0013, 32'h0000_0003, "STATUS"},
-          '{GlbQuantum, 32'h0000_0FFF, 32'd140, "QUANTUM"},
+          '{GlbQuantum, 32'h0000_0FFF, 32'd135, "QUANTUM"},
           '{GlbBudgetWindow, 32'h000F_FFFF, 32'd65536, "BUDGET_WINDOW"},
-          '{GlbSliceMin, 32'h0000_0FFF, 32'd294, "SLICE_MIN"},
+          '{GlbSliceMin, 32'h0000_0FFF, 32'd444, "SLICE_MIN"},
           '{GlbReleaseAllow, 32'h0000_03FF, 32'd64, "RELEASE_ALLOW"},
           '{GlbIrqSummary, 32'h0000_00FF, 32'h0, "IRQ_SUMMARY"},
-          '{GlbPortStall, 32'h0000_03FF, 32'd32, "PORT_STALL"}};
+          '{GlbPortStall, 32'h0000_03FF, 32'd16, "PORT_STALL"}};
       page_resets = '{
           '{PageCtrl, 32'h0000_0103, 32'h0, "page CTRL"},
           '{PageJobPeriodic, 32'h0000_0F7F, 32'h0, "JOB_PERIODIC"},
           '{PageWeight, 32'h0000_00FF, 32'd4, "WEIGHT"},
           '{PageBudget, 32'h000F_FFFF, 32'd65536, "BUDGET"},
           '{PageSliceMax, 32'h0000_1FFF, 32'd4096, "SLICE_MAX"},
-          '{PageMstrTimeout, 32'h0FFF_0FFF, 32'h0020_00C8, "MSTR_TIMEOUT"},
+          '{PageMstrTimeout, 32'h0FFF_0FFF, 32'h0020_0040, "MSTR_TIMEOUT"},
           '{PageUpdTimeout, 32'hFFFF_0FFF, 32'h0820_00C8, "UPD_TIMEOUT"},
           '{PageRecoverTime, 32'h0000_0FFF, 32'd64, "RECOVER_TIME"},
-          '{PageDataTimeout, 32'h0000_FFFF, 32'd256, "DATA_TIMEOUT"},
+          '{PageDataTimeout, 32'h0000_FFFF, 32'd32, "DATA_TIMEOUT"},
           '{PagePeriodicTimer, 32'h00FF_FFFF, 32'h0, "PERIODIC_TIMER"},
           '{PageMstrCfg, 32'h0000_0033, 32'h0, "MSTR_CFG"},
           '{PageTrackGain, 32'h0000_FFFF, 32'h0000_0210, "TRACK_GAIN"},
@@ -922,7 +922,7 @@ package coc_tb_env_pkg;
 
       // partial strobes change nothing
       apb.expect_error(1'b1, GlbQuantum, 32'd512, 4'h3);
-      apb.check(GlbQuantum, 32'h0000_0FFF, 32'd140, "QUANTUM after a partial-strobe write");
+      apb.check(GlbQuantum, 32'h0000_0FFF, 32'd135, "QUANTUM after a partial-strobe write");
 
       apb.collect = 1'b0;
       misses = apb.complaints;

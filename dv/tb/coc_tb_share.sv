@@ -572,6 +572,7 @@ package coc_tb_share_pkg;
     // The candidate's PHY-update window held open by delay-port backpressure while the
     // others keep the engine busy with jobs that write no delay
     task test_grant_upd_held();
+      share_settings_t cfg;
       logic [MaxSubch-1:0] pages;
       logic [MaxSubch-1:0] others;
       int unsigned victim;
@@ -607,7 +608,9 @@ package coc_tb_share_pkg;
         apb.write(page_addr(s, PageTrackCtrl), {16'd256, 8'h00, 4'd1, 4'd0});
         apb.write(page_addr(s, PageCtrl), (s == victim) ? 32'h3 : 32'h1);
       end
-      grant_bound = longint'(num_subch - 1) * (slice_max + 200 + 8 + 64);
+      fit_slice_min(cfg, (plain_work(128, DLY_RD_DQS) > quiet_work(DriftWait, 128)) ?
+                         plain_work(128, DLY_RD_DQS) : quiet_work(DriftWait, 128));
+      grant_bound = grant_bound_of(cfg, victim, num_subch);
       apb.write(GlbCtrl, 32'h1);
       wait_clean(pages, 60000);
       grant_check.active = 1'b1;
@@ -697,12 +700,83 @@ package coc_tb_share_pkg;
 
     // Eight subchannels retraining without a break at the given weights and quantum
     // unit, every share against its weight's share over sliding 262,144-cycle windows
-    task test_share(string label, int unsigned weights[MaxSubch], int unsigned unit,
-                    int unsigned slice_min = 294);
+    // Cost of the quiet write-drift table
+    function longint quiet_work(int unsigned wait_cycles, longint data_timeout);
+      logic [63:0] entries[];
+      entries = new[6];
+      entries[0] = step_mrw(0, setup.tmrd);
+      entries[1] = step_wait(wait_cycles);
+      entries[2] = step_mrr(1, MRR_TO_NONE, setup.tmrd);
+      entries[3] = step_epilogue();
+      entries[4] = step_mrw(2, setup.tmrd);
+      entries[5] = step_end();
+      return table_work(entries, KIND_WR_DRIFT, num_nibbles, data_timeout);
+    endfunction
+
+    // The settings as the registers hold them with tables of the given cost, SLICE_MIN
+    // raised to that cost where it is short, and the quantum unit raised where the
+    // no-progress rule then asks for it
+    task fit_slice_min(ref share_settings_t cfg, input longint work);
+      longint need;
+      read_settings(cfg);
+      for (int s = 0; s < MaxSubch; s++) cfg.work_max[s] = (s < num_subch) ? work : 0;
+      if (cfg.slice_min < work) begin
+        cfg.slice_min = int'(work);
+        apb.write(GlbSliceMin, cfg.slice_min);
+      end
+      for (int s = 0; s < num_subch; s++) begin
+        longint quantum;
+        need = longint'(cfg.ack_timeout[s]) + cfg.slice_min + overrun_of(cfg);
+        quantum = longint'(cfg.weight[s]) * cfg.quantum_unit;
+        if (cfg.weight[s] != 0 && quantum < need && slice_max_of(cfg, s) >= need) begin
+          cfg.quantum_unit = int'((need + cfg.weight[s] - 1) / cfg.weight[s]);
+          apb.write(GlbQuantum, cfg.quantum_unit);
+        end
+      end
+      cfg.engine_enable = 1'b1;
+      if (refused_rules_issue(cfg, num_subch) != "")
+        tb_fail($sformatf("settings outside the rules: %s", refused_rules_issue(cfg, num_subch)));
+    endtask
+
+    // Cost of the plain read-centering table of program_tables, the only kind it programs
+    function longint plain_work(longint data_timeout, dly_field_e field = DLY_RD_DQ);
+      logic [63:0] entries[];
+      entries = new[9];
+      entries[0] = step_mrw(setup.rtm_index, setup.tmrd);
+      entries[1] = step_mrw(setup.pattern_low_index, setup.tmrd);
+      entries[2] = step_mrw(setup.pattern_high_index, setup.tmrd);
+      entries[3] = step_cmd(CMD_ACT, 1'b0, setup.bank, setup.row, setup.trcd);
+      entries[4] = step_sweep(field, 1'b0, 1'b0, setup.hyst, setup.threshold, setup.bursts,
+                              setup.burst_gap, setup.settle, setup.pattern);
+      entries[5] = step_epilogue();
+      entries[6] = step_cmd(CMD_PRE, 1'b1, 0, 0, setup.trp);
+      entries[7] = step_mrw(setup.exit_index, setup.tmrd);
+      entries[8] = step_end();
+      return table_work(entries, KIND_RD_CENTER, num_nibbles, data_timeout);
+    endfunction
+
+    // Every refused rule met and no page flagged by the fairness rule
+    function bit share_fits(share_settings_t cfg);
+      if (refused_rules_issue(cfg, num_subch) != "") return 1'b0;
+      for (int s = 0; s < num_subch; s++) if (fairness_unmet(cfg, s, num_subch)) return 1'b0;
+      return 1'b1;
+    endfunction
+
+    // Eight subchannels retraining without a break, every share against its weight's
+    // share over sliding 262,144-cycle windows. The plain read-centering table at a data
+    // timeout of 24 sets SLICE_MIN, the other registers keep their reset values, and the
+    // weights and quantum unit are the edge of what the rules accept: the longest round
+    // at equal weights (`spread` 0), the longest at weights 7,5,6,5,7,5,6,5 (1), or the
+    // widest spread of one heavy page over seven light ones (2).
+    task test_share(string label, int spread);
       share_settings_t cfg;
+      share_settings_t trial;
+      int unsigned weights[MaxSubch];
+      int unsigned unit;
       logic [31:0] data;
       longint start;
       longint end_cycle;
+      longint need;
       tb_tests base;
       // the fairness observer's job flags, hidden here by the budget test's own
       base = this;
@@ -714,38 +788,67 @@ package coc_tb_share_pkg;
       grant_check_start();
       for (int s = 0; s < num_subch; s++) make_plain_eyes(s);
       program_tables(DLY_RD_DQ);
-
-      // the register defaults apart from the quantum unit and, where a test needs it, the
-      // minimum slice, which covers a code step at this data timeout either way
+      for (int s = 0; s < num_subch; s++) apb.write(page_addr(s, PageDataTimeout), 32'd24);
+      for (int s = 0; s < num_subch; s++) apb.write(page_addr(s, PageCtrl), 32'h1);
+      read_settings(cfg);
+      for (int s = 0; s < MaxSubch; s++) cfg.work_max[s] = (s < num_subch) ? plain_work(24) : 0;
+      cfg.slice_min = int'(plain_work(24));
       cfg.engine_enable = 1'b1;
-      cfg.quantum_unit = unit;
-      cfg.slice_min = slice_min;
-      cfg.release_allow = 64;
-      for (int s = 0; s < MaxSubch; s++) begin
-        cfg.enable[s] = s < num_subch;
-        cfg.weight[s] = weights[s];
-        cfg.slice_max[s] = 4096;
-        cfg.ack_timeout[s] = 200;
-        cfg.release_timeout[s] = 32;
-        cfg.response_window[s] = 8;
-        fair_weight[s] = weights[s];
+      need = longint'(cfg.ack_timeout[0]) + cfg.slice_min + overrun_of(cfg);
+
+      // the edge of the rules, found by search
+      unit = 0;
+      if (spread == 2) begin
+        real best;
+        best = 0.0;
+        for (int light = 1; light <= 64; light++) begin
+          int unsigned light_unit;
+          light_unit = int'((need + light - 1) / light);
+          trial = cfg;
+          trial.quantum_unit = light_unit;
+          for (int s = 1; s < MaxSubch; s++) trial.weight[s] = light;
+          for (int heavy = light; heavy <= 255; heavy++) begin
+            trial.weight[0] = heavy;
+            if (!share_fits(trial)) break;
+            if (real'(heavy) / real'(light) > best + 1.0e-9) begin
+              best = real'(heavy) / real'(light);
+              unit = light_unit;
+              weights = trial.weight;
+            end
+          end
+        end
+      end else begin
+        foreach (weights[s])
+          weights[s] = (spread == 0) ? 4 : ((s % 4 == 0) ? 7 : ((s % 2 == 0) ? 6 : 5));
+        trial = cfg;
+        trial.weight = weights;
+        for (int u = 4095; u > 0; u--) begin
+          trial.quantum_unit = u;
+          if (share_fits(trial)) begin
+            unit = u;
+            break;
+          end
+        end
       end
+      if (unit == 0) tb_fail($sformatf("%s: no settings inside the rules", label));
+      cfg.quantum_unit = unit;
+      cfg.weight = weights;
+      for (int s = 0; s < MaxSubch; s++) fair_weight[s] = weights[s];
+      $display("SHARE_SETTINGS %s quantum_unit=%0d slice_min=%0d weights=%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d ack_timeout=%0d port_stall=%0d",
+               label, unit, cfg.slice_min, weights[0], weights[1], weights[2], weights[3],
+               weights[4], weights[5], weights[6], weights[7], cfg.ack_timeout[0],
+               cfg.port_stall);
       for (int s = 0; s < num_subch; s++)
         if (fairness_unmet(cfg, s, num_subch))
           tb_fail($sformatf("%s: subch %0d settings outside the fairness rule", label, s));
-      if (progress_rule_issue(cfg, num_subch) != "" || grant_rule_issue(cfg, num_subch) != "")
-        tb_fail($sformatf("%s: settings outside the rules: %s%s", label,
-                          progress_rule_issue(cfg, num_subch), grant_rule_issue(cfg, num_subch)));
+      if (refused_rules_issue(cfg, num_subch) != "")
+        tb_fail($sformatf("%s: settings outside the rules: %s", label,
+                          refused_rules_issue(cfg, num_subch)));
       apb.write(GlbQuantum, unit);
       apb.write(GlbSliceMin, cfg.slice_min);
-      apb.write(GlbReleaseAllow, cfg.release_allow);
       for (int s = 0; s < num_subch; s++) begin
         apb.write(page_addr(s, PageWeight), weights[s]);
-        apb.write(page_addr(s, PageSliceMax), 32'd4096);
-        apb.write(page_addr(s, PageMstrTimeout), {4'h0, 12'd32, 4'h0, 12'd200});
-        apb.write(page_addr(s, PageDataTimeout), 32'd24);
         apb.write(page_addr(s, PageIrqEnable), 32'h2);
-        apb.write(page_addr(s, PageCtrl), 32'h1);
       end
       apb.write(GlbCtrl, 32'h1);
       apb.check(GlbCtrl, 32'h1, 32'h1, "engine enable inside the setting rules");
@@ -1827,9 +1930,11 @@ package coc_tb_share_pkg;
     longint stop_upd_open;
     longint stop_windows[$];
 
-    // Batch stop bound of the Tracking section plus the default release timeout of 32
+    // Batch stop bound of the Grant bound section at the default release timeout of 32
+    // and port-stall limit
     function longint stop_settle();
-      return 2 * (longint'(num_nibbles) * (num_ranks - 1) + 1) + num_ranks + 9 + 32;
+      return 2 * (longint'(num_nibbles) * (num_ranks - 1) + 1) + num_ranks + 9 + 32 +
+             2 * longint'(ResetPortStall);
     endfunction
 
     task stop_watch();
@@ -1921,18 +2026,8 @@ package coc_tb_share_pkg;
         apb.write(page_addr(s, PageTrackCtrl), {16'd256, 8'h00, 4'd1, 4'd0});
         apb.write(page_addr(s, PageCtrl), (s == victim) ? 32'h3 : 32'h1);
       end
-      cfg.engine_enable = 1'b1;
-      cfg.quantum_unit = 140;
-      cfg.slice_min = 294;
-      cfg.release_allow = 64;
-      for (int s = 0; s < MaxSubch; s++) begin
-        cfg.enable[s] = s < num_subch;
-        cfg.weight[s] = 4;
-        cfg.slice_max[s] = 2048;
-        cfg.ack_timeout[s] = 200;
-        cfg.release_timeout[s] = 32;
-        cfg.response_window[s] = 8;
-      end
+      fit_slice_min(cfg, (plain_work(128, DLY_RD_DQS) > quiet_work(DriftWait, 128)) ?
+                         plain_work(128, DLY_RD_DQS) : quiet_work(DriftWait, 128));
       grant_bound = grant_bound_of(cfg, victim, num_subch);
       apb.write(GlbCtrl, 32'h1);
       apb.check(GlbCtrl, 32'h1, 32'h1, "engine enable at the register defaults");
@@ -2476,23 +2571,9 @@ package coc_tb_share_pkg;
             observer();
           join_none
           case (name)
-            // the longest round the fairness rule accepts at equal weights
-            "share_equal": begin
-              foreach (weights[s]) weights[s] = 4;
-              test_share(name, weights, 184);
-            end
-            // Three weight levels, each share inside the rule. At the reset SLICE_MIN of
-            // 294 the no-progress rule needs a unit of 112 at weight 5, where the fairness
-            // rule fails, so the minimum slice is lowered to 128.
-            "share_unequal": begin
-              foreach (weights[s]) weights[s] = (s % 4 == 0) ? 7 : ((s % 2 == 0) ? 6 : 5);
-              test_share(name, weights, 79, 128);
-            end
-            // the widest spread the fairness rule accepts at the register defaults
-            default: begin
-              foreach (weights[s]) weights[s] = (s == 0) ? 60 : 31;
-              test_share(name, weights, 18);
-            end
+            "share_equal": test_share(name, 0);
+            "share_unequal": test_share(name, 1);
+            default: test_share(name, 2);
           endcase
           if (fences.error != "") tb_fail(fences.error);
           if (observe_error != "") tb_fail(observe_error);

@@ -303,8 +303,9 @@ package coc_tb_slices_pkg;
       for (int s = 0; s < num_subch; s++) make_dqs_eyes(s);
       plants[owner].drift_period = 0;
       program_tables(DLY_RD_DQS);
+      // SLICE_MIN covers the read DQS table at a data timeout of 48 (300 cycles)
       apb.write(GlbQuantum, 32'd150);
-      apb.write(GlbSliceMin, 32'd128);
+      apb.write(GlbSliceMin, 32'd304);
       for (int s = 0; s < num_subch; s++) begin
         apb.write(page_addr(s, PageSliceMax), 32'd4096);
         apb.write(page_addr(s, PageDataTimeout), 32'd48);
@@ -514,6 +515,7 @@ package coc_tb_slices_pkg;
       longint ack_timeout;
       longint release_timeout;
       longint release_allow;
+      longint reserve;
       longint slice_min;
       longint response_window;
       longint grant_bound;
@@ -539,8 +541,12 @@ package coc_tb_slices_pkg;
       ack_timeout = 400;
       release_timeout = 200;
       release_allow = 64;
-      slice_min = 256;
+      // covers the read-centering table at a data timeout of 128 (440 cycles)
+      slice_min = 448;
       response_window = 8;
+      // the budget kept back at a grant: the longer of the allowance and the release
+      // timeout, and the overrun margin at the reset port-stall limit of 16
+      reserve = ((release_timeout > release_allow) ? release_timeout : release_allow) + 16 + 16;
       grant_bound = longint'(num_subch - 1) *
                     (slice_max + ack_timeout + release_timeout + response_window + 64);
       start_run(0);
@@ -609,8 +615,8 @@ package coc_tb_slices_pkg;
 
       // origins of the budget windows that fit every check
       for (int phase = 0; phase < int'(window); phase++)
-        if (budget_issue(phase, prefix, record_end, window, budget, slice_max, release_allow,
-                         ack_timeout + slice_min + release_allow) == "")
+        if (budget_issue(phase, prefix, record_end, window, budget, slice_max, reserve,
+                         ack_timeout + slice_min + reserve) == "")
           fitting.push_back(phase);
       chosen = (fitting.size() != 0) ? fitting[0] : 0;
 
@@ -643,7 +649,7 @@ package coc_tb_slices_pkg;
                          prefix[(window_start < 0) ? 0 : window_start][rise_subch[i]]);
         if (finish > 0 && window_first(finish - 1, chosen, window) != window_first(rise, chosen, window))
           straddles++;
-        if (left - release_allow < slice_max) budget_limited++;
+        if (left - reserve < slice_max) budget_limited++;
         if (waits[i] >= 0) begin
           longint waited;
           waited = rise - ((rise - waits[i] > window_start) ? rise - waits[i] : window_start);
@@ -659,8 +665,8 @@ package coc_tb_slices_pkg;
       $display("longest wait with budget left %0d cycles, bound %0d", longest_wait, grant_bound);
       if (fitting.size() == 0)
         tb_fail({"no budget window origin fits: ",
-                 budget_issue(0, prefix, record_end, window, budget, slice_max, release_allow,
-                              ack_timeout + slice_min + release_allow)});
+                 budget_issue(0, prefix, record_end, window, budget, slice_max, reserve,
+                              ack_timeout + slice_min + reserve)});
       if (straddles < 5) tb_fail($sformatf("only %0d slices straddled a window boundary", straddles));
       if (budget_limited < 5) tb_fail($sformatf("only %0d slices limited by the budget", budget_limited));
       if (longest_wait > grant_bound)
@@ -678,7 +684,7 @@ package coc_tb_slices_pkg;
     function string budget_issue(int phase, ref longint prefix[][MaxSubch],
                                  input longint record_end, input longint window,
                                  input longint budget, input longint slice_max,
-                                 input longint release_allow, input longint needed);
+                                 input longint reserve, input longint needed);
       for (longint first = phase - window; first < record_end; first += window)
         for (int s = 0; s < num_subch; s++) begin
           longint lo;
@@ -702,7 +708,7 @@ package coc_tb_slices_pkg;
         if (left < needed)
           return $sformatf("origin %0d: subch %0d request rose at %0d with %0d budget left, eligibility needs %0d",
                            phase, rise_subch[i], rise, left, needed);
-        limit = (left - release_allow < slice_max) ? left - release_allow : slice_max;
+        limit = (left - reserve < slice_max) ? left - reserve : slice_max;
         if (high_cycles[i] > limit)
           return $sformatf("origin %0d: subch %0d request rose at %0d and stayed high %0d cycles, limit %0d",
                            phase, rise_subch[i], rise, high_cycles[i], limit);

@@ -1175,15 +1175,15 @@ package coc_tlm_pkg;
   localparam int unsigned OverrunMargin = 16;
 
   // Register reset values that the scheduling rules read
-  localparam int unsigned ResetQuantumUnit = 140;
+  localparam int unsigned ResetQuantumUnit = 135;
   localparam int unsigned ResetBudgetWindow = 65536;
-  localparam int unsigned ResetSliceMin = 294;
+  localparam int unsigned ResetSliceMin = 444;
   localparam int unsigned ResetReleaseAllow = 64;
-  localparam int unsigned ResetPortStall = 32;
+  localparam int unsigned ResetPortStall = 16;
   localparam int unsigned ResetWeight = 4;
   localparam int unsigned ResetBudget = 65536;
   localparam int unsigned ResetSliceMax = 4096;
-  localparam int unsigned ResetAckTimeout = 200;
+  localparam int unsigned ResetAckTimeout = 64;
   localparam int unsigned ResetReleaseTimeout = 32;
 
   class grant_model;
