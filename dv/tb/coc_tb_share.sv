@@ -2461,9 +2461,10 @@ package coc_tb_share_pkg;
       write_step(KIND_RD_CENTER, entry++, step_mrw(setup.exit_index, 0));
       write_step(KIND_RD_CENTER, entry++, step_end());
 
-      // short slices, so that table walks come often
+      // short slices, so that table walks come often, with SLICE_MIN at the table's cost
+      // at a data timeout of 24 (344 cycles)
       apb.write(GlbQuantum, 32'd128);
-      apb.write(GlbSliceMin, 32'd128);
+      apb.write(GlbSliceMin, 32'd352);
       for (int s = 0; s < num_subch; s++) begin
         apb.write(page_addr(s, PageWeight), 32'd4);
         apb.write(page_addr(s, PageSliceMax), 32'd600);
