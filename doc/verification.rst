@@ -108,7 +108,7 @@ are named in the known-issues list beside it, with their reasons.
      - a read centering with ``PORT_STALL`` 200 and ``DATA_TIMEOUT`` 64, the command port held low for 104 cycles from a read once a slice: no data timeout, no fence, every center against the model
      - in regression
    * - ``grant_upd_held``
-     - the candidate's PHY-update window held open by delay-port backpressure: the others granted within the grant bound, stand-ins with the pointer kept on the candidate, the candidate granted after its window closes
+     - the candidate's PHY-update window held by delay-port backpressure: the candidate fenced with ``ERR_PORT_STALL`` within ``PORT_STALL`` and four cycles, the others granted within the grant bound while the port stays held, the candidate granted within the grant bound after its recovery
      - in regression
    * - ``slice_cut_cmd``, ``slice_cut_dly``
      - in a slice limited by its budget, the PHY holds ``cmd_ready_i`` low from the epilogue (or ``dly_ready_i`` low 200 cycles into the slice) for 3,000 cycles: the fence with ``ERR_PORT_STALL`` (error bit, ``ERROR_INFO`` cause, fence interrupt, ``FENCE_COUNT``) within four cycles of the count passing ``PORT_STALL``, nothing of the subchannel transferred after it, the other subchannels unfenced and granted as the model says, the budget per window kept, and after recovery a cleanup that leaves the committed codes in the PHY and the DRAM out of training mode

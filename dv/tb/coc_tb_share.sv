@@ -553,10 +553,14 @@ package coc_tb_share_pkg;
     endtask
 
     // Resubmit every finished job of the pages in `pages` for `cycles` cycles
-    task keep_busy(logic [MaxSubch-1:0] pages, train_kind_e kind, longint cycles);
+    task keep_busy(logic [MaxSubch-1:0] pages, train_kind_e kind, longint cycles,
+                   int fenced_page = -1);
       logic [31:0] data;
+      logic [MaxSubch-1:0] watched;
       longint stop;
       stop = now + cycles;
+      watched = MaxSubch'((1 << num_subch) - 1);
+      if (fenced_page >= 0) watched[fenced_page] = 1'b0;
       while (now < stop) begin
         apb.read(GlbIrqSummary, data);
         for (int s = 0; s < num_subch; s++)
@@ -564,15 +568,18 @@ package coc_tb_share_pkg;
             apb.write(page_addr(s, PageIrqStatus), 32'h2);
             submit_kind(s, kind, MaxRanks'(1));
           end
-        if (vif.fenced != '0) tb_fail($sformatf("fenced %b", vif.fenced));
+        if ((vif.fenced & watched) != '0) tb_fail($sformatf("fenced %b", vif.fenced));
         ticks(16);
       end
     endtask
 
-    // The candidate's PHY-update window held open by delay-port backpressure while the
-    // others keep the engine busy with jobs that write no delay
+    // The candidate's PHY-update window held by delay-port backpressure while the others
+    // keep the engine busy with jobs that write no delay: the candidate is fenced for the
+    // port stall, the others are granted within the grant bound, and after recovery the
+    // candidate is granted within it too
     task test_grant_upd_held();
       share_settings_t cfg;
+      logic [31:0] data;
       logic [MaxSubch-1:0] pages;
       logic [MaxSubch-1:0] others;
       int unsigned victim;
@@ -631,49 +638,55 @@ package coc_tb_share_pkg;
       for (int s = 0; s < num_subch; s++) if (others[s]) submit_kind(s, KIND_WR_DRIFT, 1);
       keep_busy(others, KIND_WR_DRIFT, 8000);
 
-      // hold the port as soon as a victim window opens, then give it a job
+      // Hold the port as soon as a victim window opens, then give it a job. The held
+      // tracking write passes the port-stall limit, so the victim is fenced with its write
+      // withdrawn, and the others go on being granted while the port stays held for them.
       start = now;
       while (!(vif.phyupd_req[victim] && vif.phyupd_ack[victim])) begin
         tick();
         if (now - start > 20000) tb_fail("no PHY-update window of the victim in 20000 cycles");
       end
+      fences.predict(victim, ERR_PORT_STALL, REF_PORT_STALL, cfg.port_stall + 4);
       dly_ready_force = 1;
       held_from = now;
+      fences.reference_seen(victim, now);
       submit(victim, MaxRanks'(1));
       share_clear();
-      keep_busy(others, KIND_WR_DRIFT, HoldCycles);
-      if (!(vif.phyupd_req[victim] && vif.phyupd_ack[victim]))
-        tb_fail("the victim's update window closed while the port was held");
-      if (share_rises[victim] != 0) tb_fail("victim granted while its update window was open");
+      share_skip[victim] = 1'b1;
+      keep_busy(others, KIND_WR_DRIFT, HoldCycles, victim);
+      if (!vif.fenced[victim]) tb_fail("the victim not fenced while its update window was held");
+      read_field(victim, PageErrorInfo, data);
+      if (data[3:0] != ERR_PORT_STALL)
+        tb_fail($sformatf("subch %0d ERROR_INFO 0x%08h, cause %0d expected", victim, data,
+                          ERR_PORT_STALL));
+      if (vif.phyupd_req[victim]) tb_fail("the victim's update request still up after its fence");
       for (int s = 0; s < num_subch; s++)
         if (others[s] && share_rises[s] < 3)
-          tb_fail($sformatf("subch %0d granted %0d times in %0d cycles with the victim's window held",
+          tb_fail($sformatf("subch %0d granted %0d times in %0d cycles with the port held",
                             s, share_rises[s], HoldCycles));
-      $display("HELD victim=%0d held_cycles=%0d substitutes=%0d worst_handoff=%0d handoffs=%0d worst_substitute_handoff=%0d substitute_handoffs=%0d",
-               victim, now - held_from, grant_check.substitutes, share_worst_handoff,
-               share_handoffs, share_worst_sub_handoff, share_sub_handoffs);
+      $display("HELD victim=%0d held_cycles=%0d fence_latency=%0d substitutes=%0d worst_handoff=%0d handoffs=%0d",
+               victim, now - held_from, fences.latency(victim), grant_check.substitutes,
+               share_worst_handoff, share_handoffs);
 
-      // release: the victim's batch drains and its turn comes at the next free engine
+      // release and recovery: the victim is granted again within the grant bound
       dly_ready_force = 0;
-      start = now;
-      while (vif.phyupd_req[victim] || vif.phyupd_ack[victim]) begin
-        tick();
-        if (now - start > 2000) tb_fail("victim's update window still open 2000 cycles after the release");
-      end
+      recover_and_clean(victim);
+      apb.write(page_addr(victim, PageIrqStatus), 32'hF);
       ready_at = now;
+      submit(victim, MaxRanks'(1));
       while (!vif.phymstr_req[victim]) begin
         tick();
         if (now - ready_at > grant_bound)
-          tb_fail($sformatf("victim not granted %0d cycles after its window closed, bound %0d",
+          tb_fail($sformatf("victim not granted %0d cycles after its submit, bound %0d",
                             now - ready_at, grant_bound));
-        if (vif.fenced != '0) tb_fail($sformatf("fenced %b", vif.fenced));
+        if ((vif.fenced & others) != '0) tb_fail($sformatf("fenced %b", vif.fenced));
       end
       victim_rise = now;
       ticks(2000);
 
-      $display("GRANT_HELD victim_wait=%0d bound=%0d worst_other_wait=%0d worst_handoff=%0d handoff_bound=%0d worst_substitute_handoff=%0d substitute_handoff_bound=%0d",
+      $display("GRANT_HELD victim_wait=%0d bound=%0d worst_other_wait=%0d worst_handoff=%0d handoff_bound=%0d",
                victim_rise - ready_at, grant_bound, largest_other_wait(), share_worst_handoff,
-               HandoffCycles, share_worst_sub_handoff, SubstituteHandoffCycles);
+               HandoffCycles);
       grant_check.report("held");
       if (largest_other_wait() > grant_bound)
         tb_fail($sformatf("a subchannel with budget left waited %0d cycles, bound %0d",
@@ -681,12 +694,7 @@ package coc_tb_share_pkg;
       if (share_worst_handoff > HandoffCycles)
         tb_fail($sformatf("the engine stayed free %0d cycles with a subchannel waiting",
                           share_worst_handoff));
-      if (share_worst_sub_handoff > SubstituteHandoffCycles)
-        tb_fail($sformatf("a handoff past the held candidate took %0d cycles, expected %0d",
-                          share_worst_sub_handoff, SubstituteHandoffCycles));
-      if (grant_check.substitutes == 0)
-        tb_fail("no grant passed over the held candidate");
-      if (vif.fenced != '0) tb_fail($sformatf("fenced %b", vif.fenced));
+      if ((vif.fenced & others) != '0) tb_fail($sformatf("fenced %b", vif.fenced));
       share_watch_on = 1'b0;
     endtask
 
