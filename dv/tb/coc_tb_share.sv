@@ -1223,9 +1223,8 @@ package coc_tb_share_pkg;
     // Stall cycles of the victim's slice counted at the pins, and the force on the port
     // released once the count reaches its target. A command counts in every cycle it is
     // on offer with cmd_ready_i low. A delay write counts only past the costed rate of
-    // one write every two cycles: the sequencer earns a token a cycle up to two, a
-    // transfer leaves none, and a cycle with its write on offer, no transfer and two
-    // tokens counts. The count starts the fence model's clock when it passes the
+    // one write every two cycles: a cycle with the sequencer's write on offer counts when
+    // none of its writes transfers in that cycle and the one before. The count starts the fence model's clock when it passes the
     // port-stall limit. From the fence to the victim's next request nothing of the
     // victim may transfer, because the valid on offer falls with the fence.
     bit stall_on;
@@ -1234,13 +1233,13 @@ package coc_tb_share_pkg;
     int unsigned stall_limit;
     longint stall_count;
     longint stall_passed_at;
-    int unsigned stall_tokens;
+    bit idle_before;
     int unsigned stall_late_transfers;
 
     task stall_watch();
       bit fenced_window;
       fenced_window = 1'b0;
-      stall_tokens = 0;
+      idle_before = 1'b0;
       forever begin
         bit transfer;
         @(posedge vif.clk);
@@ -1251,14 +1250,14 @@ package coc_tb_share_pkg;
           if ((!stall_delay_port && vif.cmd_valid && !vif.cmd_ready &&
                vif.cmd.subch == cut_subch) ||
               (stall_delay_port && vif.dly_valid && !vif.dly_ready &&
-               vif.dly_write.subch == cut_subch && stall_tokens == 2))
+               vif.dly_write.subch == cut_subch && idle_before))
             stall_count++;
           if (stall_count == stall_limit + 1 && stall_passed_at < 0) begin
             stall_passed_at = now;
             fences.reference_seen(cut_subch, now);
           end
         end
-        stall_tokens = transfer ? 0 : ((stall_tokens < 2) ? stall_tokens + 1 : 2);
+        idle_before = !transfer;
         if (stall_on && stall_target != 0 && stall_count >= stall_target) begin
           if (stall_delay_port) dly_ready_force = 0;
           else cmd_ready_force = 0;
@@ -1369,7 +1368,12 @@ package coc_tb_share_pkg;
         if (now - start > 200000) tb_fail("no second slice of the victim's job");
       end
       if (hold_delay) begin
-        while (now - cut_rise < CutInto) tick();
+        // from a transfer of the victim's write, so the next write is the one held
+        while (now - cut_rise < CutInto ||
+               !(vif.dly_valid && vif.dly_ready && vif.dly_write.subch == victim)) begin
+          tick();
+          if (!vif.phymstr_req[victim]) tb_fail("the victim's slice ended before a delay write");
+        end
       end else begin
         while (!(vif.cmd_valid && vif.cmd.subch == victim && vif.cmd.kind == CMD_PRE)) begin
           tick();

@@ -1164,10 +1164,9 @@ package coc_tlm_pkg;
   //  - A grant to a subchannel that may have been the candidate is taken as its turn.
   //  - Stall cycles of a slice are counted at the pins, from the request rise to its fall:
   //    a cycle with a command of the owner on offer and cmd_ready_i low, or with any write
-  //    on offer, no transfer and two tokens of the owner's sequencer (a token a cycle up
-  //    to two, none after a transfer of its own). A write of the owner queued behind
-  //    another source's cannot be seen, so any stalled write counts, and the count can
-  //    be over the design's, never short.
+  //    on offer and no write of the owner transferring in that cycle and the one before.
+  //    A write of the owner queued behind another source's cannot be seen, so any
+  //    stalled write counts, and the count can be over the design's, never short.
   localparam int unsigned BudgetPhases = 4;
   // swing past slice_min and the port-stall limit: the 16-cycle tail margin and the
   // 16-cycle overrun margin
@@ -1232,7 +1231,7 @@ package coc_tlm_pkg;
     longint limit_high[MaxSubch];
     longint stall_cycles[MaxSubch];
     longint worst_stall[MaxSubch];
-    int unsigned stall_tokens[MaxSubch];
+    bit idle_before[MaxSubch];
     bit req_q[MaxSubch];
     bit ack_q[MaxSubch];
     bit window_for_job[MaxSubch];
@@ -1304,7 +1303,7 @@ package coc_tlm_pkg;
         limit_high[s] = 0;
         stall_cycles[s] = 0;
         worst_stall[s] = 0;
-        stall_tokens[s] = 0;
+        idle_before[s] = 1'b0;
         slices_of[s] = 0;
         for (int p = 0; p < BudgetPhases; p++) begin
           used[s][p] = 0;
@@ -1644,9 +1643,9 @@ package coc_tlm_pkg;
         bit transfer;
         transfer = dly_valid && dly_ready && dly_subch == s;
         if (req_q[s] && ((cmd_valid && !cmd_ready && cmd_subch == s) ||
-                         (dly_valid && !dly_ready && stall_tokens[s] == 2)))
+                         (dly_valid && !dly_ready && idle_before[s])))
           stall_cycles[s]++;
-        stall_tokens[s] = transfer ? 0 : ((stall_tokens[s] < 2) ? stall_tokens[s] + 1 : 2);
+        idle_before[s] = !transfer;
       end
     endfunction
 
