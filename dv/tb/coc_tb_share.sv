@@ -668,9 +668,19 @@ package coc_tb_share_pkg;
                victim, now - held_from, fences.latency(victim), grant_check.substitutes,
                share_worst_handoff, share_handoffs);
 
-      // release and recovery: the victim is granted again within the grant bound
+      // release and recovery: nothing is dirty after an update-window fault, and the
+      // victim is granted again within the grant bound of its next submit
       dly_ready_force = 0;
-      recover_and_clean(victim);
+      read_field(victim, PageStatus, data);
+      if (data[StDirty]) tb_fail($sformatf("subch %0d dirty after an update-window fence", victim));
+      mstr_mc[victim].mode = MC_GOOD;
+      upd_mc[victim].mode = MC_GOOD;
+      apb.write(page_addr(victim, PageCtrl), 32'h101);
+      start = now;
+      while (vif.fenced[victim]) begin
+        tick();
+        if (now - start > 4000) tb_fail("fence not cleared after recovery");
+      end
       apb.write(page_addr(victim, PageIrqStatus), 32'hF);
       ready_at = now;
       submit(victim, MaxRanks'(1));
@@ -1407,9 +1417,12 @@ package coc_tb_share_pkg;
       cut_fall = -1;
       scratch_left = 0;
       left_in_training = 1'b0;
-      while ((target == 0 && now - held_from < CutHold) || cut_fall < 0) begin
+      // The long hold ends at the victim's fence, because the port is shared and a stall
+      // that went on would fence each owner after it in turn.
+      while ((target == 0 && now - held_from < CutHold && !vif.fenced[victim]) ||
+             cut_fall < 0) begin
         tick();
-        if (target == 0 && now - held_from == CutHold) begin
+        if (target == 0 && (now - held_from == CutHold || vif.fenced[victim])) begin
           if (hold_delay) dly_ready_force = 0;
           else cmd_ready_force = 0;
         end
@@ -1451,6 +1464,9 @@ package coc_tb_share_pkg;
       end else begin
         // fenced for the stall, and the cleanup after recovery puts the codes back
         wait_fence(victim, 100);
+        dly_ready_force = 0;
+        cmd_ready_force = 0;
+        grant_check.dirty[victim] = 1'b1;
         read_field(victim, PageError, data);
         if (!data[ERR_PORT_STALL])
           tb_fail($sformatf("subch %0d ERROR 0x%08h without the port-stall cause", victim, data));
@@ -1501,6 +1517,7 @@ package coc_tb_share_pkg;
                               d, window_end_code[d], data[7:0], committed[d]));
         end
         if (window_in_training) tb_fail("DRAM left in read training mode after the cleanup window");
+        grant_check.dirty[victim] = 1'b0;
         apb.write(page_addr(victim, PageIrqStatus), 32'h7);
         submit(victim, MaxRanks'(1));
       end

@@ -1162,6 +1162,8 @@ package coc_tlm_pkg;
   //    ready subchannel after the second pointer, which moves past each stand-in. The
   //    stand-in is credited its quantum like any grant, and passes are not credited.
   //  - A grant to a subchannel that may have been the candidate is taken as its turn.
+  //  - A dirty record after a lost window makes a subchannel eligible without a job. The
+  //    test that loses the window sets dirty and clears it when the cleanup has run.
   //  - Stall cycles of a slice are counted at the pins, from the request rise to its fall:
   //    a cycle with a command of the owner on offer and cmd_ready_i low, or with any write
   //    on offer and no write of the owner transferring in that cycle and the one before.
@@ -1213,6 +1215,7 @@ package coc_tlm_pkg;
 
     // queues, deficits and budgets
     int unsigned outstanding[MaxSubch];
+    bit dirty[MaxSubch];
     longint deficit[MaxSubch];
     longint used[MaxSubch][BudgetPhases];
     longint used_window[MaxSubch][BudgetPhases];
@@ -1298,6 +1301,7 @@ package coc_tlm_pkg;
     function void start();
       for (int s = 0; s < MaxSubch; s++) begin
         outstanding[s] = 0;
+        dirty[s] = 1'b0;
         deficit[s] = 0;
         rise_cycle[s] = -1;
         limit_high[s] = 0;
@@ -1402,7 +1406,8 @@ package coc_tlm_pkg;
 
     // Eligible apart from readiness
     function int waiting(int unsigned s, longint cycle, bit fenced);
-      if (!engine_enable || !page_enable[s] || weight[s] == 0 || fenced || outstanding[s] == 0)
+      if (!engine_enable || !page_enable[s] || weight[s] == 0 || fenced ||
+          (outstanding[s] == 0 && !dirty[s]))
         return 0;
       return budget_state(s, cycle);
     endfunction
