@@ -103,8 +103,10 @@ works one page a cycle through one multiplier. Synthesized alone as the top
 module at the default build, with the synthesis step of `make pnr
 PNR_BUILD=default PNR_UNITS=regs` (the same Yosys settings as `make synth`,
 stopped after synthesis), the register block went from 46,541 cells
-(7,078 um2) before that change to 26,068 cells (4,310 um2) after it. The
-whole design has not been synthesized with it.
+(7,078 um2) before that change to 26,068 cells (4,310 um2) after it, and to
+33,802 cells (5,253 um2) with the table rule, its walk of the step tables and
+the port-stall terms added. The whole design has not been synthesized with
+either.
 
 `make pnr` lays out on ASAP7 with the OpenROAD flow, from the same
 `syn/config.mk` and SDC as `make synth` plus the floorplan settings of
