@@ -139,20 +139,24 @@ module coc_regs_check_tb;
 
   // Terms of the design specification
   function automatic longint overrun(glb_cfg_t g);
+    /* verilator no_inline_task */
     return 16 + longint'(g.port_stall);
   endfunction
 
   function automatic longint slice_max_of(glb_cfg_t g, page_cfg_t p);
+    /* verilator no_inline_task */
     longint ceiling = 4096 - overrun(g);
     return p.slice_max > ceiling ? ceiling : p.slice_max;
   endfunction
 
   function automatic longint share_of(glb_cfg_t g, page_cfg_t p);
+    /* verilator no_inline_task */
     longint q = longint'(p.weight) * g.quantum_unit;
     return q > slice_max_of(g, p) ? slice_max_of(g, p) : q;
   endfunction
 
   function automatic bit no_progress_ok(glb_cfg_t g, page_cfg_t p[NumSubch]);
+    /* verilator no_inline_task */
     for (int s = 0; s < NumSubch; s++)
       if (p[s].enable &&
           share_of(g, p[s]) < longint'(p[s].mstr_ack_timeout) + g.slice_min + overrun(g))
@@ -161,6 +165,7 @@ module coc_regs_check_tb;
   endfunction
 
   function automatic bit budget_ok(glb_cfg_t g, page_cfg_t p[NumSubch]);
+    /* verilator no_inline_task */
     for (int s = 0; s < NumSubch; s++) begin
       longint reserve = (g.release_allowance > p[s].release_timeout ? g.release_allowance :
                          p[s].release_timeout) + overrun(g);
@@ -172,6 +177,7 @@ module coc_regs_check_tb;
   endfunction
 
   function automatic bit table_ok(glb_cfg_t g, page_cfg_t p[NumSubch], summary_t t);
+    /* verilator no_inline_task */
     for (int s = 0; s < NumSubch; s++)
       for (int k = 0; k < NumKinds; k++)
         if (p[s].enable && t.valid[k] &&
@@ -181,6 +187,7 @@ module coc_regs_check_tb;
   endfunction
 
   function automatic longint grant_bound(glb_cfg_t g, page_cfg_t p[NumSubch], int s);
+    /* verilator no_inline_task */
     longint bound = 0;
     for (int j = 0; j < NumSubch; j++)
       if (j != s && p[j].enable)
@@ -190,16 +197,19 @@ module coc_regs_check_tb;
   endfunction
 
   function automatic bit grant_ok(glb_cfg_t g, page_cfg_t p[NumSubch]);
+    /* verilator no_inline_task */
     for (int s = 0; s < NumSubch; s++)
       if (p[s].enable && grant_bound(g, p, s) > WaitTarget) return 1'b0;
     return 1'b1;
   endfunction
 
   function automatic bit rules_ok(glb_cfg_t g, page_cfg_t p[NumSubch], summary_t t);
+    /* verilator no_inline_task */
     return no_progress_ok(g, p) && budget_ok(g, p) && table_ok(g, p, t) && grant_ok(g, p);
   endfunction
 
   function automatic bit fair_ok(glb_cfg_t g, page_cfg_t p[NumSubch], int s);
+    /* verilator no_inline_task */
     longint e = longint'(g.slice_min) + 32 + g.port_stall;
     longint round = 0;
     longint swings = 0;
@@ -219,6 +229,7 @@ module coc_regs_check_tb;
 
   // Writes to these registers wait for the rules, the others answer at once
   function automatic bit rule_register(bit is_global, logic [5:0] off);
+    /* verilator no_inline_task */
     if (is_global) return off inside {GlbCtrl, GlbQuantum, GlbSliceMin, GlbReleaseAllow,
                                       GlbPortStall};
     return off inside {PageCtrl, PageWeight, PageBudget, PageSliceMax, PageMstrTimeout,
@@ -228,6 +239,7 @@ module coc_regs_check_tb;
   // Register write of the interface specification
   function automatic void apply(ref glb_cfg_t g, ref page_cfg_t p[NumSubch], input bit is_global,
                                 input int s, input logic [5:0] off, input logic [31:0] data);
+    /* verilator no_inline_task */
     if (is_global) begin
       case (off)
         GlbCtrl: g.engine_enable = data[0];
@@ -323,6 +335,7 @@ module coc_regs_check_tb;
 
   // A random cost summary, near slice_min when asked
   function automatic summary_t random_summary(bit near);
+    /* verilator no_inline_task */
     summary_t t;
     for (int k = 0; k < NumKinds; k++) begin
       t.valid[k] = pick(0, 3) != 0;
@@ -416,6 +429,7 @@ module coc_regs_check_tb;
 
   // Values near the rules' edges
   function automatic logic [31:0] random_data(bit is_global, logic [5:0] off);
+    /* verilator no_inline_task */
     case (pick(0, 9))
       0: return $urandom;
       default: ;
