@@ -189,7 +189,7 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   top-level test has yet measured the wait at the defaults with the example
   tables and late acknowledges.
 - Top-level tests written for the setting rules before the port-stall
-  change fail at their set-up: 77 of the default build's tests (listed in
+  change fail at their set-up: 77 of the default build's tests and 4 of the minimum build's (listed in
   `dv/tests/known_issues.list`) enable the engine with settings the table,
   no-progress or budget rule now refuses, write a step table while the
   engine is enabled, expect the old register defaults, or model the old
