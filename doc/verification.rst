@@ -277,7 +277,7 @@ assertions, never assumed.
      - k = 4, unbounded on the units
    * - charged cycles per budget window within the budget
      - ``coc_sched`` with ``coc_dfi`` and a sequencer stand-in, small registers
-     - k-induction with three helper invariants
+     - k-induction with seven helper invariants
      - k = 33, unbounded
    * - an eligible subchannel granted within the specification's bound
      - as above, with the tracking batch drain left free
@@ -289,10 +289,17 @@ assertions, never assumed.
      - k = 2
 
 The budget property is proved by k-induction. Its helper invariants say that
-the wrapper's budget windows are the scheduler's own and that the scheduler
-holds the engine exactly while the sequencer stand-in runs a slice. The proof
-fails in its base case when eligibility is loosened to a budget left four
-cycles short, and its cover of a nearly full window is reached. The unbounded
+the wrapper's budget windows are the scheduler's own, that the scheduler
+holds the engine exactly while the sequencer stand-in runs a slice, that no
+slice limit exceeds the budget less the reserve, that a slice's request
+falls by its limit or ``slice_min`` after a late acknowledge, and that a
+PHY-master request belongs to the slice in progress or to the one that
+ended in the cycle before. The proof settings have a budget of 24 in a
+window of 32, which meets the budget rule with the reserve of
+``max(2, 3) + 16``, and the memory controller releases within the release
+timeout. The proof failed in its base case when eligibility was loosened to
+a budget left four cycles short, before the reserve changed, and that check
+was not repeated with these settings. The unbounded
 proof of the grant bound is not claimed: abc pdr ran 25 minutes without a
 result, and k-induction still failed on unreachable states, at k = 90 with
 the window helper and at k = 40 with further helpers on the stand-in. Isolation beyond the handshake
