@@ -297,9 +297,9 @@ PHY-master request belongs to the slice in progress or to the one that
 ended in the cycle before. The proof settings have a budget of 24 in a
 window of 32, which meets the budget rule with the reserve of
 ``max(2, 3) + 16``, and the memory controller releases within the release
-timeout. The proof failed in its base case when eligibility was loosened to
-a budget left four cycles short, before the reserve changed, and that check
-was not repeated with these settings. The unbounded
+timeout. With the reserve cut back to the release allowance on a copy of
+the RTL, the proof fails in its base case at step 5, on the helper that
+bounds the slice limits. The unbounded
 proof of the grant bound is not claimed: abc pdr ran 25 minutes without a
 result, and k-induction still failed on unreachable states, at k = 90 with
 the window helper and at k = 40 with further helpers on the stand-in. Isolation beyond the handshake
