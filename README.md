@@ -189,13 +189,13 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   top-level test has yet measured the wait at the defaults with the example
   tables and late acknowledges.
 - Top-level tests written for the setting rules before the port-stall
-  change fail at their set-up: 77 of the default build's tests and 4 of the
-  minimum build's (listed in `dv/tests/known_issues.list`) enable the engine
+  change fail at their set-up: 77 of the default build's tests, 4 of the
+  minimum build's and 6 of the maximum build's (listed in
+  `dv/tests/known_issues.list`) enable the engine
   with settings the table, no-progress or budget rule now refuses, write a
   step table while the engine is enabled, expect the old register defaults,
   or model the old rules. Their settings and models are being updated on the
   verification side, and the design has not been run through them since.
-  The maximum build's tests were not run with this change.
 - Missed target at the register defaults: the fairness rule's bound is 5.94%
   at eight equal pages, above 5%, so every enabled page shows
   `STATUS.fairness_unmet` at the reset values. `SLICE_MIN` must be 444 for
