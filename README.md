@@ -79,7 +79,7 @@ See the known issues below for what is not built or not yet shown by a test.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | trained read and write centers within one step of the plant's true center | 99% | 100% in `train_accuracy` (640 read and 640 write centers over eight subchannels and two ranks in each of two default-build runs, 640 and 640 on the first and last of four ranks at the maximum build, 20 and 20 at the minimum build); 100% in `rd_center` (80 centers per default run, 91 wrapped eyes in `rd_center_wrap`) and in `wr_center` and `wr_center_wrap` (80 centers per default run) | `make test` |
-| worst share error over sliding 262,144-cycle windows, eight subchannels, relative to each weight's share, counted over PHY-master request cycles | 5% | top level: 2.0% at equal weights (`fairness_top`), 2.1% at the longest round the fairness rule accepts at the register defaults, quantum unit 184 (`share_equal`), 4.4% at weights 2,1,1,1,1,1,1,1 with quantum unit 400 and `SLICE_MIN` 128 (`fairness_weighted`), 1.7% at weights 7,5,6,5,7,5,6,5 with quantum unit 79 and `SLICE_MIN` 128 (`share_unequal`), 2.1% at the widest spread the rule accepts at the defaults, 60,31,31,31,31,31,31,31 with quantum unit 18 (`share_spread`). The `share_*` tests keep a second job queued on every page; with only one, `share_spread` missed 5% (5.5% and 6.9%), because each job end then gives up the credit left in its slice; 1.8% in the scheduler unit tests at equal and unequal weights, 1.3% with every slice overrunning its limit (`overrun`). The fairness rule's own bound at the default registers is 5.94% (from its formula, not measured, see the known issues) | `make test` |
+| worst share error over sliding 262,144-cycle windows, eight subchannels, relative to each weight's share, counted over PHY-master request cycles | 5% | top level, in runs before the setting rules of the port-stall change (most of these tests now fail at their set-up, known issues): 2.0% at equal weights (`fairness_top`), 2.1% at the longest round the fairness rule accepts at the register defaults, quantum unit 184 (`share_equal`), 4.4% at weights 2,1,1,1,1,1,1,1 with quantum unit 400 and `SLICE_MIN` 128 (`fairness_weighted`), 1.7% at weights 7,5,6,5,7,5,6,5 with quantum unit 79 and `SLICE_MIN` 128 (`share_unequal`), 2.1% at the widest spread the rule accepts at the defaults, 60,31,31,31,31,31,31,31 with quantum unit 18 (`share_spread`). The `share_*` tests keep a second job queued on every page; with only one, `share_spread` missed 5% (5.5% and 6.9%), because each job end then gives up the credit left in its slice; 1.8% in the scheduler unit tests at equal and unequal weights, 1.3% with every slice overrunning its limit (`overrun`). The fairness rule's own bound at the default registers is 5.94% (from its formula, not measured, see the known issues) | `make test` |
 | largest wait of an active job for the engine | 40,000 cycles | 6,609 top level in the fairness and sharing tests; 35,382 at the worst settings the grant rule accepts (slice maximum 3,642, both PHY-master timeouts 2,000), with acknowledges and releases one cycle before each timeout (`wait_worst`); 8,993 in the scheduler unit tests at accepted settings, 29,705 with slices stopping 10 cycles short at quantum 4,096 (`overrun_wait`). These runs predate the table rule and the register defaults of the port-stall change, under which most of these tests now fail at their set-up (known issues); the case of the fourth review (P2) is addressed by that rule but not yet measured | `make test` |
 | fence after a stuck acknowledge | 2,048 cycles | 2,000 (the programmed timeout) on every handshake | `make test` |
 | tracking updates lost by the other seven subchannels | under 1% | none lost in the isolation tests | `make test` |
