@@ -83,8 +83,8 @@ See the known issues below for what is not built or not yet shown by a test.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | trained read and write centers within one step of the plant's true center | 99% | 100% in `train_accuracy` (640 read and 640 write centers over eight subchannels and two ranks in each of two default-build runs, 640 and 640 on the first and last of four ranks at the maximum build, 20 and 20 at the minimum build); 100% in `rd_center` (80 centers per default run, 91 wrapped eyes in `rd_center_wrap`) and in `wr_center` and `wr_center_wrap` (80 centers per default run) | `make test` |
-| worst share error over sliding 262,144-cycle windows, eight subchannels, relative to each weight's share, counted over PHY-master request cycles | 5% | top level: 2.0% at equal weights (`fairness_top`), 2.1% at the longest round the fairness rule accepts at the register defaults, quantum unit 184 (`share_equal`), 4.4% at weights 2,1,1,1,1,1,1,1 with quantum unit 400 and `SLICE_MIN` 128 (`fairness_weighted`), 1.7% at weights 7,5,6,5,7,5,6,5 with quantum unit 79 and `SLICE_MIN` 128 (`share_unequal`), 2.1% at the widest spread the rule accepts at the defaults, 60,31,31,31,31,31,31,31 with quantum unit 18 (`share_spread`). The `share_*` tests keep a second job queued on every page; with only one, `share_spread` missed 5% (5.5% and 6.9%), because each job end then gives up the credit left in its slice; 1.8% in the scheduler unit tests at equal and unequal weights, 1.3% with every slice overrunning its limit (`overrun`). The fairness rule's own bound at the default registers is 5.94% (from its formula, not measured, see the known issues) | `make test` |
-| largest wait of an active job for the engine | 40,000 cycles | 6,609 top level in the fairness and sharing tests; 35,382 at the worst settings the grant rule accepts (slice maximum 3,642, both PHY-master timeouts 2,000), with acknowledges and releases one cycle before each timeout (`wait_worst`); 8,993 in the scheduler unit tests at accepted settings, 29,705 with slices stopping 10 cycles short at quantum 4,096 (`overrun_wait`). A case at the defaults with acknowledges late inside their timeout and a long code step misses (fourth review P2, known issues) | `make test` |
+| worst share error over sliding 262,144-cycle windows, eight subchannels, relative to each weight's share, counted over PHY-master request cycles | 5% | top level, in runs before the setting rules of the port-stall change (most of these tests now fail at their set-up, known issues): 2.0% at equal weights (`fairness_top`), 2.1% at the longest round the fairness rule accepts at the register defaults, quantum unit 184 (`share_equal`), 4.4% at weights 2,1,1,1,1,1,1,1 with quantum unit 400 and `SLICE_MIN` 128 (`fairness_weighted`), 1.7% at weights 7,5,6,5,7,5,6,5 with quantum unit 79 and `SLICE_MIN` 128 (`share_unequal`), 2.1% at the widest spread the rule accepts at the defaults, 60,31,31,31,31,31,31,31 with quantum unit 18 (`share_spread`). The `share_*` tests keep a second job queued on every page; with only one, `share_spread` missed 5% (5.5% and 6.9%), because each job end then gives up the credit left in its slice; 1.8% in the scheduler unit tests at equal and unequal weights, 1.3% with every slice overrunning its limit (`overrun`). The fairness rule's own bound at the default registers is 5.94% (from its formula, not measured, see the known issues) | `make test` |
+| largest wait of an active job for the engine | 40,000 cycles | 6,609 top level in the fairness and sharing tests; 35,382 at the worst settings the grant rule accepts (slice maximum 3,642, both PHY-master timeouts 2,000), with acknowledges and releases one cycle before each timeout (`wait_worst`); 8,993 in the scheduler unit tests at accepted settings, 29,705 with slices stopping 10 cycles short at quantum 4,096 (`overrun_wait`). These runs predate the table rule and the register defaults of the port-stall change, under which most of these tests now fail at their set-up (known issues); the case of the fourth review (P2) is addressed by that rule but not yet measured | `make test` |
 | fence after a stuck acknowledge | 2,048 cycles | 2,000 (the programmed timeout) on every handshake | `make test` |
 | tracking updates lost by the other seven subchannels | under 1% | none lost in the isolation tests | `make test` |
 | tracked read DQS distance from the true phase after lock | 2 steps | 2 steps at the top level (`track_ramp`, seeds 1 and 2, eight subchannels, default loop registers, a detector of 4 net counts per cycle and step, lock within 12,580 cycles); 1.25 and 1.22 steps in the tracking unit test (`pi_numpy`, lock within 30,319 cycles) | `make test` |
@@ -107,8 +107,10 @@ works one page a cycle through one multiplier. Synthesized alone as the top
 module at the default build, with the synthesis step of `make pnr
 PNR_BUILD=default PNR_UNITS=regs` (the same Yosys settings as `make synth`,
 stopped after synthesis), the register block went from 46,541 cells
-(7,078 um2) before that change to 26,068 cells (4,310 um2) after it. The
-whole design has not been synthesized with it.
+(7,078 um2) before that change to 26,068 cells (4,310 um2) after it, and to
+33,802 cells (5,253 um2) with the table rule, its walk of the step tables and
+the port-stall terms added. The whole design has not been synthesized with
+either.
 
 `make pnr` lays out on ASAP7 with the OpenROAD flow, from the same
 `syn/config.mk` and SDC as `make synth` plus the floorplan settings of
@@ -190,6 +192,14 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   restore in every exit), which is being built on the sequencer side, and no
   top-level test has yet measured the wait at the defaults with the example
   tables and late acknowledges.
+- Top-level tests written for the setting rules before the port-stall
+  change fail at their set-up: 77 of the default build's tests, 4 of the
+  minimum build's and 6 of the maximum build's (listed in
+  `dv/tests/known_issues.list`) enable the engine
+  with settings the table, no-progress or budget rule now refuses, write a
+  step table while the engine is enabled, expect the old register defaults,
+  or model the old rules. Their settings and models are being updated on the
+  verification side, and the design has not been run through them since.
 - Missed target at the register defaults: the fairness rule's bound is 5.94%
   at eight equal pages, above 5%, so every enabled page shows
   `STATUS.fairness_unmet` at the reset values. `SLICE_MIN` must be 444 for
