@@ -94,10 +94,10 @@ are named in the known-issues list beside it, with their reasons.
      - in regression
    * - ``grant_upd_held``
      - the candidate's PHY-update window held open by delay-port backpressure: the others granted within the grant bound, stand-ins with the pointer kept on the candidate, the candidate granted after its window closes
-     - in regression
+     - in regression, known issue (it expects no fence, while a hold past ``PORT_STALL`` now fences)
    * - ``slice_cut_cmd``, ``slice_cut_dly``
      - with 600 cycles of budget left, the PHY holds ``cmd_ready_i`` low from the epilogue (or ``dly_ready_i`` low from the middle of the slice) for 3,000 cycles: the request high at most the slice limit, the budget per window kept, no fence, the next window a cleanup that leaves the committed codes in the PHY and the DRAM out of training mode, every grant against the model
-     - in regression
+     - in regression, known issue (they check the withdrawn cut, while a hold past ``PORT_STALL`` now fences)
    * - ``batch_stop``
      - a candidate's PHY-update window open at the grant of the turn before its own: the window closes, no stand-in after a visit longer than twice the batch-stop bound and release, every read DQS move of a window on every rank of its nibble, the candidate's wait within the grant bound
      - in regression
