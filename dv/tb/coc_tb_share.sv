@@ -649,6 +649,11 @@ package coc_tb_share_pkg;
       fences.predict(victim, ERR_PORT_STALL, REF_PORT_STALL, cfg.port_stall + 4);
       dly_ready_force = 1;
       held_from = now;
+      // the count runs while a tracking write of the victim waits
+      while (!(vif.dly_valid && vif.dly_write.subch == victim)) begin
+        tick();
+        if (now - held_from > 2000) tb_fail("no tracking write of the victim on offer");
+      end
       fences.reference_seen(victim, now);
       submit(victim, MaxRanks'(1));
       share_clear();
@@ -836,16 +841,21 @@ package coc_tb_share_pkg;
           end
         end
       end else begin
-        foreach (weights[s])
-          weights[s] = (spread == 0) ? 4 : ((s % 4 == 0) ? 7 : ((s % 2 == 0) ? 6 : 5));
-        trial = cfg;
-        trial.weight = weights;
-        for (int u = 4095; u > 0; u--) begin
-          trial.quantum_unit = u;
-          if (share_fits(trial)) begin
-            unit = u;
-            break;
+        // equal weights of 4, or the smallest levels w + 2, w, w + 1, w, ... that fit
+        for (int level = (spread == 0) ? 4 : 1; level <= 64 && unit == 0; level++) begin
+          foreach (weights[s])
+            weights[s] = (spread == 0) ? 4 :
+                         ((s % 4 == 0) ? level + 2 : ((s % 2 == 0) ? level + 1 : level));
+          trial = cfg;
+          trial.weight = weights;
+          for (int u = 4095; u > 0; u--) begin
+            trial.quantum_unit = u;
+            if (share_fits(trial)) begin
+              unit = u;
+              break;
+            end
           end
+          if (spread == 0) break;
         end
       end
       if (unit == 0) tb_fail($sformatf("%s: no settings inside the rules", label));
@@ -1377,6 +1387,8 @@ package coc_tb_share_pkg;
         tick();
         if (now - start > 200000) tb_fail("no second slice of the victim's job");
       end
+      // a checked write takes tens of cycles, so the lower limit goes in at the slice start
+      if (stall == 3) apb.write(GlbPortStall, 32'd4);
       if (hold_delay) begin
         // from a transfer of the victim's write, so the next write is the one held
         while (now - cut_rise < CutInto ||
@@ -1397,11 +1409,6 @@ package coc_tb_share_pkg;
         tb_fail($sformatf("the victim's slice has limit %0d, not its budget %0d less the reserve %0d",
                           limit, budget, reserve));
       if (expect_fence) fences.predict(victim, ERR_PORT_STALL, REF_PORT_STALL, 4);
-      if (stall == 3) begin
-        apb.write(GlbPortStall, 32'd4);
-        if (!(vif.phymstr_req[victim] && vif.phymstr_ack[victim]))
-          tb_fail("the victim's slice ended before the port-stall write");
-      end
       stall_delay_port = hold_delay;
       stall_target = target;
       stall_count = 0;
@@ -2302,7 +2309,7 @@ package coc_tb_share_pkg;
     task rules_flags(share_settings_t cfg, string label, ref int unsigned flags_set,
                      ref string issue);
       logic [31:0] data;
-      ticks(2 * num_subch + 6);
+      ticks(10 * num_subch + 4);
       for (int s = 0; s < num_subch; s++) begin
         bit expected;
         expected = fairness_unmet(cfg, s, num_subch);

@@ -338,8 +338,11 @@ package coc_tb_slices_pkg;
       end
 
       // staggered intervals, so that intervals restarted one APB write apart expire together
-      start = cyc;
+      // the enables below are page CTRL writes, which wait for the setting rules, so one of
+      // them (the owner's, unchanged) sets the stagger
       apb.write(page_addr(owner, PageTrackCtrl), {16'(TrackIntervalMin), 8'h00, 4'd1, 4'd0});
+      start = cyc;
+      apb.write(page_addr(owner, PageCtrl), 32'h3);
       write_time = cyc - start;
       others = 0;
       for (int s = 0; s < num_subch; s++) if (s != owner) others++;
