@@ -285,7 +285,9 @@ package coc_tb_slices_pkg;
       owner = pick_victim();
       focus = owner;
       pages = MaxSubch'((1 << num_subch) - 1);
-      slice_max = 600;
+      // long enough that the seven staggered enables, each a page CTRL write that waits for
+      // the setting rules, go in before the owner's last code step
+      slice_max = 1400;
       start_run(0);
       if (num_subch < 2) tb_fail("the test needs at least two subchannels");
 
@@ -303,8 +305,9 @@ package coc_tb_slices_pkg;
       for (int s = 0; s < num_subch; s++) make_dqs_eyes(s);
       plants[owner].drift_period = 0;
       program_tables(DLY_RD_DQS);
-      // SLICE_MIN covers the read DQS table at a data timeout of 48 (300 cycles)
-      apb.write(GlbQuantum, 32'd150);
+      // SLICE_MIN covers the read DQS table at a data timeout of 48 (300 cycles), and the
+      // quantum is past the owner's slice maximum, so that its limit is the slice maximum
+      apb.write(GlbQuantum, 32'd400);
       apb.write(GlbSliceMin, 32'd304);
       for (int s = 0; s < num_subch; s++) begin
         apb.write(page_addr(s, PageSliceMax), 32'd4096);
