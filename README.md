@@ -169,23 +169,6 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   in the tracking error between the row that set the center and the commit,
   and tracking is held only to two steps. Other seeds and slice schedules
   miss by two steps, so the bound is not met by the design as specified.
-- Missed wait target at the defaults with late acknowledges (fourth review
-  case P2, high). The no-progress rule counts `slice_min` as the costliest
-  piece of work, but the fit check of a slice adds the write-back, the Vref
-  restore, the epilogue and 16 cycles. With the read Vref 2D example table at
-  the defaults a row's code step needs 425 cycles after the acknowledge, and
-  a credited deficit of 544 to 560 with the acknowledge at 199 cycles leaves
-  345 to 361, so no step runs and working slices of a job come two rounds
-  apart (up to 58,800 cycles). A code step at the default data timeout of 256
-  already costs 355 cycles, above the default `slice_min` of 294. The fix
-  (`slice_min` as the whole fit check, with defaults that meet the rules) is
-  not landed. The measured waits in `make test` stay under 40,000 cycles
-  because their controllers acknowledge early or their tables are short.
-- The budget invariant holds only while the memory controller releases within
-  the release allowance. Nothing requires the allowance to cover the release
-  timeout, so at an allowance of 64 and a release timeout of 300 a slice
-  limited by its budget can overrun it by 235 cycles (fourth review case P4).
-  Not fixed.
 - The grant bound is checked only by bounded model checking (88 cycles at
   small register values). Its unbounded proof is undecided: abc pdr ran 25
   minutes without a result, and k-induction with helper invariants still
@@ -207,11 +190,6 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   It leaves out the tests on this list. Every fence cause counts as one cover
   point, because Verilator merges the covers of a generate loop, and the
   eye's extension by raw passes has no cover point.
-- The cleanup runs in pieces of one kind and one rank, and a piece costlier
-  than the slice limit is never run, so the subchannel is granted again and
-  again without progress. The specification asks firmware to program
-  `slice_min` at least as large as the costliest piece (`clean_max`), but
-  nothing in the design checks `slice_min` against the step tables.
 - A reset that lands between the two writes of a gate or leveling pair leaves
   that pair split in the PHY until the nibble is trained again. No cleanup can
   repair it, because the block keeps no delay code across a reset (the pair
@@ -227,21 +205,11 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   default release timeout is 32 cycles. At eight equal pages it is met up to
   a release timeout of 76 or a response window of 52, so a memory
   controller that releases later leaves its pages flagged as outside the rule.
-- A PHY that stalls the command port or the delay port during a slice can
-  hold it past its limit up to the 4,096-cycle ownership watchdog, beyond
-  the budget and the deficit swing, and a visit can then outlast the grant
-  rule's slice maximum. A cut at the limit that drops the pending work and
-  leaves the cleanup to the next window was built and withdrawn, because it
-  hands live traffic the slice's scratch codes and training mode until that
-  cleanup. The fix, which reserves the exit (restore, Vref restore and
-  epilogue) before the limit and runs it with the request held, is not
-  built. `top_slice_cut_cmd` and `top_slice_cut_dly` check the withdrawn cut
-  and fail.
-- The data timeout of a code step counts while the step's commands wait at
-  the command port, so a PHY that holds `cmd_ready_i` low for longer than
-  `data_timeout` inside a code step fences a healthy subchannel with a data
-  timeout. Found by a probe with a 400-cycle command stall on a scratch copy
-  of the testbench (`rd_center`, seed 1), no test in the regression.
+- The port-stall tests (`stall_cmd_under`, `stall_dly_under`,
+  `stall_cmd_latched`) check that a slice ends by its limit plus its counted
+  stall cycles, but their slices end 150 to 170 cycles before the limit, so
+  they would not notice an exit that leaves the stall cycles out of that
+  bound. No test stalls a piece that starts just inside the limit.
 - The fairness rule does not count job ends. Each job end within a slice can
   forfeit up to `q - e` cycles of credit, and a page with no job queued when
   its job ends loses the whole credit left. At the widest spread the rule
@@ -250,10 +218,6 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   the previous one ended. With the next job queued, as continuous requests
   have it, `top_share_spread` measures 2.1% and 1.9%, so the target at that
   spread rests on measurement, not on the rule.
-- A candidate's tracking batch stops at its announcement, but a write
-  already offered to the delay port keeps the PHY-update window open while
-  the PHY holds `dly_ready_i` low. Each stand-in slice granted while it stays
-  open adds one visit to the candidate's wait.
 - `make pnr` does not lay out the whole design. The minimum build is
   71,915 cells after synthesis, so only units are laid out, each with the
   reset as an input port. Recovery and removal of the reset tree, the wiring
