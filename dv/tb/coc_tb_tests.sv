@@ -1112,11 +1112,13 @@ package coc_tb_tests_pkg;
       start_run(0);
       apb.write(GlbReleaseAllow, 32'd64);
       apb.write(GlbSliceMin, 32'd256);
+      apb.write(GlbPortStall, 32'd16);
       for (int s = 0; s < num_subch; s++) begin
         apb.write(page_addr(s, PageMstrTimeout), {4'h0, 12'd200, 4'h0, 12'd200});
         apb.write(page_addr(s, PageCtrl), 32'h1);
       end
-      needed = 200 + 256 + 64;
+      // acknowledge timeout, minimum slice and the overrun margin of 16 + PORT_STALL
+      needed = 200 + 256 + 16 + 16;
 
       // weight 4 at a unit one short, then at the limit
       apb.write(GlbQuantum, (needed + 3) / 4 - 1);

@@ -205,6 +205,13 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   default release timeout is 32 cycles. At eight equal pages it is met up to
   a release timeout of 76 or a response window of 52, so a memory
   controller that releases later leaves its pages flagged as outside the rule.
+- 58 top-level tests of the training, tracking, isolation, reset and
+  fairness layers were written before the final setting rules. 45 set a data
+  timeout or a minimum slice that leaves their step tables' cost above
+  `SLICE_MIN`, so their engine enable is refused by the table rule, and 13
+  write step tables while the engine is enabled, which is now refused. They
+  are listed one by one in `dv/tests/known_issues.list` until their settings
+  are brought inside the rules.
 - The port-stall tests (`stall_cmd_under`, `stall_dly_under`,
   `stall_cmd_latched`) check that a slice ends by its limit plus its counted
   stall cycles, but their slices end 150 to 170 cycles before the limit, so
