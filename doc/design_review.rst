@@ -628,19 +628,14 @@ slice limits and the tracking loop.
        windows plus 64 cycles, so the grant rule's sum is 43,176 at its
        accepted limits. The same holds for ``dly_ready`` stalls.
      - medium
-     - Not fixed. A cut at the limit was built and withdrawn: dropping the
-       pending valids at the limit and leaving the dirty record for the next
-       window hands live traffic the scratch state of the slice (a read DQ
-       sweep code, the DRAM in a training mode, a bank open) until that
-       cleanup, and a PHY that stalls in every window would cut every
-       cleanup. The fix to build reserves the exit instead: work stops at
-       the last cycle at which the restore, the Vref restore and the
-       epilogue, as the fit check costs them, can still end by the limit,
-       the piece in progress is abandoned and repeated later, and the exit
-       runs with the request held, so only a stall inside the exit can hold
-       the slice past its limit. A watchdog at the limit in ``coc_dfi``
-       fences for backpressure that the interface allows, and was rejected.
-     - none yet, listed in the README known issues
+     - Fixed with the port-stall limit (fifth review). The PHY may hold a
+       port not ready for at most ``PORT_STALL`` counted cycles in a window,
+       a slice releases by its limit plus its counted stall cycles, and the
+       budget, deficit, grant and fairness rules count the limit. A count
+       past it fences the subchannel with ``ERR_PORT_STALL``. The exit is
+       reserved by the fit check, and nothing is abandoned (fifth review Q5)
+     - ``slice_cut_cmd``, ``slice_cut_dly``, ``stall_cmd_under``,
+       ``stall_dly_under``, ``stall_cmd_over``, ``stall_dly_over``
    * - N9
      - The defaults are said to meet the fairness rule with a bound of 4.7%,
        at ``slice_min`` 128. The costliest work needs 198 (a write-leveling
@@ -687,14 +682,13 @@ and the read-gate fine stage. It read the specification only.
        in the restore, until the next window's cleanup. A PHY that stalls in
        every window cuts every cleanup, so the record stays dirty.
      - high
-     - The cut at the limit was withdrawn before it landed. A slice still
-       runs past its limit under port stalls, up to the ownership watchdog
-       (N11, not fixed). The fix that keeps the budget without this fault
-       reserves the exit (restore, Vref restore and epilogue) before the
-       limit, abandons the piece in progress there and runs the exit with
-       the request held. It is not built
-     - ``slice_cut_cmd`` and ``slice_cut_dly`` test the withdrawn cut and
-       fail, listed in the known issues. Not fixed
+     - The cut at the limit was withdrawn before it landed. The port-stall
+       limit (fifth review) now bounds a stalled slice at its limit plus the
+       counted stall cycles, with the exit reserved by the fit check and
+       run with the request held, so a stall never leaves scratch codes or
+       training mode behind a window that ends in time
+     - ``slice_cut_cmd``, ``slice_cut_dly`` and the ``stall_*`` tests check
+       the released window's codes and mode
    * - P2
      - The no-progress rule counts ``slice_min`` as the costliest piece, but
        the fit check adds the write-back, the Vref restore, the epilogue and
@@ -704,13 +698,13 @@ and the read-gate fine stage. It read the specification only.
        the acknowledge at 199 cycles leaves 345 to 361, so no step runs and
        the job's working slices come two rounds apart, up to 58,800 cycles.
      - high
-     - Not fixed. ``slice_min`` must be defined as the whole fit check of the
-       costliest piece, and the defaults chosen to meet the rules with it
-       (for example a data timeout of 64). A version with ``SLICE_MIN`` 320,
-       ``QUANTUM`` 146 and ``DATA_TIMEOUT`` 64 gave a fairness bound of 4.85%
-       by the formula, but came with a release rule (P4) that refused
-       settings the isolation and wait tests use, and was not landed
-     - none, listed in the README known issues as a missed wait target
+     - Fixed. ``slice_min`` must cover the whole fit check of the costliest
+       first piece of every programmed table (the table rule, checked by the
+       block at the engine enable), and the register defaults meet the
+       refused rules with every example table of the interface
+       specification
+     - ``wait_default_*`` at the defaults with each example table and late
+       acknowledges, ``wait_worst``
    * - P3
      - A page with deficit 5 stands in, so its limit would be 5, and an
        acknowledge at 150 cycles would leave it at -149.
@@ -727,11 +721,11 @@ and the read-gate fine stage. It read the specification only.
        grant rule), a budget of 600 left gives a limit of 536, the release
        takes 299 cycles, and the occupancy of 835 exceeds the budget by 235.
      - medium
-     - Not fixed. Refusing ``release_allowance < release_timeout + 16`` caps
-       the release timeout at 1,007 cycles and refuses the settings of the
-       isolation and worst-wait tests. Taking the larger of the two in the
-       budget term of the limit needs new settings for the budget proof
-     - none, listed in the README known issues
+     - Fixed. The budget reserve is the larger of the release allowance and
+       the release timeout, plus the overrun margin, and the budget proof
+       runs with it
+     - ``budget_release``, the scheduler unit test ``budget_release``,
+       ``make formal`` (budget)
    * - P5
      - Release timeout 300 on page 0 and 32 on the others. Page 0 holds the
        engine and the DFI for 560 + 299 cycles of a 4,779-cycle round, 18%
@@ -836,3 +830,135 @@ and the read-gate fine stage. It read the specification only.
        with the fix, as do ``gate_offsets``, ``gate_off_cycle``,
        ``pair_split``, ``reset_pair_split``, ``train_accuracy`` and
        ``wr_level``
+Fifth review
+------------
+
+A fifth round worked cases through the rule changes for the port-stall
+limit, the one cost of the fit check and the setting rules, the budget
+reserve at every accepted release and the data timeout, before they were
+built. It read the requirements and the specifications only, and assumed
+DDR5 waits of its own for the step tables.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run, status
+   * - Q1
+     - With the pass start, the prologue and the whole exit in ``slice_min``,
+       a per-bit read centering table at ten nibbles needs about 336 cycles
+       and a write Vref 2D table about 418. The fairness rule's swing
+       ``slice_min + 32 + L`` enters the eight-page bound about 21 times, so
+       at a 200-cycle acknowledge timeout no ``slice_min`` above 328 (at
+       ``L`` 16) keeps the bound within 5%.
+     - high
+     - the pass start stays in the window, because taking it out is a
+       sequencer change of its own. The defaults were chosen so that the
+       refused rules hold with every example table (``DATA_TIMEOUT`` 32,
+       ``PORT_STALL`` 16, acknowledge timeout 64, ``SLICE_MIN`` 444,
+       ``QUANTUM`` 135). The fairness rule's bound there is 5.94%, so pages
+       show ``fairness_unmet`` at eight equal weights. Listed as a missed
+       target
+     - ``wait_default_*`` (waits at the defaults with every example
+       table), ``share_*`` (measured shares). The rule's bound at the
+       defaults is a listed missed target
+   * - Q2
+     - The first draft added the pass start, the prologue and the exit
+       around the cleanup piece too, which already holds them, so it asked
+       385 cycles of a read centering table whose real need is 336.
+     - medium
+     - ``work_max`` takes the cleanup piece plus the margin on its own
+     - ``table_rule``, the setting-rule unit bench (``cost``)
+   * - Q3
+     - A slice that resumes a Vref row first writes the row's Vref again and
+       waits. The draft left that row start out, so with ``slice_min`` at
+       the draft's figure of 711 a write Vref 2D slice acknowledged at 199
+       cycles had 712 left against a need of 717 and ran no step.
+     - medium
+     - the row start and one code step of the row sweep are a first-piece
+       term of every Vref kind
+     - ``wait_default_wr_vref``, ``wait_default_rd_vref``, ``wait_worst``
+   * - Q4
+     - A PHY that takes one delay write every two cycles meets every cost,
+       but counting every cycle with a write waiting and ready low gives 40
+       counted cycles in each per-bit code step and in each 40-write
+       tracking batch, so such a PHY would be fenced in every window.
+     - high
+     - only delay beyond the costed rate counts: a source earns one token a
+       cycle up to two, a transfer spends two, and a cycle counts when the
+       source has a write waiting, two tokens and no transfer
+     - ``dly_half_rate``
+   * - Q5
+     - Abandoning a piece at a reserve point before the limit: a 3-cycle
+       stall on the commit MRW of a write Vref 2D group puts the group past
+       the reserve point after the DRAM Vref and six nibbles' write DQ have
+       been committed. Live traffic then runs on the new Vref with four
+       nibbles of old codes, with no fence.
+     - high
+     - nothing is abandoned. The fit check reserves the exit, a stalled
+       piece runs to its end, and the request falls by
+       ``rise + limit - 1 + s`` with ``s`` at most ``L``
+     - ``stall_cmd_under``, ``stall_dly_under``; the assertion ``release_by_limit_a`` in every test
+   * - Q6
+     - Page 5's tracking write stalls 17 cycles at ``L`` 16 while page 2's
+       restore writes wait behind it. Both counts pass ``L``.
+     - medium
+     - stated: the delay port is shared, so a PHY that stalls it past ``L``
+       fences every subchannel whose work waited through the stall. A PHY
+       that meets ``L`` fences nobody
+     - ``grant_upd_held``, ``stall_dly_over``
+   * - Q7
+     - At a port-stall fence the command on offer stays valid while the
+       acknowledge may stay high for the release timeout, and can transfer
+       after the request fell.
+     - medium
+     - the offered command or write falls in the fence cycle without a
+       transfer, and its source is told it was dropped
+     - ``slice_cut_cmd``, ``slice_cut_dly``, ``stall_*_over`` (nothing of the fenced subchannel transfers after the fence)
+   * - Q8
+     - ``PORT_STALL`` raised from 16 to 200 during a slice with limit 4,064
+       lets a legal 150-cycle stall run into the ownership watchdog, and a
+       release timeout raised from 32 to 300 during a budget-limited slice
+       overruns the budget by 203 cycles.
+     - medium
+     - the settings a window's bounds rest on are latched at its grant
+     - ``stall_cmd_latched`` (the port-stall limit only; the release and data timeouts are latched the same way but not tested)
+   * - Q9
+     - A step-table write's walk of about 46 cycles does not fit the few
+       idle cycles between slices, and a table written between slices
+       changes an exit cost that a running slice has already reserved.
+     - medium
+     - step-table writes are refused while the engine is enabled, and the
+       table rule is checked at the enable write
+     - ``table_rule``
+   * - Q10
+     - ``BUDGET`` 1,000 with a release timeout of 300 and ``slice_min`` 483
+       is below the eligibility threshold of 1,015, so the page is never
+       granted with its budget untouched.
+     - medium
+     - budget rule, refused: ``BUDGET >= b + mstr_ack_timeout + slice_min``
+     - ``table_rule``, the setting-rule unit bench
+   * - Q11
+     - The candidate's update window waits behind the owner's stalled write
+       (up to ``L``) and then stalls itself (up to ``L``), 16 cycles past the
+       stated close bound.
+     - low
+     - the bound adds ``2*L``
+     - ``grant_upd_held`` (the candidate fenced within the limit); the close bound itself is stated, not measured
+   * - Q12
+     - An exit MRR issued after an abandoned code step's RD can take that
+       read's burst as its oscillator count.
+     - low
+     - gone with Q5, because no step is abandoned
+     - none needed
+   * - Q13
+     - Text left stale by the change: ``ERROR_INFO`` cause bits 1 to 10, the
+       deficit floor of -16, and slice-cut tests with 3,000-cycle stalls
+       against a limit of at most 1,023.
+     - low
+     - text corrected, tests rewritten with stalls at and past ``L``
+     - ``slice_cut_cmd``, ``slice_cut_dly``
