@@ -40,6 +40,15 @@ PROOFS = {
     # The first sum after reset only reaches the eligibility flags, which
     # are low while the engine is disabled.
     "M26": {"settle": 2, "assume": [("glb_cfg_i", "engine_enable_after_reset")]},
+    # One bogus result enters the write-drift pipeline after reset. It is
+    # dropped at the next stage while tracking is disabled, and the data
+    # registers it loads are read only under their valid flag. Proved at
+    # coc_track, whose page settings carry the tracking enables.
+    "M08": {"settle": 2, "scope": "coc_track.sv",
+            "relax": {name: "u_wdrift.want_valid_q" for name in
+                      ("u_wdrift.want_tag_q", "u_wdrift.want_nibble_q", "u_wdrift.want_q",
+                       "u_wdrift.want_applied_q")},
+            "assume": [("page_cfg_i", "track_enable_after_reset")]},
     # The reset quantum is compared only with the reset threshold of zero.
     "M24": {"settle": 1},
     # The stream nibble is read only while a stream runs, and a stream starts
@@ -48,14 +57,17 @@ PROOFS = {
                                     "stream_last": "stream_active_q"}},
 }
 
-# Invariants that a row assumes, each proved on the module that drives it.
-# The engine enable is the first field of the global configuration, and
-# coc_regs may set it only after its initialization sweep, so it stays low
-# for the first cycles after reset. A bounded check from reset to that
-# cycle decides the property, because it speaks of those cycles only.
+# Invariants that a row assumes, each proved on the module that drives it:
+# one field of a configuration struct, in every element of the port, stays
+# low for the first cycles after reset. coc_regs may set the engine enable
+# only after its initialization sweep, and a tracking enable only by an APB
+# write, which stretches through that sweep. A bounded check from reset to
+# that cycle decides the property, because it speaks of those cycles only.
 INVARIANTS = {
-    "engine_enable_after_reset": {"file": "coc_regs.sv", "port": "glb_cfg_o", "bit": "msb",
-                                  "cycles": 3},
+    "engine_enable_after_reset": {"file": "coc_regs.sv", "port": "glb_cfg_o",
+                                  "type": "glb_cfg_t", "field": "engine_enable", "cycles": 3},
+    "track_enable_after_reset": {"file": "coc_regs.sv", "port": "page_cfg_o",
+                                 "type": "page_cfg_t", "field": "track_enable", "cycles": 3},
 }
 
 READ_SCRIPT = """\
@@ -151,14 +163,44 @@ def escaped(name):
     return name if re.fullmatch(r"[A-Za-z_]\w*", name) else f"\\{name} "
 
 
-def bit_of(width, which):
-    return width - 1 if which == "msb" else int(which)
+PROBE = """\
+module coc_field_probe
+  import coc_pkg::*;
+(
+  output {type} value_o
+);
+  always_comb begin
+    value_o = '0;
+    value_o.{field} = '1;
+  end
+endmodule
+"""
 
 
-def yosys(work, script):
+def field_bits(work, spec, port_width):
+    # Bits of one struct field in every element of a packed array port,
+    # read off a probe module that sets only that field
+    probe = work / "probe"
+    probe.mkdir(exist_ok=True)
+    (probe / "probe.sv").write_text(PROBE.format(type=spec["type"], field=spec["field"]))
+    script = ("read_slang -f coc.f probe/probe.sv --top coc_field_probe\nproc\nopt\n"
+              "write_json probe/probe.json\n")
+    if not yosys(work, script, "probe/yosys.log"):
+        raise LookupError(f"no field {spec['field']} in {spec['type']}")
+    bits = json.loads((probe / "probe.json").read_text())["modules"]["coc_field_probe"][
+        "ports"]["value_o"]["bits"]
+    width = len(bits)
+    offsets = [index for index, bit in enumerate(bits) if bit == "1"]
+    if not offsets or port_width % width:
+        raise LookupError(f"{spec['type']}.{spec['field']} does not fit the port")
+    return [element * width + offset for element in range(port_width // width)
+            for offset in offsets]
+
+
+def yosys(work, script, log="yosys.log"):
     (work / "prove.ys").write_text(script)
     env = {"COC_ROOT": str(work), "TMPDIR": "/tmp", "PATH": subprocess.os.environ["PATH"]}
-    built = subprocess.run(["yosys", "-q", "-l", "yosys.log", "-s", "prove.ys"], cwd=work,
+    built = subprocess.run(["yosys", "-q", "-l", log, "-s", "prove.ys"], cwd=work,
                            env=env, capture_output=True, text=True)
     return built.returncode == 0
 
@@ -251,9 +293,25 @@ def prove_row(row, build, timeout):
     (mutant_dir / row["file"]).unlink()
     text = re.sub(rf"\bmodule\s+{module}\b", f"module {module}_mutant", text, count=1)
     (mutant_dir / f"{module}_mutant.sv").write_text(text)
+    mutant_files = [f"mutant/{module}_mutant.sv"]
+
+    # A row proved at a parent module gets a renamed parent that holds the
+    # mutated copy
+    if "scope" in spec:
+        inner = module
+        source = work / "rtl" / spec["scope"]
+        module = module_of(source)
+        text = source.read_text()
+        text = re.sub(rf"\bmodule\s+{module}\b", f"module {module}_mutant", text, count=1)
+        text, count = re.subn(rf"^(\s*){inner}\b", rf"\1{inner}_mutant", text,
+                              flags=re.MULTILINE)
+        if count != 1:
+            return f"ERROR {inner} instantiated {count} times in {spec['scope']}"
+        (mutant_dir / f"{module}_mutant.sv").write_text(text)
+        mutant_files.append(f"mutant/{module}_mutant.sv")
 
     params = params_of(source, module)
-    read_mutant = READ_SCRIPT.format(extra=f"mutant/{module}_mutant.sv", params=params,
+    read_mutant = READ_SCRIPT.format(extra=" ".join(mutant_files), params=params,
                                      top=f"{module}_mutant")
     script = (READ_SCRIPT.format(extra="", params=params, top=module) +
               MITER_SCRIPT.format(module=module, read_mutant=read_mutant))
@@ -283,18 +341,21 @@ def prove_row(row, build, timeout):
             instance("gate", "gate", ports, inputs, outputs), "  always @* begin",
             "    if (!started) assume (!in_rst);"]
     for port, name in assume:
-        bit = bit_of(ports[port][1], INVARIANTS[name]["bit"])
-        body.append(f"    if (!in_rst || since_reset < 4'd{INVARIANTS[name]['cycles']}) "
-                    f"assume (!{v(port)}[{bit}]);")
-    # Registers without a reset start equal, whatever their value
-    for name in state:
-        if name in unreset:
-            body.append(f"    if (!started) assume ({v('gold_' + name)} == {v('gate_' + name)});")
-            body.append(f"    assert ({v('gold_' + name)} == {v('gate_' + name)});")
+        try:
+            bits = field_bits(work, INVARIANTS[name], ports[port][1])
+        except LookupError as error:
+            return f"ERROR {error}"
+        for bit in bits:
+            body.append(f"    if (!in_rst || since_reset < 4'd{INVARIANTS[name]['cycles']}) "
+                        f"assume (!{v(port)}[{bit}]);")
+    # Registers without a reset start equal, whatever their value, and are
+    # held equal in every cycle
     for name in original:
         body.append(f"    assert ({v('gold_' + name)} == {v('gate_' + name)});")
     for name in state:
-        condition = f"in_rst && since_reset >= 4'd{settle}"
+        condition = "1'b1" if name in unreset else f"in_rst && since_reset >= 4'd{settle}"
+        if name in unreset:
+            body.append(f"    if (!started) assume ({v('gold_' + name)} == {v('gate_' + name)});")
         if name in guards:
             condition += f" && {v('gold_' + guards[name])}"
         body.append(f"    if ({condition}) assert ({v('gold_' + name)} == {v('gate_' + name)});")
@@ -353,13 +414,17 @@ def prove_invariant(name, build, timeout):
         return "ERROR design does not build, see yosys.log"
     ports = ports_of(work / "design.json", "design_under_proof")
     inputs = [name for name, (direction, _) in ports.items() if direction == "input"]
-    width = ports[spec["port"]][1]
+    try:
+        bits = field_bits(work, spec, ports[spec["port"]][1])
+    except LookupError as error:
+        return f"ERROR {error}"
     body = ["  wire in_clk = clk_i;", "  wire in_rst = rst_ni;", counter(spec["cycles"]),
             instance("design_under_proof", "design", ports, inputs, [spec["port"]]),
-            "  always @* begin", "    if (!started) assume (!in_rst);",
-            f"    if (started && in_rst && since_reset < 4'd{spec['cycles']}) "
-            f"assert (!{v('design_' + spec['port'])}[{bit_of(width, spec['bit'])}]);",
-            "  end"]
+            "  always @* begin", "    if (!started) assume (!in_rst);"]
+    for bit in bits:
+        body.append(f"    if (started && in_rst && since_reset < 4'd{spec['cycles']}) "
+                    f"assert (!{v('design_' + spec['port'])}[{bit}]);")
+    body.append("  end")
     (work / "invariant.sv").write_text(harness(inputs, ports, "\n".join(body)))
     return sby(work, "invariant", "design.il", spec["cycles"] + 3, timeout)
 
