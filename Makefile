@@ -140,13 +140,16 @@ pnr: | $(BUILD)
 formal: | $(BUILD)
 	dv/formal/run.sh $(BUILD)/formal
 
-# Mutants: every row of the table, or only those marked for CI
+# Mutants: every row of the table, or only those marked for CI, and the
+# equivalence proofs of the proved rows
 
 mutants: | $(BUILD)
-	python3 dv/mutants/run.py --build $(BUILD)/mutants --parallel 4
+	python3 dv/mutants/run.py --build $(BUILD)/mutants --jobs $(JOBS)
+	python3 dv/mutants/equiv.py --build $(BUILD)/equiv --parallel 2
 
 mutants-ci: | $(BUILD)
-	python3 dv/mutants/run.py --ci --build $(BUILD)/mutants --parallel 4
+	python3 dv/mutants/run.py --ci --build $(BUILD)/mutants --jobs $(JOBS)
+	python3 dv/mutants/equiv.py --build $(BUILD)/equiv --parallel 2
 
 # Line, branch and plan cover-point coverage over dv/coverage/coverage.list
 

@@ -387,37 +387,186 @@ Mutants
 
 The mutant table (``dv/mutants/mutants.tsv``) holds 30 one-line faults,
 drawn once across the units. ``dv/mutants/run.py`` applies a row to a copy
-of the RTL and runs its test, and ``make mutants-ci`` runs every row marked
-for CI. A row joins CI once its test fails on the copy and passes on the RTL.
+of the RTL and runs its catching test, and ``make mutants-ci`` runs every
+row marked for CI. A row joins CI once its test fails on the copy and passes
+on the RTL. A row that no test can catch is proved equivalent by
+``dv/mutants/equiv.py``, which ``make mutants-ci`` also runs, or waived with
+its reason. Three earlier rows left the table because their lines were
+rewritten, and three new rows were drawn in their place.
 
-Of the 30 rows, 24 are killed and run in CI. Three survivors of the
-top-level tests needed tests of their own. A reset must leave every PHY code
-where it was, so a delay valid left high by reset is caught by
-``reset_keeps_codes`` (M06). A job submitted after recovery from a lost
-window must sweep every code again, which ``recover_fresh_job`` checks
-against the model (M27). A window lost while the sweep hands its finish
-command to the eye must not leave the shared eye busy, and
-``lost_at_finish`` loses the window at every cycle from 8 to 40 after the
-last read of a sweep and checks that each recovery window ends normally
-(M19). M23 skips the next rank of a job and is killed by ``rd_center`` since
-the kind order moved into its own module.
+.. list-table::
+   :header-rows: 1
 
-Four rows change a value that, by our reading, no port can see, and none of
-them is proved yet. M17 changes the candidate index while the candidate is
-invalid, and every reader of the index is qualified by the valid. M24
-changes the reset value of the quantum product, whose one reader compares it
-against a threshold that is still zero in that cycle. M21 and M26 change the
-reset values of two scheduler settings that are recomputed from the page
-registers every cycle and read only at a grant or a credit, and neither can
-happen during the initialization sweep. eqy runs on M17 and M24 at the proof
-build were not conclusive. eqy compares matched state one partition at a
-time, so a register that matters only under its valid bit or only in the
-cycle after reset left partitions that its SAT strategy could not decide.
-One partition holding the whole scheduler, started from reset, did not
-finish under abc pdr within a few minutes.
+   * - outcome
+     - rows
+   * - killed by its catching test, in CI
+     - 24
+   * - proved equivalent by ``equiv.py``, in CI
+     - 6 (M08, M17, M21, M22, M24, M26)
+   * - waived
+     - none
 
-The five tracking rows (M01, M08, M22, M28 and M30) survive the tracking
-unit tests and wait for new cases in that testbench.
+Each mutant builds only the bench of its catching test. One unmutated build
+of each bench used fills a ccache folder in the build folder first, with
+every job, and then the mutants build with one job each, side by side, up to
+``JOBS`` at a time. These builds keep one C++ file per generated file and
+name the sources relative to the copy, so that the generated code of a
+mutant differs from the unmutated build only where its line does. Only
+those files are compiled again, and the testbench classes and the Verilator
+runtime come from the cache.
+
+Three survivors of the top-level tests needed tests of their own. A reset
+must leave every PHY code where it was, so a delay valid left high by reset
+is caught by ``reset_keeps_codes`` (M06). A job submitted after recovery
+from a lost window must sweep every code again, which
+``recover_fresh_job`` checks against the model (M27). A window lost while
+the sweep hands its finish command to the eye must not leave the shared eye
+busy, and ``lost_at_finish`` loses the window at every cycle from 8 to 40
+after the last read of a sweep and checks that each recovery window ends
+normally (M19). M23 skips the next rank of a job and is killed by
+``rd_center`` since the kind order moved into its own module.
+
+Three tracking rows have tests in the tracking unit testbench, with
+expected values from its loop model. ``drift_one_subch`` commits write DQS
+on subchannel 0 only while drift counts arrive on subchannels 0 and 1, so a
+commit matched to the wrong subchannel moves the uncommitted one and leaves
+the committed one still (M01). ``drift_read_commit`` commits read DQ and
+read DQS after a write drift correction has landed and checks that the same
+counts move nothing (M30). ``integ_half_step`` feeds exactly 8,192 net late
+counts at kp 1.0, ki 0 and a dead band of 0 in the interval after an
+expiry, which is exactly half a step and must round away from zero to one
+step, so an accumulator restarted at -1 instead of 0 moves nothing (M28).
+
+Equivalence proofs
+~~~~~~~~~~~~~~~~~~
+
+``equiv.py`` proves a row on the mutated module at the proof build (two
+subchannels, two nibbles, one rank, 4-bit codes). The original and a
+renamed mutated copy share every input, and the proof has two SymbiYosys
+checks with the bitwuzla solver.
+
+* From reset, a bounded check shows that the outputs of the two copies
+  match in every cycle and that every register matches from a stated number
+  of cycles after reset (the settling time) to the end of the run.
+* The step check cuts every register into a state input and a next-state
+  output. From matching registers, with reset released, the outputs and the
+  next registers must match.
+
+Together the two checks are an induction over any input sequence, because
+a later reset starts the first check again. Registers without a reset start
+equal and must match in every cycle. Where a register differs for good
+while it is not read, the row names it with a guard register, and both
+checks hold it equal only while the guard is set on the original copy. A
+row may also rest on an invariant of its environment. The invariant is then
+assumed on the module's inputs in the first check and proved on its own on
+the module that drives it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - reasoning the proof checks
+     - settling time, guard or assumption
+   * - M17
+     - the candidate index default is overwritten whenever a subchannel is
+       eligible, and every reader of the index is gated by its valid flag
+     - index held equal only while ``candidate_valid_q`` is set
+   * - M21
+     - the reset budget left reaches only the first slice limit, which the
+       reset credited deficit of zero already holds at zero
+     - 2 cycles
+   * - M22
+     - the tracking stream's nibble index is read only while a stream runs,
+       and a stream starts at nibble zero
+     - index held equal only while ``stream_active_q`` is set
+   * - M24
+     - the reset quantum product is compared only with the reset threshold of
+       zero
+     - 1 cycle
+   * - M26
+     - the reset quantum reaches only the first eligibility flags, which stay
+       low while the engine is disabled
+     - 2 cycles, engine enable assumed low for 3 cycles after reset
+   * - M08 (at ``coc_track``)
+     - the one bogus write-drift result after reset is dropped at the next
+       stage while tracking is disabled, and the data registers it loads are
+       read only under their valid flag
+     - 2 cycles, the four data registers held equal only while
+       ``want_valid_q`` is set, every tracking enable assumed low for 3 cycles
+       after reset
+
+The assumptions hold in the block, because ``coc_regs`` may set the engine
+enable only after its initialization sweep, and a tracking enable only by an
+APB write, which stretches through that sweep. ``equiv.py
+engine_enable_after_reset`` and ``equiv.py track_enable_after_reset`` prove
+on ``coc_regs`` that the engine enable and the tracking enable of every page
+stay low in the first three cycles after any reset, by a bounded check from
+reset that is deep enough to decide it. Without its assumption a row fails,
+since a test of the module alone may enable it in the first cycle after
+reset.
+
+As a check of the checks, rows that tests kill (M05, M25, M32), M17 without
+its guard, M26 without its assumption, and M08 without either fail. The
+eight proofs take between 10 s and 2 minutes each on a loaded machine.
+
+Continuous integration
+----------------------
+
+``.ci/run`` runs ``make lint test elab formal mutants-ci`` on a clean clone
+with an empty home folder. It first looks for every tool that these targets
+call and fails with the tool's name when one is missing and no Debian or
+PyPI package installs it. Lint and elaboration run single threaded beside
+the other targets. The requirement aims at half an hour with coverage in the
+command.
+
+We could not time ``.ci/run`` as a whole, because the machine was shared
+with seven other builds (load average about 20 on 8 cores) and our runs were
+held to two jobs. The parts we timed there are below, and each figure is a
+time under that load, so CI on an idle machine with every core will be
+shorter.
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - time
+     - how it was run
+   * - Verilator lint, one build
+     - 23 s (default), 24 s (maximum)
+     - one job
+   * - slang lint, one build
+     - 1 s
+     - one job
+   * - Yosys elaboration
+     - 44 s (default), 72 s (maximum), 9 s (proof)
+     - one job
+   * - top-level bench build of ``make test``
+     - 8 min
+     - two jobs
+   * - ``make formal``, eight proofs
+     - 792 s of proof time, the longest 455 s (budget)
+     - two proofs at a time
+   * - unmutated builds that fill an empty compiler cache
+     - 651 s (top level), 542 s (tracking)
+     - two jobs
+   * - one mutant, build and test, with the cache filled
+     - 9 s to 80 s for 21 rows. M16, M29 and M31 change the generated
+       header, so every file misses the cache, and took 365 s to 381 s
+     - one job each, two at a time
+   * - ``make mutants-ci``, 24 rows and the eight proofs
+     - 1,066 s, with the top-level and tracking caches already filled
+     - two jobs
+   * - ``make coverage``
+     - 2,908 s, of it 27 min of bench builds
+     - two jobs
+
+Before the compiler cache every mutant compiled its bench in full, which
+for a top-level row costs as much as the unmutated build above. Now most
+mutant builds of a bench cost a twelfth of that or less, and the 24 killed
+rows take about as long as one build of each bench used, three full
+rebuilds and one Verilator run per row. The critical path of
+``make coverage`` is one grouped C++ file of the top-level coverage bench,
+which took 20 minutes to compile alone.
 
 Layout and gate-level test
 --------------------------
@@ -459,35 +608,3 @@ cycle, and requests and valids must stay low. Register reads must complete
 with one wait state and writes with four. To check the bench itself, we ran
 it on the RTL of the minimum build in Verilator with ``COC_GL_RTL`` defined,
 where it passes. ``make pnr`` does not run that form.
-Three of the five tracking survivors have tests of their own in the
-tracking unit testbench, with expected values from its loop model.
-``drift_one_subch`` commits write DQS on subchannel 0 only while drift
-counts arrive on subchannels 0 and 1, so a commit matched to the wrong
-subchannel moves the uncommitted one and leaves the committed one still
-(M01). ``drift_read_commit`` commits read DQ and read DQS after a write
-drift correction has landed and checks that the same counts move nothing
-(M30). ``integ_half_step`` feeds exactly 8,192 net late counts at kp 1.0,
-ki 0 and a dead band of 0 in the interval after an expiry, which is exactly
-half a step and must round away from zero to one step, so an accumulator
-restarted at -1 instead of 0 moves nothing (M28).
-
-M08 and M22 change reset values that, by our reading, nothing reads before
-they are rewritten. M22 resets the tracking stream's nibble index, which is
-read only while the stream is active and is set to zero when a stream
-starts. M08 lets one bogus result through the write-drift pipeline after
-reset. It can only write the pending move of one word, and that value is
-read only under the word's pending flag, which the result clears because no
-word is committed after reset, or after a landing, which always follows an
-issue that rewrites the move. Both rows are waived with these reasons.
-
-``dv/mutants/equiv.py`` repeats the equivalence attempt for a row. It builds
-a SymbiYosys miter of the original module and a renamed mutated copy at the
-proof build (two subchannels, two nibbles, one rank, 4-bit codes), with
-every register starting at zero, every input shared, reset included, and
-every output compared in every cycle, and runs abc pdr on it. M08 is
-compared at ``coc_track``, because the write-drift module shows its pending
-moves at its ports. None of the six rows was proved. M08 and M22 ran out
-of 900 s, and M17, M21 and M24 out of 600 s. The miter of M26 fails at
-``coc_sched_subch`` alone, because there a grant or a credit can come in the
-first cycle after reset, which the scheduler above it does not do, so M26
-needs a miter with that environment.

@@ -26,9 +26,10 @@ PROOF_PARAMS = {"NumSubch": 2, "NumNibbles": 2, "NumRanks": 1, "CodeWidth": 4}
 # sequence, since a later reset starts the first check again. Registers
 # without a reset start equal and are held equal in every cycle. A register
 # listed under `relax` only has to match while its guard register on the
-# original copy is set. An entry under `assume` holds one input bit low from
-# reset up to a cycle, and the invariant that allows this is an entry of
-# INVARIANTS with a proof of its own.
+# original copy is set. An entry under `assume` holds one struct field of an
+# input port low from reset up to a cycle, and the invariant that allows this
+# is an entry of INVARIANTS with a proof of its own. A row with a `scope` is
+# proved at that parent module of the mutated one.
 PROOFS = {
     # The default is overwritten whenever any subchannel is eligible, and
     # every reader of the candidate index is gated by its valid flag.

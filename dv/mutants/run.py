@@ -6,6 +6,7 @@ import os
 import shutil
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -46,36 +47,61 @@ def apply(row, rtl):
     return None
 
 
-def run(row, build, jobs):
-    work = build / row["id"]
+def compiler_cache(build):
+    # Every mutant of a bench compiles the same testbench and runtime files,
+    # so a ccache folder turns most of each mutant build into cache hits
+    env = dict(os.environ)
+    if shutil.which("ccache"):
+        env.update(OBJCACHE="ccache", CCACHE_DIR=str(build / "ccache"), CCACHE_NOHASHDIR="1",
+                   CCACHE_SLOPPINESS="pch_defines,time_macros,include_file_mtime,"
+                                     "include_file_ctime,locale")
+    return env
+
+
+def workspace(work, row=None):
     shutil.rmtree(work, ignore_errors=True)
-    (work / "rtl").parent.mkdir(parents=True, exist_ok=True)
+    work.mkdir(parents=True)
     shutil.copytree(ROOT / "rtl", work / "rtl")
-    shutil.copytree(ROOT / "dv", work / "dv", symlinks=True)
-    shutil.copytree(ROOT / "sw", work / "sw")
-    problem = apply(row, work / "rtl")
-    if problem:
-        return row, problem
-    bench, *args = row["test"].split()
+    for shared in ("dv", "sw"):
+        (work / shared).symlink_to(ROOT / shared)
+    return apply(row, work / "rtl") if row else None
+
+
+def build(work, bench, env, jobs):
+    # Source paths stay relative, because Verilator writes them into the
+    # generated code, which must be the same in every folder to hit the cache
     filelist, top, needs_rtl_list = BENCHES[bench.split("_")[0]]
-    env = dict(os.environ, COC_ROOT=str(work))
-    command = ["verilator", *SIM_FLAGS, "--build-jobs", str(jobs)]
+    env = dict(env, COC_ROOT=".")
+    # One C++ file per generated file, not grouped by build job, so that a
+    # mutant recompiles only the files its line changes
+    command = ["verilator", *SIM_FLAGS, "--build-jobs", str(jobs), "--output-groups", "0"]
     if needs_rtl_list:
         command += ["-f", "rtl/coc.f"]
     command += ["-f", filelist, "--top-module", top, "-Mdir", "obj", "-o", "sim"]
-    built = subprocess.run(command, cwd=work, env=env, capture_output=True, text=True)
-    if built.returncode != 0:
-        return row, "does not build"
+    with open(work / "build.log", "w") as log:
+        built = subprocess.run(command, cwd=work, env=env, stdout=log, stderr=subprocess.STDOUT)
+    return built.returncode == 0
+
+
+def run(row, build_dir, env, jobs):
+    start = time.time()
+    work = build_dir / row["id"]
+    problem = workspace(work, row)
+    if problem:
+        return row, problem, time.time() - start
+    bench, *args = row["test"].split()
+    if not build(work, bench, env, jobs):
+        return row, "does not build", time.time() - start
     try:
-        result = subprocess.run([str(work / "obj" / "sim"), *args, f"+log_dir={work}"], cwd=work,
-                                capture_output=True,
-                                text=True, timeout=900)
-        output = result.stdout + result.stderr
+        with open(work / "test.log", "w") as log:
+            result = subprocess.run([str(work / "obj" / "sim"), *args, f"+log_dir={work}"],
+                                    cwd=work, stdout=log, stderr=subprocess.STDOUT, timeout=900)
+        output = (work / "test.log").read_text(errors="replace")
     except subprocess.TimeoutExpired:
-        return row, "survived (wall-clock time-out, not a kill)"
+        return row, "survived (wall-clock time-out, not a kill)", time.time() - start
     if "TEST PASSED" in output and "TEST FAILED" not in output and result.returncode == 0:
-        return row, "survived"
-    return row, "killed"
+        return row, "survived", time.time() - start
+    return row, "killed", time.time() - start
 
 
 def main():
@@ -83,7 +109,8 @@ def main():
     parser.add_argument("--table", default=str(ROOT / "dv/mutants/mutants.tsv"))
     parser.add_argument("--build", default=str(ROOT / "build/mutants"))
     parser.add_argument("--units", default="", help="comma-separated file prefixes to run")
-    parser.add_argument("--parallel", type=int, default=4)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2,
+                        help="compile and simulation jobs in all")
     parser.add_argument("--ci", action="store_true", help="only the rows marked for CI")
     parser.add_argument("--ids", default="", help="comma-separated row ids to run")
     options = parser.parse_args()
@@ -95,23 +122,44 @@ def main():
     if options.ids:
         wanted = set(options.ids.split(","))
         rows = [row for row in rows if row["id"] in wanted]
+
+    # Proved and waived rows have no catching test to run
+    settled = [row for row in rows if row.get("ci", "").startswith(("proved", "waived"))]
+    for row in settled:
+        print(f"{row['id']}\t{row['file']}:{row['line']}\t{row['ci'].split(':')[0]}, not run")
+    rows = [row for row in rows if row not in settled]
     if options.ci:
         rows = [row for row in rows if row.get("ci", "").startswith("yes")]
     if not rows:
         print("no mutant selected")
         return 1
-    build = Path(options.build)
-    build.mkdir(parents=True, exist_ok=True)
-    jobs = max(1, (os.cpu_count() or 2) // options.parallel)
+    build_dir = Path(options.build).resolve()
+    build_dir.mkdir(parents=True, exist_ok=True)
+    env = compiler_cache(build_dir)
+    jobs = max(1, options.jobs)
+
+    # One unmutated build of each bench fills the compiler cache with every
+    # job, then the mutants build one job each, side by side
+    benches = sorted({row["test"].split()[0] for row in rows})
+    if "OBJCACHE" not in env:
+        print("ccache not found, every mutant compiles in full")
+    for bench in benches if "OBJCACHE" in env else []:
+        start = time.time()
+        workspace(build_dir / f"warm_{bench}")
+        if not build(build_dir / f"warm_{bench}", bench, env, jobs):
+            print(f"unmutated {bench} bench does not build, see warm_{bench}/build.log")
+            return 1
+        print(f"unmutated {bench} bench built in {time.time() - start:.0f} s", flush=True)
 
     failures = 0
-    with concurrent.futures.ThreadPoolExecutor(options.parallel) as pool:
-        for row, verdict in pool.map(lambda r: run(r, build, jobs), rows):
-            print(f"{row['id']}\t{row['file']}:{row['line']}\t{verdict}")
+    with concurrent.futures.ThreadPoolExecutor(jobs) as pool:
+        for row, verdict, seconds in pool.map(lambda r: run(r, build_dir, env, 1), rows):
+            print(f"{row['id']}\t{row['file']}:{row['line']}\t{verdict}\t{seconds:.0f} s",
+                  flush=True)
             if verdict != "killed":
                 failures += 1
     killed = len(rows) - failures
-    print(f"{killed} passed, {failures} failed")
+    print(f"{killed} killed, {failures} not killed")
     return 1 if failures else 0
 
 

@@ -82,6 +82,7 @@ See the known issues below for what is not built or not yet shown by a test.
 | fence after a stuck acknowledge | 2,048 cycles | 2,000 (the programmed timeout) on every handshake | `make test` |
 | tracking updates lost by the other seven subchannels | under 1% | none lost in the isolation tests | `make test` |
 | tracked read DQS distance from the true phase after lock | 2 steps | 2 steps at the top level (`track_ramp`, seeds 1 and 2, eight subchannels, default loop registers, a detector of 4 net counts per cycle and step, lock within 12,580 cycles); 1.25 and 1.22 steps in the tracking unit test (`pi_numpy`, lock within 30,319 cycles) | `make test` |
+| mutants: 30 one-line RTL faults, each killed by its test or proved equivalent | every row, at most two waived | 24 killed by their catching tests, 6 proved equivalent (M08, M17, M21, M22, M24, M26, with two invariants of `coc_regs` proved for M08 and M26), none waived | `make mutants-ci` |
 | the four invariants at the proof build | proved | window and ownership proved by induction, step limit proved unbounded, budget per window proved by k-induction (k = 33), grant bound checked to 88 cycles only, with the tracking batch drain left free | `make formal` |
 | RTL line and branch coverage, default build, first seed of every default-build test that passes, and the plan's cover points (22 covers) | 90%, every cover point hit | 85.1% of line points (745 of 875), 83.6% of branch points (1,022 of 1,222), 15 of 22 cover points hit, no exclusion. Missed, see the known issues | `make coverage` |
 | setup slack at 333 MHz, slow corner, after synthesis | 0 ps or more | +742 ps, worst hold slack +1.7 ps at the fast corner (205,041 cells, 32,644 um2 with 19 RAM macros) | `make synth` |
@@ -136,12 +137,13 @@ make elab     # Yosys elaboration: no latch, loop, undriven or multiply driven n
 make formal   # SymbiYosys proofs of the invariants at the proof build
 make synth    # ASAP7 synthesis and OpenSTA timing of the default build (needs FLOW_HOME)
 make model    # Murphi models of the handshakes and the delay pipeline (needs rumur)
-make mutants  # one-line RTL faults against their catching tests (mutants-ci: the rows marked for CI)
+make mutants  # one-line RTL faults against their catching tests, and the equivalence proofs (mutants-ci: the rows marked for CI)
 make coverage # line, branch and plan cover-point coverage over a stated subset of the regression
 make pnr      # ASAP7 layout of the minimum build's largest units and the gate-level test (needs FLOW_HOME)
 ```
 
 The CI test command is `make lint test elab formal mutants-ci`, run by `.ci/run`. `make coverage` is not part of it yet, because it misses its targets (known issues).
+`.ci/run` first looks for every tool these targets call (Verilator with `verilator_coverage`, slang, Yosys with ABC and `yosys-smtbmc`, sby with yices, bitwuzla, boolector and z3, GCC, make, ccache and Python with NumPy). It installs a missing one from Debian or PyPI where a package has it, and otherwise fails with the name of the tool. Lint and elaboration run beside the other targets. Each mutant builds only the bench of its catching test, and the mutant builds share a ccache folder, so a mutant recompiles only the C++ files that its line changes.
 
 ## Layout
 
@@ -189,14 +191,10 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   small register values). Its unbounded proof is undecided: abc pdr ran 25
   minutes without a result, and k-induction with helper invariants still
   fails on unreachable states of the sequencer stand-in.
-- Mutants: of the 30 rows, 24 are killed by their tests and run in CI
-  (`make mutants-ci`). M08 and M22 are waived as equivalent by reasoning
-  (reasons in the table). M17, M21, M24 and M26 look equivalent (a default
-  overwritten whenever it is used, and reset values recomputed before
-  anything can read them) but are not proved so. Neither eqy nor the
-  SymbiYosys miter of `dv/mutants/equiv.py` decided them, and the miter also
-  left M08 and M22 undecided. Three earlier rows left the table because their
-  lines were rewritten, and three new rows were drawn in their place.
+- `.ci/run` has not been timed as a whole. Its parts were timed on a shared
+  machine at two jobs (verification plan, Continuous integration), where
+  `make coverage` alone took 48 minutes, so it is not yet shown that CI with
+  coverage fits in half an hour.
 - Missed target: `make coverage` measures 85.1% of line points and 83.6% of
   branch points against 90%, and 7 of the plan's 22 cover points are never
   hit: a command valid falling without a transfer, a write-one-to-clear
