@@ -23,6 +23,19 @@ sl_params = $(foreach p,$(join NumSubch= NumNibbles= NumRanks= CodeWidth=,$(PARA
 VL_SIM_FLAGS := --binary --timing --assert -O2 -Wno-fatal --x-assign unique --x-initial unique \
   --build-jobs $(JOBS) -CFLAGS -O1
 
+# The default benches fill a compiler cache that the mutant builds of
+# make mutants start from, so their unmutated builds are cache hits. This
+# needs one C++ file per generated file and source paths relative to the
+# root, because Verilator writes them into the generated code.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE := ccache
+export CCACHE_DIR := $(BUILD)/ccache
+export CCACHE_NOHASHDIR := 1
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime,locale
+endif
+VL_BENCH := COC_ROOT=. $(VERILATOR)
+VL_GROUPS_default := --output-groups 0
+
 .PHONY: all lint lint-verilator lint-slang test benches elab formal synth model mutants mutants-ci format clean
 .PHONY: coverage
 .PHONY: lint-verilator-% lint-slang-% elab-%
@@ -55,33 +68,33 @@ TOP_BENCHES := top_default top_min top_max
 UNIT_BENCHES := eye_default eye_cw6 eye_cw8 cmp_default cmp_min sched_default sched_n2 sched_n1 track_default sched_check
 
 $(BUILD)/top_%/Vcoc_tb_top: $(wildcard rtl/*.sv rtl/*.svh dv/tb/*.sv dv/tb/*.svh dv/tb/*.c sw/*.h) | $(BUILD)
-	$(VERILATOR) $(VL_SIM_FLAGS) -f rtl/coc.f -f dv/tb/tb.f --top-module coc_tb_top \
+	$(VL_BENCH) $(VL_SIM_FLAGS) $(VL_GROUPS_$*) -f rtl/coc.f -f dv/tb/tb.f --top-module coc_tb_top \
 	  $(call vl_params,$*) -Mdir $(BUILD)/top_$* -o Vcoc_tb_top > $(BUILD)/top_$*.build.log 2>&1 \
 	  || { tail -40 $(BUILD)/top_$*.build.log; exit 1; }
 
 $(BUILD)/eye_%/Vcoc_eye_tb: $(wildcard rtl/*.sv rtl/*.svh dv/unit/*.sv) | $(BUILD)
-	$(VERILATOR) $(VL_SIM_FLAGS) -f dv/unit/eye_tb.f --top-module coc_eye_tb \
+	$(VL_BENCH) $(VL_SIM_FLAGS) $(VL_GROUPS_$*) -f dv/unit/eye_tb.f --top-module coc_eye_tb \
 	  $(EYE_PARAMS_$*) -Mdir $(BUILD)/eye_$* -o Vcoc_eye_tb > $(BUILD)/eye_$*.build.log 2>&1 \
 	  || { tail -40 $(BUILD)/eye_$*.build.log; exit 1; }
 
 $(BUILD)/cmp_%/Vcoc_cmp_tb: $(wildcard rtl/*.sv rtl/*.svh dv/unit/*.sv) | $(BUILD)
-	$(VERILATOR) $(VL_SIM_FLAGS) -f dv/unit/cmp_tb.f --top-module coc_cmp_tb \
+	$(VL_BENCH) $(VL_SIM_FLAGS) $(VL_GROUPS_$*) -f dv/unit/cmp_tb.f --top-module coc_cmp_tb \
 	  $(CMP_PARAMS_$*) -Mdir $(BUILD)/cmp_$* -o Vcoc_cmp_tb > $(BUILD)/cmp_$*.build.log 2>&1 \
 	  || { tail -40 $(BUILD)/cmp_$*.build.log; exit 1; }
 
 $(BUILD)/sched_%/Vcoc_sched_tb: $(wildcard rtl/*.sv rtl/*.svh dv/unit/*.sv) | $(BUILD)
-	$(VERILATOR) $(VL_SIM_FLAGS) -f dv/unit/sched_tb.f --top-module coc_sched_tb \
+	$(VL_BENCH) $(VL_SIM_FLAGS) $(VL_GROUPS_$*) -f dv/unit/sched_tb.f --top-module coc_sched_tb \
 	  $(SCHED_PARAMS_$*) -Mdir $(BUILD)/sched_$* -o Vcoc_sched_tb > $(BUILD)/sched_$*.build.log 2>&1 \
 	  || { tail -40 $(BUILD)/sched_$*.build.log; exit 1; }
 
 # The setting-rule bench runs with the scheduler benches, under their binary name
 $(BUILD)/sched_check/Vcoc_sched_tb: $(wildcard rtl/*.sv rtl/*.svh dv/unit/*.sv) | $(BUILD)
-	$(VERILATOR) $(VL_SIM_FLAGS) -f dv/unit/regs_check_tb.f --top-module coc_regs_check_tb \
+	$(VL_BENCH) $(VL_SIM_FLAGS) $(VL_GROUPS_$*) -f dv/unit/regs_check_tb.f --top-module coc_regs_check_tb \
 	  -Mdir $(BUILD)/sched_check -o Vcoc_sched_tb > $(BUILD)/sched_check.build.log 2>&1 \
 	  || { tail -40 $(BUILD)/sched_check.build.log; exit 1; }
 
 $(BUILD)/track_%/Vcoc_track_tb: $(wildcard rtl/*.sv rtl/*.svh dv/unit/*.sv) | $(BUILD)
-	$(VERILATOR) $(VL_SIM_FLAGS) -f dv/unit/track_tb.f --top-module coc_track_tb \
+	$(VL_BENCH) $(VL_SIM_FLAGS) $(VL_GROUPS_$*) -f dv/unit/track_tb.f --top-module coc_track_tb \
 	  $(TRACK_PARAMS_$*) -Mdir $(BUILD)/track_$* -o Vcoc_track_tb > $(BUILD)/track_$*.build.log 2>&1 \
 	  || { tail -40 $(BUILD)/track_$*.build.log; exit 1; }
 

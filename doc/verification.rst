@@ -406,14 +406,15 @@ rewritten, and three new rows were drawn in their place.
    * - waived
      - none
 
-Each mutant builds only the bench of its catching test. One unmutated build
-of each bench used fills a ccache folder in the build folder first, with
-every job, and then the mutants build with one job each, side by side, up to
-``JOBS`` at a time. These builds keep one C++ file per generated file and
-name the sources relative to the copy, so that the generated code of a
-mutant differs from the unmutated build only where its line does. Only
-those files are compiled again, and the testbench classes and the Verilator
-runtime come from the cache.
+Each mutant builds only the bench of its catching test. The default bench
+builds of ``make test`` fill a ccache folder in the build folder, and
+``run.py`` first builds each bench it uses unmutated, which after
+``make test`` is all cache hits. The mutants then build with one job each,
+side by side, up to ``JOBS`` at a time. These builds keep one C++ file per
+generated file and name the sources relative to the root of the copy, so
+that the generated code of a mutant differs from the unmutated build only
+where its line does. Only those files are compiled again, and the testbench
+classes and the Verilator runtime come from the cache.
 
 Three survivors of the top-level tests needed tests of their own. A reset
 must leave every PHY code where it was, so a delay valid left high by reset
@@ -549,6 +550,9 @@ shorter.
    * - unmutated builds that fill an empty compiler cache
      - 651 s (top level), 542 s (tracking)
      - two jobs
+   * - the same after the default bench builds of ``make test``
+     - 20 s (top level), 11 s (tracking), 4 s (compare, scheduler)
+     - two jobs
    * - one mutant, build and test, with the cache filled
      - 9 s to 80 s for 21 rows. M16, M29 and M31 change the generated
        header, so every file misses the cache, and took 365 s to 381 s
@@ -561,10 +565,15 @@ shorter.
      - two jobs
 
 Before the compiler cache every mutant compiled its bench in full, which
-for a top-level row costs as much as the unmutated build above. Now most
-mutant builds of a bench cost a twelfth of that or less, and the 24 killed
-rows take about as long as one build of each bench used, three full
-rebuilds and one Verilator run per row. The critical path of
+for a top-level row costs as much as the unmutated build above, and the
+default benches were built twice, once for ``make test`` and once in each
+mutant. Now most mutant builds cost a twelfth of a full build or less, and
+the 24 killed rows take about three full rebuilds and one Verilator run per
+row. The default benches of ``make test`` compile one C++ file per
+generated file to fill the cache, which costs more compiler time than the
+grouped files Verilator writes otherwise. The top-level bench took 651 s
+that way and 480 s grouped, at two jobs, but the load on the machine varied
+between the two runs. The critical path of
 ``make coverage`` is one grouped C++ file of the top-level coverage bench,
 which took 20 minutes to compile alone.
 

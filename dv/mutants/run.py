@@ -49,10 +49,12 @@ def apply(row, rtl):
 
 def compiler_cache(build):
     # Every mutant of a bench compiles the same testbench and runtime files,
-    # so a ccache folder turns most of each mutant build into cache hits
+    # so a ccache folder turns most of each mutant build into cache hits. The
+    # Makefile names the folder that its default bench builds have filled.
     env = dict(os.environ)
     if shutil.which("ccache"):
-        env.update(OBJCACHE="ccache", CCACHE_DIR=str(build / "ccache"), CCACHE_NOHASHDIR="1",
+        env.setdefault("CCACHE_DIR", str(build / "ccache"))
+        env.update(OBJCACHE="ccache", CCACHE_NOHASHDIR="1",
                    CCACHE_SLOPPINESS="pch_defines,time_macros,include_file_mtime,"
                                      "include_file_ctime,locale")
     return env

@@ -143,7 +143,7 @@ make pnr      # ASAP7 layout of the minimum build's largest units and the gate-l
 ```
 
 The CI test command is `make lint test elab formal mutants-ci`, run by `.ci/run`. `make coverage` is not part of it yet, because it misses its targets (known issues).
-`.ci/run` first looks for every tool these targets call (Verilator with `verilator_coverage`, slang, Yosys with ABC and `yosys-smtbmc`, sby with yices, bitwuzla, boolector and z3, GCC, make, ccache and Python with NumPy). It installs a missing one from Debian or PyPI where a package has it, and otherwise fails with the name of the tool. Lint and elaboration run beside the other targets. Each mutant builds only the bench of its catching test, and the mutant builds share a ccache folder, so a mutant recompiles only the C++ files that its line changes.
+`.ci/run` first looks for every tool these targets call (Verilator with `verilator_coverage`, slang, Yosys with ABC and `yosys-smtbmc`, sby with yices, bitwuzla, boolector and z3, GCC, make, ccache and Python with NumPy). It installs a missing one from Debian or PyPI where a package has it, and otherwise fails with the name of the tool. Lint and elaboration run beside the other targets. Each mutant builds only the bench of its catching test, from a ccache folder that the default bench builds of `make test` fill, so a mutant recompiles only the C++ files that its line changes.
 
 ## Layout
 
