@@ -29,7 +29,7 @@ VL_SIM_FLAGS := --binary --timing --assert -O2 -Wno-fatal --x-assign unique --x-
 # root, because Verilator writes them into the generated code.
 ifneq ($(shell command -v ccache),)
 export OBJCACHE := ccache
-export CCACHE_DIR := $(BUILD)/ccache
+export CCACHE_DIR := $(abspath $(BUILD))/ccache
 export CCACHE_NOHASHDIR := 1
 export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime,locale
 endif
