@@ -406,6 +406,13 @@ rewritten, and three new rows were drawn in their place.
    * - waived
      - none
 
+The line column holds where the old text stands in the RTL today, and
+``run.py`` mutates the copy of the text nearest to it. When the RTL changes,
+``python3 dv/mutants/run.py --check`` lists every row whose text moved or is
+gone. A row whose text moved gets its new line number, and a row whose line
+is gone leaves the table, with ``dv/mutants/draw.sh`` drawing a new row of
+the same class in its place.
+
 Each mutant builds only the bench of its catching test. The default bench
 builds of ``make test`` fill a ccache folder in the build folder, and
 ``run.py`` first builds each bench it uses unmutated, which after

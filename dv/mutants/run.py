@@ -60,6 +60,31 @@ def compiler_cache(build):
     return env
 
 
+def locate(row, rtl):
+    # Line of the copy of the old text that apply() would mutate, or None
+    path = rtl / row["file"]
+    if not path.exists():
+        return None
+    lines = path.read_text().splitlines()
+    hits = [i + 1 for i, text in enumerate(lines) if text.strip() == row["old"].strip()]
+    return min(hits, key=lambda i: abs(i - int(row["line"]))) if hits else None
+
+
+def check(rows):
+    # Rows whose line is gone leave the table, and draw.sh adds as many new
+    # rows of the same class
+    gone = 0
+    for row in rows:
+        found = locate(row, ROOT / "rtl")
+        if found is None:
+            gone += 1
+            print(f"{row['id']}\t{row['file']}:{row['line']}\t{row['kind']}\tline gone")
+        elif found != int(row["line"]):
+            print(f"{row['id']}\t{row['file']}:{row['line']}\t{row['kind']}\tnow at line {found}")
+    print(f"{len(rows) - gone} rows in place, {gone} gone")
+    return 1 if gone else 0
+
+
 def workspace(work, row=None):
     shutil.rmtree(work, ignore_errors=True)
     work.mkdir(parents=True)
@@ -115,9 +140,13 @@ def main():
                         help="compile and simulation jobs in all")
     parser.add_argument("--ci", action="store_true", help="only the rows marked for CI")
     parser.add_argument("--ids", default="", help="comma-separated row ids to run")
+    parser.add_argument("--check", action="store_true",
+                        help="only report rows whose line moved or is gone")
     options = parser.parse_args()
 
     rows = read_table(Path(options.table))
+    if options.check:
+        return check(rows)
     if options.units:
         prefixes = tuple(options.units.split(","))
         rows = [row for row in rows if row["file"].startswith(prefixes)]
