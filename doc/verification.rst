@@ -548,8 +548,12 @@ shorter.
    * - Yosys elaboration
      - 44 s (default), 72 s (maximum), 9 s (proof)
      - one job
-   * - top-level bench build of ``make test``
+   * - top-level bench build of ``make test``, grouped C++ files
      - 8 min
+     - two jobs
+   * - default top-level, tracking, scheduler and compare benches of
+       ``make test``, one C++ file per generated file
+     - 240 s for the four, at a lower load than the row above
      - two jobs
    * - ``make formal``, eight proofs
      - 792 s of proof time, the longest 455 s (budget)
@@ -578,11 +582,10 @@ mutant. Now most mutant builds cost a twelfth of a full build or less, and
 the 24 killed rows take about three full rebuilds and one Verilator run per
 row. The default benches of ``make test`` compile one C++ file per
 generated file to fill the cache, which costs more compiler time than the
-grouped files Verilator writes otherwise. The top-level bench took 651 s
-that way and 480 s grouped, at two jobs, but the load on the machine varied
-between the two runs. The critical path of
-``make coverage`` is one grouped C++ file of the top-level coverage bench,
-which took 20 minutes to compile alone.
+grouped files Verilator writes otherwise. We have no clean comparison of the
+two, because the load on the machine varied between the runs above. The
+critical path of ``make coverage`` is one grouped C++ file of the top-level
+coverage bench, which took 20 minutes to compile alone.
 
 Layout and gate-level test
 --------------------------
