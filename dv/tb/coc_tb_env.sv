@@ -517,7 +517,8 @@ package coc_tb_env_pkg;
       tlm.set_sweep(setup.pattern, setup.threshold, setup.bursts, setup.hyst);
     endtask
 
-    task program_rd_tables();
+    // Read-centering table sweeping the given field, every other kind empty
+    task program_rd_tables(dly_field_e field = DLY_RD_DQ);
       int unsigned entry;
       byte unsigned rtm;
       rtm = plants[0].rtm_addr;
@@ -538,7 +539,7 @@ package coc_tb_env_pkg;
       write_step(KIND_RD_CENTER, entry++, step_mrw(setup.pattern_high_index, setup.tmrd));
       write_step(KIND_RD_CENTER, entry++, step_cmd(CMD_ACT, 1'b0, setup.bank, setup.row,
                                                    setup.trcd));
-      write_step(KIND_RD_CENTER, entry++, step_sweep(DLY_RD_DQ, 1'b0, 1'b0, setup.hyst,
+      write_step(KIND_RD_CENTER, entry++, step_sweep(field, 1'b0, 1'b0, setup.hyst,
                                                      setup.threshold, setup.bursts,
                                                      setup.burst_gap, setup.settle,
                                                      setup.pattern));

@@ -144,11 +144,7 @@ package coc_tb_mut_pkg;
       int unsigned updates;
       longint start;
       monitor.cycle_budget = 800000;
-      choose_addresses();
-      set_backpressure(90, 90);
-      victim = pick_victim();
-      focus = victim;
-      start_run(0);
+      begin_victim_run(90, 90, victim);
       make_dqs_eyes(victim);
       // An acknowledge held across a reset meets the reset release timeout of 32, which
       // no register write can raise in time, and a later release fences by design.
@@ -224,34 +220,13 @@ package coc_tb_mut_pkg;
       wait_clean(MaxSubch'((1 << num_subch) - 1), 60000);
 
       // the first job loses its window in its third slice, in the middle of the sweep
-      rises = mstr_rise_count[victim];
-      submit(victim, MaxRanks'(1));
-      start = now;
-      while (mstr_rise_count[victim] < rises + 3 || !vif.phymstr_ack[victim]) begin
-        tick();
-        if (now - start > 100000) tb_fail("no third slice of the first job");
-      end
-      ticks(urange(150, 400));
-      if (!(vif.phymstr_req[victim] && vif.phymstr_ack[victim]))
-        tb_fail("window ended before the acknowledge could be dropped");
-      fences.predict(victim, ERR_MSTR_ACK_DROP, REF_MSTR_ACK_DROP, 0);
-      mstr_mc[victim].drop_now = 1'b1;
-      start = now;
-      while (!vif.fenced[victim]) begin
-        tick();
-        if (now - start > FenceBound) tb_fail("no fence after the acknowledge fell early");
-      end
+      drop_in_slice(victim, 3, "first", rises);
 
       // the eyes move while the subchannel is fenced, and the engine is held off
       // so that the new job is queued before the first grant after recovery
       make_plain_eyes(victim);
       apb.write(GlbCtrl, 32'h0);
-      apb.write(page_addr(victim, PageCtrl), 32'h101);
-      start = now;
-      while (vif.fenced[victim]) begin
-        tick();
-        if (now - start > 4000) tb_fail("fence not cleared after recovery");
-      end
+      recover(victim);
       read_field(victim, PageJobCount, data);
       tlm.job_begin(victim);
       submit(victim, MaxRanks'(1));
@@ -309,13 +284,7 @@ package coc_tb_mut_pkg;
         ticks(offset);
         if (!(vif.phymstr_req[victim] && vif.phymstr_ack[victim])) continue;
         hits++;
-        fences.predict(victim, ERR_MSTR_ACK_DROP, REF_MSTR_ACK_DROP, 0);
-        mstr_mc[victim].drop_now = 1'b1;
-        start = now;
-        while (!vif.fenced[victim]) begin
-          tick();
-          if (now - start > FenceBound) tb_fail("no fence after the acknowledge fell early");
-        end
+        drop_mstr_ack(victim);
 
         // recovery and its cleanup window
         apb.write(page_addr(victim, PageCtrl), 32'h101);
@@ -336,18 +305,14 @@ package coc_tb_mut_pkg;
     task run(string name);
       case (name)
         "reset_keeps_codes", "reset_ack_held", "recover_fresh_job", "lost_at_finish": begin
-          fork
-            monitor.run();
-            observer();
-          join_none
+          start_observers();
           case (name)
             "reset_keeps_codes": test_reset_keeps_codes();
             "reset_ack_held": test_reset_ack_held();
             "lost_at_finish": test_lost_at_finish();
             default: test_recover_fresh_job();
           endcase
-          if (fences.error != "") tb_fail(fences.error);
-          if (observe_error != "") tb_fail(observe_error);
+          check_observers();
         end
         default: super.run(name);
       endcase

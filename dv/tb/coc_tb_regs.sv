@@ -1,4 +1,4 @@
-// Register map against the C header
+// Register map against the C header, and accesses that meet unit events
 
 package coc_tb_regs_pkg;
   import coc_pkg::*;
@@ -425,6 +425,421 @@ package coc_tb_regs_pkg;
       report_misses("register map against the header");
     endtask
 
+    // Periodic misses of one page, modelled cycle by cycle against its write-one-to-clear
+    // registers. The misses come every meet_period cycles once the periodic queue is full,
+    // so after the first one is seen on irq_o every later one is known in advance.
+    bit meet_on;
+    int unsigned meet_subch;
+    int unsigned meet_period;
+    longint meet_phase;
+    bit meet_error;
+    bit meet_irq;
+    int unsigned meet_count;
+    bit meet_count_known;
+    int unsigned error_meetings;
+    int unsigned irq_meetings;
+    int unsigned meet_reads;
+    string meet_issue;
+    longint read_cycle;
+    logic [31:0] read_data;
+
+    // The model runs one cycle behind the bus, because an access acts in its decision
+    // cycle, the cycle before pready_o rises
+    task meet_monitor();
+      longint cycle;
+      bit irq_seen[3];
+      bit irq_clear_q;
+      cycle = 0;
+      irq_seen = '{1'b0, 1'b0, 1'b0};
+      irq_clear_q = 1'b0;
+      forever begin
+        bit decided;
+        bit error_clear;
+        bit irq_clear;
+        bit miss;
+        @(posedge vif.clk);
+        #1;
+        cycle++;
+        decided = apb.vif.psel && apb.vif.penable && apb.vif.pready;
+        if (decided && !apb.vif.pwrite) begin
+          read_cycle = cycle;
+          read_data = apb.vif.prdata;
+        end
+        irq_seen[2] = irq_seen[1];
+        irq_seen[1] = irq_seen[0];
+        irq_seen[0] = vif.irq[meet_subch];
+        if (!meet_on) begin
+          meet_phase = -1;
+          irq_clear_q = 1'b0;
+          continue;
+        end
+
+        // events of the decision cycle, cycle - 1
+        error_clear = decided && apb.vif.pwrite &&
+                      apb.vif.paddr == page_addr(meet_subch, PageError) && apb.vif.pwdata[17];
+        irq_clear = decided && apb.vif.pwrite &&
+                    apb.vif.paddr == page_addr(meet_subch, PageIrqStatus) && apb.vif.pwdata[2];
+
+        // the first miss seen after a quiet cycle sets the phase
+        if (meet_phase < 0 && irq_seen[1] && !irq_seen[2] && !irq_clear_q) begin
+          meet_phase = (cycle - 2) % meet_period;
+          meet_error = 1'b1;
+          meet_irq = 1'b1;
+        end
+        if (meet_phase >= 0) begin
+          if (irq_seen[1] != meet_irq && meet_issue == "")
+            meet_issue = $sformatf("cycle %0d: irq_o %0d, IRQ_STATUS.error model %0d", cycle - 1,
+                                   irq_seen[1], meet_irq);
+          if (decided && !apb.vif.pwrite &&
+              apb.vif.paddr == page_addr(meet_subch, PageError)) begin
+            meet_reads++;
+            if (apb.vif.prdata[17] != meet_error && meet_issue == "")
+              meet_issue = $sformatf("cycle %0d: ERROR read 0x%05h, periodic_missed model %0d",
+                                     cycle - 1, apb.vif.prdata[17:0], meet_error);
+          end
+          if (decided && !apb.vif.pwrite &&
+              apb.vif.paddr == page_addr(meet_subch, PageMissedCount)) begin
+            if (meet_count_known && apb.vif.prdata[15:0] != 16'(meet_count) && meet_issue == "")
+              meet_issue = $sformatf("cycle %0d: MISSED_COUNT %0d, model %0d", cycle - 1,
+                                     apb.vif.prdata[15:0], meet_count);
+            meet_count = apb.vif.prdata[15:0];
+            meet_count_known = 1'b1;
+          end
+
+          // the cycle after: the event wins over a clear of the same bit
+          miss = (cycle - 1 - meet_phase) % meet_period == 0;
+          if (miss && error_clear) error_meetings++;
+          if (miss && irq_clear) irq_meetings++;
+          meet_error = (meet_error && !error_clear) || miss;
+          meet_irq = (meet_irq && !irq_clear) || miss;
+          if (miss && meet_count < 16'hFFFF) meet_count++;
+        end
+        irq_clear_q = irq_clear;
+      end
+    endtask
+
+    // Submits until a queue holds two jobs, then one more, which must be dropped and flagged
+    task fill_queue(int unsigned subch, logic [15:0] offset, int unsigned level_bit,
+                    string what);
+      logic [31:0] data;
+      int unsigned submits;
+      submits = 0;
+      do begin
+        if (submits == 3)
+          tb_fail($sformatf("%s queue level %0d after three submits", what,
+                            data[level_bit+:2]));
+        apb.write(page_addr(subch, offset), {20'h0, 4'h1, 1'b0, 7'(1 << KIND_RD_CENTER)});
+        submits++;
+        read_field(subch, PageError, data);
+        if (data[17:0] != 0)
+          tb_fail($sformatf("%s submit %0d: ERROR 0x%05h before the queue is full", what,
+                            submits, data[17:0]));
+        read_field(subch, PageStatus, data);
+      end while (data[level_bit+:2] != 2'd2);
+
+      apb.write(page_addr(subch, offset), {20'h0, 4'h1, 1'b0, 7'(1 << KIND_RD_CENTER)});
+      read_field(subch, PageStatus, data);
+      if (data[level_bit+:2] != 2'd2)
+        tb_fail($sformatf("%s queue level %0d after a submit to the full queue", what,
+                          data[level_bit+:2]));
+      read_field(subch, PageError, data);
+      if (data[17:0] != 18'h10000)
+        tb_fail($sformatf("%s: ERROR 0x%05h after a submit to the full queue, expected submit_dropped alone",
+                          what, data[17:0]));
+      read_field(subch, PageIrqStatus, data);
+      if (data[3:0] != 4'h4)
+        tb_fail($sformatf("%s: IRQ_STATUS 0x%0h after a submit to the full queue, expected error alone",
+                          what, data[3:0]));
+      apb.write(page_addr(subch, PageError), 32'h0001_0000);
+      apb.write(page_addr(subch, PageIrqStatus), 32'h4);
+      apb.check(page_addr(subch, PageError), 32'h0003_FFFF, 32'h0, $sformatf("%s: ERROR cleared", what));
+      $display("%s queue full after %0d submits, the next one dropped and flagged", what, submits);
+    endtask
+
+    // Full queues with the engine off: a dropped submit, periodic misses meeting
+    // write-one-to-clear accesses on the same bit, and MISSED_COUNT up to saturation
+    task test_queue_full();
+      logic [31:0] data;
+      longint first_cycle;
+      int unsigned first_count;
+      int unsigned victim;
+      monitor.cycle_budget = 200000;
+      choose_addresses();
+      victim = pick_victim();
+      focus = victim;
+      start_run(0);
+      program_tables(DLY_RD_DQ);
+      for (int s = 0; s < num_subch; s++) apb.write(page_addr(s, PageCtrl), s == victim ? 32'h1 : 32'h0);
+
+      fill_queue(victim, PageJobInitial, 8, "initial");
+      fill_queue(victim, PageJobFirmware, 10, "firmware");
+      fill_queue(victim, PageJobPeriodic, 12, "periodic");
+
+      // a miss every 29 cycles, prime to the length of the access loop below
+      meet_subch = victim;
+      meet_period = 29;
+      meet_count_known = 1'b0;
+      error_meetings = 0;
+      irq_meetings = 0;
+      meet_reads = 0;
+      meet_issue = "";
+      meet_phase = -1;
+      apb.write(page_addr(victim, PageIrqEnable), 32'h4);
+      meet_on = 1'b1;
+      apb.write(page_addr(victim, PagePeriodicTimer), meet_period);
+      ticks(4 * meet_period);
+      for (int i = 0; i < 6 * meet_period; i++) begin
+        apb.write(page_addr(victim, PageError), 32'h0002_0000);
+        read_field(victim, PageError, data);
+        apb.write(page_addr(victim, PageIrqStatus), 32'h4);
+        read_field(victim, PageMissedCount, data);
+      end
+      meet_on = 1'b0;
+      if (meet_issue != "") tb_fail(meet_issue);
+      if (!meet_count_known || meet_reads == 0) tb_fail("no ERROR or MISSED_COUNT read modelled");
+      if (error_meetings < 2 || irq_meetings < 2)
+        tb_fail($sformatf("a clear met a miss %0d times on ERROR and %0d times on IRQ_STATUS, expected two each",
+                          error_meetings, irq_meetings));
+      $display("clears met misses %0d times on ERROR and %0d times on IRQ_STATUS, %0d ERROR reads as modelled",
+               error_meetings, irq_meetings, meet_reads);
+      read_field(victim, PageStatus, data);
+      if (data[13:8] != 6'b10_10_10)
+        tb_fail($sformatf("STATUS 0x%08h, expected every queue full", data));
+
+      // a miss every cycle: the count follows the cycles exactly, then saturates
+      apb.write(page_addr(victim, PagePeriodicTimer), 32'd1);
+      ticks(16);
+      read_field(victim, PageMissedCount, data);
+      first_cycle = read_cycle;
+      first_count = data[15:0];
+      ticks(200);
+      read_field(victim, PageMissedCount, data);
+      if (first_count + (read_cycle - first_cycle) < 32'hFFFF &&
+          data[15:0] != 16'(first_count + (read_cycle - first_cycle)))
+        tb_fail($sformatf("MISSED_COUNT %0d, then %0d after %0d cycles of one miss each",
+                          first_count, data[15:0], read_cycle - first_cycle));
+      ticks(16'hFFFF - data[15:0] + 64);
+      apb.check(page_addr(victim, PageMissedCount), 32'hFFFF, 32'hFFFF, "MISSED_COUNT saturated");
+      ticks(1000);
+      apb.check(page_addr(victim, PageMissedCount), 32'hFFFF, 32'hFFFF,
+                "MISSED_COUNT held at saturation");
+      apb.check(page_addr(victim, PageError), 32'h0003_FFFF, 32'h0002_0000,
+                "ERROR after the misses");
+      apb.write(page_addr(victim, PagePeriodicTimer), 32'd0);
+      for (int s = 0; s < num_subch; s++)
+        if (s != victim) begin
+          apb.check(page_addr(s, PageMissedCount), 32'hFFFF, 32'h0,
+                    $sformatf("subch %0d MISSED_COUNT", s));
+          apb.check(page_addr(s, PageError), 32'h0003_FFFF, 32'h0, $sformatf("subch %0d ERROR", s));
+        end
+      $display("MISSED_COUNT saturated at 65535 and held there");
+    endtask
+
+    // One failing job whose read data never comes, so it ends by a data timeout after its
+    // epilogue. With a delay given, the controller raises its PHY-update acknowledge for
+    // one cycle with no request, that many cycles after a reference command: the first
+    // read, or with at_exit the exit MRW of the epilogue. Cycles are counted from the
+    // reference command, the exit MRW when nothing is raised.
+    task timeout_attempt(int delay, bit at_exit, output int irq_at, output int fault_at,
+                         output logic [31:0] error, output logic [31:0] info);
+      longint reference;
+      longint start;
+      bit ack_q;
+      apb.write(page_addr(focus, PageError), 32'h0003_FFFF);
+      apb.write(page_addr(focus, PageIrqStatus), 32'hF);
+      if (delay < 0) fences.predict(focus, ERR_DATA_TIMEOUT, REF_MSTR_ACK_FALL, 0);
+      else fences.predict(focus, ERR_ACK_UNEXPECTED, REF_UPD_ACK_RISE, 0);
+      submit(focus, MaxRanks'(1));
+      start = now;
+      reference = -1;
+      irq_at = -1;
+      fault_at = -1;
+      ack_q = 1'b0;
+      while (!vif.fenced[focus] || irq_at < 0) begin
+        upd_mc[focus].mode = MC_GOOD;
+        if (vif.cmd_valid && vif.cmd_ready && vif.cmd.subch == focus && reference < 0 &&
+            ((at_exit || delay < 0) ? (vif.cmd.kind == CMD_MRW &&
+                                       vif.cmd.mr_addr == rtm_address && vif.cmd.mr_data == 8'h00)
+                                    : vif.cmd.kind == CMD_RD))
+          reference = now;
+        if (reference >= 0 && delay >= 0 && now == reference + delay) begin
+          upd_mc[focus].chaos_pct = 100;
+          upd_mc[focus].mode = MC_CHAOS;
+        end
+        if (reference >= 0) begin
+          if (vif.irq[focus] && irq_at < 0) irq_at = int'(now - reference);
+          if (vif.phyupd_ack[focus] && !ack_q && fault_at < 0) fault_at = int'(now - reference);
+        end else if (vif.fenced[focus]) begin
+          tb_fail("fenced before the reference command");
+        end
+        ack_q = vif.phyupd_ack[focus];
+        tick();
+        if (now - start > 30000) tb_fail("job neither failed nor met its fault");
+      end
+      upd_mc[focus].mode = MC_GOOD;
+      read_field(focus, PageError, error);
+      read_field(focus, PageErrorInfo, info);
+
+      // recovery, and the cleanup window of a lost one
+      apb.write(page_addr(focus, PageError), 32'h0003_FFFF);
+      apb.write(page_addr(focus, PageIrqStatus), 32'hF);
+      recover(focus);
+      wait_clean(MaxSubch'(1 << focus), 20000);
+    endtask
+
+    // A data timeout reported by the sequencer at the end of its slice, and a PHY-update
+    // acknowledge with no request reported by the handshake unit, brought into one cycle.
+    // The sequencer does not watch the update handshake, so its report stands. Both are
+    // timed on irq_o from the exit MRW of the epilogue, and the ERROR_INFO rule decides
+    // which record a page keeps.
+    task test_error_info_both();
+      logic [31:0] error;
+      logic [31:0] info;
+      logic [17:0] sequencer_info;
+      logic [17:0] handshake_info;
+      int irq_at;
+      int fault_at;
+      int report_at;
+      int fence_latency;
+      int meetings;
+      int unsigned victim;
+      monitor.cycle_budget = 400000;
+      begin_victim_run(100, 100, victim);
+      make_plain_eyes(victim);
+      program_tables(DLY_RD_DQ);
+      plants[victim].read_latency = 1000000;
+      mstr_mc[victim].release_min = 2;
+      mstr_mc[victim].release_max = 2;
+      apb.write(page_addr(victim, PageIrqEnable), 32'h5);
+      enable_one_page(victim, 4096, 64, 16);
+      sequencer_info = '0;
+      sequencer_info[3:0] = 4'(ERR_DATA_TIMEOUT);
+      sequencer_info[6:4] = 3'(KIND_RD_CENTER);
+      handshake_info = 18'(ERR_ACK_UNEXPECTED);
+
+      // the sequencer's report alone, until two runs agree on its time after the exit MRW
+      report_at = -1;
+      for (int run = 0; run < 4; run++) begin
+        timeout_attempt(-1, 1'b1, irq_at, fault_at, error, info);
+        if (error[17:0] != 18'(1 << ERR_DATA_TIMEOUT) || info[9:0] != sequencer_info[9:0])
+          tb_fail($sformatf("data timeout: ERROR 0x%05h ERROR_INFO 0x%05h", error[17:0],
+                            info[17:0]));
+        if (irq_at == report_at) break;
+        report_at = irq_at;
+        if (run == 3) tb_fail("the sequencer's report does not repeat");
+      end
+      $display("data timeout reported %0d cycles after the exit MRW", report_at);
+
+      // the handshake's report alone, from a fault in the middle of the sweep
+      timeout_attempt(10, 1'b0, irq_at, fault_at, error, info);
+      if (fault_at < 0 || !error[ERR_ACK_UNEXPECTED] || info[17:0] != handshake_info)
+        tb_fail($sformatf("fault at %0d: ERROR 0x%05h ERROR_INFO 0x%05h", fault_at, error[17:0],
+                          info[17:0]));
+      fence_latency = irq_at - fault_at;
+      $display("unexpected update acknowledge reported %0d cycles after it", fence_latency);
+
+      // faults after the exit MRW that put the handshake's report just before, at and
+      // just after the sequencer's, while the PHY-master acknowledge is still high
+      meetings = 0;
+      for (int delay = report_at - fence_latency - 4; delay <= report_at - fence_latency;
+           delay++) begin
+        int handshake_at;
+        if (delay < 0) continue;
+        timeout_attempt(delay, 1'b1, irq_at, fault_at, error, info);
+        handshake_at = fault_at + fence_latency;
+        $display("fault %0d after the exit MRW: acknowledge at %0d, first report at %0d, ERROR 0x%05h ERROR_INFO 0x%05h",
+                 delay, fault_at, irq_at, error[17:0], info[17:0]);
+        if (fault_at < 0 || !error[ERR_ACK_UNEXPECTED])
+          tb_fail("the unexpected acknowledge was not reported");
+        if (handshake_at < report_at) begin
+          if (info[17:0] != handshake_info || irq_at != handshake_at)
+            tb_fail($sformatf("handshake first: ERROR_INFO 0x%05h, first report at %0d",
+                              info[17:0], irq_at));
+        end else if (handshake_at == report_at) begin
+          if (!error[ERR_DATA_TIMEOUT] || info[9:0] != sequencer_info[9:0] || irq_at != report_at)
+            tb_fail($sformatf("both in one cycle: ERROR 0x%05h ERROR_INFO 0x%05h, the sequencer's record must win",
+                              error[17:0], info[17:0]));
+          meetings++;
+        end else begin
+          if (!error[ERR_DATA_TIMEOUT] || info[9:0] != sequencer_info[9:0] || irq_at != report_at)
+            tb_fail($sformatf("sequencer first: ERROR 0x%05h ERROR_INFO 0x%05h, first report at %0d",
+                              error[17:0], info[17:0], irq_at));
+        end
+      end
+      if (meetings == 0) tb_fail("no fault met the sequencer's report in one cycle");
+      if (num_subch > 1) check_untouched((victim + 1) % num_subch, 0);
+      $display("the two reports met in one cycle %0d times, the sequencer's record kept", meetings);
+    endtask
+
+    // A command stalled by the PHY when the acknowledge falls is withdrawn without a
+    // transfer, and a fresh job after recovery trains as usual
+    task test_cmd_withdrawn();
+      logic [31:0] data;
+      longint start;
+      int unsigned victim;
+      cmd_t held;
+      monitor.cycle_budget = 300000;
+      begin_victim_run(100, 100, victim);
+      make_plain_eyes(victim);
+      program_tables(DLY_RD_DQ);
+      enable_one_page(victim, 1024, 128, 16);
+
+      // stall the port under a command of the job, then drop the acknowledge
+      submit(victim, MaxRanks'(1));
+      start = now;
+      while (!(vif.cmd_valid && vif.cmd.subch == victim && vif.cmd.kind == CMD_RD)) begin
+        tick();
+        if (now - start > 40000) tb_fail("no read command of the job");
+      end
+      cmd_ready_force = 1;
+      tick();
+      while (!vif.cmd_valid) begin
+        tick();
+        if (now - start > 41000) tb_fail("no command after the read");
+      end
+      held = vif.cmd;
+      ticks(urange(2, 6));
+      if (!vif.cmd_valid || vif.cmd != held)
+        tb_fail("stalled command changed with the acknowledge high");
+      fences.predict(victim, ERR_MSTR_ACK_DROP, REF_MSTR_ACK_DROP, 0);
+      mstr_mc[victim].drop_now = 1'b1;
+      while (vif.phymstr_ack[victim]) begin
+        if (!vif.cmd_valid || vif.cmd != held) tb_fail("stalled command changed before the drop");
+        tick();
+        if (now - start > 50000) tb_fail("acknowledge not dropped");
+      end
+      if (vif.cmd_valid)
+        tb_fail($sformatf("command valid in the cycle its acknowledge fell (%s)",
+                          vif.cmd.kind.name()));
+      $display("cycle %0d: stalled %s withdrawn in the cycle the acknowledge fell", now,
+               held.kind.name());
+      cmd_ready_force = 0;
+      start = now;
+      while (!vif.fenced[victim]) begin
+        if (vif.cmd_valid && vif.cmd.subch == victim)
+          tb_fail("command of the subchannel after its acknowledge fell");
+        tick();
+        if (now - start > FenceBound) tb_fail("no fence after the acknowledge fell");
+      end
+      check_fence(victim, ERR_MSTR_ACK_DROP);
+      repeat (500) begin
+        if (vif.cmd_valid && vif.cmd.subch == victim) tb_fail("command of a fenced subchannel");
+        tick();
+      end
+
+      // recovery, its cleanup window, then a fresh job
+      recover(victim);
+      wait_clean(MaxSubch'(1 << victim), 20000);
+      tlm.job_begin(victim);
+      submit(victim, MaxRanks'(1));
+      wait_jobs(MaxSubch'(1 << victim), 1, 200000);
+      read_field(victim, PageStatus, data);
+      if (data[StDirty] || data[StFenced] || !data[StTrained])
+        tb_fail($sformatf("status 0x%08h after the job", data));
+      check_commits(victim, 0, '0);
+      report_misses("read centering after a withdrawn command");
+    endtask
+
     task run(string name);
       case (name)
         "regs_header": begin
@@ -432,6 +847,19 @@ package coc_tb_regs_pkg;
             monitor.run();
           join_none
           test_regs_header();
+        end
+        "queue_full", "error_info_both", "cmd_withdrawn": begin
+          meet_on = 1'b0;
+          start_observers();
+          fork
+            meet_monitor();
+          join_none
+          case (name)
+            "queue_full": test_queue_full();
+            "error_info_both": test_error_info_both();
+            default: test_cmd_withdrawn();
+          endcase
+          check_observers();
         end
         default: super.run(name);
       endcase

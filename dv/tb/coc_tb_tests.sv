@@ -367,6 +367,15 @@ package coc_tb_tests_pkg;
       wait_init_done();
     endtask
 
+    // A fresh run around one victim subchannel, with fixed backpressure
+    task begin_victim_run(int unsigned cmd_pct, int unsigned dly_pct, output int unsigned victim);
+      choose_addresses();
+      set_backpressure(cmd_pct, dly_pct);
+      victim = pick_victim();
+      focus = victim;
+      start_run(0);
+    endtask
+
     task choose_addresses();
       choose_rd_setup();
       setup.bursts = 2;
@@ -382,28 +391,7 @@ package coc_tb_tests_pkg;
     endtask
 
     task program_tables(dly_field_e field);
-      int unsigned entry;
-      apb.write(mr_addr(setup.rtm_index), {16'h0, 8'h01, rtm_address});
-      apb.write(mr_addr(setup.pattern_low_index), {16'h0, setup.pattern[7:0],
-                                                   pattern_low_address});
-      apb.write(mr_addr(setup.pattern_high_index), {16'h0, setup.pattern[15:8],
-                                                    pattern_high_address});
-      apb.write(mr_addr(setup.exit_index), {16'h0, 8'h00, rtm_address});
-      for (int kind = 0; kind < NumKinds; kind++) write_step(kind, 0, step_end());
-      entry = 0;
-      write_step(KIND_RD_CENTER, entry++, step_mrw(setup.rtm_index, setup.tmrd));
-      write_step(KIND_RD_CENTER, entry++, step_mrw(setup.pattern_low_index, setup.tmrd));
-      write_step(KIND_RD_CENTER, entry++, step_mrw(setup.pattern_high_index, setup.tmrd));
-      write_step(KIND_RD_CENTER, entry++, step_cmd(CMD_ACT, 1'b0, setup.bank, setup.row,
-                                                   setup.trcd));
-      write_step(KIND_RD_CENTER, entry++, step_sweep(field, 1'b0, 1'b0, setup.hyst,
-                                                     setup.threshold, setup.bursts,
-                                                     setup.burst_gap, setup.settle,
-                                                     setup.pattern));
-      write_step(KIND_RD_CENTER, entry++, step_epilogue());
-      write_step(KIND_RD_CENTER, entry++, step_cmd(CMD_PRE, 1'b1, 0, 0, setup.trp));
-      write_step(KIND_RD_CENTER, entry++, step_mrw(setup.exit_index, setup.tmrd));
-      write_step(KIND_RD_CENTER, entry++, step_end());
+      program_rd_tables(field);
     endtask
 
     // Eyes of one nibble share a center, so that a read DQS sweep finds all four bits,
@@ -490,6 +478,76 @@ package coc_tb_tests_pkg;
       for (int s = 0; s < num_subch; s++)
         if (pages[s]) submit(s, MaxRanks'((1 << num_ranks) - 1));
       wait_jobs(pages, 1, BringUpCycles);
+    endtask
+
+    // Port monitor and observer of a top-level case, and their verdict at its end
+    task start_observers();
+      fork
+        monitor.run();
+        observer();
+      join_none
+    endtask
+
+    function void check_observers();
+      if (fences.error != "") tb_fail(fences.error);
+      if (observe_error != "") tb_fail(observe_error);
+    endfunction
+
+    // A held PHY-master acknowledge dropped at the next edge, and the fence it must raise
+    task drop_mstr_ack(int unsigned subch);
+      longint start;
+      fences.predict(subch, ERR_MSTR_ACK_DROP, REF_MSTR_ACK_DROP, 0);
+      mstr_mc[subch].drop_now = 1'b1;
+      start = now;
+      while (!vif.fenced[subch]) begin
+        tick();
+        if (now - start > FenceBound) tb_fail("no fence after the acknowledge fell early");
+      end
+    endtask
+
+    // A job submitted and its window dropped a few hundred cycles into its given slice
+    task drop_in_slice(int unsigned subch, int unsigned slice, string job,
+                       output int unsigned rises);
+      longint start;
+      rises = mstr_rise_count[subch];
+      submit(subch, MaxRanks'(1));
+      start = now;
+      while (mstr_rise_count[subch] < rises + slice || !vif.phymstr_ack[subch]) begin
+        tick();
+        if (now - start > 100000) tb_fail($sformatf("no slice %0d of the %s job", slice, job));
+      end
+      ticks(urange(150, 400));
+      if (!(vif.phymstr_req[subch] && vif.phymstr_ack[subch]))
+        tb_fail("window ended before the acknowledge could be dropped");
+      drop_mstr_ack(subch);
+    endtask
+
+    // The recover write, and the fence cleared within its bound
+    task recover(int unsigned subch, logic [31:0] ctrl = 32'h101);
+      longint start;
+      apb.write(page_addr(subch, PageCtrl), ctrl);
+      start = now;
+      while (vif.fenced[subch]) begin
+        tick();
+        if (now - start > 4000) tb_fail("fence not cleared after recovery");
+      end
+    endtask
+
+    // One page enabled with the engine, the others off, and its first window done
+    task enable_one_page(int unsigned subch, int unsigned slice_max, int unsigned data_timeout,
+                         int unsigned recover_time);
+      for (int s = 0; s < num_subch; s++) begin
+        if (s == subch) begin
+          apb.write(page_addr(s, PageSliceMax), slice_max);
+          apb.write(page_addr(s, PageDataTimeout), data_timeout);
+          apb.write(page_addr(s, PageRecoverTime), recover_time);
+          apb.write(page_addr(s, PageCtrl), 32'h1);
+        end else begin
+          apb.write(page_addr(s, PageCtrl), 32'h0);
+        end
+      end
+      apb.write(GlbCtrl, 32'h1);
+      wait_clean(MaxSubch'(1 << subch), 60000);
     endtask
 
     task read_counts(run_record rec, bit after);
@@ -741,23 +799,7 @@ package coc_tb_tests_pkg;
       end
 
       // the second one loses its window in its third slice
-      rises = mstr_rise_count[victim];
-      submit(victim, MaxRanks'(1));
-      start = now;
-      while (mstr_rise_count[victim] < rises + 3 || !vif.phymstr_ack[victim]) begin
-        tick();
-        if (now - start > 100000) tb_fail("no third slice of the second job");
-      end
-      ticks(urange(150, 400));
-      if (!(vif.phymstr_req[victim] && vif.phymstr_ack[victim]))
-        tb_fail("window ended before the acknowledge could be dropped");
-      fences.predict(victim, ERR_MSTR_ACK_DROP, REF_MSTR_ACK_DROP, 0);
-      mstr_mc[victim].drop_now = 1'b1;
-      start = now;
-      while (!vif.fenced[victim]) begin
-        tick();
-        if (now - start > FenceBound) tb_fail("no fence after the acknowledge fell early");
-      end
+      drop_in_slice(victim, 3, "second", rises);
       check_fence(victim, ERR_MSTR_ACK_DROP);
       read_field(victim, PageStatus, data);
       if (!data[StDirty]) tb_fail($sformatf("dirty record cleared by the fence, status 0x%08h",
@@ -864,11 +906,7 @@ package coc_tb_tests_pkg;
       int unsigned response_window;
       monitor.cycle_budget = 900000;
       response_window = 8;
-      choose_addresses();
-      set_backpressure(90, 90);
-      victim = pick_victim();
-      focus = victim;
-      start_run(0);
+      begin_victim_run(90, 90, victim);
       tracking_bring_up(MaxSubch'(1 << victim), 200, 200, 200);
       delays = '{0, 1, 2, response_window + 2};
       foreach (delays[i]) begin
@@ -926,11 +964,7 @@ package coc_tb_tests_pkg;
       int unsigned held;
       int unsigned writes_before;
       monitor.cycle_budget = 400000;
-      choose_addresses();
-      set_backpressure(90, 80);
-      victim = pick_victim();
-      focus = victim;
-      start_run(0);
+      begin_victim_run(90, 80, victim);
       make_plain_eyes(victim);
       program_tables(DLY_RD_DQ);
       apb.write(page_addr(victim, PageSliceMax), 32'd1024);
@@ -1744,10 +1778,7 @@ package coc_tb_tests_pkg;
         "upd_refused_long", "recover_with_job", "recover_no_job", "crossed_grant",
         "backpressure_r11", "fairness_top", "fairness_weighted", "enable_refused", "empty_eye", "dead_nibble_rd",
         "kinds_order", "reset_first_window", "reset_cleanup_pieces": begin
-          fork
-            monitor.run();
-            observer();
-          join_none
+          start_observers();
           case (name)
             "iso_mstr_stuck_low": test_isolation(FAULT_MSTR_STUCK_LOW);
             "iso_mstr_stuck_high": test_isolation(FAULT_MSTR_STUCK_HIGH);
@@ -1767,8 +1798,7 @@ package coc_tb_tests_pkg;
             "reset_cleanup_pieces": test_reset_cleanup_pieces();
             default: test_enable_refused();
           endcase
-          if (fences.error != "") tb_fail(fences.error);
-          if (observe_error != "") tb_fail(observe_error);
+          check_observers();
         end
         default: super.run(name);
       endcase

@@ -479,11 +479,7 @@ package coc_tb_track_pkg;
       int unsigned rises;
       longint start;
       monitor.cycle_budget = BringUpCycles + 400000;
-      choose_addresses();
-      set_backpressure(90, 90);
-      victim = pick_victim();
-      focus = victim;
-      start_run(0);
+      begin_victim_run(90, 90, victim);
       track_bring_up(MaxSubch'(1 << victim));
       sweep_read_dq();
       apb.write(page_addr(victim, PageSliceMax), 32'd1024);
@@ -539,11 +535,7 @@ package coc_tb_track_pkg;
       int unsigned stale;
       longint start;
       monitor.cycle_budget = BringUpCycles + 500000;
-      choose_addresses();
-      set_backpressure(90, 90);
-      victim = pick_victim();
-      focus = victim;
-      start_run(0);
+      begin_victim_run(90, 90, victim);
       track_bring_up(MaxSubch'(1 << victim));
       apb.write(page_addr(victim, PageSliceMax), 32'd1024);
 
@@ -624,12 +616,8 @@ package coc_tb_track_pkg;
       refused_cycles = RefusedCycles;
       void'($value$plusargs("refused_cycles=%d", refused_cycles));
       monitor.cycle_budget = BringUpCycles + refused_cycles + 300000;
-      choose_addresses();
-      set_backpressure(90, 90);
-      victim = pick_victim();
-      focus = victim;
+      begin_victim_run(90, 90, victim);
       page = MaxSubch'(1 << victim);
-      start_run(0);
       track_bring_up(page);
 
       // the ramp of the accuracy target, every nibble the same way, default loop registers
@@ -706,6 +694,79 @@ package coc_tb_track_pkg;
     endtask
 
     // A fence stops tracking, and recovery with its cleanup starts it fresh
+    // Neither PHY-update requests nor tracking writes of a fenced subchannel for 4,000 cycles
+    task check_still_fenced(int unsigned victim);
+      int unsigned landed;
+      int unsigned windows;
+      landed = rd_dqs_landed[victim];
+      windows = monitor.upd_windows[victim];
+      ticks(4000);
+      if (monitor.upd_windows[victim] != windows)
+        tb_fail($sformatf("%0d PHY-update requests while fenced", monitor.upd_windows[victim] - windows));
+      if (rd_dqs_landed[victim] != landed)
+        tb_fail($sformatf("%0d tracking writes while fenced", rd_dqs_landed[victim] - landed));
+    endtask
+
+    // A PHY-update acknowledge falling inside its window fences the subchannel at once.
+    // Nothing of it moves until recovery, the others keep their pages clean, and tracking
+    // moves again after the recovery.
+    task test_track_upd_drop();
+      int unsigned victim;
+      logic [MaxSubch-1:0] page;
+      int unsigned landed;
+      longint start;
+      monitor.cycle_budget = BringUpCycles + 300000;
+      begin_victim_run(90, 90, victim);
+      page = MaxSubch'(1 << victim);
+      track_bring_up(page);
+      apb.write(page_addr(victim, PageRecoverTime), 32'd64);
+      set_loop(victim, 255, 255, 0, 15, TrackIntervalMin);
+      step_limit = 15;
+      plants[victim].pd_force = PD_LATE;
+      loop_open("track_upd_drop");
+      tracking_on(page, 1'b1);
+
+      // the acknowledge falls a few cycles into a PHY-update window
+      start = loop_cycle;
+      while (!(vif.phyupd_req[victim] && vif.phyupd_ack[victim])) begin
+        tick();
+        if (loop_cycle - start > 100000) tb_fail("no PHY-update window");
+      end
+      ticks(urange(0, 2));
+      if (!(vif.phyupd_req[victim] && vif.phyupd_ack[victim]))
+        tb_fail("PHY-update window closed before the acknowledge could be dropped");
+      fences.predict(victim, ERR_UPD_ACK_DROP, REF_UPD_ACK_DROP, 0);
+      upd_mc[victim].drop_now = 1'b1;
+      while (!vif.fenced[victim]) begin
+        tick();
+        if (loop_cycle - start > 200000) tb_fail("no fence after the update acknowledge fell");
+      end
+      $fdisplay(loop_fd, "F %0d %0d", loop_cycle, victim);
+      loop_on[victim] = 1'b0;
+      check_fence(victim, ERR_UPD_ACK_DROP);
+      check_still_fenced(victim);
+      for (int s = 0; s < num_subch; s++) if (s != victim) check_untouched(s, 0);
+
+      // recovery, then tracking moves again
+      apb.write(page_addr(victim, PageCtrl), 32'h103);
+      start = loop_cycle;
+      while (vif.fenced[victim] || vif.phymstr_req[victim] || vif.phymstr_ack[victim]) begin
+        tick();
+        if (loop_cycle - start > 60000) tb_fail("fence not cleared after the recovery");
+      end
+      loop_counted[victim] = 0;
+      for (int n = 0; n < num_nibbles; n++) loop_sums[victim][n] = 0;
+      quiet_until[victim] = loop_cycle + LoopGuard;
+      loop_on[victim] = 1'b1;
+      landed = rd_dqs_landed[victim];
+      plants[victim].pd_force = PD_EARLY;
+      ticks(3000 + 2 * TrackIntervalMin);
+      if (rd_dqs_landed[victim] == landed) tb_fail("no tracking after the recovery");
+      plants[victim].pd_force = PD_BALANCED;
+      ticks(3 * TrackIntervalMin + 1000);
+      loop_close_and_check();
+    endtask
+
     task test_track_fence();
       int unsigned victim;
       logic [MaxSubch-1:0] page;
@@ -716,12 +777,8 @@ package coc_tb_track_pkg;
       longint start;
       longint fence_at;
       monitor.cycle_budget = BringUpCycles + 400000;
-      choose_addresses();
-      set_backpressure(90, 90);
-      victim = pick_victim();
-      focus = victim;
+      begin_victim_run(90, 90, victim);
       page = MaxSubch'(1 << victim);
-      start_run(0);
       track_bring_up(page);
       apb.write(page_addr(victim, PageSliceMax), 32'd1024);
       apb.write(page_addr(victim, PageRecoverTime), 32'd64);
@@ -757,13 +814,7 @@ package coc_tb_track_pkg;
       check_fence(victim, ERR_MSTR_ACK_DROP);
 
       // fenced: nothing moves, whatever the counts say
-      landed = rd_dqs_landed[victim];
-      windows = monitor.upd_windows[victim];
-      ticks(4000);
-      if (monitor.upd_windows[victim] != windows)
-        tb_fail($sformatf("%0d PHY-update requests while fenced", monitor.upd_windows[victim] - windows));
-      if (rd_dqs_landed[victim] != landed)
-        tb_fail($sformatf("%0d tracking writes while fenced", rd_dqs_landed[victim] - landed));
+      check_still_fenced(victim);
 
       // recovery: balanced counts now, so a kept integrator would still move read DQS
       plants[victim].pd_force = PD_BALANCED;
@@ -932,12 +983,8 @@ package coc_tb_track_pkg;
       int unsigned after;
       int unsigned victim;
       monitor.cycle_budget = BringUpCycles + 400000;
-      choose_addresses();
-      set_backpressure(90, 90);
-      victim = pick_victim();
-      focus = victim;
+      begin_victim_run(90, 90, victim);
       pages = MaxSubch'((1 << num_subch) - 1);
-      start_run(0);
       track_bring_up(pages);
       for (int s = 0; s < num_subch; s++) plants[s].pd_force = PD_BALANCED;
       tracking_on(pages, 1'b0);
@@ -995,12 +1042,8 @@ package coc_tb_track_pkg;
       int unsigned rises;
       longint start;
       monitor.cycle_budget = BringUpCycles + 500000;
-      choose_addresses();
-      set_backpressure(90, 90);
-      victim = pick_victim();
-      focus = victim;
+      begin_victim_run(90, 90, victim);
       pages = MaxSubch'(1 << victim);
-      start_run(0);
       track_bring_up(pages);
       sweep_read_dq();
       apb.write(page_addr(victim, PageSliceMax), 32'd1024);
@@ -1052,12 +1095,8 @@ package coc_tb_track_pkg;
       int unsigned landed;
       longint start;
       monitor.cycle_budget = BringUpCycles + 400000;
-      choose_addresses();
-      set_backpressure(90, 60);
-      victim = pick_victim();
-      focus = victim;
+      begin_victim_run(90, 60, victim);
       pages = MaxSubch'(1 << victim);
-      start_run(0);
       track_bring_up(pages);
       set_loop(victim, 255, 0, 0, 1, TrackIntervalMin);
       step_limit = 1;
@@ -1092,11 +1131,7 @@ package coc_tb_track_pkg;
       longint released;
       string how;
       mc_cfg controller;
-      choose_addresses();
-      set_backpressure(90, 90);
-      victim = pick_victim();
-      focus = victim;
-      start_run(0);
+      begin_victim_run(90, 90, victim);
       track_bring_up(MaxSubch'(1 << victim));
       controller = update ? upd_mc[victim] : mstr_mc[victim];
       if (rising) begin
@@ -1267,11 +1302,7 @@ package coc_tb_track_pkg;
       string issue;
       logic [31:0] data;
       monitor.cycle_budget = BringUpCycles + 900000;
-      choose_addresses();
-      set_backpressure(90, 90);
-      victim = pick_victim();
-      focus = victim;
-      start_run(0);
+      begin_victim_run(90, 90, victim);
       track_bring_up(MaxSubch'(1 << victim));
       program_write_tables();
       apb.write(page_addr(victim, PageSliceMax), 32'd2048);
@@ -1400,12 +1431,8 @@ package coc_tb_track_pkg;
       longint start;
       logic [31:0] data;
       monitor.cycle_budget = BringUpCycles + 400000;
-      choose_addresses();
-      set_backpressure(90, 90);
-      victim = pick_victim();
-      focus = victim;
+      begin_victim_run(90, 90, victim);
       page = MaxSubch'(1 << victim);
-      start_run(0);
       if (num_ranks < 2) tb_fail("the test needs two ranks");
       track_bring_up(page);
       apb.write(page_addr(victim, PageRecoverTime), 32'd64);
@@ -1490,19 +1517,8 @@ package coc_tb_track_pkg;
       int unsigned mrws;
       int unsigned host_writes;
       monitor.cycle_budget = 3000000;
-      train_start();
-      set_backpressure(urange(80, 95), urange(80, 95));
-      victim = pick_victim();
-      focus = victim;
-      make_write_eyes(victim, 1'b0);
-      make_vref_plant(victim);
       // a trained Vref away from the table default
-      for (int r = 0; r < num_ranks; r++)
-        for (int n = 0; n < num_nibbles; n++)
-          plants[victim].dram_vref_best[r][n] = int'(VrefStart) + 8 + int'(urange(0, 4)) - 2;
-      program_train_tables();
-      program_vref_tables();
-      enable_pages(MaxSubch'(1 << victim), 32'h1);
+      begin_wr_vref_run(victim);
       foreach (none[d]) none[d] = 0;
       fork
         group_watch();
@@ -1773,10 +1789,9 @@ package coc_tb_track_pkg;
         "track_fence", "reset_alone", "reset_mid_slice", "reset_mid_batch", "reset_mid_apb",
         "reset_mstr_ack", "reset_upd_ack", "reset_mstr_ack_rise", "reset_upd_ack_rise",
         "track_write_drift", "track_retrain_drift", "reset_pair_split", "vref_reset_dram",
-        "track_disable_batch", "track_fence_batch": begin
+        "track_disable_batch", "track_fence_batch", "track_upd_drop": begin
+          start_observers();
           fork
-            monitor.run();
-            observer();
             loop_watch();
           join_none
           case (name)
@@ -1785,6 +1800,7 @@ package coc_tb_track_pkg;
             "track_retrain_wins": test_track_retrain_wins();
             "track_refused": test_track_refused();
             "track_fence": test_track_fence();
+            "track_upd_drop": test_track_upd_drop();
             "track_write_drift": test_track_write_drift();
             "track_retrain_drift": test_track_retrain_drift();
             "reset_alone": test_reset_alone();
@@ -1801,8 +1817,7 @@ package coc_tb_track_pkg;
                                name == "reset_mstr_ack_rise" || name == "reset_upd_ack_rise");
             end
           endcase
-          if (fences.error != "") tb_fail(fences.error);
-          if (observe_error != "") tb_fail(observe_error);
+          check_observers();
         end
         default: super.run(name);
       endcase

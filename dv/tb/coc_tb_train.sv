@@ -869,16 +869,7 @@ package coc_tb_train_pkg;
       wait_jobs(MaxSubch'(1 << victim), 1, 400000);
 
       // drift one step every S3DriftPeriod cycles, the phase detector aimed at the commit
-      for (int n = 0; n < num_nibbles; n++) begin
-        apb.read(shadow_addr(victim, 0, n, SlotRdDqs), data);
-        if (!data[8]) tb_fail($sformatf("read DQS of nibble %0d not committed", n));
-        plants[victim].pd_target[n] = data[7:0];
-        plants[victim].drift_sign[n] = urange(0, 1) ? 1 : -1;
-        plants[victim].drift_offset[n] = urange(0, S3DriftPeriod - 1);
-      end
-      plants[victim].drift_period = S3DriftPeriod;
-      plants[victim].drift_origin = plants[victim].cycle;
-      plants[victim].pd_model = 1'b1;
+      drift_from_commit(victim);
       program_tables(DLY_RD_DQ);
       apb.write(page_addr(victim, PageTrackGain), {16'h0, 8'd0, 8'd16});
       apb.write(page_addr(victim, PageTrackCtrl), {16'(TrackInterval), 8'h00, 4'd1, 4'd0});
@@ -1254,12 +1245,8 @@ package coc_tb_train_pkg;
       int unsigned rises;
       mstr_mc[subch].mode = MC_GOOD;
       upd_mc[subch].mode = MC_GOOD;
-      apb.write(page_addr(subch, PageCtrl), 32'h101);
       start = now;
-      while (vif.fenced[subch]) begin
-        tick();
-        if (now - start > 4000) tb_fail("fence not cleared after recovery");
-      end
+      recover(subch);
       rises = mstr_rise_count[subch];
       while (!(mstr_rise_count[subch] > rises && !vif.phymstr_req[subch] &&
                !vif.phymstr_ack[subch])) begin
@@ -1955,6 +1942,39 @@ package coc_tb_train_pkg;
         misses.push_back($sformatf("status 0x%08h %s", data, when));
     endtask
 
+    // A DQS drift ramp of one step every S3DriftPeriod cycles, with the phase detector
+    // aimed at each nibble's committed read DQS of rank 0
+    task drift_from_commit(int unsigned subch);
+      logic [31:0] data;
+      for (int n = 0; n < num_nibbles; n++) begin
+        apb.read(shadow_addr(subch, 0, n, SlotRdDqs), data);
+        if (!data[8]) tb_fail($sformatf("read DQS of nibble %0d not committed", n));
+        plants[subch].pd_target[n] = data[7:0];
+        plants[subch].drift_sign[n] = urange(0, 1) ? 1 : -1;
+        plants[subch].drift_offset[n] = urange(0, S3DriftPeriod - 1);
+      end
+      plants[subch].drift_period = S3DriftPeriod;
+      plants[subch].drift_origin = plants[subch].cycle;
+      plants[subch].pd_model = 1'b1;
+    endtask
+
+    // Write eyes and a DRAM Vref optimum a few rows above the table default on one victim,
+    // write Vref tables, the victim's page alone enabled
+    task begin_wr_vref_run(output int unsigned victim);
+      train_start();
+      set_backpressure(urange(80, 95), urange(80, 95));
+      victim = pick_victim();
+      focus = victim;
+      make_write_eyes(victim, 1'b0);
+      make_vref_plant(victim);
+      for (int r = 0; r < num_ranks; r++)
+        for (int n = 0; n < num_nibbles; n++)
+          plants[victim].dram_vref_best[r][n] = int'(VrefStart) + 8 + int'(urange(0, 4)) - 2;
+      program_train_tables();
+      program_vref_tables();
+      enable_pages(MaxSubch'(1 << victim), 32'h1);
+    endtask
+
     // N1: write Vref 2D loses its window after the MRW of the chosen row and part of the
     // write DQ commits. The cleanup rolls the group forward, so the rank holds the new DRAM
     // Vref and every new write DQ code before any traffic.
@@ -1965,19 +1985,8 @@ package coc_tb_train_pkg;
       int unsigned split;
       int unsigned shift;
       monitor.cycle_budget = 3000000;
-      train_start();
-      set_backpressure(urange(80, 95), urange(80, 95));
-      victim = pick_victim();
-      focus = victim;
-      make_write_eyes(victim, 1'b0);
-      make_vref_plant(victim);
       // the chosen row must differ from the table default that a slice end restores
-      for (int r = 0; r < num_ranks; r++)
-        for (int n = 0; n < num_nibbles; n++)
-          plants[victim].dram_vref_best[r][n] = int'(VrefStart) + 8 + int'(urange(0, 4)) - 2;
-      program_train_tables();
-      program_vref_tables();
-      enable_pages(MaxSubch'(1 << victim), 32'h1);
+      begin_wr_vref_run(victim);
       foreach (none[d]) none[d] = 0;
       group_armed = 1'b0;
       group_fired = 1'b0;
@@ -2286,18 +2295,9 @@ package coc_tb_train_pkg;
       // deskew, then a first 2D job commits read DQS
       submit_kinds(victim, NumKinds'((1 << KIND_RD_CENTER) | (1 << KIND_RD_VREF)), MaxRanks'(1));
       wait_jobs(MaxSubch'(1 << victim), 1, 2000000);
-      for (int n = 0; n < num_nibbles; n++) begin
-        apb.read(shadow_addr(victim, 0, n, SlotRdDqs), data);
-        if (!data[8]) tb_fail($sformatf("read DQS of nibble %0d not committed", n));
-        plants[victim].pd_target[n] = data[7:0];
-        plants[victim].drift_sign[n] = urange(0, 1) ? 1 : -1;
-        plants[victim].drift_offset[n] = urange(0, S3DriftPeriod - 1);
-      end
 
       // drift ramp at the tracking target's rate, tracking on, the job spread by the budget
-      plants[victim].drift_period = S3DriftPeriod;
-      plants[victim].drift_origin = plants[victim].cycle;
-      plants[victim].pd_model = 1'b1;
+      drift_from_commit(victim);
       apb.write(page_addr(victim, PageTrackGain), {16'h0, 8'd0, 8'd16});
       apb.write(page_addr(victim, PageTrackCtrl), {16'(TrackInterval), 8'h00, 4'd1, 4'd0});
       apb.write(page_addr(victim, PageBudget), R1Budget);
@@ -2388,6 +2388,32 @@ package coc_tb_train_pkg;
         end
     endtask
 
+    // One worked fold, per nibble and then with Vref shared, against the example's row,
+    // code and side. Every nibble holds the same rows.
+    function void fold_example(string name, int row_count, int row, int code, int side_wanted,
+                               bit shared_too = 1'b1);
+      int unsigned none[MaxBits];
+      int chosen;
+      int rows[MaxNibbles];
+      int center[MaxNibbles];
+      int side[MaxNibbles];
+      string issue;
+      bit found;
+      foreach (none[d]) none[d] = 0;
+      void'(train.fold_rows(0, 0, 0, 0, row_count, 1, 4, 1'b0, none, chosen, rows, center, side,
+                            issue));
+      $display("%s: row %0d code %0d side %0d %s", name, rows[0], center[0], side[0], issue);
+      if (issue != "" || rows[0] != row || center[0] != code || side[0] != side_wanted)
+        misses.push_back($sformatf("%s: row %0d code %0d side %0d, expected row %0d code %0d side %0d",
+                                   name, rows[0], center[0], side[0], row, code, side_wanted));
+      if (!shared_too) return;
+      found = train.fold_rows(0, 0, 0, 0, row_count, 1, 4, 1'b1, none, chosen, rows, center, side,
+                              issue);
+      if (!found || chosen != row || center[num_nibbles - 1] != code)
+        misses.push_back($sformatf("shared %s: row %0d code %0d, expected row %0d code %0d", name,
+                                   chosen, center[num_nibbles - 1], row, code));
+    endfunction
+
     task test_model_examples();
       int unsigned none[MaxBits];
       int chosen;
@@ -2412,15 +2438,7 @@ package coc_tb_train_pkg;
         fill_row(n, 3, 39, 58);
         fill_row(n, 4, 50, 52);
       end
-      void'(train.fold_rows(0, 0, 0, 0, 5, 1, 4, 1'b0, none, chosen, rows, center, side, issue));
-      $display("per nibble: row %0d code %0d side %0d %s", rows[0], center[0], side[0], issue);
-      if (issue != "" || rows[0] != 1 || center[0] != 47 || side[0] != 16)
-        misses.push_back($sformatf("example: row %0d code %0d side %0d, expected row 1 code 47 side 16",
-                                   rows[0], center[0], side[0]));
-      found = train.fold_rows(0, 0, 0, 0, 5, 1, 4, 1'b1, none, chosen, rows, center, side, issue);
-      if (!found || chosen != 1 || center[num_nibbles - 1] != 47)
-        misses.push_back($sformatf("shared example: row %0d code %0d, expected row 1 code 47",
-                                   chosen, center[num_nibbles - 1]));
+      fold_example("example", 5, 1, 47, 16);
 
       // two arcs sharing two equal pieces keep the one at the start of the upper row's arc.
       // Row 0 alone (100 to 20) would put the code of this even stack at 124, outside the
@@ -2430,11 +2448,7 @@ package coc_tb_train_pkg;
         fill_row(n, 0, 100, 20);
         fill_row(n, 1, 10, 110);
       end
-      void'(train.fold_rows(0, 0, 0, 0, 2, 1, 4, 1'b0, none, chosen, rows, center, side, issue));
-      $display("two pieces: row %0d code %0d side %0d %s", rows[0], center[0], side[0], issue);
-      if (issue != "" || rows[0] != 0 || center[0] != 15 || side[0] != 8)
-        misses.push_back($sformatf("two pieces: row %0d code %0d side %0d, expected row 0 code 15 side 8",
-                                   rows[0], center[0], side[0]));
+      fold_example("two pieces", 2, 0, 15, 8, 1'b0);
 
       // the smallest nibble side picks the shared row
       train.clear();
@@ -2459,29 +2473,13 @@ package coc_tb_train_pkg;
           half = 4 * ((r < 4) ? r + 1 : 8 - r);
           fill_row(n, r, 64 - half, 63 + half);
         end
-      void'(train.fold_rows(0, 0, 0, 0, 8, 1, 4, 1'b0, none, chosen, rows, center, side, issue));
-      $display("diamond: row %0d code %0d side %0d %s", rows[0], center[0], side[0], issue);
-      if (issue != "" || rows[0] != 3 || center[0] != 63 || side[0] != 16)
-        misses.push_back($sformatf("diamond: row %0d code %0d side %0d, expected row 3 code 63 side 16",
-                                   rows[0], center[0], side[0]));
-      found = train.fold_rows(0, 0, 0, 0, 8, 1, 4, 1'b1, none, chosen, rows, center, side, issue);
-      if (!found || chosen != 3 || center[num_nibbles - 1] != 63)
-        misses.push_back($sformatf("shared diamond: row %0d code %0d, expected row 3 code 63",
-                                   chosen, center[num_nibbles - 1]));
+      fold_example("diamond", 8, 3, 63, 16);
 
       // eight equal rows: the stack of all rows has the largest sum
       train.clear();
       for (int n = 0; n < num_nibbles; n++)
         for (int r = 0; r < 8; r++) fill_row(n, r, 40, 55);
-      void'(train.fold_rows(0, 0, 0, 0, 8, 1, 4, 1'b0, none, chosen, rows, center, side, issue));
-      $display("equal rows: row %0d code %0d side %0d %s", rows[0], center[0], side[0], issue);
-      if (issue != "" || rows[0] != 3 || center[0] != 47 || side[0] != 16)
-        misses.push_back($sformatf("equal rows: row %0d code %0d side %0d, expected row 3 code 47 side 16",
-                                   rows[0], center[0], side[0]));
-      found = train.fold_rows(0, 0, 0, 0, 8, 1, 4, 1'b1, none, chosen, rows, center, side, issue);
-      if (!found || chosen != 3 || center[0] != 47)
-        misses.push_back($sformatf("shared equal rows: row %0d code %0d, expected row 3 code 47",
-                                   chosen, center[0]));
+      fold_example("equal rows", 8, 3, 47, 16);
 
       // gate edge at 1,000: coarse edge 8, fine edge 40 from 960, pair (7, 104)
       for (int k = 0; k < int'(num_codes) + int'(train.hyst); k++) begin
@@ -2510,30 +2508,14 @@ package coc_tb_train_pkg;
       train.clear();
       for (int n = 0; n < num_nibbles; n++)
         for (int r = 0; r < 8; r++) fill_row(n, r, 40 + 4 * r, 71 + 4 * r);
-      void'(train.fold_rows(0, 0, 0, 0, 8, 1, 4, 1'b0, none, chosen, rows, center, side, issue));
-      $display("tilted: row %0d code %0d side %0d %s", rows[0], center[0], side[0], issue);
-      if (issue != "" || rows[0] != 1 || center[0] != 59 || side[0] != 16)
-        misses.push_back($sformatf("tilted: row %0d code %0d side %0d, expected row 1 code 59 side 16",
-                                   rows[0], center[0], side[0]));
-      found = train.fold_rows(0, 0, 0, 0, 8, 1, 4, 1'b1, none, chosen, rows, center, side, issue);
-      if (!found || chosen != 1 || center[num_nibbles - 1] != 59)
-        misses.push_back($sformatf("shared tilted: row %0d code %0d, expected row 1 code 59",
-                                   chosen, center[num_nibbles - 1]));
+      fold_example("tilted", 8, 1, 59, 16);
 
       // tilted 5 codes a row: rows 0 to 3 win alone at side 16, row 1, code 60 from rows
       // 0 to 2 (50 to 71)
       train.clear();
       for (int n = 0; n < num_nibbles; n++)
         for (int r = 0; r < 8; r++) fill_row(n, r, 40 + 5 * r, 71 + 5 * r);
-      void'(train.fold_rows(0, 0, 0, 0, 8, 1, 4, 1'b0, none, chosen, rows, center, side, issue));
-      $display("tilted by 5: row %0d code %0d side %0d %s", rows[0], center[0], side[0], issue);
-      if (issue != "" || rows[0] != 1 || center[0] != 60 || side[0] != 16)
-        misses.push_back($sformatf("tilted by 5: row %0d code %0d side %0d, expected row 1 code 60 side 16",
-                                   rows[0], center[0], side[0]));
-      found = train.fold_rows(0, 0, 0, 0, 8, 1, 4, 1'b1, none, chosen, rows, center, side, issue);
-      if (!found || chosen != 1 || center[num_nibbles - 1] != 60)
-        misses.push_back($sformatf("shared tilted by 5: row %0d code %0d, expected row 1 code 60",
-                                   chosen, center[num_nibbles - 1]));
+      fold_example("tilted by 5", 8, 1, 60, 16);
 
       // gate edge at 1,089 on nibble 1: coarse step 8 (1,088) passes on 1, 0, 1, so c1 is 8,
       // and fine step 128 at the same position fails on 0, 0, 1, giving the pair (8, 65)
@@ -2786,9 +2768,8 @@ package coc_tb_train_pkg;
         "wr_level_dead", "s3_dq_drift", "gate_off_cycle", "gate_offsets", "pair_split", "rd_vref2d", "wr_vref2d", "r1_vref_drift",
         "fold_tie_rd", "fold_tie_wr", "vref_group_wr", "vref_group_rd", "vref_default_host",
         "vref_no_entry", "gate_late_pass", "vref_tilt_rd", "vref_tilt_wr": begin
+          start_observers();
           fork
-            monitor.run();
-            observer();
             train_watch();
           join_none
           case (name)
@@ -2815,8 +2796,7 @@ package coc_tb_train_pkg;
             "vref_tilt_wr": test_vref_tilt(1'b1);
             default: test_s3_dq_drift();
           endcase
-          if (fences.error != "") tb_fail(fences.error);
-          if (observe_error != "") tb_fail(observe_error);
+          check_observers();
         end
         "model_examples": test_model_examples();
         default: super.run(name);
