@@ -65,6 +65,18 @@ are named in the known-issues list beside it, with their reasons.
    * - ``regs_header``
      - every register of the C header after reset in every page, read-write readback with the header's clamps and rank mask, read-only registers ignoring writes, write-one-to-clear against a dropped submit with ``irq_o`` and ``IRQ_SUMMARY``, write-only submits, tables and the shadow window after the initialization sweep, ``pslverr`` at every address the header leaves out, an access set up in reset and one in the first cycle after it. Expected values come from the header through DPI-C, never from the RTL
      - in regression at the default and minimum builds
+   * - ``queue_full``
+     - with the engine off, a submit to each full queue dropped and flagged in ``ERROR`` and ``IRQ_STATUS``, then periodic misses every 29 cycles against write-one-to-clear accesses to ``ERROR`` and ``IRQ_STATUS``, modelled cycle by cycle so that every clear that meets a miss must leave the bit and ``irq_o`` set, and ``MISSED_COUNT`` exact at every read, then one miss a cycle up to saturation at 65,535 and held there
+     - in regression, also at the minimum build
+   * - ``error_info_both``
+     - a data timeout reported by the sequencer at the end of its slice and a PHY-update acknowledge with no request reported by the handshake unit, the acknowledge swept across the sequencer's report with both timed on ``irq_o`` from the exit MRW: the first record wins, the sequencer's when both arrive in one cycle, and that case must be reached. With a PHY-master acknowledge drop swept instead, the two reports never met: a drop early enough to meet the report lost the window before the sequencer's report, so only the handshake's came
+     - in regression, also at the minimum build
+   * - ``cmd_withdrawn``
+     - a command held by a stalled command port while the acknowledge falls: held until the fall, withdrawn in that cycle, no command of the subchannel until recovery, the fence and its record, then a fresh job after the cleanup against the model
+     - in regression, also at the minimum build
+   * - ``track_upd_drop``
+     - a PHY-update acknowledge falling inside its window while tracking moves read DQS: the fence within its bound and its record, no request or tracking write while fenced, the other pages untouched, tracking moving again after recovery and the loop against the NumPy model
+     - in regression
    * - ``rd_center``, ``rd_center_wrap``
      - one subchannel's read centering over many slices, every center against the model and within one step of the plant's truth, shadow readback, status and counters, eyes wrapping past code zero by 1 to H-1 codes
      - in regression, also at the minimum and maximum builds
@@ -313,13 +325,64 @@ the data with ``verilator_coverage`` and reports the RTL's line and branch
 coverage per file and in total against 90%. Verilator counts a line point per
 statement block and a branch point per arm of an ``if`` or a conditional
 operator. A failing test stops before it writes its data, so tests on the
-known-issues list are left out and named in the output. Exclusions live in
-``dv/coverage/exclusions.txt``, one rule a line with its reason, and there are
-none today. The benches build side by side and the tests run ``JOBS`` at a
-time. The target fails when a build, a test's data, the merge or a report
-section is missing, when a figure is below 90%, and when a cover point of
-the plan below is missing from the data or never hit. It is not part of
-the CI command yet, because it misses its targets (README known issues).
+known-issues list are left out and named in the output. The benches build
+side by side and the tests run ``JOBS`` at a time. The target fails when a
+build, a test's data, the merge or a report section is missing, when a
+figure is below 90%, when a cover point of the plan below is missing from
+the data or never hit, and when an exclusion matches no point.
+
+Exclusions live in ``dv/coverage/exclusions.txt``, one rule a line with its
+reason. A rule names its place by a line, a line range or a quoted piece of
+the statement's text (with ``+N`` for the lines after it), so that it stays
+on its statement when the lines above it move. A rule that matches no point
+has lost its statement, and the report fails until it is looked at again.
+There are four kinds today:
+
+* the ``default`` arm of a case statement that names every member of its
+  state enum (eight of them). It catches only encodings that nothing drives.
+* the arms of ``slot_of`` in the delay unit, each a ``return``. Verilator
+  counts an arm after its statement, so a returning arm never counts,
+  although the function runs on every shadow write.
+* ``pick_macro`` of both RAM wrappers, a constant function that runs at
+  elaboration and never in simulation.
+* the test of the APB address bits above the register map, which are none
+  at the shipped 16-bit address, so the test is constant.
+
+Measured with ``make coverage`` over 115 tests (the first seed of every
+default-build test that passes), the RTL has 98.1% of its line points (839 of
+855) and 97.0% of its branch points (1,180 of 1,216), with 26 points
+excluded by 12 rules, and 31 of the 32 cover points are hit (the rule on the
+APB address bits came after the run, and the report was taken again over
+the run's data). The line and
+branch targets are met. The cover point that no test reaches is the fence by
+the ownership watchdog. Only a PHY that stalls a port past the slice limit
+reaches it, and the two tests that do (``slice_cut_cmd`` and
+``slice_cut_dly``) are known issues, whose data is left out. So ``make
+coverage`` still fails, and it is not part of the CI command.
+
+The 52 points below are neither reached nor excluded. None has been shown
+to be dead logic, so each stays a hole for a later test:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Not reached
+   * - compare unit
+     - the data-timeout counter at its maximum, an error accumulator saturating
+   * - handshake unit
+     - a PHY-master acknowledge rising with no request, the ownership watchdog, an acknowledge still high past the release timeout in the settle state, a sequencer fence taken in the cycle it is raised during a release, a release before the grant
+   * - register block
+     - a shadow readback whose data takes more than one cycle
+   * - sequencer
+     - a plain command in the body of a table after a sweep step, an MRR whose data never comes, a zero gate hysteresis, command-port backpressure in the Vref row, commit and roll-forward states, and further branches of the slice, sweep, job, delay, table and Vref control (38 sequencer points in all)
+   * - tracking unit
+     - an update interval below the minimum, a step limit above the largest move, the write-drift correction saturating
+
+
+Only the default build is measured. Code that only the minimum or maximum
+build elaborates, such as the loops over a third and fourth rank, is outside
+the figures, and no second build has been added to the run.
 
 Cover points
 ------------
@@ -327,16 +390,20 @@ Cover points
 The coverage target counts these points as well as lines and branches. Each
 is written as a ``cover property`` (``COC_COVER``) in the module named, or in
 the top-port assertions for the top ports, so that Verilator's user coverage
-counts it. Points inside a unit that has none of its own (the sequencer
-slice, the delay unit and the scheduler queues) are bound in from
-``dv/tb/coc_cover.sv``, so the RTL is unchanged. The benches are built with
-``--coverage-user`` and the counts are read from the merged data file, since
-``get_coverage()`` returns 0 in Verilator. ``dv/coverage/cover_points.txt``
-names the module and cover of each point. Two points are weaker than the
-plan. Verilator merges the covers of a generate loop into one point, so
-every fence cause counts as one point that any cause hits. The extension of
-an eye by raw passes has no cover of its own, and only the merge across code
-zero is counted.
+counts it. The points of the sequencer slice, the delay unit, the scheduler
+queues, the handshake unit's fence causes, the eye's raw-pass extension and
+the register page's counters are bound in from ``dv/tb/coc_cover.sv``, so
+the RTL is unchanged. The benches
+are built with ``--coverage-user`` and the counts are read from the merged
+data file, since ``get_coverage()`` returns 0 in Verilator.
+``dv/coverage/cover_points.txt`` names the module and cover of each point.
+
+Verilator merges the covers of a generate loop into one point, so every
+fence cause has a cover of its own, written out one line per cause over all
+subchannels. A new cause needs one line there and one in the point list. The
+raw-pass extension is seen at the end of a sweep as a bit interval that
+starts fewer than H codes below the top code, which only the raw passes at
+the top can give, because a run needs H passes in a row to open.
 
 .. list-table::
    :header-rows: 1
@@ -355,11 +422,11 @@ zero is counted.
      - delay unit
    * - both delay sources waiting (alternation)
      - delay unit
-   * - an eye merged across code zero, and each extension by raw passes
+   * - an eye merged across code zero, and an extension by raw passes
      - eye unit
    * - a data timeout
      - compare unit
-   * - every fence cause
+   * - each fence cause, one point per cause
      - handshake unit
    * - a crossed grant
      - handshake unit

@@ -2,6 +2,7 @@
 """Line and branch coverage of the RTL from merged Verilator coverage data."""
 import fnmatch
 import os
+import re
 import sys
 
 TARGET = 90.0
@@ -55,28 +56,40 @@ def user_counts(path):
 
 
 def exclusions(path):
-    """Rules of the form: file pattern, line or line range or *, reason."""
+    """Rules: file pattern, a place, then the reason. The place is *, a line, a line range,
+    or a quoted piece of source text with an optional +N for the lines after it, which
+    keeps the rule on its statement when lines above it move."""
     rules = []
     with open(path) as text:
         for line in text:
             line = line.strip()
             if not line or line.startswith("#"):
                 continue
-            parts = line.split(None, 2)
-            if len(parts) < 3:
+            match = re.match(r'(\S+)\s+(?:"([^"]+)"(?:\+(\d+))?|(\S+))\s+(\S.*)$', line)
+            if not match:
                 sys.exit(f"coverage: exclusion without a reason: {line}")
-            rules.append(parts)
+            pattern, anchor, after, lines, reason = match.groups()
+            rules.append({"pattern": pattern, "anchor": anchor, "after": int(after or 0),
+                          "lines": lines, "reason": reason, "points": 0})
     return rules
 
 
-def excluded(rules, name, line_number):
-    for pattern, lines, _ in rules:
-        if not fnmatch.fnmatch(name, pattern):
+def excluded(rules, name, line_number, source):
+    for rule in rules:
+        if not fnmatch.fnmatch(name, rule["pattern"]):
             continue
-        if lines == "*":
-            return True
-        low, _, high = lines.partition("-")
-        if int(low) <= line_number <= int(high or low):
+        if rule["anchor"] is not None:
+            hit = any(rule["anchor"] in source[first - 1] and
+                      first <= line_number <= first + rule["after"]
+                      for first in range(max(1, line_number - rule["after"]),
+                                         min(len(source), line_number) + 1))
+        elif rule["lines"] == "*":
+            hit = True
+        else:
+            low, _, high = rule["lines"].partition("-")
+            hit = int(low) <= line_number <= int(high or low)
+        if hit:
+            rule["points"] += 1
             return True
     return False
 
@@ -88,12 +101,16 @@ def main():
     per_file = {}
     missed = []
     skipped = 0
+    sources = {}
     for (path, line, _, kind, what), count in sorted(points(data).items()):
         real = os.path.realpath(path)
         if not real.startswith(rtl + os.sep):
             continue
         name = os.path.relpath(real, os.path.dirname(rtl))
-        if excluded(rules, name, line):
+        if real not in sources:
+            with open(real) as text:
+                sources[real] = text.read().split("\n")
+        if excluded(rules, name, line, sources[real]):
             skipped += 1
             continue
         if kind not in ("line", "branch"):
@@ -116,12 +133,18 @@ def main():
         print(f"COVERAGE_FILE {name} line={entry['line'][0]}/{entry['line'][1]}"
               f" branch={entry['branch'][0]}/{entry['branch'][1]}")
     print(f"COVERAGE_EXCLUDED points={skipped}")
-    for pattern, lines, reason in rules:
-        print(f"COVERAGE_EXCLUSION {pattern} {lines}: {reason}")
+    verdict = 0
+    for rule in rules:
+        place = f'"{rule["anchor"]}"+{rule["after"]}' if rule["anchor"] else rule["lines"]
+        print(f"COVERAGE_EXCLUSION {rule['pattern']} {place} ({rule['points']} points): "
+              f"{rule['reason']}")
+        # a rule that matches nothing has lost its statement and must be looked at again
+        if rule["points"] == 0:
+            print(f"COVERAGE_EXCLUSION STALE {rule['pattern']} {place}")
+            verdict = 1
     print(f"COVERAGE_MISSED points={len(missed)}")
     for place in missed:
         print(f"  {place}")
-    verdict = 0
     counts = user_counts(data)
     plan = cover_points(plan_path)
     hit_points = 0

@@ -83,7 +83,7 @@ See the known issues below for what is not built or not yet shown by a test.
 | tracking updates lost by the other seven subchannels | under 1% | none lost in the isolation tests | `make test` |
 | tracked read DQS distance from the true phase after lock | 2 steps | 2 steps at the top level (`track_ramp`, seeds 1 and 2, eight subchannels, default loop registers, a detector of 4 net counts per cycle and step, lock within 12,580 cycles); 1.25 and 1.22 steps in the tracking unit test (`pi_numpy`, lock within 30,319 cycles) | `make test` |
 | the four invariants at the proof build | proved | window and ownership proved by induction, step limit proved unbounded, budget per window proved by k-induction (k = 33), grant bound checked to 88 cycles only, with the tracking batch drain left free | `make formal` |
-| RTL line and branch coverage, default build, first seed of every default-build test that passes, and the plan's cover points (22 covers) | 90%, every cover point hit | 85.1% of line points (745 of 875), 83.6% of branch points (1,022 of 1,222), 15 of 22 cover points hit, no exclusion. Missed, see the known issues | `make coverage` |
+| RTL line and branch coverage, default build, first seed of every default-build test that passes, and the plan's cover points (32 covers, one per fence cause) | 90%, every cover point hit | 98.1% of line points (839 of 855), 97.0% of branch points (1,180 of 1,216), 26 points excluded by 12 rules with their reasons, 31 of 32 cover points hit over 115 tests. Not hit: the fence by the ownership watchdog (known issues) | `make coverage` |
 | setup slack at 333 MHz, slow corner, after synthesis | 0 ps or more | +742 ps, worst hold slack +1.7 ps at the fast corner (205,041 cells, 32,644 um2 with 19 RAM macros) | `make synth` |
 | layout at 333 MHz, slow and fast corners: worst setup and hold slack, unrouted nets, router violations | 0 ps or more, none, none | handshake unit of the minimum build (`PNR_UNITS=dfi`, 991 cells): +777.6 ps setup and +14.4 ps hold at the slow corner, +1,007.7 ps and +33.5 ps at the fast corner, no unrouted net, no router violation. The four largest units did not finish (known issues) | `make pnr` |
 | gate-level test of the synthesized minimum build from X: control outputs known after reset, reset values, idle engine | passes | passes (71,915 cells, 2,489 checked cycles) | `make pnr` |
@@ -137,11 +137,11 @@ make formal   # SymbiYosys proofs of the invariants at the proof build
 make synth    # ASAP7 synthesis and OpenSTA timing of the default build (needs FLOW_HOME)
 make model    # Murphi models of the handshakes and the delay pipeline (needs rumur)
 make mutants  # one-line RTL faults against their catching tests (mutants-ci: the rows marked for CI)
-make coverage # line, branch and plan cover-point coverage over a stated subset of the regression
+make coverage # line, branch and plan cover-point coverage over the first seed of each default-build test
 make pnr      # ASAP7 layout of the minimum build's largest units and the gate-level test (needs FLOW_HOME)
 ```
 
-The CI test command is `make lint test elab formal mutants-ci`, run by `.ci/run`. `make coverage` is not part of it yet, because it misses its targets (known issues).
+The CI test command is `make lint test elab formal mutants-ci`, run by `.ci/run`. `make coverage` is not part of it yet, because one plan cover point is not hit (known issues).
 
 ## Layout
 
@@ -197,15 +197,14 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   SymbiYosys miter of `dv/mutants/equiv.py` decided them, and the miter also
   left M08 and M22 undecided. Three earlier rows left the table because their
   lines were rewritten, and three new rows were drawn in their place.
-- Missed target: `make coverage` measures 85.1% of line points and 83.6% of
-  branch points against 90%, and 7 of the plan's 22 cover points are never
-  hit: a command valid falling without a transfer, a write-one-to-clear
-  meeting a new error or interrupt on one bit, two `ERROR_INFO` records in one
-  cycle, a submit to a full queue, a periodic timer firing with the queue
-  full, and a saturating counter. It is therefore not part of the CI command.
-  It leaves out the tests on this list. Every fence cause counts as one cover
-  point, because Verilator merges the covers of a generate loop, and the
-  eye's extension by raw passes has no cover point.
+- Missed target: one cover point of the plan, the fence by the ownership
+  watchdog, is never hit by `make coverage`, so it fails although its line
+  and branch figures (98.1% and 97.0%) meet 90%. Only a PHY that stalls a
+  port past the slice limit reaches the watchdog, and the tests that do so
+  (`slice_cut_cmd`, `slice_cut_dly`) are on this list, so their data is left
+  out. `make coverage` is therefore not part of the CI command. 52 line and
+  branch points are neither reached by a test nor excluded (listed by unit in
+  the verification plan), and only the default build is measured.
 - The cleanup runs in pieces of one kind and one rank, and a piece costlier
   than the slice limit is never run, so the subchannel is granted again and
   again without progress. The specification asks firmware to program
@@ -268,7 +267,8 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   reset and an idle engine. It runs no training or tracking traffic, and the
   fakeram models are our own, written from the macros' pin lists and the RAM
   wrappers, not from a vendor model.
-- The top-level testbench repeats set-up and check code across its layers and
-  in its worked examples (for example the fold examples of the training
-  layer and the bring-up of the tracking and sharing layers). It has not been
-  folded into shared tasks.
+- The top-level testbench is folded into shared tasks in the layers of the
+  register, training, tracking, fencing and mutant cases (observers, victim
+  runs, acknowledge drops and recovery, the read-centering tables, the fold
+  examples). The sharing and slice layers still repeat some set-up of their
+  own, such as the page programming of their runs.
