@@ -336,7 +336,7 @@ reason. A rule names its place by a line, a line range or a quoted piece of
 the statement's text (with ``+N`` for the lines after it), so that it stays
 on its statement when the lines above it move. A rule that matches no point
 has lost its statement, and the report fails until it is looked at again.
-There are four kinds today:
+There are five kinds today:
 
 * the ``default`` arm of a case statement that names every member of its
   state enum (eight of them). It catches only encodings that nothing drives.
@@ -347,20 +347,23 @@ There are four kinds today:
   elaboration and never in simulation.
 * the test of the APB address bits above the register map, which are none
   at the shipped 16-bit address, so the test is constant.
+* the clamp of a tracking step to the largest move. The step limit has four
+  bits, and the largest move is 31 or more at every shipped code width, so
+  only the proof build's 4-bit codes reach it.
 
 Measured with ``make coverage`` over 115 tests (the first seed of every
 default-build test that passes), the RTL has 98.1% of its line points (839 of
-855) and 97.0% of its branch points (1,180 of 1,216), with 26 points
-excluded by 12 rules, and 31 of the 32 cover points are hit (the rule on the
-APB address bits came after the run, and the report was taken again over
-the run's data). The line and
+855) and 97.3% of its branch points (1,177 of 1,210), with 32 points
+excluded by 15 rules, and 31 of the 32 cover points are hit (the rules on
+the APB address bits and the step clamps came after the run, and the report
+was taken again over the run's data). The line and
 branch targets are met. The cover point that no test reaches is the fence by
 the ownership watchdog. Only a PHY that stalls a port past the slice limit
 reaches it, and the two tests that do (``slice_cut_cmd`` and
 ``slice_cut_dly``) are known issues, whose data is left out. So ``make
 coverage`` still fails, and it is not part of the CI command.
 
-The 52 points below are neither reached nor excluded. None has been shown
+The 49 points below are neither reached nor excluded. None has been shown
 to be dead logic, so each stays a hole for a later test:
 
 .. list-table::
@@ -377,7 +380,7 @@ to be dead logic, so each stays a hole for a later test:
    * - sequencer
      - a plain command in the body of a table after a sweep step, an MRR whose data never comes, a zero gate hysteresis, command-port backpressure in the Vref row, commit and roll-forward states, and further branches of the slice, sweep, job, delay, table and Vref control (38 sequencer points in all)
    * - tracking unit
-     - an update interval below the minimum, a step limit above the largest move, the write-drift correction saturating
+     - an update interval below the minimum, the write-drift correction saturating
 
 
 Only the default build is measured. Code that only the minimum or maximum
