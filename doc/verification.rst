@@ -75,7 +75,7 @@ are named in the known-issues list beside it, with their reasons.
      - a command held by a stalled command port while the acknowledge falls: held until the fall, withdrawn in that cycle, no command of the subchannel until recovery, the fence and its record, then a fresh job after the cleanup against the model
      - in regression, also at the minimum build
    * - ``track_upd_drop``
-     - a PHY-update acknowledge falling inside its window while tracking moves read DQS: the fence within its bound and its record, no request or tracking write while fenced, the other pages untouched, tracking moving again after recovery and the loop against the NumPy model
+     - a PHY-update acknowledge falling inside its window while tracking moves read DQS with an interval programmed below the minimum: the fence within its bound and its record, no request or tracking write while fenced, the other pages untouched, tracking moving again after recovery and the loop, at the minimum interval, against the NumPy model
      - in regression
    * - ``rd_center``, ``rd_center_wrap``
      - one subchannel's read centering over many slices, every center against the model and within one step of the plant's truth, shadow readback, status and counters, eyes wrapping past code zero by 1 to H-1 codes

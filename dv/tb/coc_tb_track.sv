@@ -720,7 +720,8 @@ package coc_tb_track_pkg;
       page = MaxSubch'(1 << victim);
       track_bring_up(page);
       apb.write(page_addr(victim, PageRecoverTime), 32'd64);
-      set_loop(victim, 255, 255, 0, 15, TrackIntervalMin);
+      // an interval below the minimum, which the loop model raises to it
+      set_loop(victim, 255, 255, 0, 15, TrackIntervalMin / 2);
       step_limit = 15;
       plants[victim].pd_force = PD_LATE;
       loop_open("track_upd_drop");
