@@ -353,17 +353,15 @@ There are five kinds today:
 
 Measured with ``make coverage`` over 115 tests (the first seed of every
 default-build test that passes), the RTL has 98.1% of its line points (839 of
-855) and 97.3% of its branch points (1,177 of 1,210), with 32 points
-excluded by 15 rules, and 31 of the 32 cover points are hit (the rules on
-the APB address bits and the step clamps came after the run, and the report
-was taken again over the run's data). The line and
+855) and 97.4% of its branch points (1,178 of 1,210), with 32 points
+excluded by 15 rules, and 31 of the 32 cover points are hit. The line and
 branch targets are met. The cover point that no test reaches is the fence by
 the ownership watchdog. Only a PHY that stalls a port past the slice limit
 reaches it, and the two tests that do (``slice_cut_cmd`` and
 ``slice_cut_dly``) are known issues, whose data is left out. So ``make
 coverage`` still fails, and it is not part of the CI command.
 
-The 49 points below are neither reached nor excluded. None has been shown
+The 48 points below are neither reached nor excluded. None has been shown
 to be dead logic, so each stays a hole for a later test:
 
 .. list-table::
@@ -380,7 +378,7 @@ to be dead logic, so each stays a hole for a later test:
    * - sequencer
      - a plain command in the body of a table after a sweep step, an MRR whose data never comes, a zero gate hysteresis, command-port backpressure in the Vref row, commit and roll-forward states, and further branches of the slice, sweep, job, delay, table and Vref control (38 sequencer points in all)
    * - tracking unit
-     - an update interval below the minimum, the write-drift correction saturating
+     - the write-drift correction saturating
 
 
 Only the default build is measured. Code that only the minimum or maximum

@@ -83,7 +83,7 @@ See the known issues below for what is not built or not yet shown by a test.
 | tracking updates lost by the other seven subchannels | under 1% | none lost in the isolation tests | `make test` |
 | tracked read DQS distance from the true phase after lock | 2 steps | 2 steps at the top level (`track_ramp`, seeds 1 and 2, eight subchannels, default loop registers, a detector of 4 net counts per cycle and step, lock within 12,580 cycles); 1.25 and 1.22 steps in the tracking unit test (`pi_numpy`, lock within 30,319 cycles) | `make test` |
 | the four invariants at the proof build | proved | window and ownership proved by induction, step limit proved unbounded, budget per window proved by k-induction (k = 33), grant bound checked to 88 cycles only, with the tracking batch drain left free | `make formal` |
-| RTL line and branch coverage, default build, first seed of every default-build test that passes, and the plan's cover points (32 covers, one per fence cause) | 90%, every cover point hit | 98.1% of line points (839 of 855), 97.3% of branch points (1,177 of 1,210), 32 points excluded by 15 rules with their reasons, 31 of 32 cover points hit over 115 tests. Not hit: the fence by the ownership watchdog (known issues) | `make coverage` |
+| RTL line and branch coverage, default build, first seed of every default-build test that passes, and the plan's cover points (32 covers, one per fence cause) | 90%, every cover point hit | 98.1% of line points (839 of 855), 97.4% of branch points (1,178 of 1,210), 32 points excluded by 15 rules with their reasons, 31 of 32 cover points hit over 115 tests. Not hit: the fence by the ownership watchdog (known issues) | `make coverage` |
 | setup slack at 333 MHz, slow corner, after synthesis | 0 ps or more | +742 ps, worst hold slack +1.7 ps at the fast corner (205,041 cells, 32,644 um2 with 19 RAM macros) | `make synth` |
 | layout at 333 MHz, slow and fast corners: worst setup and hold slack, unrouted nets, router violations | 0 ps or more, none, none | handshake unit of the minimum build (`PNR_UNITS=dfi`, 991 cells): +777.6 ps setup and +14.4 ps hold at the slow corner, +1,007.7 ps and +33.5 ps at the fast corner, no unrouted net, no router violation. The four largest units did not finish (known issues) | `make pnr` |
 | gate-level test of the synthesized minimum build from X: control outputs known after reset, reset values, idle engine | passes | passes (71,915 cells, 2,489 checked cycles) | `make pnr` |
@@ -199,10 +199,10 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   lines were rewritten, and three new rows were drawn in their place.
 - Missed target: one cover point of the plan, the fence by the ownership
   watchdog, is never hit by `make coverage`, so it fails although its line
-  and branch figures (98.1% and 97.3%) meet 90%. Only a PHY that stalls a
+  and branch figures (98.1% and 97.4%) meet 90%. Only a PHY that stalls a
   port past the slice limit reaches the watchdog, and the tests that do so
   (`slice_cut_cmd`, `slice_cut_dly`) are on this list, so their data is left
-  out. `make coverage` is therefore not part of the CI command. 49 line and
+  out. `make coverage` is therefore not part of the CI command. 48 line and
   branch points are neither reached by a test nor excluded (listed by unit in
   the verification plan), and only the default build is measured.
 - The cleanup runs in pieces of one kind and one rank, and a piece costlier
