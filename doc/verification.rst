@@ -129,10 +129,10 @@ are named in the known-issues list beside it, with their reasons.
      - fixed and PRBS patterns, thresholds, burst counting with other subchannels active, data timeout, write bursts, MRR capture
      - in regression
    * - scheduler unit tests
-     - class queues, fairness at equal weights and at the widest spread the fairness rule accepts, each share's worst error relative to that share, quantum clamp, budgets, slice limits, cleanup grants, a PHY-update window held open for 150,000 cycles, slices that overrun their deficit at every grant, a candidate kept in its turn behind one stand-in
+     - class queues, fairness at equal weights and at the widest spread the fairness rule accepts, each share's worst error relative to that share, quantum clamp, budgets, budget occupancy with releases of 250 to 299 cycles against an allowance of 64 (``budget_release``), slice limits, cleanup grants, a PHY-update window held open for 150,000 cycles, slices that overrun their deficit at every grant, a candidate kept in its turn behind one stand-in
      - in regression
    * - setting-rule unit tests (``sched_check``)
-     - random and directed writes against the grant, no-progress and fairness rules written from the specification, verdict timing, the fairness flag after each write
+     - random and directed writes against the no-progress, table, budget, grant and fairness rules written from the specification, with random table summaries and walk times, the register defaults with the summary of the example tables, verdict timing, each page's clamped quantum after each store, the fairness flag after each write, and the walk of the example tables against their fixed parts and data-timeout counts worked out by hand (``cost``)
      - in regression
    * - tracking unit tests
      - the loop against a NumPy model, step limit and dead band, the step limit lowered while moves wait, holds, retrain wins, refused windows, fence and dirty, write drift, landed write-drift moves through a commit, a disable and a fence, batches
@@ -289,7 +289,7 @@ assertions, never assumed.
      - k = 4, unbounded on the units
    * - charged cycles per budget window within the budget
      - ``coc_sched`` with ``coc_dfi`` and a sequencer stand-in, small registers
-     - k-induction with three helper invariants
+     - k-induction with seven helper invariants
      - k = 33, unbounded
    * - an eligible subchannel granted within the specification's bound
      - as above, with the tracking batch drain left free
@@ -301,10 +301,17 @@ assertions, never assumed.
      - k = 2
 
 The budget property is proved by k-induction. Its helper invariants say that
-the wrapper's budget windows are the scheduler's own and that the scheduler
-holds the engine exactly while the sequencer stand-in runs a slice. The proof
-fails in its base case when eligibility is loosened to a budget left four
-cycles short, and its cover of a nearly full window is reached. The unbounded
+the wrapper's budget windows are the scheduler's own, that the scheduler
+holds the engine exactly while the sequencer stand-in runs a slice, that no
+slice limit exceeds the budget less the reserve, that a slice's request
+falls by its limit or ``slice_min`` after a late acknowledge, and that a
+PHY-master request belongs to the slice in progress or to the one that
+ended in the cycle before. The proof settings have a budget of 24 in a
+window of 32, which meets the budget rule with the reserve of
+``max(2, 3) + 16``, and the memory controller releases within the release
+timeout. With the reserve cut back to the release allowance on a copy of
+the RTL, the proof fails in its base case at step 5, on the helper that
+bounds the slice limits. The unbounded
 proof of the grant bound is not claimed: abc pdr ran 25 minutes without a
 result, and k-induction still failed on unreachable states, at k = 90 with
 the window helper and at k = 40 with further helpers on the stand-in. Isolation beyond the handshake

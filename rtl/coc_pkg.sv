@@ -265,10 +265,11 @@ package coc_pkg;
     ERR_WATCHDOG         = 4'd7,
     ERR_DATA_TIMEOUT     = 4'd8,
     ERR_EMPTY_EYE        = 4'd9,
-    ERR_DEAD_LANE        = 4'd10
+    ERR_DEAD_LANE        = 4'd10,
+    ERR_PORT_STALL       = 4'd11
   } err_cause_e;
 
-  localparam int unsigned NumErrCauses = 11;
+  localparam int unsigned NumErrCauses = 12;
 
   typedef struct packed {
     err_cause_e cause;
@@ -348,6 +349,7 @@ package coc_pkg;
     logic [BudgetWidth-1:0] budget_window;
     logic [11:0] slice_min;
     logic [9:0] release_allowance;
+    logic [9:0] port_stall;
   } glb_cfg_t;
 
   typedef struct packed {
@@ -374,6 +376,10 @@ package coc_pkg;
     logic [15:0] track_interval;
     logic [15:0] wr_drift_gain;
     logic [7:0] host_vref;
+    // Not a register: the quantum clamped at the slice maximum, as the
+    // setting checker computes it for the scheduler
+    logic [SliceWidth-1:0] quantum;
+    logic quantum_clamped;
   } page_cfg_t;
 
   typedef struct packed {
