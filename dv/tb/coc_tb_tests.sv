@@ -304,6 +304,8 @@ package coc_tb_tests_pkg;
       if (vif.phymstr_ack[focus] || vif.phyupd_ack[focus]) last_ack_high = now;
       if (fair_on) observe_sharing();
       if (grant_check != null) begin
+        grant_check.note_ports(vif.cmd_valid, vif.cmd_ready, vif.cmd.subch, vif.dly_valid,
+                               vif.dly_ready, vif.dly_write.subch);
         grant_check.sample(now, vif.rst_n, vif.phymstr_req, vif.phymstr_ack, vif.phyupd_req,
                            vif.phyupd_ack, vif.fenced, vif.irq);
         if (grant_check.error != "") tb_fail(grant_check.error);
@@ -1144,11 +1146,13 @@ package coc_tb_tests_pkg;
       start_run(0);
       apb.write(GlbReleaseAllow, 32'd64);
       apb.write(GlbSliceMin, 32'd256);
+      apb.write(GlbPortStall, 32'd16);
       for (int s = 0; s < num_subch; s++) begin
         apb.write(page_addr(s, PageMstrTimeout), {4'h0, 12'd200, 4'h0, 12'd200});
         apb.write(page_addr(s, PageCtrl), 32'h1);
       end
-      needed = 200 + 256 + 64;
+      // acknowledge timeout, minimum slice and the overrun margin of 16 + PORT_STALL
+      needed = 200 + 256 + 16 + 16;
 
       // weight 4 at a unit one short, then at the limit
       apb.write(GlbQuantum, (needed + 3) / 4 - 1);

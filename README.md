@@ -79,8 +79,9 @@ See the known issues below for what is not built or not yet shown by a test.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | trained read and write centers within one step of the plant's true center | 99% | 100% in `train_accuracy` (640 read and 640 write centers over eight subchannels and two ranks in each of two default-build runs, 640 and 640 on the first and last of four ranks at the maximum build, 20 and 20 at the minimum build); 100% in `rd_center` (80 centers per default run, 91 wrapped eyes in `rd_center_wrap`) and in `wr_center` and `wr_center_wrap` (80 centers per default run) | `make test` |
-| worst share error over sliding 262,144-cycle windows, eight subchannels, relative to each weight's share, counted over PHY-master request cycles | 5% | top level, in runs before the setting rules of the port-stall change (most of these tests now fail at their set-up, known issues): 2.0% at equal weights (`fairness_top`), 2.1% at the longest round the fairness rule accepts at the register defaults, quantum unit 184 (`share_equal`), 4.4% at weights 2,1,1,1,1,1,1,1 with quantum unit 400 and `SLICE_MIN` 128 (`fairness_weighted`), 1.7% at weights 7,5,6,5,7,5,6,5 with quantum unit 79 and `SLICE_MIN` 128 (`share_unequal`), 2.1% at the widest spread the rule accepts at the defaults, 60,31,31,31,31,31,31,31 with quantum unit 18 (`share_spread`). The `share_*` tests keep a second job queued on every page; with only one, `share_spread` missed 5% (5.5% and 6.9%), because each job end then gives up the credit left in its slice; 1.8% in the scheduler unit tests at equal and unequal weights, 1.3% with every slice overrunning its limit (`overrun`). The fairness rule's own bound at the default registers is 5.94% (from its formula, not measured, see the known issues) | `make test` |
-| largest wait of an active job for the engine | 40,000 cycles | 6,609 top level in the fairness and sharing tests; 35,382 at the worst settings the grant rule accepts (slice maximum 3,642, both PHY-master timeouts 2,000), with acknowledges and releases one cycle before each timeout (`wait_worst`); 8,993 in the scheduler unit tests at accepted settings, 29,705 with slices stopping 10 cycles short at quantum 4,096 (`overrun_wait`). These runs predate the table rule and the register defaults of the port-stall change, under which most of these tests now fail at their set-up (known issues); the case of the fourth review (P2) is addressed by that rule but not yet measured | `make test` |
+| worst share error over sliding 262,144-cycle windows, eight subchannels, relative to each weight's share, counted over PHY-master request cycles | 5% | top level, with `SLICE_MIN` 336 (the read-centering table's cost at a data timeout of 24) and the weights and quantum unit at the edge of the rules found by search: 1.6% at equal weights and the longest round, quantum unit 132 (`share_equal`), 1.1% at weights 16,14,15,14,16,14,15,14 with quantum unit 31 (`share_unequal`), 2.3% at the widest spread, 53 and seven times 36 with quantum unit 12 (`share_spread`). The `share_*` tests keep a second job queued on every page. Measured before the rule change and not since: 2.0% and 4.4% in `fairness_top` and `fairness_weighted` (known issues), 1.8% in the scheduler unit tests at equal and unequal weights, 1.3% with every slice overrunning its limit (`overrun`) | `make test` |
+| largest wait of an active job for the engine | 40,000 cycles | counted to the job's next slice that sends a read, a write or a mode-register read, with every acknowledge and release one cycle before its timeout: 3,309 at the register defaults with the example step tables of the interface specification, worst over the seven kinds, each kind's jobs on four pages and write-drift jobs on the other four (`wait_default_wl`, `_gate`, `_rd`, `_wr`, `_rd_vref`, `_wr_vref`, `_drift`: 3,089, 3,129, 3,217, 3,237, 3,029, 3,309 and 1,493); 34,577 at the worst settings the rules accept (slice maximum 3,626, both PHY-master timeouts 2,000) with the read Vref 2D example table (`wait_worst`); 8,993 in the scheduler unit tests at accepted settings, 29,705 with slices stopping 10 cycles short at quantum 4,096 (`overrun_wait`), both measured before the rule change | `make test` |
+| DFI occupancy of a page per budget window | the page's budget | 860 at most against a budget of 1,040 on eight pages at a release allowance of 64 and a release timeout of 300, every release at 299 cycles and every slice limited by its budget (`budget_release`); 642 to 660 against 904 with port stalls at, over and far over `PORT_STALL` on either port (`slice_cut_cmd`, `slice_cut_dly`, `stall_*`) | `make test` |
 | fence after a stuck acknowledge | 2,048 cycles | 2,000 (the programmed timeout) on every handshake | `make test` |
 | tracking updates lost by the other seven subchannels | under 1% | none lost in the isolation tests | `make test` |
 | tracked read DQS distance from the true phase after lock | 2 steps | 2 steps at the top level (`track_ramp`, seeds 1 and 2, eight subchannels, default loop registers, a detector of 4 net counts per cycle and step, lock within 12,580 cycles); 1.25 and 1.22 steps in the tracking unit test (`pi_numpy`, lock within 30,319 cycles) | `make test` |
@@ -188,14 +189,6 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   restore in every exit), which is being built on the sequencer side, and no
   top-level test has yet measured the wait at the defaults with the example
   tables and late acknowledges.
-- Top-level tests written for the setting rules before the port-stall
-  change fail at their set-up: 77 of the default build's tests, 4 of the
-  minimum build's and 6 of the maximum build's (listed in
-  `dv/tests/known_issues.list`) enable the engine
-  with settings the table, no-progress or budget rule now refuses, write a
-  step table while the engine is enabled, expect the old register defaults,
-  or model the old rules. Their settings and models are being updated on the
-  verification side, and the design has not been run through them since.
 - Missed target at the register defaults: the fairness rule's bound is 5.94%
   at eight equal pages, above 5%, so every enabled page shows
   `STATUS.fairness_unmet` at the reset values. `SLICE_MIN` must be 444 for
@@ -217,12 +210,14 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   lines were rewritten, and three new rows were drawn in their place.
 - Missed target: one cover point of the plan, the fence by the ownership
   watchdog, is never hit by `make coverage`, so it fails although its line
-  and branch figures (98.1% and 97.4%) meet 90%. Only a PHY that stalls a
-  port past the slice limit reaches the watchdog, and the tests that do so
-  (`slice_cut_cmd`, `slice_cut_dly`) are on this list, so their data is left
-  out. `make coverage` is therefore not part of the CI command. 48 line and
-  branch points are neither reached by a test nor excluded (listed by unit in
-  the verification plan), and only the default build is measured.
+  and branch figures (98.1% and 97.4%) meet 90%. These figures were measured
+  before the final setting rules and the port-stall fence were merged, and
+  have not been measured since. Only a port stalled past the slice limit
+  reached the watchdog, and the port-stall fence now ends such a stall
+  first, so no test is known to reach it. `make coverage` is therefore not
+  part of the CI command. 48 line and branch points are neither reached by a
+  test nor excluded (listed by unit in the verification plan), and only the
+  default build is measured.
 - A reset that lands between the two writes of a gate or leveling pair leaves
   that pair split in the PHY until the nibble is trained again. No cleanup can
   repair it, because the block keeps no delay code across a reset (the pair
@@ -234,21 +229,18 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   (at most the step limit) until the nibble is next committed. This was found
   by reasoning, and `top_track_disable_batch` and `top_track_fence_batch`
   show it.
-- A PHY that stalls the command port or the delay port during a slice can
-  hold it past its limit up to the 4,096-cycle ownership watchdog, beyond
-  the budget and the deficit swing, and a visit can then outlast the grant
-  rule's slice maximum. A cut at the limit that drops the pending work and
-  leaves the cleanup to the next window was built and withdrawn, because it
-  hands live traffic the slice's scratch codes and training mode until that
-  cleanup. The fix, which reserves the exit (restore, Vref restore and
-  epilogue) before the limit and runs it with the request held, is not
-  built. `top_slice_cut_cmd` and `top_slice_cut_dly` check the withdrawn cut
-  and fail.
-- The data timeout of a code step counts while the step's commands wait at
-  the command port, so a PHY that holds `cmd_ready_i` low for longer than
-  `data_timeout` inside a code step fences a healthy subchannel with a data
-  timeout. Found by a probe with a 400-cycle command stall on a scratch copy
-  of the testbench (`rd_center`, seed 1), no test in the regression.
+- 58 top-level tests of the training, tracking, isolation, reset and
+  fairness layers were written before the final setting rules. 45 set a data
+  timeout or a minimum slice that leaves their step tables' cost above
+  `SLICE_MIN`, so their engine enable is refused by the table rule, and 13
+  write step tables while the engine is enabled, which is now refused. They
+  are listed one by one in `dv/tests/known_issues.list` until their settings
+  are brought inside the rules.
+- The port-stall tests (`stall_cmd_under`, `stall_dly_under`,
+  `stall_cmd_latched`) check that a slice ends by its limit plus its counted
+  stall cycles, but their slices end 150 to 170 cycles before the limit, so
+  they would not notice an exit that leaves the stall cycles out of that
+  bound. No test stalls a piece that starts just inside the limit.
 - The fairness rule does not count job ends. Each job end within a slice can
   forfeit up to `q - e` cycles of credit, and a page with no job queued when
   its job ends loses the whole credit left. At the widest spread the rule
@@ -257,10 +249,6 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   the previous one ended. With the next job queued, as continuous requests
   have it, `top_share_spread` measures 2.1% and 1.9%, so the target at that
   spread rests on measurement, not on the rule.
-- A candidate's tracking batch stops at its announcement, but a write
-  already offered to the delay port keeps the PHY-update window open while
-  the PHY holds `dly_ready_i` low. Each stand-in slice granted while it stays
-  open adds one visit to the candidate's wait.
 - `make pnr` does not lay out the whole design. The minimum build is
   71,915 cells after synthesis, so only units are laid out, each with the
   reset as an input port. Recovery and removal of the reset tree, the wiring
