@@ -214,7 +214,7 @@ are named in the known-issues list beside it, with their reasons.
      - in regression, known issues
    * - ``track_disable_batch``, ``track_fence_batch``
      - tracking disabled, and the update acknowledge dropped, while a batch is between the ranks of its read DQS moves: every move on all ranks of its nibble or none, and the PHY equal to the shadow
-     - in regression, known issues
+     - in regression, ``track_fence_batch`` a known issue
    * - ``reset_pair_split``
      - a reset between the two writes of a gate pair and of a write leveling pair: the cleanup after reset writes no gate or leveling code and commits nothing, the PHY keeps the split pair, then one job of gate, leveling and write centering leaves every pair whole against the model
      - in regression

@@ -306,6 +306,11 @@ package coc_tb_env_pkg;
     // jobs each page must have counted
     int unsigned jobs_expected[MaxSubch];
 
+    // step tables as written, by kind and entry, and the engine paused for them
+    logic [63:0] table_image[int unsigned][int unsigned];
+    int unsigned table_depth;
+    bit engine_paused;
+
     // write-drift table, when a test programs one
     bit drift_table;
     int unsigned osc_index;
@@ -324,6 +329,8 @@ package coc_tb_env_pkg;
     function new(virtual coc_tb_if bus, apb_driver driver, rd_center_model model,
                  int unsigned subchs, int unsigned nibbles, int unsigned ranks,
                  int unsigned width);
+      table_depth = 0;
+      engine_paused = 1'b0;
       vif = bus;
       apb = driver;
       tlm = model;
@@ -344,8 +351,38 @@ package coc_tb_env_pkg;
     endtask
 
     task write_step(int unsigned kind, int unsigned entry, logic [63:0] value);
+      tables_begin();
       apb.write(step_addr(kind, entry), value[31:0]);
       apb.write(step_addr(kind, entry) + 16'd4, value[63:32]);
+      table_image[kind][entry] = value;
+      tables_end();
+    endtask
+
+    // The engine enable. A later layer raises the settings into the setting rules first.
+    virtual task enable_engine();
+      apb.write(GlbCtrl, 32'h1);
+    endtask
+
+    // Tables are written with the engine enable clear and the engine idle, as the rules
+    // ask, and an engine that was enabled is enabled again after the last one
+    task tables_begin();
+      logic [31:0] data;
+      longint unsigned start;
+      if (table_depth++ != 0) return;
+      apb.read(GlbCtrl, data);
+      engine_paused = data[0];
+      if (engine_paused) apb.write(GlbCtrl, 32'h0);
+      start = monitor.cycle;
+      do begin
+        apb.read(GlbStatus, data);
+        if (monitor.cycle - start > 200000) tb_fail("engine not idle for a table write");
+      end while (!data[1]);
+    endtask
+
+    task tables_end();
+      if (--table_depth != 0) return;
+      if (engine_paused) enable_engine();
+      engine_paused = 1'b0;
     endtask
 
     // Exit entries of the programmed tables, the only commands a cleanup may send
@@ -523,6 +560,7 @@ package coc_tb_env_pkg;
       int unsigned entry;
       byte unsigned rtm;
       rtm = plants[0].rtm_addr;
+      tables_begin();
 
       // mode-register table
       apb.write(mr_addr(setup.rtm_index), {16'h0, 8'h01, rtm});
@@ -548,6 +586,7 @@ package coc_tb_env_pkg;
       write_step(KIND_RD_CENTER, entry++, step_cmd(CMD_PRE, 1'b1, 0, 0, setup.trp));
       write_step(KIND_RD_CENTER, entry++, step_mrw(setup.exit_index, setup.tmrd));
       write_step(KIND_RD_CENTER, entry++, step_end());
+      tables_end();
     endtask
 
     // Eyes
@@ -641,7 +680,7 @@ package coc_tb_env_pkg;
       // the first window is the cleanup
       monitor.clear();
       monitor.expect_window[0] = 1'b1;
-      apb.write(GlbCtrl, 32'h1);
+      enable_engine();
       start = monitor.cycle;
       do begin
         wait_cycles(64);

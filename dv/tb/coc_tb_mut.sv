@@ -48,7 +48,7 @@ package coc_tb_mut_pkg;
         apb.write(page_addr(s, PageSliceMax), 32'd1024);
         apb.write(page_addr(s, PageCtrl), 32'h1);
       end
-      apb.write(GlbCtrl, 32'h1);
+      enable_engine();
       wait_first_windows(all_pages, 60000);
       ticks(100);
 
@@ -84,7 +84,7 @@ package coc_tb_mut_pkg;
           apb.write(page_addr(s, PageCtrl), 32'h0);
         end
       end
-      apb.write(GlbCtrl, 32'h1);
+      enable_engine();
       wait_clean(MaxSubch'(1 << subch), 60000);
     endtask
 
@@ -216,7 +216,7 @@ package coc_tb_mut_pkg;
         apb.write(page_addr(s, PageRecoverTime), 32'd64);
         apb.write(page_addr(s, PageCtrl), 32'h1);
       end
-      apb.write(GlbCtrl, 32'h1);
+      enable_engine();
       wait_clean(MaxSubch'((1 << num_subch) - 1), 60000);
 
       // the first job loses its window in its third slice, in the middle of the sweep
@@ -230,7 +230,7 @@ package coc_tb_mut_pkg;
       read_field(victim, PageJobCount, data);
       tlm.job_begin(victim);
       submit(victim, MaxRanks'(1));
-      apb.write(GlbCtrl, 32'h1);
+      enable_engine();
       wait_jobs(MaxSubch'(1 << victim), data[15:0] + 1, 200000);
       $display("job after recovery done at cycle %0d, %0d windows since the fence", now,
                mstr_rise_count[victim] - rises);
@@ -267,7 +267,7 @@ package coc_tb_mut_pkg;
       apb.write(page_addr(victim, PageRecoverTime), 32'd16);
       apb.write(page_addr(victim, PageCtrl), 32'h1);
       for (int s = 0; s < num_subch; s++) if (s != victim) apb.write(page_addr(s, PageCtrl), 32'h0);
-      apb.write(GlbCtrl, 32'h1);
+      enable_engine();
       wait_clean(MaxSubch'(1 << victim), 60000);
 
       hits = 0;

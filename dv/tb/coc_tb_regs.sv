@@ -444,6 +444,88 @@ package coc_tb_regs_pkg;
     longint read_cycle;
     logic [31:0] read_data;
 
+    // Cost of the costliest piece of every table the testbench wrote, at a data timeout
+    function longint tables_work(longint data_timeout);
+      longint worst;
+      worst = 0;
+      foreach (table_image[kind]) begin
+        logic [63:0] entries[];
+        int unsigned count;
+        longint work;
+        count = 0;
+        while (table_image[kind].exists(count)) begin
+          count++;
+          if (table_image[kind][count - 1][63:60] == 4'd0) break;
+        end
+        if (count <= 1) continue;
+        entries = new[count];
+        for (int unsigned e = 0; e < count; e++) entries[e] = table_image[kind][e];
+        work = table_work(entries, kind, num_nibbles, data_timeout);
+        if (work > worst) worst = work;
+      end
+      return worst;
+    endfunction
+
+    // The engine enable with the settings raised into the setting rules first: SLICE_MIN
+    // to the costliest piece of the tables at each enabled page's data timeout, then each
+    // page's slice maximum, the quantum unit and each budget where the rules ask for more.
+    // Nothing is lowered. Where the design still refuses, SLICE_MIN is raised by a quarter
+    // and the enable tried again, because the cost model covers the read-centering table
+    // best and the design's rule is the one that decides.
+    virtual task enable_engine();
+      share_settings_t cfg;
+      logic [31:0] data;
+      logic [31:0] unused;
+      longint floor;
+      bit error;
+      floor = 0;
+      for (int attempt = 0; attempt < 12; attempt++) begin
+        read_settings(cfg);
+        for (int s = 0; s < num_subch; s++) begin
+          if (!cfg.enable[s]) continue;
+          read_field(s, PageDataTimeout, data);
+          cfg.work_max[s] = tables_work(longint'(data[15:0]));
+          if (cfg.work_max[s] > floor) floor = cfg.work_max[s];
+        end
+        fit_settings(cfg, floor);
+        apb.access(1'b1, GlbCtrl, 32'h1, 4'hF, unused, error);
+        if (!error) return;
+        $display("engine enable refused at SLICE_MIN %0d (%s), raising it", cfg.slice_min,
+                 refused_rules_issue(cfg, num_subch));
+        floor = longint'(cfg.slice_min) + longint'(cfg.slice_min) / 4 + 8;
+      end
+      tb_fail("engine enable refused after raising SLICE_MIN twelve times");
+    endtask
+
+    task fit_settings(ref share_settings_t cfg, input longint work);
+      if (longint'(cfg.slice_min) < work) begin
+        cfg.slice_min = int'(work);
+        apb.write(GlbSliceMin, cfg.slice_min);
+      end
+      for (int s = 0; s < num_subch; s++) begin
+        longint need;
+        if (!cfg.enable[s] || cfg.weight[s] == 0) continue;
+        need = longint'(cfg.ack_timeout[s]) + cfg.slice_min + overrun_of(cfg);
+        if (slice_max_of(cfg, s) < need && need <= longint'(SliceMaxCycles) - overrun_of(cfg)) begin
+          cfg.slice_max[s] = int'(need);
+          apb.write(page_addr(s, PageSliceMax), cfg.slice_max[s]);
+        end
+        if (longint'(cfg.weight[s]) * cfg.quantum_unit < need && slice_max_of(cfg, s) >= need) begin
+          cfg.quantum_unit = int'((need + cfg.weight[s] - 1) / cfg.weight[s]);
+          apb.write(GlbQuantum, cfg.quantum_unit);
+        end
+      end
+      for (int s = 0; s < num_subch; s++) begin
+        longint need;
+        if (!cfg.enable[s]) continue;
+        need = budget_reserve_of(cfg, s) + cfg.ack_timeout[s] + cfg.slice_min;
+        if (longint'(cfg.budget[s]) < need) begin
+          cfg.budget[s] = int'(need);
+          apb.write(page_addr(s, PageBudget), cfg.budget[s]);
+        end
+      end
+    endtask
+
     // The model runs one cycle behind the bus, because an access acts in its decision
     // cycle, the cycle before pready_o rises
     task meet_monitor();

@@ -475,7 +475,7 @@ package coc_tb_tests_pkg;
         apb.write(page_addr(s, PageTrackCtrl), {16'(TrackInterval), 8'h00, 4'd1, 4'd0});
         apb.write(page_addr(s, PageCtrl), pages[s] ? 32'h3 : 32'h0);
       end
-      apb.write(GlbCtrl, 32'h1);
+      enable_engine();
       wait_clean(pages, 60000);
       for (int s = 0; s < num_subch; s++)
         if (pages[s]) submit(s, MaxRanks'((1 << num_ranks) - 1));
@@ -548,7 +548,7 @@ package coc_tb_tests_pkg;
           apb.write(page_addr(s, PageCtrl), 32'h0);
         end
       end
-      apb.write(GlbCtrl, 32'h1);
+      enable_engine();
       wait_clean(MaxSubch'(1 << subch), 60000);
     endtask
 
@@ -788,7 +788,7 @@ package coc_tb_tests_pkg;
         apb.write(page_addr(s, PageRecoverTime), recover_time);
         apb.write(page_addr(s, PageCtrl), 32'h1);
       end
-      apb.write(GlbCtrl, 32'h1);
+      enable_engine();
       wait_clean(MaxSubch'((1 << num_subch) - 1), 60000);
 
       // a first job commits every read DQ code of rank 0
@@ -971,7 +971,7 @@ package coc_tb_tests_pkg;
       program_tables(DLY_RD_DQ);
       apb.write(page_addr(victim, PageSliceMax), 32'd1024);
       apb.write(page_addr(victim, PageCtrl), 32'h1);
-      apb.write(GlbCtrl, 32'h1);
+      enable_engine();
       wait_clean(MaxSubch'(1 << victim), 60000);
       submit(victim, MaxRanks'(1));
 
@@ -1041,7 +1041,7 @@ package coc_tb_tests_pkg;
         apb.write(page_addr(s, PageIrqEnable), 32'h2);
         apb.write(page_addr(s, PageCtrl), 32'h1);
       end
-      apb.write(GlbCtrl, 32'h1);
+      enable_engine();
       wait_clean(MaxSubch'((1 << num_subch) - 1), 60000);
       grant_check.active = 1'b1;
 
@@ -1189,6 +1189,7 @@ package coc_tb_tests_pkg;
       int unsigned free_index[$];
       int unsigned stop_index;
       int unsigned entry;
+      tables_begin();
       for (int i = 24; i < 32; i++) if (i != setup.exit_index) free_index.push_back(i);
       osc_index = free_index[0];
       osc_low_index = free_index[1];
@@ -1214,6 +1215,7 @@ package coc_tb_tests_pkg;
       write_step(KIND_WR_DRIFT, entry++, step_mrw(stop_index, setup.tmrd));
       write_step(KIND_WR_DRIFT, entry++, step_end());
       drift_table = 1'b1;
+      tables_end();
     endtask
 
     // Read DQ of one rank: kept bits hold the earlier commit, the others the model's center
@@ -1323,7 +1325,7 @@ package coc_tb_tests_pkg;
         apb.write(page_addr(s, PageIrqEnable), 32'h7);
         apb.write(page_addr(s, PageCtrl), 32'h1);
       end
-      apb.write(GlbCtrl, 32'h1);
+      enable_engine();
       wait_clean(MaxSubch'((1 << num_subch) - 1), 60000);
 
       // a first job commits every code of every rank
@@ -1500,7 +1502,7 @@ package coc_tb_tests_pkg;
       apb.write(page_addr(victim, PageDataTimeout), 32'd128);
       apb.write(page_addr(victim, PageIrqEnable), 32'h2);
       apb.write(page_addr(victim, PageCtrl), 32'h1);
-      apb.write(GlbCtrl, 32'h1);
+      enable_engine();
       wait_clean(MaxSubch'(1 << victim), 60000);
       wait_first_windows(MaxSubch'(1 << victim), 60000);
       if (cleanup_issue(victim) != "") tb_fail(cleanup_issue(victim));
@@ -1635,7 +1637,7 @@ package coc_tb_tests_pkg;
       for (int s = 0; s < num_subch; s++) make_plain_eyes(s);
       reset_case_setup();
       submit(victim, MaxRanks'(1));
-      apb.write(GlbCtrl, 32'h1);
+      enable_engine();
       wait_first_windows(all_pages, 60000);
       for (int s = 0; s < num_subch; s++)
         if (cleanup_issue(s) != "") tb_fail(cleanup_issue(s));
@@ -1668,7 +1670,7 @@ package coc_tb_tests_pkg;
 
       // tables are cleared by the reset, so firmware programs them again
       reset_case_setup();
-      apb.write(GlbCtrl, 32'h1);
+      enable_engine();
       wait_first_windows(all_pages, 60000);
       for (int s = 0; s < num_subch; s++)
         if (cleanup_issue(s) != "") tb_fail(cleanup_issue(s));
@@ -1723,7 +1725,7 @@ package coc_tb_tests_pkg;
       apb.write(page_addr(victim, PageCtrl), 32'h3);
       tlm.job_begin(victim);
       submit(victim, MaxRanks'(1));
-      apb.write(GlbCtrl, 32'h1);
+      enable_engine();
 
       // windows and precharges of the victim until its record is clean
       expected = NumKinds * num_ranks;

@@ -363,7 +363,7 @@ package coc_tb_track_pkg;
         apb.write(page_addr(s, PageDataTimeout), 32'd128);
         apb.write(page_addr(s, PageCtrl), pages[s] ? 32'h1 : 32'h0);
       end
-      apb.write(GlbCtrl, 32'h1);
+      enable_engine();
       wait_clean(pages, 60000);
       for (int s = 0; s < num_subch; s++)
         if (pages[s]) submit(s, MaxRanks'((1 << num_ranks) - 1));
@@ -947,7 +947,7 @@ package coc_tb_track_pkg;
         apb.write(page_addr(s, PageDataTimeout), 32'd128);
         apb.write(page_addr(s, PageCtrl), !pages[s] ? 32'h0 : tracking ? 32'h3 : 32'h1);
       end
-      apb.write(GlbCtrl, 32'h1);
+      enable_engine();
       wait_first_windows(pages, 60000);
       for (int s = 0; s < num_subch; s++)
         if (pages[s] && cleanup_issue(s) != "") tb_fail(cleanup_issue(s));
@@ -1186,7 +1186,7 @@ package coc_tb_track_pkg;
       // the first window after reset runs the cleanup
       program_tables(DLY_RD_DQS);
       apb.write(page_addr(victim, PageCtrl), 32'h1);
-      apb.write(GlbCtrl, 32'h1);
+      enable_engine();
       wait_first_windows(MaxSubch'(1 << victim), 60000);
       if (cleanup_issue(victim) != "") tb_fail(cleanup_issue(victim));
       read_field(victim, PageStatus, data);
@@ -1246,6 +1246,7 @@ package coc_tb_track_pkg;
     // commits the whole-circle center, code 0, which is all this test needs of it.
     task program_write_tables();
       int unsigned entry;
+      tables_begin();
       program_drift_table();
       entry = 0;
       write_step(KIND_WR_CENTER, entry++, step_cmd(CMD_ACT, 1'b0, setup.bank, setup.row,
@@ -1259,6 +1260,7 @@ package coc_tb_track_pkg;
       write_step(KIND_WR_CENTER, entry++, step_mrr(osc_low_index, MRR_TO_OSC_LOW, setup.tmrd));
       write_step(KIND_WR_CENTER, entry++, step_mrr(osc_high_index, MRR_TO_OSC_HIGH, setup.tmrd));
       write_step(KIND_WR_CENTER, entry++, step_end());
+      tables_end();
     endtask
 
     task set_osc_count(int unsigned subch, int unsigned count);

@@ -180,6 +180,7 @@ package coc_tb_train_pkg;
     task program_train_tables();
       int unsigned free_index[$];
       int unsigned entry;
+      tables_begin();
       for (int i = 24; i < 32; i++) if (i != setup.exit_index) free_index.push_back(i);
       wl_enter_index = free_index[0];
       wl_exit_index = free_index[1];
@@ -230,6 +231,7 @@ package coc_tb_train_pkg;
       write_step(KIND_WR_CENTER, entry++, step_epilogue());
       write_step(KIND_WR_CENTER, entry++, step_cmd(CMD_PRE, 1'b1, 0, 0, setup.trp));
       write_step(KIND_WR_CENTER, entry++, step_end());
+      tables_end();
     endtask
 
     task enable_pages(logic [MaxSubch-1:0] pages, logic [31:0] ctrl);
@@ -239,7 +241,7 @@ package coc_tb_train_pkg;
         apb.write(page_addr(s, PageIrqEnable), 32'h7);
         apb.write(page_addr(s, PageCtrl), pages[s] ? ctrl : 32'h0);
       end
-      apb.write(GlbCtrl, 32'h1);
+      enable_engine();
       wait_clean(pages, 60000);
     endtask
 
@@ -1457,6 +1459,7 @@ package coc_tb_train_pkg;
     // Read Vref 2D with its final deskew, and write Vref 2D
     task program_vref_tables();
       int unsigned entry;
+      tables_begin();
       entry = 0;
       write_step(KIND_RD_VREF, entry++, step_mrw(setup.rtm_index, setup.tmrd));
       write_step(KIND_RD_VREF, entry++, step_mrw(setup.pattern_low_index, setup.tmrd));
@@ -1488,6 +1491,7 @@ package coc_tb_train_pkg;
       write_step(KIND_WR_VREF, entry++, step_epilogue());
       write_step(KIND_WR_VREF, entry++, step_cmd(CMD_PRE, 1'b1, 0, 0, setup.trp));
       write_step(KIND_WR_VREF, entry++, step_end());
+      tables_end();
     endtask
 
     function int vref_of_row(int row, int modulus);
