@@ -202,16 +202,16 @@ are named in the known-issues list beside it, with their reasons.
      - in regression
    * - ``fold_tie_rd``, ``fold_tie_wr``
      - both Vref 2D kinds on a diamond region whose best Vref lies between two rows and on a region of equal rows, where several stacks reach the largest side: the model's row is the middle row the tie rule gives, and the committed Vref and timing codes equal the model (N3)
-     - in regression, known issues until the RTL follows the tie rule
+     - in regression
    * - ``vref_group_wr``, ``vref_group_rd``
      - a window lost inside the commit group of write Vref 2D (after the MRW of the chosen row and part of the write DQ commits) and of read Vref 2D (after part of the host Vref commits, and after part of the read DQS commits), recovery, then the rank's Vref and every timing code in the PHY and the shadow equal to the fold before any traffic (N1)
-     - in regression, known issues
+     - in regression
    * - ``vref_default_host``
      - read Vref 2D on a page whose host Vref was never committed, with one nibble that passes at no row: every nibble at the page's default host Vref at each slice end, the job failed as an empty eye, the other nibbles committed (N2)
      - in regression, known issue
    * - ``vref_no_entry``, ``vref_reset_dram``
      - Vref tables without ``OP_VREF``: their other entries run, nothing is committed and no Vref is written. A reset after write Vref 2D with no sweep in progress: the cleanup after it writes no Vref, so the DRAM keeps its trained Vref (N15)
-     - in regression, known issues
+     - in regression
    * - ``track_disable_batch``, ``track_fence_batch``
      - tracking disabled, and the update acknowledge dropped, while a batch is between the ranks of its read DQS moves: every move on all ranks of its nibble or none, and the PHY equal to the shadow
      - in regression, ``track_fence_batch`` a known issue
@@ -220,10 +220,10 @@ are named in the known-issues list beside it, with their reasons.
      - in regression
    * - ``gate_late_pass``
      - one nibble's edge one code past a coarse sample point that passes on the samples 1, 0, 1, so the coarse edge is one step early and the fine edge lies past step ``N``: at coarse step 8 on rank 0, then at a random step on every rank. No subchannel is fenced, and every pair equals the model's and lies within one step of the true edge (P11)
-     - in regression at the default and minimum builds, known issues until the RTL runs the longer fine stage
+     - in regression at the default and minimum builds
    * - ``vref_tilt_rd``, ``vref_tilt_wr``
      - both Vref 2D kinds on a tilted region, 32 codes wide and 4 codes higher each row, where rows 0 to 3 win and train row 1: the model's row is 1, its code lies within one step of the middle of row 1's eye, and the committed Vref and timing codes equal the model (P10)
-     - in regression at the default and minimum builds, known issues until the RTL takes an even stack's code from the rows below its top row
+     - in regression at the default and minimum builds
    * - ``track_ramp``
      - read DQS phase ramping one step every 20,000 cycles with one step of jitter on every nibble of eight subchannels, default loop registers, a step of 3 to pull in, 280,000 cycles: lock time and worst distance from the true phase after lock (target two steps), every move against the loop model
      - in regression
@@ -238,7 +238,7 @@ are named in the known-issues list beside it, with their reasons.
      - in regression
    * - ``track_refused``
      - update windows refused for 160,000 and 400,000 cycles under the ramp: no write while refused, then one step per window, at most one move per nibble and window, within two steps after catching up, every move against the loop model
-     - in regression, both known issues
+     - in regression
    * - ``track_fence``
      - a fence during a retrain stops tracking, and after recovery and its cleanup the loop starts from a cleared integrator
      - in regression

@@ -177,8 +177,10 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   committed read DQS within one step of the
   true center, but under a drift ramp the committed code moves by the change
   in the tracking error between the row that set the center and the commit,
-  and tracking is held only to two steps. Other seeds and slice schedules
-  miss by two steps, so the bound is not met by the design as specified.
+  and tracking is held only to two steps. With the slice schedule that the
+  final setting rules give it, seed 1 now passes, but other seeds and slice
+  schedules missed by two steps, so the bound is not met by the design as
+  specified.
 - Wait at the defaults with late acknowledges (fourth review case P2, high).
   The table rule now refuses an engine enable, and while enabled a setting
   write, that leaves `slice_min` below the costliest first piece of the
@@ -237,9 +239,7 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   step-table cost model from the sharing layer counts the read-centering
   table, but for the training tables at a data timeout of 128 the design
   refused `SLICE_MIN` values that the model accepted, so the enable raises
-  `SLICE_MIN` by a quarter and tries again until the design accepts. The
-  maximum-build runs of these layers are still listed in
-  `dv/tests/known_issues.list` as failing at their set-up.
+  `SLICE_MIN` by a quarter and tries again until the design accepts.
 - The port-stall tests (`stall_cmd_under`, `stall_dly_under`,
   `stall_cmd_latched`) check that a slice ends by its limit plus its counted
   stall cycles, but their slices end 150 to 170 cycles before the limit, so
