@@ -208,7 +208,7 @@ are named in the known-issues list beside it, with their reasons.
      - in regression
    * - ``vref_default_host``
      - read Vref 2D on a page whose host Vref was never committed, with one nibble that passes at no row: every nibble at the page's default host Vref at each slice end, the job failed as an empty eye, the other nibbles committed (N2)
-     - in regression, known issue
+     - in regression
    * - ``vref_no_entry``, ``vref_reset_dram``
      - Vref tables without ``OP_VREF``: their other entries run, nothing is committed and no Vref is written. A reset after write Vref 2D with no sweep in progress: the cleanup after it writes no Vref, so the DRAM keeps its trained Vref (N15)
      - in regression
@@ -380,14 +380,15 @@ There are five kinds today:
   only the proof build's 4-bit codes reach it.
 
 Measured with ``make coverage`` over 115 tests (the first seed of every
-default-build test that passes), the RTL has 98.1% of its line points (839 of
+default-build test that passed), before the final setting rules and the
+port-stall fence were merged and not since, the RTL has 98.1% of its line points (839 of
 855) and 97.4% of its branch points (1,178 of 1,210), with 32 points
 excluded by 15 rules, and 31 of the 32 cover points are hit. The line and
 branch targets are met. The cover point that no test reaches is the fence by
-the ownership watchdog. Only a PHY that stalls a port past the slice limit
-reaches it, and the two tests that do (``slice_cut_cmd`` and
-``slice_cut_dly``) are known issues, whose data is left out. So ``make
-coverage`` still fails, and it is not part of the CI command.
+the ownership watchdog. Only a port stalled past the slice limit reached it,
+in tests that were known issues then, and the port-stall fence now ends such
+a stall first, so no test is known to reach it. So ``make coverage`` still
+fails, and it is not part of the CI command.
 
 The 48 points below are neither reached nor excluded. None has been shown
 to be dead logic, so each stays a hole for a later test:
