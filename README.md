@@ -90,7 +90,7 @@ See the known issues below for what is not built or not yet shown by a test.
 | tracked read DQS distance from the true phase after lock | 2 steps | 2 steps at the top level (`track_ramp`, seeds 1 and 2, eight subchannels, default loop registers, a detector of 4 net counts per cycle and step, lock within 12,580 cycles); 1.25 and 1.22 steps in the tracking unit test (`pi_numpy`, lock within 30,319 cycles) | `make test` |
 | mutants: 30 one-line RTL faults, each killed by its test or proved equivalent | every row, at most two waived | 24 killed by their catching tests, 6 proved equivalent (M08, M17, M21, M22, M24, M26, with two invariants of `coc_regs` proved for M08 and M26), none waived | `make mutants-ci` |
 | the four invariants at the proof build | proved | window and ownership proved by induction, step limit proved unbounded, budget per window proved by k-induction (k = 33), grant bound checked to 88 cycles only, with the tracking batch drain left free | `make formal` |
-| RTL line and branch coverage, default build, first seed of every default-build test that passes, and the plan's cover points (22 covers) | 90%, every cover point hit | 85.1% of line points (745 of 875), 83.6% of branch points (1,022 of 1,222), 15 of 22 cover points hit, no exclusion. Missed, see the known issues | `make coverage` |
+| RTL line and branch coverage, default build, first seed of every default-build test that passes, and the plan's cover points (32 covers, one per fence cause) | 90%, every cover point hit | 98.1% of line points (839 of 855), 97.4% of branch points (1,178 of 1,210), 32 points excluded by 15 rules with their reasons, 31 of 32 cover points hit over 115 tests. Not hit: the fence by the ownership watchdog (known issues) | `make coverage` |
 | setup slack at 333 MHz, slow corner, after synthesis | 0 ps or more | +742 ps, worst hold slack +1.7 ps at the fast corner (205,041 cells, 32,644 um2 with 19 RAM macros) | `make synth` |
 | layout at 333 MHz, slow and fast corners: worst setup and hold slack, unrouted nets, router violations | 0 ps or more, none, none | handshake unit of the minimum build (`PNR_UNITS=dfi`, 991 cells): +777.6 ps setup and +14.4 ps hold at the slow corner, +1,007.7 ps and +33.5 ps at the fast corner, no unrouted net, no router violation. The four largest units did not finish (known issues) | `make pnr` |
 | gate-level test of the synthesized minimum build from X: control outputs known after reset, reset values, idle engine | passes | passes (71,915 cells, 2,489 checked cycles) | `make pnr` |
@@ -194,14 +194,6 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   restore in every exit), which is being built on the sequencer side, and no
   top-level test has yet measured the wait at the defaults with the example
   tables and late acknowledges.
-- Top-level tests written for the setting rules before the port-stall
-  change fail at their set-up: 77 of the default build's tests, 4 of the
-  minimum build's and 6 of the maximum build's (listed in
-  `dv/tests/known_issues.list`) enable the engine
-  with settings the table, no-progress or budget rule now refuses, write a
-  step table while the engine is enabled, expect the old register defaults,
-  or model the old rules. Their settings and models are being updated on the
-  verification side, and the design has not been run through them since.
 - Missed target at the register defaults: the fairness rule's bound is 5.94%
   at eight equal pages, above 5%, so every enabled page shows
   `STATUS.fairness_unmet` at the reset values. `SLICE_MIN` must be 444 for
@@ -274,7 +266,8 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   reset and an idle engine. It runs no training or tracking traffic, and the
   fakeram models are our own, written from the macros' pin lists and the RAM
   wrappers, not from a vendor model.
-- The top-level testbench repeats set-up and check code across its layers and
-  in its worked examples (for example the fold examples of the training
-  layer and the bring-up of the tracking and sharing layers). It has not been
-  folded into shared tasks.
+- The top-level testbench is folded into shared tasks in the layers of the
+  register, training, tracking, fencing and mutant cases (observers, victim
+  runs, acknowledge drops and recovery, the read-centering tables, the fold
+  examples). The sharing and slice layers still repeat some set-up of their
+  own, such as the page programming of their runs.
