@@ -497,6 +497,7 @@ package coc_tb_tests_pkg;
       if (fences.error != "") tb_fail(fences.error);
       if (observe_error != "") tb_fail(observe_error);
     endfunction
+
     // A held PHY-master acknowledge dropped at the next edge, and the fence it must raise
     task drop_mstr_ack(int unsigned subch);
       longint start;
@@ -507,22 +508,36 @@ package coc_tb_tests_pkg;
         tick();
         if (now - start > FenceBound) tb_fail("no fence after the acknowledge fell early");
       end
+    endtask
+
     // A job submitted and its window dropped a few hundred cycles into its given slice
     task drop_in_slice(int unsigned subch, int unsigned slice, string job,
                        output int unsigned rises);
+      longint start;
       rises = mstr_rise_count[subch];
       submit(subch, MaxRanks'(1));
+      start = now;
       while (mstr_rise_count[subch] < rises + slice || !vif.phymstr_ack[subch]) begin
+        tick();
         if (now - start > 100000) tb_fail($sformatf("no slice %0d of the %s job", slice, job));
+      end
       ticks(urange(150, 400));
       if (!(vif.phymstr_req[subch] && vif.phymstr_ack[subch]))
         tb_fail("window ended before the acknowledge could be dropped");
       drop_mstr_ack(subch);
+    endtask
+
     // The recover write, and the fence cleared within its bound
     task recover(int unsigned subch, logic [31:0] ctrl = 32'h101);
+      longint start;
       apb.write(page_addr(subch, PageCtrl), ctrl);
+      start = now;
       while (vif.fenced[subch]) begin
+        tick();
         if (now - start > 4000) tb_fail("fence not cleared after recovery");
+      end
+    endtask
+
     // One page enabled with the engine, the others off, and its first window done
     task enable_one_page(int unsigned subch, int unsigned slice_max, int unsigned data_timeout,
                          int unsigned recover_time);
@@ -535,8 +550,10 @@ package coc_tb_tests_pkg;
         end else begin
           apb.write(page_addr(s, PageCtrl), 32'h0);
         end
+      end
       enable_engine();
       wait_clean(MaxSubch'(1 << subch), 60000);
+    endtask
 
     task read_counts(run_record rec, bit after);
       logic [31:0] data;
