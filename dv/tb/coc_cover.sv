@@ -76,10 +76,10 @@ module coc_dfi_cover
   `COC_COVER(fence_ack_unexpected_c, fenced_by(ERR_ACK_UNEXPECTED))
   `COC_COVER(fence_upd_ack_drop_c, fenced_by(ERR_UPD_ACK_DROP))
   `COC_COVER(fence_upd_ack_stuck_c, fenced_by(ERR_UPD_ACK_STUCK))
-  `COC_COVER(fence_watchdog_c, fenced_by(ERR_WATCHDOG))
   `COC_COVER(fence_data_timeout_c, fenced_by(ERR_DATA_TIMEOUT))
   `COC_COVER(fence_empty_eye_c, fenced_by(ERR_EMPTY_EYE))
   `COC_COVER(fence_dead_lane_c, fenced_by(ERR_DEAD_LANE))
+  `COC_COVER(fence_port_stall_c, fenced_by(ERR_PORT_STALL))
 endmodule
 
 module coc_eye_cover
