@@ -25,7 +25,10 @@ run_one() {
     echo "FAIL $name: no binary $bin"
     return
   fi
-  timeout 600 "$bin" "$@" +log_dir="$logs" > "$log" 2>&1
+  # Each test writes its model files in a folder of its own, because two runs
+  # of one test with different arguments would otherwise share a file name
+  mkdir -p "$logs/$name"
+  timeout 600 "$bin" "$@" +log_dir="$logs/$name" > "$log" 2>&1
   local rc=$?
   if [ $rc -eq 0 ] && grep -q '^TEST PASSED' "$log" && ! grep -q '^TEST FAILED' "$log"; then
     echo "PASS $name"

@@ -416,7 +416,9 @@ module coc_seq_sweep
       cmp_timeout_q <= 1'b0;
     end else begin
       cmp_start_q <= (state_q == SW_SETTLE) && (state_d == SW_BURST);
-      if (cmp_start_q) begin
+      // A step that failed on a data timeout leaves its flag set, so the flags
+      // clear as the next step enters its bursts
+      if (cmp_start_q || ((state_q == SW_SETTLE) && (state_d == SW_BURST))) begin
         cmp_done_q <= 1'b0;
         cmp_timeout_q <= 1'b0;
       end else if (state_q inside {SW_BURST, SW_RESULT}) begin

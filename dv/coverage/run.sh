@@ -48,7 +48,8 @@ run_one() {
     *_default) bin="$out/$bench/Vcoc_${bench%_default}_tb" ;;
     *) echo "FAIL $name: bench $bench is not built for coverage"; return ;;
   esac
-  timeout 900 "$bin" "$@" +log_dir="$out/logs" +verilator+coverage+file+"$out/data/$name.dat" \
+  mkdir -p "$out/logs/$name"
+  timeout 900 "$bin" "$@" +log_dir="$out/logs/$name" +verilator+coverage+file+"$out/data/$name.dat" \
     > "$out/logs/$name.log" 2>&1
   if [ -s "$out/data/$name.dat" ]; then echo "RAN $name"; else echo "FAIL $name: no coverage data"; fi
 }
