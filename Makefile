@@ -124,12 +124,12 @@ synth: | $(BUILD)
 	syn/run_synth.sh $(BUILD)/synth
 
 # Layout on ASAP7 and the gate-level test, outside CI. Even the minimum
-# build is past 40,000 cells, so its four largest units are laid out one by
-# one, and the gate-level test runs on the whole synthesized build. A unit
-# named top lays out the whole build.
+# build is past 40,000 cells, so every unit is laid out as its own top, two
+# at a time (PNR_PARALLEL), and the gate-level test runs on the whole
+# synthesized build. A unit named top lays out the whole build.
 
 PNR_BUILD ?= min
-PNR_UNITS ?= eye seq regs track
+PNR_UNITS ?= eye seq regs track cmp dly sched dfi rst_sync
 
 .PHONY: pnr
 pnr: | $(BUILD)

@@ -18,6 +18,7 @@ read -r -a units <<< "$4"
 [ ${#units[@]} -ge 1 ] || fail "no unit to lay out"
 names=(NumSubch NumNibbles NumRanks CodeWidth)
 params="NumSubch ${values[0]} NumNibbles ${values[1]} NumRanks ${values[2]} CodeWidth ${values[3]}"
+parallel=${PNR_PARALLEL:-2}
 export COC_ROOT=${COC_ROOT:-$(cd "$(dirname "$0")/.." && pwd)}
 export TMPDIR=/tmp
 [ "${TERM:-dumb}" != dumb ] || export TERM=xterm
@@ -38,6 +39,29 @@ results() {
   echo "$build/results/asap7/coc/$1"
 }
 
+# Variant and parameters of each unit, only those the unit declares
+variants=()
+declare -A modules module_params
+for unit in "${units[@]}"; do
+  if [ "$unit" = top ]; then
+    variant=$name
+    modules[$variant]=coc_top
+    module_params[$variant]=$params
+  else
+    source_file=$COC_ROOT/rtl/coc_$unit.sv
+    [ -f "$source_file" ] || fail "no unit $unit"
+    variant=${name}_$unit
+    modules[$variant]=coc_$unit
+    module_params[$variant]=""
+    for i in 0 1 2 3; do
+      if grep -qE "^ *parameter int unsigned ${names[i]}\b" "$source_file"; then
+        module_params[$variant]+="${module_params[$variant]:+ }${names[i]} ${values[i]}"
+      fi
+    done
+  fi
+  variants+=("$variant")
+done
+
 # Whole build, synthesized, and its gate-level test
 # A finished flow step is reused, so a second call only repeats the checks.
 echo "synthesis: $name build ($params), logs in $build"
@@ -54,70 +78,58 @@ wc_libs=$(libs WC_LIB_FILES)
 bc_libs=$(libs BC_LIB_FILES)
 [ -n "$wc_libs" ] && [ -n "$bc_libs" ] || fail "corner liberty lists are empty"
 
-# layout VARIANT MODULE PARAMETERS
+# layout VARIANT
+# The summary is written only by a finished flow and its checks, so the
+# report finds no summary for a unit that failed on the way.
 layout() {
-  local variant=$1 module=$2 module_params=$3
+  local variant=$1
+  local module=${modules[$variant]}
   local logs=$build/logs/asap7/coc/$variant
   local summary=$build/pnr_$variant.summary
-  local start
-  rm -f "$summary"
-  echo "layout: $module ($module_params), logs in $logs"
+  local start drc
+  rm -f "$summary" "$summary.tmp"
+  echo "layout: $module (${module_params[$variant]}), logs in $logs"
   start=$(date +%s)
-  flow "$variant" "$module" "$module_params" finish > "$build/flow_$variant.log" 2>&1 \
+  flow "$variant" "$module" "${module_params[$variant]}" finish > "$build/flow_$variant.log" 2>&1 \
     || { echo "run_pnr: flow of $module failed, see $build/flow_$variant.log" >&2; return 1; }
   echo "layout: $module took $(( ($(date +%s) - start) / 60 )) minutes in this call"
 
   # Router violations, from the detailed router's metrics
-  local route_json=$logs/5_2_route.json drc
   drc=$(python3 -c 'import json, sys
-print(json.load(open(sys.argv[1]))["detailedroute__route__drc_errors"])' "$route_json") \
-    || { echo "run_pnr: no DRC count in $route_json" >&2; return 1; }
+print(json.load(open(sys.argv[1]))["detailedroute__route__drc_errors"])' "$logs/5_2_route.json") \
+    || { echo "run_pnr: no DRC count in $logs/5_2_route.json" >&2; return 1; }
 
   # Cells, unrouted nets and slack at both corners
   COC_RESULTS=$(results "$variant") COC_WC_LIBS=$wc_libs COC_BC_LIBS=$bc_libs \
-    COC_SUMMARY=$summary openroad -no_init -no_splash -exit "$COC_ROOT/syn/pnr_check.tcl" \
+    COC_SUMMARY=$summary.tmp openroad -no_init -no_splash -exit "$COC_ROOT/syn/pnr_check.tcl" \
     > "$build/pnr_check_$variant.log" 2>&1 \
     || { echo "run_pnr: checks of $module failed, see $build/pnr_check_$variant.log" >&2; return 1; }
-  echo "route_drc_errors $drc" >> "$summary"
-  sed "s/^/$variant: /" "$summary"
+  echo "route_drc_errors $drc" >> "$summary.tmp"
+  mv "$summary.tmp" "$summary"
 
-  local verdict=0 key found
-  for key in cells macros area_um2 utilization_percent unrouted_nets route_drc_errors \
-    setup_wc_slack_ps hold_wc_slack_ps setup_bc_slack_ps hold_bc_slack_ps; do
-    found=$(sed -n "s/^$key //p" "$summary")
-    if [ -z "$found" ]; then
-      echo "run_pnr: $summary has no $key line" >&2
-      verdict=1
-    elif [[ $key == unrouted_nets || $key == route_drc_errors ]] && [ "$found" != 0 ]; then
-      echo "run_pnr: $module has $key $found" >&2
-      verdict=1
-    elif [[ $key == *_slack_ps ]] && ! awk -v slack="$found" 'BEGIN { exit !(slack >= 0) }'; then
-      echo "run_pnr: $module has $key $found" >&2
-      verdict=1
-    fi
-  done
-  return $verdict
+  if [ "$module" = coc_top ]; then
+    "$COC_ROOT/dv/gl/run_gl.sh" "$(results "$variant")/6_final.v" "$build/gl_${name}_final" "$params" \
+      || return 1
+  fi
 }
 
-# Layout, whole or unit by unit
-for unit in "${units[@]}"; do
-  if [ "$unit" = top ]; then
-    layout "$name" coc_top "$params" || status=1
-    "$COC_ROOT/dv/gl/run_gl.sh" "$(results "$name")/6_final.v" "$build/gl_${name}_final" "$params" \
-      || status=1
-    continue
+# Layout, a few units at a time
+running=0
+for variant in "${variants[@]}"; do
+  if [ $running -ge "$parallel" ]; then
+    wait -n || status=1
+    running=$((running - 1))
   fi
-  source_file=$COC_ROOT/rtl/coc_$unit.sv
-  [ -f "$source_file" ] || fail "no unit $unit"
-  # Only the build parameters that the unit declares
-  unit_params=""
-  for i in 0 1 2 3; do
-    if grep -qE "^ *parameter int unsigned ${names[i]}\b" "$source_file"; then
-      unit_params+="${unit_params:+ }${names[i]} ${values[i]}"
-    fi
-  done
-  layout "${name}_$unit" "coc_$unit" "$unit_params" || status=1
+  layout "$variant" &
+  running=$((running + 1))
 done
+while [ $running -gt 0 ]; do
+  wait -n || status=1
+  running=$((running - 1))
+done
+
+# Every unit's figures against the sign-off rules
+"$COC_ROOT/syn/pnr_report.sh" "$build" "${variants[@]}" || status=1
 
 [ $status -eq 0 ] || fail "the $name build fails sign-off"
 echo "run_pnr: $name build passes"
