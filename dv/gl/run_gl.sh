@@ -48,7 +48,7 @@ models=("$cells"/*RVT*.v "$cells/empty.v")
 [ -f "${models[0]}" ] || fail "no RVT cell models in $cells"
 
 iverilog -g2012 -o "$out/coc_gl.vvp" -s coc_gl_tb "${defines[@]}" \
-  "$root/dv/gl/coc_gl_tb.sv" "$root/dv/gl/coc_gl_macros.v" "${models[@]}" "$netlist" \
+  "$root/rtl/coc_pkg.sv" "$root/dv/gl/coc_gl_tb.sv" "$root/dv/gl/coc_gl_macros.v" "${models[@]}" "$netlist" \
   > "$out/compile.log" 2>&1 || { tail -20 "$out/compile.log"; fail "compile failed"; }
 
 # A run without its result line fails as well
