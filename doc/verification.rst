@@ -427,21 +427,27 @@ same ``syn/config.mk`` and ``syn/coc_top.sdc`` as ``make synth``, with the
 floorplan settings and the build parameters added in ``syn/pnr.mk``. The
 build is chosen with ``PNR_BUILD`` (a build name of the Makefile) and the
 units with ``PNR_UNITS``. Even the minimum build synthesizes to about 72,000
-cells, too many to lay out whole on our machines, so the units are laid out
-one by one, each as its own top with the unit's own build parameters. The
-unit named ``top`` lays out the whole build. The SDC gives every data input
-and output its own minimum and maximum delay against the 3.0 ns clock, and
-only the reset input is a false path, because its release is retimed by the
-synchronizer. In a unit layout the reset is an input port, so recovery and
-removal of the reset tree are timed only when the whole build is laid out.
+cells, too many to lay out whole on our machines, so by default every unit
+of the minimum build is laid out as its own top with the unit's own build
+parameters: the eye unit, the sequencer, the register block, the tracking
+unit, the compare unit, the delay unit with its RAM macro, the scheduler,
+the handshake unit and the reset synchronizer. Two units run at a time
+(``PNR_PARALLEL``), each flow on four threads. The unit named ``top`` lays
+out the whole build. The SDC gives every data input and output its own
+minimum and maximum delay against the 3.0 ns clock, and only the reset
+input is a false path, because its release is retimed by the synchronizer.
+In a unit layout the reset is an input port, so recovery and removal of the
+reset tree are timed only when the whole build is laid out.
 
-The target fails on any of these, read from the flow's own results after
-the final stage: a flow stage that fails, a net of two or more pins with no
-routed wire in the final database, a detailed-router violation in the
-router's metrics, negative worst setup or hold slack at the slow (WC) or the
-fast (BC) corner with the extracted parasitics and propagated clocks, and a
-gate-level test that fails or prints no result. Recovery and removal checks
-of the reset are on. A missing result file or summary line is a failure.
+After each flow, ``syn/pnr_check.tcl`` reads the final database with the
+extracted parasitics and propagated clocks and writes the unit's summary.
+``syn/pnr_report.sh`` then reads the summary of every unit and fails the
+target on any of these: a unit with no summary (its flow stage or its
+checks failed or did not finish), a missing or unparsed line, a net of two
+or more pins with no routed wire, a detailed-router violation in the
+router's metrics, and negative worst setup or hold slack at the slow (WC)
+or the fast (BC) corner. Recovery and removal checks of the reset are on. A
+gate-level test that fails or prints no result also fails the target.
 
 The gate-level test (``dv/gl``) runs the synthesized netlist of the whole
 build, and the routed netlist when the whole build is laid out, in Icarus
@@ -453,12 +459,40 @@ the identifier, the build parameters and every register of the global page
 and of the first and last subchannel page against the reset values of the
 interface specification, writes and reads back one register, reads a
 step-table word, a mode-register entry and a shadow slot, and leaves the
-engine idle for 2,000 cycles. From the second reset cycle on, every
+engine idle for 2,000 cycles. Register reads must complete with one wait
+state, and a write to a register that no setting rule reads with one.
+
+It then runs one read centering job of subchannel 0, rank 0. The top-level
+testbench's plant and transaction-level model are classes with queues that
+Icarus cannot compile, so the bench carries a small plant and memory
+controller of its own. The plant answers each RD of the training mode with
+the pattern of the mode registers on every DQ whose read DQ plus read DQS
+code lies inside its eye, and with the inverted pattern elsewhere, after 24
+cycles. The eyes are 0.3 to 0.6 UI wide, skewed by up to 1 UI, and every
+fifth one wraps past code zero. They have no jitter, so the expected center
+of each bit is the eye rule of the design specification applied to the
+plant's own passing codes (the midpoint of the longest circular run), which
+is the prediction the transaction-level model makes in RTL simulation for
+such a plant. The memory controller grants each PHY-master request after
+five cycles and releases three cycles after it falls. The command port
+drops its ready one cycle in seven and the delay port one in five. The
+bench enables the page, waits for the cleanup window that follows reset,
+submits the job and waits for ``JOB_COUNT`` to move. It then checks the job
+flags, the interrupt and the page error, and for every bit the last read DQ
+code written at the delay port and the shadow slot (code and committed
+flag) against the expected center, which must also lie within one step of
+the plant's true center. Throughout the job, a command or delay write valid
+outside a granted PHY-master window, a command to another subchannel or
+rank, a RD to a closed bank or within the settle time of a read DQ write,
+and a PHY-update request are errors. From the second reset cycle on, every
 request, valid, interrupt, status and APB output must be known in every
-cycle, and requests and valids must stay low. Register reads must complete
-with one wait state and writes with four. To check the bench itself, we ran
-it on the RTL of the minimum build in Verilator with ``COC_GL_RTL`` defined,
-where it passes. ``make pnr`` does not run that form.
+cycle, and requests, valids and the fenced, busy and tracking flags must
+stay low while the engine is idle.
+
+To check the bench itself, we ran it on the RTL of the minimum build in
+Verilator with ``COC_GL_RTL`` defined, where it passes (the job takes 5,719
+cycles and 12 windows). ``make pnr`` does not run that form.
+
 Three of the five tracking survivors have tests of their own in the
 tracking unit testbench, with expected values from its loop model.
 ``drift_one_subch`` commits write DQS on subchannel 0 only while drift
