@@ -8,7 +8,7 @@ shift
 
 keys=(cells macros area_um2 utilization_percent unrouted_nets route_drc_errors
   setup_wc_slack_ps hold_wc_slack_ps setup_bc_slack_ps hold_bc_slack_ps)
-verdict=0
+problems=()
 
 printf '%-14s' variant
 printf ' %s' "${keys[@]}"
@@ -16,8 +16,7 @@ printf '\n'
 for variant in "$@"; do
   summary=$build/pnr_$variant.summary
   if [ ! -s "$summary" ]; then
-    echo "pnr_report: $variant has no summary, so its flow or its checks did not finish" >&2
-    verdict=1
+    problems+=("$variant has no summary, so its flow or its checks did not finish")
     continue
   fi
   printf '%-14s' "$variant"
@@ -25,19 +24,18 @@ for variant in "$@"; do
     found=$(sed -n "s/^$key //p" "$summary")
     printf ' %s' "${found:-missing}"
     if [ -z "$found" ]; then
-      echo "pnr_report: $variant has no $key line" >&2
-      verdict=1
+      problems+=("$variant has no $key line")
     elif ! [[ $found =~ ^-?[0-9]+(\.[0-9]+)?$ ]]; then
-      echo "pnr_report: $variant has $key '$found', not a number" >&2
-      verdict=1
+      problems+=("$variant has $key '$found', not a number")
     elif [[ $key == unrouted_nets || $key == route_drc_errors ]] && [ "$found" != 0 ]; then
-      echo "pnr_report: $variant has $key $found" >&2
-      verdict=1
+      problems+=("$variant has $key $found")
     elif [[ $key == *_slack_ps ]] && ! awk -v slack="$found" 'BEGIN { exit !(slack >= 0) }'; then
-      echo "pnr_report: $variant has $key $found" >&2
-      verdict=1
+      problems+=("$variant has $key $found")
     fi
   done
   printf '\n'
 done
-exit $verdict
+for problem in "${problems[@]}"; do
+  echo "pnr_report: $problem" >&2
+done
+[ ${#problems[@]} -eq 0 ]
