@@ -84,48 +84,90 @@ See the known issues below for what is not built or not yet shown by a test.
 | tracked read DQS distance from the true phase after lock | 2 steps | 2 steps at the top level (`track_ramp`, seeds 1 and 2, eight subchannels, default loop registers, a detector of 4 net counts per cycle and step, lock within 12,580 cycles); 1.25 and 1.22 steps in the tracking unit test (`pi_numpy`, lock within 30,319 cycles) | `make test` |
 | the four invariants at the proof build | proved | window and ownership proved by induction, step limit proved unbounded, budget per window proved by k-induction (k = 33), grant bound checked to 88 cycles only, with the tracking batch drain left free | `make formal` |
 | RTL line and branch coverage, default build, first seed of every default-build test that passes, and the plan's cover points (22 covers) | 90%, every cover point hit | 85.1% of line points (745 of 875), 83.6% of branch points (1,022 of 1,222), 15 of 22 cover points hit, no exclusion. Missed, see the known issues | `make coverage` |
-| setup slack at 333 MHz, slow corner, after synthesis | 0 ps or more | +742 ps, worst hold slack +1.7 ps at the fast corner (205,041 cells, 32,644 um2 with 19 RAM macros) | `make synth` |
-| layout at 333 MHz, slow and fast corners: worst setup and hold slack, unrouted nets, router violations | 0 ps or more, none, none | handshake unit of the minimum build (`PNR_UNITS=dfi`, 991 cells): +777.6 ps setup and +14.4 ps hold at the slow corner, +1,007.7 ps and +33.5 ps at the fast corner, no unrouted net, no router violation. The four largest units did not finish (known issues) | `make pnr` |
-| gate-level test of the synthesized minimum build from X: control outputs known after reset, reset values, idle engine | passes | passes (71,915 cells, 2,489 checked cycles) | `make pnr` |
+| setup slack at 333 MHz, slow corner, after synthesis | 0 ps or more | +600.4 ps, no failing endpoint, worst hold slack +1.7 ps at the fast corner with ideal clocks (219,151 cells, 34,663 um2 with 19 RAM macros) | `make synth` |
+| layout at 333 MHz, slow and fast corners: worst setup and hold slack, unrouted nets, router violations | 0 ps or more, none, none | met by the five units of the minimum build that finished (the scheduler, the delay unit, the compare unit, the handshake unit and the reset synchronizer, up to 7,465 cells after layout): worst +405.5 ps setup and +7.6 ps hold, no unrouted net, no router violation (table below). The eye unit, the sequencer, the register block and the tracking unit did not finish (known issues) | `make pnr` |
+| gate-level test of the synthesized minimum build from X: control outputs known after reset, reset values, one read centering job against a plant | passes | passes (75,773 cells and one RAM macro, 9,294 checked cycles, a read centering job of 5,719 cycles in 12 windows with all 20 centers as expected, 4 of them on eyes that wrap past code zero) | `make pnr` |
 
 `make synth` runs the OpenROAD flow's synthesis step on the default build and
 times the netlist with OpenSTA at the slow corner for setup and the fast corner
-for hold. This is before placement, with ideal clocks and no wire delay. The
-figures above are from a run before the scheduler's turn rule, today's
-scheduler charge, the Vref commit group and the fold's tie rules, and the
-whole design has not been synthesized again since. A synthesis with the
-fold's first tie rule alone gave +733 ps setup and +1.7 ps hold. The largest units are the tracking unit
-(64,455 cells) and the register block (43,204 cells, most of it the setting
-rules of `coc_regs_check`).
+for hold. This is before placement, with ideal clocks and no wire delay. No
+path fails, so no timing exception or pipelining change was needed. The ten
+worst paths lie in the setting-rule checker of the register block
+(`coc_regs_check`, 2.37 ns over 46 cells). The worst path from an input port
+has +668.8 ps (an acknowledge into a scheduler deficit), and the worst path to
+an output +791.2 ps. A second synthesis in the same run keeps each unit as a
+module, which gives the breakdown below.
+
+| Unit, default build | Cells | Area (um2) | RAM macros |
+|---|---|---|---|
+| tracking (`track`) | 64,638 | 9,145.7 | 5 `fakeregfile_32x46` (write-drift state) |
+| register block (`regs`) | 46,638 | 7,074.0 | 1 `fakeram_256x64` (step tables) |
+| sequencer (`seq`) | 41,866 | 5,626.0 | none |
+| eye (`eye`) | 27,957 | 6,490.5 | 9 `fakeregfile_128x64` (edge-search state and Vref row history) |
+| scheduler (`sched`) | 23,592 | 3,170.7 | none |
+| compare (`cmp`) | 21,680 | 2,624.0 | none |
+| handshake (`dfi`) | 6,642 | 811.1 | none |
+| delay unit (`dly`) | 3,243 | 1,515.9 | 4 `fakeregfile_128x64` (shadow) |
+| reset synchronizer (`rst_sync`) | 5 | 0.9 | none |
 
 `make pnr` lays out on ASAP7 with the OpenROAD flow, from the same
 `syn/config.mk` and SDC as `make synth` plus the floorplan settings of
-`syn/pnr.mk` (40% core utilization, placement density 0.6). The minimum build
-synthesizes to 71,915 cells and one RAM macro (10,589 um2), past the 40,000
-cells that we can lay out on our machines, so `make pnr` lays out its four
-largest units one by one, each as its own top with the SDC's clock and port
-budgets on its own ports. The units of the minimum build are the eye unit
-(22,867 cells), the sequencer (16,297), the register block (12,319), the
-tracking unit (11,379), the compare unit (6,433), the delay unit (4,909 and
-the RAM macro), the scheduler (3,466) and the handshake unit (860).
-`PNR_UNITS=top` lays out the whole build instead. The gate-level test runs
-the whole synthesized minimum build in Icarus from X.
+`syn/pnr.mk` (40% core utilization and placement density 0.6, and a fixed
+16.2 um die for the reset synchronizer, which is too small for the power
+straps otherwise). The minimum build synthesizes to 75,773 cells and one RAM
+macro (the step table of the register block, `fakeram_256x64`), past the
+40,000 cells that we can lay out on our machines, so `make pnr` lays out
+every unit of it as its own top, with the SDC's clock and port budgets on
+the unit's own ports. Two units run at a time (`PNR_PARALLEL`), each flow
+on four threads, and `syn/pnr_report.sh` then reads every unit's summary and
+fails on a missing summary or line, an unrouted net, a router violation or
+a negative slack. `PNR_UNITS` picks units, and `PNR_UNITS=top` lays out the
+whole build instead. The gate-level test runs the whole synthesized minimum
+build in Icarus from X. At the minimum build the delay unit's shadow is
+small enough for flops, so no unit but the register block has a macro.
 
 | Unit, minimum build | Cells | Area, utilization | Setup slack, slow / fast | Hold slack, slow / fast | Unrouted nets, router violations | Wall time |
 |---|---|---|---|---|---|---|
-| handshake (`dfi`) | 991 after layout | 112.6 um2, 43.8% | +777.6 / +1,007.7 ps | +14.4 / +33.5 ps | 0, 0 | 43 min |
-| eye | 22,867 after synthesis | not finished | +1,258 ps after clock tree synthesis | +0.3 ps after clock tree synthesis | stopped in global routing | 105 min |
-| sequencer (`seq`) | 16,297 after synthesis | not finished | +866 ps after clock tree synthesis | +0.02 ps after clock tree synthesis | stopped in global routing | 105 min |
-| register block (`regs`) | 12,319 after synthesis | not finished | +1,128 ps after global routing | +7.1 ps after global routing | stopped in detailed routing | 105 min |
-| tracking (`track`) | 11,379 after synthesis | not finished | +783 ps after global routing | +12.8 ps after global routing | stopped in detailed routing | 105 min |
+| scheduler (`sched`) | 4,074 after layout | 508.3 um2, 43.6% | +1,209.8 / +1,697.4 ps | +7.6 / +26.9 ps | 0, 0 | 71 min |
+| delay unit (`dly`) | 4,837 after layout | 682.4 um2, 41.3% | +405.5 / +836.9 ps | +13.3 / +31.7 ps | 0, 0 | 115 min |
+| reset synchronizer (`rst_sync`) | 12 after layout | 1.5 um2 in a 141.1 um2 core | +1,885.4 / +1,999.2 ps | +75.1 / +34.5 ps | 0, 0 | 12 min |
+| compare (`cmp`) | 7,465 after layout | 1,026.7 um2, 45.2% | +1,140.1 / +1,649.1 ps | +10.5 / +22.2 ps | 0, 0 | 76 min |
+| handshake (`dfi`) | 991 after layout | 112.6 um2, 43.8% | +777.6 / +1,007.4 ps | +14.3 / +33.1 ps | 0, 0 | 16 min |
+| eye | 26,663 after synthesis | not finished | +1,242.5 ps after global routing | +29.9 ps after global routing | stopped in detailed routing, 6,073 violations after its first pass | 103 min to detailed routing |
+| sequencer (`seq`) | not started | | | | | |
+| register block (`regs`) | not started | | | | | |
+| tracking (`track`) | 11,430 after synthesis | not finished | +637.8 ps after global routing | +17.0 ps after global routing | stopped in detailed routing, 1,923 violations after its first pass | 10 min to detailed routing |
 
-The slack of an unfinished unit is the flow's own figure at the last stage
-it completed, the worst over both corners, with estimated parasitics. The
-four large units ran at the same time, one core each, on a shared machine,
-and each spent most of its time in the router's pin access. We stopped
-them before they finished, so `make pnr` with its default units fails
-today. The handshake unit was run alone with `make pnr PNR_UNITS=dfi`, which
-passes, to check the flow and the checks end to end.
+The units were run through the same flow targets and checks as `make pnr`,
+from this configuration, two at a time with a third for part of the time, on
+a machine shared with other builds whose load stayed between 16 and 29 on
+eight cores for most of the run and fell to about 8 near its end. That is
+why the wall times are long for the cell counts, and why the tracking unit
+(started late) reached detailed routing faster than the smaller units. The
+scheduler and the delay unit were laid out from a copy of the main branch
+before the report script and the reset synchronizer's floorplan were added,
+which changes nothing for them. A full `make pnr`
+over every unit was not run end to end, and the register block and the
+sequencer were not started in the time we had. The slack of an unfinished
+unit is the flow's own figure at the last stage it completed, with
+estimated parasitics. The gate-level test was run on a netlist of the design
+in which every register write still took four wait states, so its bench was
+compiled with `PlainWriteWaits=4` for that run.
+It took 8.7 minutes of CPU time (49 minutes on the loaded machine).
+
+An earlier attempt at the four large units stopped in the router's pin
+access after 105 minutes on one core each, so we looked for congestion
+before running them again. We found none. The eye unit's global placement
+ended at a weighted routing congestion of 0.63 against the placer's target
+of 1.01, and its global route used 30% of M2, 24% of M3 and under 4% of the
+layers above, with no overflowed edge. The compare unit used 26% and 18% and
+the scheduler 21% and 16%, and the tracking unit 23% and 17%, also with no
+overflow. We therefore kept 40%
+utilization, placement density 0.6 and the flow's pin placement. The time
+goes into pin access (927 seconds for the eye unit, 817 for the compare unit)
+and the first passes of the detailed router (about 10 minutes each for the
+compare unit), which grow with the cell count and the load, not into
+congestion repair.
 
 ## Use
 
@@ -138,7 +180,7 @@ make synth    # ASAP7 synthesis and OpenSTA timing of the default build (needs F
 make model    # Murphi models of the handshakes and the delay pipeline (needs rumur)
 make mutants  # one-line RTL faults against their catching tests (mutants-ci: the rows marked for CI)
 make coverage # line, branch and plan cover-point coverage over a stated subset of the regression
-make pnr      # ASAP7 layout of the minimum build's largest units and the gate-level test (needs FLOW_HOME)
+make pnr      # ASAP7 layout of every unit of the minimum build and the gate-level test (needs FLOW_HOME)
 ```
 
 The CI test command is `make lint test elab formal mutants-ci`, run by `.ci/run`. `make coverage` is not part of it yet, because it misses its targets (known issues).
@@ -254,20 +296,31 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   the PHY holds `dly_ready_i` low. Each stand-in slice granted while it stays
   open adds one visit to the candidate's wait.
 - `make pnr` does not lay out the whole design. The minimum build is
-  71,915 cells after synthesis, so only units are laid out, each with the
+  75,773 cells after synthesis, so only units are laid out, each with the
   reset as an input port. Recovery and removal of the reset tree, the wiring
-  between the units and the RAM macro of the delay unit in a floorplan are
-  therefore not timed after layout, and the routed netlist of the whole
-  build gets no gate-level test. The compare unit, the delay unit, the
-  scheduler and the reset synchronizer are not laid out at all.
-- `make pnr` fails today. Its default units (eye, sequencer, register block
-  and tracking unit) did not finish in the time we had, so after layout only
-  the handshake unit is shown free of unrouted nets, router violations and
-  negative slack. The others got as far as given under the measured results.
-- The gate-level test checks reset values, control outputs known after
-  reset and an idle engine. It runs no training or tracking traffic, and the
-  fakeram models are our own, written from the macros' pin lists and the RAM
-  wrappers, not from a vendor model.
+  between the units and the register block's RAM macro in a floorplan with
+  the other units are therefore not timed after layout, and the routed
+  netlist of the whole build gets no gate-level test.
+- `make pnr` fails today, because not every unit has finished layout. The
+  scheduler, the delay unit, the compare unit, the handshake unit and the
+  reset synchronizer pass with no unrouted net, no router violation and no
+  negative slack. The eye unit
+  (26,663 cells) missed in two attempts. The earlier one stopped in pin
+  access, and this one reached detailed routing with +1,242.5 ps setup and
+  +29.9 ps hold after global routing and was stopped there. The tracking
+  unit (11,430 cells) reached detailed routing in its second attempt, with
+  +637.8 ps setup and +17.0 ps hold after global routing, and was stopped
+  there. The register block and the sequencer have only the earlier attempt,
+  on an older design. It stopped the register block in detailed routing
+  with +1,128 ps setup and +7.1 ps hold after global routing, and the
+  sequencer in global routing with +866 ps setup and +0.02 ps hold after
+  clock tree synthesis. No unit showed routing congestion, so the miss is
+  one of run time on a shared machine.
+- The gate-level test runs one read centering job of one subchannel and
+  rank on a plant written for Icarus, with eyes free of jitter. It runs no
+  other training kind, no tracking and no fault, and the fakeram models are
+  our own, written from the macros' pin lists and the RAM wrappers, not from
+  a vendor model.
 - The top-level testbench repeats set-up and check code across its layers and
   in its worked examples (for example the fold examples of the training
   layer and the bring-up of the tracking and sharing layers). It has not been
