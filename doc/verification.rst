@@ -491,7 +491,11 @@ stay low while the engine is idle.
 
 To check the bench itself, we ran it on the RTL of the minimum build in
 Verilator with ``COC_GL_RTL`` defined, where it passes (the job takes 5,719
-cycles and 12 windows). ``make pnr`` does not run that form.
+cycles and 12 windows). ``make pnr`` does not run that form. On the
+synthesized netlist of the minimum build it passes with the same job
+figures. That run was made on a design in which every register write took
+four wait states, with ``PlainWriteWaits`` set to match. The layout figures
+of each unit, and the units that did not finish, are given in the README.
 
 Three of the five tracking survivors have tests of their own in the
 tracking unit testbench, with expected values from its loop model.
