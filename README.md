@@ -85,7 +85,7 @@ See the known issues below for what is not built or not yet shown by a test.
 | the four invariants at the proof build | proved | window and ownership proved by induction, step limit proved unbounded, budget per window proved by k-induction (k = 33), grant bound checked to 88 cycles only, with the tracking batch drain left free | `make formal` |
 | RTL line and branch coverage, default build, first seed of every default-build test that passes, and the plan's cover points (22 covers) | 90%, every cover point hit | 85.1% of line points (745 of 875), 83.6% of branch points (1,022 of 1,222), 15 of 22 cover points hit, no exclusion. Missed, see the known issues | `make coverage` |
 | setup slack at 333 MHz, slow corner, after synthesis | 0 ps or more | +600.4 ps, no failing endpoint, worst hold slack +1.7 ps at the fast corner with ideal clocks (219,151 cells, 34,663 um2 with 19 RAM macros) | `make synth` |
-| layout at 333 MHz, slow and fast corners: worst setup and hold slack, unrouted nets, router violations | 0 ps or more, none, none | met by the five units of the minimum build that finished (the scheduler, the delay unit, the compare unit, the handshake unit and the reset synchronizer, up to 7,465 cells after layout): worst +405.5 ps setup and +7.6 ps hold, no unrouted net, no router violation (table below). The eye unit, the sequencer, the register block and the tracking unit did not finish (known issues) | `make pnr` |
+| layout at 333 MHz, slow and fast corners: worst setup and hold slack, unrouted nets, router violations | 0 ps or more, none, none | met by the six units of the minimum build that finished (the tracking unit, the compare unit, the delay unit, the scheduler, the handshake unit and the reset synchronizer, up to 11,800 cells after layout): worst +405.5 ps setup and +7.6 ps hold, no unrouted net, no router violation (table below). The eye unit, the sequencer and the register block did not finish (known issues) | `make pnr` |
 | gate-level test of the synthesized minimum build from X: control outputs known after reset, reset values, one read centering job against a plant | passes | passes (75,773 cells and one RAM macro, 9,294 checked cycles, a read centering job of 5,719 cycles in 12 windows with all 20 centers as expected, 4 of them on eyes that wrap past code zero) | `make pnr` |
 
 `make synth` runs the OpenROAD flow's synthesis step on the default build and
@@ -136,14 +136,14 @@ small enough for flops, so no unit but the register block has a macro.
 | eye | 26,663 after synthesis | not finished | +1,242.5 ps after global routing | +29.9 ps after global routing | stopped in detailed routing, 6,073 violations after its first pass | 103 min to detailed routing |
 | sequencer (`seq`) | not started | | | | | |
 | register block (`regs`) | not started | | | | | |
-| tracking (`track`) | 11,430 after synthesis | not finished | +637.8 ps after global routing | +17.0 ps after global routing | stopped in detailed routing, 1,923 violations after its first pass | 10 min to detailed routing |
+| tracking (`track`) | 11,800 after layout | 1,568.5 um2, 41.6% | +687.9 / +1,092.7 ps | +25.1 / +24.6 ps | 0, 0 | 41 min |
 
 The units were run through the same flow targets and checks as `make pnr`,
 from this configuration, two at a time with a third for part of the time, on
 a machine shared with other builds whose load stayed between 16 and 29 on
 eight cores for most of the run and fell to about 8 near its end. That is
 why the wall times are long for the cell counts, and why the tracking unit
-(started late) reached detailed routing faster than the smaller units. The
+(started last) finished faster than smaller units. The
 scheduler and the delay unit were laid out from a copy of the main branch
 before the report script and the reset synchronizer's floorplan were added,
 which changes nothing for them. A full `make pnr`
@@ -302,15 +302,12 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   the other units are therefore not timed after layout, and the routed
   netlist of the whole build gets no gate-level test.
 - `make pnr` fails today, because not every unit has finished layout. The
-  scheduler, the delay unit, the compare unit, the handshake unit and the
-  reset synchronizer pass with no unrouted net, no router violation and no
-  negative slack. The eye unit
+  tracking unit, the scheduler, the delay unit, the compare unit, the
+  handshake unit and the reset synchronizer pass with no unrouted net, no
+  router violation and no negative slack. The eye unit
   (26,663 cells) missed in two attempts. The earlier one stopped in pin
   access, and this one reached detailed routing with +1,242.5 ps setup and
-  +29.9 ps hold after global routing and was stopped there. The tracking
-  unit (11,430 cells) reached detailed routing in its second attempt, with
-  +637.8 ps setup and +17.0 ps hold after global routing, and was stopped
-  there. The register block and the sequencer have only the earlier attempt,
+  +29.9 ps hold after global routing and was stopped there. The register block and the sequencer have only the earlier attempt,
   on an older design. It stopped the register block in detailed routing
   with +1,128 ps setup and +7.1 ps hold after global routing, and the
   sequencer in global routing with +866 ps setup and +0.02 ps hold after
