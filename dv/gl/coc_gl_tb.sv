@@ -538,10 +538,10 @@ module coc_gl_tb;
     expect_read(page + 16'h10, 32'd4, "WEIGHT");
     expect_read(page + 16'h14, 32'd65536, "BUDGET");
     expect_read(page + 16'h18, 32'd4096, "SLICE_MAX");
-    expect_read(page + 16'h1C, {16'd32, 16'd200}, "MSTR_TIMEOUT");
+    expect_read(page + 16'h1C, {16'd32, 16'd64}, "MSTR_TIMEOUT");
     expect_read(page + 16'h20, {8'd8, 8'd32, 16'd200}, "UPD_TIMEOUT");
     expect_read(page + 16'h24, 32'd64, "RECOVER_TIME");
-    expect_read(page + 16'h28, 32'd256, "DATA_TIMEOUT");
+    expect_read(page + 16'h28, 32'd32, "DATA_TIMEOUT");
     expect_read(page + 16'h2C, 32'h0, "PERIODIC_TIMER");
     expect_read(page + 16'h30, 32'h0, "MSTR_CFG");
     expect_read(page + 16'h34, {16'h0, 8'd2, 8'd16}, "TRACK_GAIN");
@@ -637,9 +637,14 @@ module coc_gl_tb;
     int misses;
     int wrapped;
 
+    // The command port drops its ready one cycle in seven, which a 2,048-cycle
+    // slice counts as port stalls, so the limit and the quantum are raised to
+    // settings inside the setting rules
     program_tables();
-    write_word(SubchPage + 16'h18, 32'd1024);
-    write_word(SubchPage + 16'h28, 32'd192);
+    write_word(GlobalPage + 16'h24, 32'd1023);
+    write_word(GlobalPage + 16'h10, 32'd400);
+    write_word(SubchPage + 16'h18, 32'd2048);
+    write_word(SubchPage + 16'h28, 32'd48);
     write_word(SubchPage + 16'h4C, 32'h2);
     write_word(SubchPage + 16'h00, 32'h1);
     expect_quiet = 1'b0;
@@ -751,12 +756,13 @@ module coc_gl_tb;
     expect_read(GlobalPage + 16'h04, params, "PARAMS");
     expect_read(GlobalPage + 16'h08, 32'h0, "CTRL");
     expect_read(GlobalPage + 16'h0C, 32'h3, "STATUS");
-    expect_read(GlobalPage + 16'h10, 32'd140, "QUANTUM");
+    expect_read(GlobalPage + 16'h10, 32'd135, "QUANTUM");
     expect_read(GlobalPage + 16'h14, 32'd65536, "BUDGET_WINDOW");
-    expect_read(GlobalPage + 16'h18, 32'd294, "SLICE_MIN");
+    expect_read(GlobalPage + 16'h18, 32'd444, "SLICE_MIN");
     expect_read(GlobalPage + 16'h1C, 32'd64, "RELEASE_ALLOW");
     expect_read(GlobalPage + 16'h20, 32'h0, "IRQ_SUMMARY");
-    expect_error(1'b0, GlobalPage + 16'h24, "unmapped global offset");
+    expect_read(GlobalPage + 16'h24, 32'd16, "PORT_STALL");
+    expect_error(1'b0, GlobalPage + 16'h28, "unmapped global offset");
 
     // Pages of the first and last subchannel
     check_page(SubchPage);

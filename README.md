@@ -43,6 +43,19 @@ the others. One clock, the 333 MHz DFI clock.
   fencing, crossed grants and recovery, the table-driven sequencer, the
   640-bit compare, the streaming eye search with wrap handling, the tracking
   loop with write drift, and the delay port with its shadow RAM.
+- A port-stall limit (`PORT_STALL`): the block counts the cycles in which the
+  PHY holds the command port or the delay port back beyond the costed rate,
+  per window, and fences the subchannel whose count passes the limit with its
+  own cause (`ERR_PORT_STALL`). A slice ends by its limit plus its counted
+  stall cycles, and the budget, deficit, grant and fairness rules count the
+  limit (`slice_cut_cmd`, `slice_cut_dly`, `stall_*`, `dly_half_rate`,
+  `rd_center_stall`). The data timeout of a code step counts from the
+  transfer of its last command.
+- The setting rules use one cost with the sequencer's fit check: the table
+  rule asks `SLICE_MIN` to cover the costliest first piece of every programmed
+  step table, which the block reads at each engine enable, and the register
+  defaults meet the refused rules with every example step table of the
+  interface specification (`wait_default_*`, `table_rule`).
 - Read per-bit deskew and centering end to end through every unit over many
   slices, checked against a transaction-level model and a plant model.
 - Fencing of a subchannel whose acknowledge sticks, recovery with its cleanup
