@@ -96,12 +96,13 @@ See the known issues below for what is not built or not yet shown by a test.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | trained read and write centers within one step of the plant's true center | 99% | 100% in `train_accuracy` (640 read and 640 write centers over eight subchannels and two ranks in each of two default-build runs, 640 and 640 on the first and last of four ranks at the maximum build, 20 and 20 at the minimum build); 100% in `rd_center` (80 centers per default run, 91 wrapped eyes in `rd_center_wrap`) and in `wr_center` and `wr_center_wrap` (80 centers per default run) | `make test` |
-| worst share error over sliding 262,144-cycle windows, eight subchannels, relative to each weight's share, counted over PHY-master request cycles | 5% | top level, in runs before the setting rules of the port-stall change (most of these tests now fail at their set-up, known issues): 2.0% at equal weights (`fairness_top`), 2.1% at the longest round the fairness rule accepts at the register defaults, quantum unit 184 (`share_equal`), 4.4% at weights 2,1,1,1,1,1,1,1 with quantum unit 400 and `SLICE_MIN` 128 (`fairness_weighted`), 1.7% at weights 7,5,6,5,7,5,6,5 with quantum unit 79 and `SLICE_MIN` 128 (`share_unequal`), 2.1% at the widest spread the rule accepts at the defaults, 60,31,31,31,31,31,31,31 with quantum unit 18 (`share_spread`). The `share_*` tests keep a second job queued on every page; with only one, `share_spread` missed 5% (5.5% and 6.9%), because each job end then gives up the credit left in its slice; 1.8% in the scheduler unit tests at equal and unequal weights, 1.3% with every slice overrunning its limit (`overrun`). The fairness rule's own bound at the default registers is 5.94% (from its formula, not measured, see the known issues) | `make test` |
-| largest wait of an active job for the engine | 40,000 cycles | 6,609 top level in the fairness and sharing tests; 35,382 at the worst settings the grant rule accepts (slice maximum 3,642, both PHY-master timeouts 2,000), with acknowledges and releases one cycle before each timeout (`wait_worst`); 8,993 in the scheduler unit tests at accepted settings, 29,705 with slices stopping 10 cycles short at quantum 4,096 (`overrun_wait`). These runs predate the table rule and the register defaults of the port-stall change, under which most of these tests now fail at their set-up (known issues); the case of the fourth review (P2) is addressed by that rule but not yet measured | `make test` |
+| worst share error over sliding 262,144-cycle windows, eight subchannels, relative to each weight's share, counted over PHY-master request cycles | 5% | top level, with `SLICE_MIN` 336 (the read-centering table's cost at a data timeout of 24) and the weights and quantum unit at the edge of the rules found by search: 1.6% at equal weights and the longest round, quantum unit 132 (`share_equal`), 1.1% at weights 16,14,15,14,16,14,15,14 with quantum unit 31 (`share_unequal`), 2.3% at the widest spread, 53 and seven times 36 with quantum unit 12 (`share_spread`). The `share_*` tests keep a second job queued on every page. Measured before the rule change and not since: 2.0% and 4.4% in `fairness_top` and `fairness_weighted` (known issues), 1.8% in the scheduler unit tests at equal and unequal weights, 1.3% with every slice overrunning its limit (`overrun`) | `make test` |
+| largest wait of an active job for the engine | 40,000 cycles | counted to the job's next slice that sends a read, a write or a mode-register read, with every acknowledge and release one cycle before its timeout: 3,309 at the register defaults with the example step tables of the interface specification, worst over the seven kinds, each kind's jobs on four pages and write-drift jobs on the other four (`wait_default_wl`, `_gate`, `_rd`, `_wr`, `_rd_vref`, `_wr_vref`, `_drift`: 3,089, 3,129, 3,217, 3,237, 3,029, 3,309 and 1,493); 34,577 at the worst settings the rules accept (slice maximum 3,626, both PHY-master timeouts 2,000) with the read Vref 2D example table (`wait_worst`); 8,993 in the scheduler unit tests at accepted settings, 29,705 with slices stopping 10 cycles short at quantum 4,096 (`overrun_wait`), both measured before the rule change | `make test` |
+| DFI occupancy of a page per budget window | the page's budget | 860 at most against a budget of 1,040 on eight pages at a release allowance of 64 and a release timeout of 300, every release at 299 cycles and every slice limited by its budget (`budget_release`); 642 to 660 against 904 with port stalls at, over and far over `PORT_STALL` on either port (`slice_cut_cmd`, `slice_cut_dly`, `stall_*`) | `make test` |
 | fence after a stuck acknowledge | 2,048 cycles | 2,000 (the programmed timeout) on every handshake | `make test` |
 | tracking updates lost by the other seven subchannels | under 1% | none lost in the isolation tests | `make test` |
 | tracked read DQS distance from the true phase after lock | 2 steps | 2 steps at the top level (`track_ramp`, seeds 1 and 2, eight subchannels, default loop registers, a detector of 4 net counts per cycle and step, lock within 12,580 cycles); 1.25 and 1.22 steps in the tracking unit test (`pi_numpy`, lock within 30,319 cycles) | `make test` |
-| mutants: 30 one-line RTL faults, each killed by its test or proved equivalent | every row, at most two waived | 24 killed by their catching tests, 6 proved equivalent (M08, M17, M21, M22, M24, M26, with two invariants of `coc_regs` proved for M08 and M26), none waived | `make mutants-ci` |
+| mutants: 30 one-line RTL faults, each killed by its test or proved equivalent | every row, at most two waived | 25 killed by their catching tests, 5 proved equivalent by complete SymbiYosys miters (M08, M17, M21, M22, M26, with two invariants of `coc_regs` proved for M08 and M26), none waived. M24 left the table when its line was rewritten, and M34 was drawn in its place | `make mutants-ci` |
 | the four invariants at the proof build | proved | window and ownership proved by induction, step limit proved unbounded, budget per window proved by k-induction (k = 33), grant bound checked to 88 cycles only, with the tracking batch drain left free | `make formal` |
 | RTL line and branch coverage, default build, first seed of every default-build test that passes, and the plan's cover points (22 covers) | 90%, every cover point hit | 85.1% of line points (745 of 875), 83.6% of branch points (1,022 of 1,222), 15 of 22 cover points hit, no exclusion. Missed, see the known issues | `make coverage` |
 | setup slack at 333 MHz, slow corner, after synthesis | 0 ps or more | +600.4 ps, no failing endpoint, worst hold slack +1.7 ps at the fast corner with ideal clocks (219,151 cells, 34,663 um2 with 19 RAM macros) | `make synth` |
