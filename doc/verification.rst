@@ -136,10 +136,10 @@ are named in the known-issues list beside it, with their reasons.
      - in regression
    * - ``setting_rules``
      - engine enable and writes while enabled against the grant, no-progress, table and budget rules (``pslverr`` and nothing changed exactly when a rule breaks), including ``PORT_STALL`` and ``BUDGET`` writes, ``STATUS.fairness_unmet`` against the fairness rule, directed and random writes near the edges
-     - in regression, known issue
+     - in regression
    * - ``table_apb_wait``
      - step-table reads and refused writes back to back while the sequencer walks a long table in short slices, wait states against the interface bound
-     - in regression, known issue
+     - in regression
    * - ``enable_refused``
      - engine enable refused while a quantum is too short for a useful slice
      - in regression
@@ -199,7 +199,7 @@ are named in the known-issues list beside it, with their reasons.
      - in regression
    * - ``r1_vref_drift``
      - a read DQS drift ramp at the tracking target's rate through a read Vref 2D job spread over many budget windows, live read DQS within two steps of the truth, the committed read DQS within one step of the truth at its commit, every Vref row swept (R1)
-     - in regression
+     - in regression, known issue (missed target, README)
    * - ``fold_tie_rd``, ``fold_tie_wr``
      - both Vref 2D kinds on a diamond region whose best Vref lies between two rows and on a region of equal rows, where several stacks reach the largest side: the model's row is the middle row the tie rule gives, and the committed Vref and timing codes equal the model (N3)
      - in regression

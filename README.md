@@ -222,83 +222,61 @@ The CI test command is `make lint test elab formal mutants-ci`, run by `.ci/run`
 Each line is a missing feature, a failing test kept in the regression, a
 missed target or a weakness found by a probe, a proof or by reasoning.
 
+- Missed target of the R1 drift test: `top_r1_vref_drift` asks for a
+  committed read DQS within one step of the true center, but under a drift
+  ramp the committed code moves by the change in the tracking error between
+  the row that set the center and the commit, and tracking is held only to
+  two steps. The test fails by two steps on one nibble.
+- Missed target at the register defaults: the fairness rule's bound is 5.94%
+  at eight equal pages, above 5%, so every enabled page shows
+  `STATUS.fairness_unmet` at the reset values. `SLICE_MIN` must be 444 for
+  the write Vref 2D example table (the table rule), and no `SLICE_MIN` above
+  356 meets 5% at the default timeouts, because the pass start, the prologue
+  and the exit all sit in `SLICE_MIN` and its swing enters the bound about 21
+  times. Firmware that runs only write leveling, read gate, write centering
+  and write drift can lower `SLICE_MIN` to 356 and the quantum unit to 113
+  and meet every rule (bound 4.99%, from the formula). The measured shares
+  stay within 5% (`share_*`). Taking the pass start out of the window, which
+  the review proposed, is not built. This is the second attempt at the
+  defaults.
+- The block's table cost is an upper bound of the rule's `work_max`. It is
+  exact for four example tables and higher for write leveling (362 against
+  330), read gate (336 against 304) and read Vref 2D (444 against 384), so
+  the table rule refuses some settings that the exact cost would accept. The
+  testbench's cost model computes the exact cost, so its engine-enable task
+  raises `SLICE_MIN` by a quarter and tries again when the design refuses.
+- A PHY that stalls the shared delay port past `PORT_STALL` fences every
+  subchannel whose write waited through the stall, not only the one whose
+  write was on offer (design specification, Port stalls). A PHY that meets the
+  limit fences nobody.
+- The port-stall tests that stay inside the limit end their slices 150 to
+  170 cycles before the limit, so they alone would not notice an exit that
+  leaves the stall cycles out of the slice-end bound. The assertion
+  `release_by_limit_a` checks that bound in every slice of every test. Only
+  the latch of `PORT_STALL` at the grant is tested, not that of the release
+  and data timeouts.
 - After a reset the block writes no host or DRAM Vref, so a reset that cuts a
   Vref 2D sweep leaves the rank at a row's Vref, and a reset inside a Vref
   commit group leaves the Vref and the timing codes apart, until firmware runs
   the kind again. The trained DRAM Vref is forgotten at reset.
-- Missed target of the R1 drift test: `top_r1_vref_drift` asks for a
-  committed read DQS within one step of the
-  true center, but under a drift ramp the committed code moves by the change
-  in the tracking error between the row that set the center and the commit,
-  and tracking is held only to two steps. Other seeds and slice schedules
-  miss by two steps, so the bound is not met by the design as specified.
-- Wait at the defaults with late acknowledges (fourth review case P2, high).
-  The table rule now refuses an engine enable, and while enabled a setting
-  write, that leaves `slice_min` below the costliest first piece of the
-  programmed tables, and the register defaults (`SLICE_MIN` 444, quantum
-  unit 135, acknowledge timeout 64, `DATA_TIMEOUT` 32, `PORT_STALL` 16) meet
-  it with every example table. The sequencer's fit check must ask no more
-  than the rule counts (an MRR costed with the data timeout, the Vref
-  restore in every exit), which is being built on the sequencer side, and no
-  top-level test has yet measured the wait at the defaults with the example
-  tables and late acknowledges.
-- Missed target at the register defaults: the fairness rule's bound is 5.94%
-  at eight equal pages, above 5%, so every enabled page shows
-  `STATUS.fairness_unmet` at the reset values. `SLICE_MIN` must be 444 for
-  the write Vref 2D example table, and no `SLICE_MIN` above 356 meets 5% at
-  the default timeouts. Firmware that runs only write leveling, read gate,
-  write centering and write drift can lower `SLICE_MIN` to 356 and the
-  quantum unit to 113 and meet every rule (bound 4.99%, from the formula).
-- The grant bound is checked only by bounded model checking (88 cycles at
-  small register values). Its unbounded proof is undecided: abc pdr ran 25
-  minutes without a result, and k-induction with helper invariants still
-  fails on unreachable states of the sequencer stand-in.
-- `.ci/run` has not been timed as a whole. Its parts were timed on a shared
-  machine at two jobs (verification plan, Continuous integration), where
-  `make coverage` alone took 48 minutes, so it is not yet shown that CI with
-  coverage fits in half an hour.
-- Missed target: `make coverage` measures 85.1% of line points and 83.6% of
-  branch points against 90%, and 7 of the plan's 22 cover points are never
-  hit: a command valid falling without a transfer, a write-one-to-clear
-  meeting a new error or interrupt on one bit, two `ERROR_INFO` records in one
-  cycle, a submit to a full queue, a periodic timer firing with the queue
-  full, and a saturating counter. It is therefore not part of the CI command.
-  It leaves out the tests on this list. Every fence cause counts as one cover
-  point, because Verilator merges the covers of a generate loop, and the
-  eye's extension by raw passes has no cover point.
 - A reset that lands between the two writes of a gate or leveling pair leaves
   that pair split in the PHY until the nibble is trained again. No cleanup can
-  repair it, because the block keeps no delay code across a reset (the pair
-  record is reset and the shadow is cleared), so firmware must run read gate,
-  write leveling and write centering after a reset. `top_reset_pair_split`
-  shows the split pair kept through the cleanup and made whole by that job.
+  repair it, because the block keeps no delay code across a reset, so
+  firmware must run read gate, write leveling and write centering after a
+  reset. `top_reset_pair_split` shows the split pair kept through the cleanup
+  and made whole by that job.
 - A reset inside a tracking batch leaves the read DQS codes of a nibble's
   ranks in the PHY up to one move apart until read DQS is committed again on
   every rank, because the block keeps no pending move or shadow code across a
   reset. Found by reasoning. No test checks the ranks after such a reset.
-- A PHY that stalls the command port or the delay port during a slice can
-  hold it past its limit up to the 4,096-cycle ownership watchdog, beyond
-  the budget and the deficit swing, and a visit can then outlast the grant
-  rule's slice maximum. A cut at the limit that drops the pending work and
-  leaves the cleanup to the next window was built and withdrawn, because it
-  hands live traffic the slice's scratch codes and training mode until that
-  cleanup. The fix, which reserves the exit (restore, Vref restore and
-  epilogue) before the limit and runs it with the request held, is not
-  built. `top_slice_cut_cmd` and `top_slice_cut_dly` check the withdrawn cut
-  and fail.
-- The data timeout of a code step counts while the step's commands wait at
-  the command port, so a PHY that holds `cmd_ready_i` low for longer than
-  `data_timeout` inside a code step fences a healthy subchannel with a data
-  timeout. Found by a probe with a 400-cycle command stall on a scratch copy
-  of the testbench (`rd_center`, seed 1), no test in the regression.
+- The grant bound is checked only by bounded model checking (88 cycles at
+  small register values). Its unbounded proof is undecided.
 - The fairness rule does not count job ends. Each job end within a slice can
   forfeit up to `q - e` cycles of credit, and a page with no job queued when
-  its job ends loses the whole credit left. At the widest spread the rule
-  accepts (weights 60,31,31,31,31,31,31,31, quantum unit 18) the heavy page
-  missed its share by 5.5% and 6.9% when each job was submitted only after
-  the previous one ended. With the next job queued, as continuous requests
-  have it, `top_share_spread` measures 2.1% and 1.9%, so the target at that
-  spread rests on measurement, not on the rule.
+  its job ends loses the whole credit left, so at the widest spreads the
+  target rests on measurement with the next job queued (`share_spread`), not
+  on the rule.
+
 - `make pnr` does not lay out the whole design. The minimum build is
   75,773 cells after synthesis, so only units are laid out, each with the
   reset as an input port. Recovery and removal of the reset tree, the wiring
@@ -308,21 +286,27 @@ missed target or a weakness found by a probe, a proof or by reasoning.
 - `make pnr` fails today, because not every unit has finished layout. The
   tracking unit, the scheduler, the delay unit, the compare unit, the
   handshake unit and the reset synchronizer pass with no unrouted net, no
-  router violation and no negative slack. The eye unit
-  (26,663 cells) missed in two attempts. The earlier one stopped in pin
-  access, and this one reached detailed routing with +1,242.5 ps setup and
-  +29.9 ps hold after global routing and was stopped there. The register block and the sequencer have only the earlier attempt,
-  on an older design. It stopped the register block in detailed routing
-  with +1,128 ps setup and +7.1 ps hold after global routing, and the
-  sequencer in global routing with +866 ps setup and +0.02 ps hold after
-  clock tree synthesis. No unit showed routing congestion, so the miss is
-  one of run time on a shared machine.
-- The gate-level test runs one read centering job of one subchannel and
-  rank on a plant written for Icarus, with eyes free of jitter. It runs no
-  other training kind, no tracking and no fault, and the fakeram models are
-  our own, written from the macros' pin lists and the RAM wrappers, not from
-  a vendor model.
-- The top-level testbench repeats set-up and check code across its layers and
-  in its worked examples (for example the fold examples of the training
-  layer and the bring-up of the tracking and sharing layers). It has not been
-  folded into shared tasks.
+  router violation and no negative slack. The eye unit (26,663 cells) missed
+  in two attempts. The earlier one stopped in pin access, and the later one
+  reached detailed routing with +1,242.5 ps setup and +29.9 ps hold after
+  global routing and was stopped there. The register block and the
+  sequencer have only the earlier attempt, on an older design. It stopped
+  the register block in detailed routing with +1,128 ps setup and +7.1 ps
+  hold after global routing, and the sequencer in global routing with
+  +866 ps setup and +0.02 ps hold after clock tree synthesis. No unit showed
+  routing congestion, so the miss is one of run time on a shared machine.
+  The units that passed were laid out from the design before the port-stall
+  and setting-rule changes, and have not been laid out again since.
+- The gate-level test in Icarus ran on the synthesized minimum build of the
+  design before the port-stall and setting-rule changes. The bench has since
+  been set to the new reset values and rules and passes on the RTL in
+  Verilator (`COC_GL_RTL`), but the synthesized netlist of the current design
+  has not been run through it. It runs one read centering job of one
+  subchannel and rank on a plant written for Icarus, with eyes free of
+  jitter, and no other training kind, no tracking and no fault. The fakeram
+  models are our own, written from the macros' pin lists and the RAM
+  wrappers, not from a vendor model.
+- The testbench is folded into shared tasks in the register, training,
+  tracking, fencing and mutant layers. The sharing and slice layers still
+  repeat some set-up of their own (`duplicates` lists them), such as the page
+  programming of their runs.
