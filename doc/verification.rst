@@ -380,17 +380,18 @@ There are five kinds today:
   only the proof build's 4-bit codes reach it.
 
 Measured with ``make coverage`` over 115 tests (the first seed of every
-default-build test that passed), before the final setting rules and the
-port-stall fence were merged and not since, the RTL has 98.1% of its line points (839 of
-855) and 97.4% of its branch points (1,178 of 1,210), with 32 points
-excluded by 15 rules, and 31 of the 32 cover points are hit. The line and
-branch targets are met. The cover point that no test reaches is the fence by
-the ownership watchdog. Only a port stalled past the slice limit reached it,
-in tests that were known issues then, and the port-stall fence now ends such
-a stall first, so no test is known to reach it. So ``make coverage`` still
-fails, and it is not part of the CI command.
+default-build test that is not a known issue), the RTL has 98.0% of its line
+points (901 of 919) and 97.3% of its branch points (1,261 of 1,296), with 34
+points excluded by 16 rules, and all 32 cover points are hit. The targets are
+met, so ``make coverage`` is part of the CI command. The fence by the
+ownership watchdog is no longer a plan point. The slice limit is clamped at
+``4,096 - 16 - PORT_STALL`` and a slice releases by its limit plus its
+counted stall cycles, or is fenced for the stall first, so the watchdog is a
+backstop that no test can reach while that bound holds. Its branch is
+excluded with that reason, and the port-stall fence has a point of its own.
 
-The 48 points below are neither reached nor excluded. None has been shown
+The points below were neither reached nor excluded in the run before the
+port-stall and setting-rule changes (53 are missed in the run above). None has been shown
 to be dead logic, so each stays a hole for a later test:
 
 .. list-table::

@@ -104,10 +104,10 @@ See the known issues below for what is not built or not yet shown by a test.
 | tracked read DQS distance from the true phase after lock | 2 steps | 2 steps at the top level (`track_ramp`, seeds 1 and 2, eight subchannels, default loop registers, a detector of 4 net counts per cycle and step, lock within 12,580 cycles); 1.25 and 1.22 steps in the tracking unit test (`pi_numpy`, lock within 30,319 cycles) | `make test` |
 | mutants: 30 one-line RTL faults, each killed by its test or proved equivalent | every row, at most two waived | 25 killed by their catching tests, 5 proved equivalent by complete SymbiYosys miters (M08, M17, M21, M22, M26, with two invariants of `coc_regs` proved for M08 and M26), none waived. M24 left the table when its line was rewritten, and M34 was drawn in its place | `make mutants-ci` |
 | the four invariants at the proof build | proved | window and ownership proved by induction, step limit proved unbounded, budget per window proved by k-induction (k = 33), grant bound checked to 88 cycles only, with the tracking batch drain left free | `make formal` |
-| RTL line and branch coverage, default build, first seed of every default-build test that passes, and the plan's cover points (22 covers) | 90%, every cover point hit | 85.1% of line points (745 of 875), 83.6% of branch points (1,022 of 1,222), 15 of 22 cover points hit, no exclusion. Missed, see the known issues | `make coverage` |
+| RTL line and branch coverage, default build, first seed of every default-build test that is not a known issue (115 tests), and the plan's cover points (32 covers) | 90%, every cover point hit | 98.0% of line points (901 of 919), 97.3% of branch points (1,261 of 1,296), 32 of 32 cover points hit, 34 points excluded by 16 rules, each with its reason in `dv/coverage/exclusions.txt` | `make coverage` |
 | setup slack at 333 MHz, slow corner, after synthesis | 0 ps or more | +600.4 ps, no failing endpoint, worst hold slack +1.7 ps at the fast corner with ideal clocks (219,151 cells, 34,663 um2 with 19 RAM macros) | `make synth` |
 | layout at 333 MHz, slow and fast corners: worst setup and hold slack, unrouted nets, router violations | 0 ps or more, none, none | met by the six units of the minimum build that finished (the tracking unit, the compare unit, the delay unit, the scheduler, the handshake unit and the reset synchronizer, up to 11,800 cells after layout): worst +405.5 ps setup and +7.6 ps hold, no unrouted net, no router violation (table below). The eye unit, the sequencer and the register block did not finish (known issues) | `make pnr` |
-| gate-level test of the synthesized minimum build from X: control outputs known after reset, reset values, one read centering job against a plant | passes | passes (75,773 cells and one RAM macro, 9,294 checked cycles, a read centering job of 5,719 cycles in 12 windows with all 20 centers as expected, 4 of them on eyes that wrap past code zero) | `make pnr` |
+| gate-level test of the synthesized minimum build from X: control outputs known after reset, reset values, one read centering job against a plant | passes | passes on the minimum build of the design before the port-stall and setting-rule changes (75,773 cells and one RAM macro, 9,294 checked cycles, a read centering job of 5,719 cycles in 12 windows with all 20 centers as expected, 4 of them on eyes that wrap past code zero). On the current RTL in Verilator (`COC_GL_RTL`) the bench passes (8,852 checked cycles, 20 centers, 0 misses); the current netlist has not been run (known issues) | `make pnr` |
 
 `make synth` runs the OpenROAD flow's synthesis step on the default build and
 times the netlist with OpenSTA at the slow corner for setup and the fast corner
@@ -204,7 +204,7 @@ make coverage # line, branch and plan cover-point coverage over a stated subset 
 make pnr      # ASAP7 layout of every unit of the minimum build and the gate-level test (needs FLOW_HOME)
 ```
 
-The CI test command is `make lint test elab formal mutants-ci`, run by `.ci/run`. `make coverage` is not part of it yet, because it misses its targets (known issues).
+The CI test command is `make lint test elab formal mutants-ci coverage`, run by `.ci/run`.
 `.ci/run` first looks for every tool these targets call (Verilator with `verilator_coverage`, slang, Yosys with ABC and `yosys-smtbmc`, sby with yices, bitwuzla, boolector and z3, GCC, make, ccache and Python with NumPy). It installs a missing one from Debian or PyPI where a package has it, and otherwise fails with the name of the tool. Lint and elaboration run beside the other targets. Each mutant builds only the bench of its catching test, from a ccache folder that the default bench builds of `make test` fill, so a mutant recompiles only the C++ files that its line changes.
 
 ## Layout
