@@ -498,9 +498,9 @@ rewritten, and three new rows were drawn in their place.
    * - outcome
      - rows
    * - killed by its catching test, in CI
-     - 24
+     - 25
    * - proved equivalent by ``equiv.py``, in CI
-     - 6 (M08, M17, M21, M22, M24, M26)
+     - 5 (M08, M17, M21, M22, M26)
    * - waived
      - none
 
@@ -509,7 +509,10 @@ The line column holds where the old text stands in the RTL today, and
 ``python3 dv/mutants/run.py --check`` lists every row whose text moved or is
 gone. A row whose text moved gets its new line number, and a row whose line
 is gone leaves the table, with ``dv/mutants/draw.sh`` drawing a new row of
-the same class in its place.
+the same class in its place. M24 (a datapath row in ``coc_regs_page``) left
+the table this way when the pages stopped computing their own quantum, and
+M34 (a datapath row in ``coc_seq``, caught by ``gate_off_cycle``) was drawn
+in its place.
 
 Each mutant builds only the bench of its catching test. The default bench
 builds of ``make test`` fill a ccache folder in the build folder, and
@@ -585,10 +588,6 @@ the module that drives it.
      - the tracking stream's nibble index is read only while a stream runs,
        and a stream starts at nibble zero
      - index held equal only while ``stream_active_q`` is set
-   * - M24
-     - the reset quantum product is compared only with the reset threshold of
-       zero
-     - 1 cycle
    * - M26
      - the reset quantum reaches only the first eligibility flags, which stay
        low while the engine is disabled

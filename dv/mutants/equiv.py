@@ -50,8 +50,6 @@ PROOFS = {
                       ("u_wdrift.want_tag_q", "u_wdrift.want_nibble_q", "u_wdrift.want_q",
                        "u_wdrift.want_applied_q")},
             "assume": [("page_cfg_i", "track_enable_after_reset")]},
-    # The reset quantum is compared only with the reset threshold of zero.
-    "M24": {"settle": 1},
     # The stream nibble is read only while a stream runs, and a stream starts
     # at nibble zero.
     "M22": {"settle": 0, "relax": {"stream_nibble_q": "stream_active_q",
