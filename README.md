@@ -96,8 +96,8 @@ See the known issues below for what is not built or not yet shown by a test.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | trained read and write centers within one step of the plant's true center | 99% | 100% in `train_accuracy` (640 read and 640 write centers over eight subchannels and two ranks in each of two default-build runs, 640 and 640 on the first and last of four ranks at the maximum build, 20 and 20 at the minimum build); 100% in `rd_center` (80 centers per default run, 91 wrapped eyes in `rd_center_wrap`) and in `wr_center` and `wr_center_wrap` (80 centers per default run) | `make test` |
-| worst share error over sliding 262,144-cycle windows, eight subchannels, relative to each weight's share, counted over PHY-master request cycles | 5% | top level, with `SLICE_MIN` 336 (the read-centering table's cost at a data timeout of 24) and the weights and quantum unit at the edge of the rules found by search: 1.6% at equal weights and the longest round, quantum unit 132 (`share_equal`), 1.1% at weights 16,14,15,14,16,14,15,14 with quantum unit 31 (`share_unequal`), 2.3% at the widest spread, 53 and seven times 36 with quantum unit 12 (`share_spread`). The `share_*` tests keep a second job queued on every page. Measured before the rule change and not since: 2.0% and 4.4% in `fairness_top` and `fairness_weighted` (known issues), 1.8% in the scheduler unit tests at equal and unequal weights, 1.3% with every slice overrunning its limit (`overrun`) | `make test` |
-| largest wait of an active job for the engine | 40,000 cycles | counted to the job's next slice that sends a read, a write or a mode-register read, with every acknowledge and release one cycle before its timeout: 3,309 at the register defaults with the example step tables of the interface specification, worst over the seven kinds, each kind's jobs on four pages and write-drift jobs on the other four (`wait_default_wl`, `_gate`, `_rd`, `_wr`, `_rd_vref`, `_wr_vref`, `_drift`: 3,089, 3,129, 3,217, 3,237, 3,029, 3,309 and 1,493); 34,577 at the worst settings the rules accept (slice maximum 3,626, both PHY-master timeouts 2,000) with the read Vref 2D example table (`wait_worst`); 8,993 in the scheduler unit tests at accepted settings, 29,705 with slices stopping 10 cycles short at quantum 4,096 (`overrun_wait`), both measured before the rule change | `make test` |
+| worst share error over sliding 262,144-cycle windows, eight subchannels, relative to each weight's share, counted over PHY-master request cycles | 5% | top level, with `SLICE_MIN` 336 (the read-centering table's cost at a data timeout of 24) and the weights and quantum unit at the edge of the rules found by search: 1.6% at equal weights and the longest round, quantum unit 132 (`share_equal`), 1.1% at weights 16,14,15,14,16,14,15,14 with quantum unit 31 (`share_unequal`), 2.3% at the widest spread, 53 and seven times 36 with quantum unit 12 (`share_spread`). The `share_*` tests keep a second job queued on every page. 1.5% at equal weights (`fairness_top`), 2.6% at weights 2,1,1,1,1,1,1,1 (`fairness_weighted`, seeds 1 and 2); 2.6% in the scheduler unit tests at equal and unequal weights, 1.3% with every slice overrunning its limit (`overrun`) | `make test` |
+| largest wait of an active job for the engine | 40,000 cycles | counted to the job's next slice that sends a read, a write or a mode-register read, with every acknowledge and release one cycle before its timeout: 3,309 at the register defaults with the example step tables of the interface specification, worst over the seven kinds, each kind's jobs on four pages and write-drift jobs on the other four (`wait_default_wl`, `_gate`, `_rd`, `_wr`, `_rd_vref`, `_wr_vref`, `_drift`: 3,089, 3,129, 3,217, 3,237, 3,029, 3,309 and 1,493); 34,577 at the worst settings the rules accept (slice maximum 3,626, both PHY-master timeouts 2,000) with the read Vref 2D example table (`wait_worst`); 3,890 in `fairness_top`; 29,603 at most in the scheduler unit tests (`overrun_wait`, slices stopping 10 cycles short at quantum 4,096) | `make test` |
 | DFI occupancy of a page per budget window | the page's budget | 860 at most against a budget of 1,040 on eight pages at a release allowance of 64 and a release timeout of 300, every release at 299 cycles and every slice limited by its budget (`budget_release`); 642 to 660 against 904 with port stalls at, over and far over `PORT_STALL` on either port (`slice_cut_cmd`, `slice_cut_dly`, `stall_*`) | `make test` |
 | fence after a stuck acknowledge | 2,048 cycles | 2,000 (the programmed timeout) on every handshake | `make test` |
 | tracking updates lost by the other seven subchannels | under 1% | none lost in the isolation tests | `make test` |
