@@ -274,6 +274,9 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   ranks in the PHY up to one move apart until read DQS is committed again on
   every rank, because the block keeps no pending move or shadow code across a
   reset. Found by reasoning. No test checks the ranks after such a reset.
+- `.ci/run` with coverage took 34 minutes (2,044 s) on a clean clone on our
+  eight-core machine, over the half-hour aim. The coverage build of the
+  top-level bench and the mutant proofs are its longest parts.
 - The grant bound is checked only by bounded model checking (88 cycles at
   small register values). Its unbounded proof is undecided.
 - The fairness rule does not count job ends. Each job end within a slice can
