@@ -4,6 +4,7 @@ ${COC_ROOT}/rtl/coc_ram_1p.sv
 ${COC_ROOT}/rtl/coc_ram_1r1w.sv
 ${COC_ROOT}/rtl/coc_rst_sync.sv
 ${COC_ROOT}/rtl/coc_regs_page.sv
+${COC_ROOT}/rtl/coc_regs_fair.sv
 ${COC_ROOT}/rtl/coc_regs_check.sv
 ${COC_ROOT}/rtl/coc_regs_cost.sv
 ${COC_ROOT}/rtl/coc_regs.sv

@@ -382,6 +382,17 @@ package coc_pkg;
     logic quantum_clamped;
   } page_cfg_t;
 
+  // Steps of the fairness rule in the setting checker, one product each
+  typedef enum logic [2:0] {
+    FAIR_ROUND,
+    FAIR_OWN,
+    FAIR_REST,
+    FAIR_FLOOR_LOW,
+    FAIR_FLOOR_HIGH,
+    FAIR_ERROR_LOW,
+    FAIR_ERROR_HIGH
+  } fair_step_e;
+
   typedef struct packed {
     logic job_active;
     logic [NumClasses-1:0][1:0] queue_level;

@@ -5,7 +5,7 @@
 // a quantum and one table term per kind for each page, and waits for the
 // verdict. The rest of the time we walk the current settings to keep each
 // page's clamped quantum for the scheduler and to flag the pages outside the
-// fairness rule, which takes two products a page.
+// fairness rule, which takes one product for the round and six a page.
 
 `include "coc_assert.svh"
 
@@ -86,18 +86,14 @@ module coc_regs_check
   localparam int unsigned SwingMargin = 32;
   localparam int unsigned EndMargin = 16;
   localparam int unsigned HandoffGap = 8;
-  localparam int unsigned FairSlack = 13_107;
   localparam int unsigned TableOps = NumKinds;
 
   localparam int unsigned QuantumWidth = 20;
   localparam int unsigned TermWidth = 14;
   localparam int unsigned SumWidth = 17;
   localparam int unsigned RoundWidth = 17;
-  localparam int unsigned FactorWidth = 15;
-  localparam int unsigned SpareWidth = 15;
-  localparam int unsigned MulAWidth = 17;
-  localparam int unsigned MulBWidth = 15;
-  localparam int unsigned ProductWidth = MulAWidth + MulBWidth;
+  localparam int unsigned MulWidth = 17;
+  localparam int unsigned ProductWidth = 2 * MulWidth;
   localparam int unsigned IndexWidth = (NumSubch > 1) ? $clog2(NumSubch) : 1;
   localparam int unsigned OpIndexWidth = 3;
   localparam int unsigned KindWidth = 3;
@@ -145,17 +141,17 @@ module coc_regs_check
   } seq_state_e;
 
   // Uses of the multiplier: a page's quantum, its data-timeout term of each
-  // kind, then the two sides of its fairness inequality
+  // kind, and the steps of the fairness rule
   typedef enum logic [1:0] {
     OP_QUANTUM,
     OP_TABLE,
-    OP_FAIR_OTHERS,
-    OP_FAIR_OWN
+    OP_FAIR
   } op_e;
 
   typedef struct packed {
     logic valid;
     op_e op;
+    fair_step_e step;
     logic check;
     logic first;
     index_t index;
@@ -252,7 +248,7 @@ module coc_regs_check
   logic check_q, check_d;
   index_t index_q, index_d;
   op_index_t op_index_q, op_index_d;
-  logic second_q, second_d;
+  fair_step_e step_q, step_d;
   logic [0:0] drain_q, drain_d;
   logic issue;
   op_e issue_op;
@@ -268,7 +264,7 @@ module coc_regs_check
     check_d  = check_q;
     index_d  = index_q;
     op_index_d = op_index_q;
-    second_d = second_q;
+    step_d   = step_q;
     drain_d  = drain_q;
     issue    = 1'b0;
     issue_op = OP_QUANTUM;
@@ -299,17 +295,19 @@ module coc_regs_check
       SEQ_DRAIN: begin
         drain_d = drain_q + 1'b1;
         if (32'(drain_q) == DrainCycles - 1) begin
-          state_d  = check_q ? SEQ_VERDICT : SEQ_FAIR;
-          index_d  = '0;
-          second_d = 1'b0;
+          state_d = check_q ? SEQ_VERDICT : SEQ_FAIR;
+          index_d = '0;
+          step_d  = FAIR_ROUND;
         end
       end
 
+      // One step for the round, then six for each page
       SEQ_FAIR: begin
         issue    = 1'b1;
-        issue_op = second_q ? OP_FAIR_OWN : OP_FAIR_OTHERS;
-        second_d = !second_q;
-        if (second_q) begin
+        issue_op = OP_FAIR;
+        step_d   = fair_step_e'(step_q + 1'b1);
+        if (step_q == FAIR_ERROR_HIGH) begin
+          step_d = FAIR_OWN;
           if (index_q == index_t'(NumSubch - 1)) begin
             state_d = SEQ_SUM;
             index_d = '0;
@@ -334,7 +332,7 @@ module coc_regs_check
       check_d  = rule_write;
       index_d  = '0;
       op_index_d = '0;
-      second_d = 1'b0;
+      step_d   = FAIR_ROUND;
     end
   end
 
@@ -344,14 +342,14 @@ module coc_regs_check
       check_q  <= 1'b0;
       index_q  <= '0;
       op_index_q <= '0;
-      second_q <= 1'b0;
+      step_q   <= FAIR_ROUND;
       drain_q  <= '0;
     end else begin
       state_q  <= state_d;
       check_q  <= check_d;
       index_q  <= index_d;
       op_index_q <= op_index_d;
-      second_q <= second_d;
+      step_q   <= step_d;
       drain_q  <= drain_d;
     end
   end
@@ -403,10 +401,13 @@ module coc_regs_check
 
   // Sums over the enabled pages, from the last quantum pass
   logic short_any_q;
+  logic misfit_any_q;
   logic [SumWidth-1:0] visit_sum_q;
   logic [TermWidth-1:0] visit_min_q;
   logic [RoundWidth-1:0] round_q;
-  logic [SumWidth-1:0] shift_sum_q;
+  logic [SumWidth-1:0] quantum_sum_q;
+  logic [SumWidth-1:0] swing_sum_q;
+  logic [SumWidth-1:0] handoff_sum_q;
 
   // Overrun margin o = 16 + L and the slice maximum clamped at 4,096 - o
   function automatic logic [SliceWidth-1:0] slice_max_clamped(logic [SliceWidth-1:0] slice_max,
@@ -416,59 +417,41 @@ module coc_regs_check
     return (slice_max > ceiling) ? ceiling : slice_max;
   endfunction
 
-  // Operand stage. The fairness inequality of page s,
-  // (R - q_s) * (q_s + 2*e) + q_s * (E - e + H) <= 13,107 * q_s, is tested as
-  // (R - q_s) * (q_s + 2*e) <= q_s * (13,107 - (E - e + H)), and a negative
-  // right-hand factor fails it outright.
+  // Operand stage
   logic [TermWidth-1:0] swing_now;
-  logic [SumWidth-1:0] shift_others;
-  logic spare_negative;
-  logic [SpareWidth-1:0] spare;
-  logic [SliceWidth-1:0] own_share;
-  logic fits;
   logic [KindWidth-1:0] issue_kind;
+  logic [MulWidth-1:0] fair_a;
+  logic [MulWidth-1:0] fair_b;
 
   assign swing_now = TermWidth'(glb_src.slice_min) + TermWidth'(SwingMargin) +
                      TermWidth'(glb_src.port_stall);
-  assign shift_others = shift_sum_q - SumWidth'(swing_now);
-  assign spare_negative = shift_others > SumWidth'(FairSlack);
-  assign spare = spare_negative ? '0 : SpareWidth'(SumWidth'(FairSlack) - shift_others);
-  assign own_share = share_q[index_q];
-  assign fits = !clamped_q[index_q] &&
-                (TermWidth'(own_share) + swing_now <=
-                 TermWidth'(slice_max_clamped(page_src.slice_max, glb_src.port_stall)));
   assign issue_kind = KindWidth'(op_index_q - 1'b1);
 
   tag_t tag1_q;
-  logic [MulAWidth-1:0] mul_a_q;
-  logic [MulBWidth-1:0] mul_b_q;
+  logic [MulWidth-1:0] mul_a_q;
+  logic [MulWidth-1:0] mul_b_q;
   // The weight, the quantum unit and the data timeout have gone into the
   // multiplier by now
   // verilator lint_off UNUSEDSIGNAL
   rule_page_t page1_q;
   rule_glb_t glb1_q;
   // verilator lint_on UNUSEDSIGNAL
-  logic fair_bad1_q;
-  logic [MulAWidth-1:0] mul_a;
-  logic [MulBWidth-1:0] mul_b;
+  logic [MulWidth-1:0] mul_a;
+  logic [MulWidth-1:0] mul_b;
 
   always_comb begin
     unique case (issue_op)
       OP_TABLE: begin
-        mul_a = MulAWidth'(page_src.data_timeout);
-        mul_b = MulBWidth'(kind_count_i[issue_kind]);
+        mul_a = MulWidth'(page_src.data_timeout);
+        mul_b = MulWidth'(kind_count_i[issue_kind]);
       end
-      OP_FAIR_OTHERS: begin
-        mul_a = round_q - RoundWidth'(own_share);
-        mul_b = FactorWidth'(own_share) + {swing_now, 1'b0};
-      end
-      OP_FAIR_OWN: begin
-        mul_a = MulAWidth'(own_share);
-        mul_b = spare;
+      OP_FAIR: begin
+        mul_a = fair_a;
+        mul_b = fair_b;
       end
       default: begin
-        mul_a = MulAWidth'(page_src.weight);
-        mul_b = MulBWidth'(glb_src.quantum_unit);
+        mul_a = MulWidth'(page_src.weight);
+        mul_b = MulWidth'(glb_src.quantum_unit);
       end
     endcase
   end
@@ -480,10 +463,10 @@ module coc_regs_check
       mul_b_q <= '0;
       page1_q <= '0;
       glb1_q <= '0;
-      fair_bad1_q <= 1'b0;
     end else begin
       tag1_q.valid <= issue && !rule_write && !restart;
       tag1_q.op <= issue_op;
+      tag1_q.step <= step_q;
       tag1_q.check <= check_q;
       tag1_q.first <= (index_q == '0) && (op_index_q == '0);
       tag1_q.index <= index_q;
@@ -492,7 +475,6 @@ module coc_regs_check
       mul_b_q <= mul_b;
       page1_q <= page_src;
       glb1_q <= glb_src;
-      fair_bad1_q <= !fits || spare_negative;
     end
   end
 
@@ -500,7 +482,6 @@ module coc_regs_check
   tag_t tag2_q;
   logic [ProductWidth-1:0] product_q;
   term_t term2_q;
-  logic fair_bad2_q;
   logic [OverrunWidth-1:0] overrun1;
   logic [TimeoutWidth-1:0] reserve1;
 
@@ -513,7 +494,6 @@ module coc_regs_check
       tag2_q <= '0;
       product_q <= '0;
       term2_q <= '0;
-      fair_bad2_q <= 1'b0;
     end else begin
       tag2_q <= tag1_q;
       tag2_q.valid <= tag1_q.valid && !rule_write && !restart;
@@ -533,7 +513,6 @@ module coc_regs_check
                        TermWidth'(glb1_q.port_stall);
       term2_q.handoff <= TermWidth'(page1_q.release_timeout) +
                          TermWidth'(page1_q.response_window) + TermWidth'(HandoffGap);
-      fair_bad2_q <= fair_bad1_q;
     end
   end
 
@@ -545,8 +524,7 @@ module coc_regs_check
   logic [SliceWidth-1:0] share;
   logic short;
   logic table_short;
-  logic [ProductWidth-1:0] others_q;
-  logic [NumSubch-1:0] unfair_q;
+  logic misfit;
 
   assign use_valid = tag2_q.valid && !rule_write && !restart;
   assign quantum = QuantumWidth'(product_q);
@@ -558,40 +536,52 @@ module coc_regs_check
   assign short = term2_q.enable && ((TermWidth'(share) < term2_q.threshold) ||
                                     (term2_q.budget < BudgetWidth'(term2_q.budget_need)));
 
+  // The fairness rule needs every enabled page's credited deficit, one quantum
+  // and a swing, to fit in one slice
+  assign misfit = term2_q.enable &&
+                  (clamped || (TermWidth'(share) + term2_q.swing > TermWidth'(term2_q.slice_max)));
+
   // The costliest first piece of a kind must fit in slice_min
   assign table_short = term2_q.enable && kind_valid_i[tag2_q.kind] &&
                        ((ProductWidth'(kind_fixed_i[tag2_q.kind]) + product_q) >
                         ProductWidth'(term2_q.slice_min));
 
-  // The shift sum holds every deficit swing and every uncharged release and
-  // handoff, which move a page's visits in time
+  // Round, quanta, swings and handoffs of the enabled pages for the fairness rule
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      short_any_q <= 1'b0;
-      visit_sum_q <= '0;
-      visit_min_q <= '0;
-      round_q     <= '0;
-      shift_sum_q <= '0;
+      short_any_q   <= 1'b0;
+      misfit_any_q  <= 1'b0;
+      visit_sum_q   <= '0;
+      visit_min_q   <= '0;
+      round_q       <= '0;
+      quantum_sum_q <= '0;
+      swing_sum_q   <= '0;
+      handoff_sum_q <= '0;
     end else if (use_valid && tag2_q.op == OP_TABLE) begin
       short_any_q <= short_any_q || table_short;
     end else if (use_valid && tag2_q.op == OP_QUANTUM) begin
       if (tag2_q.first) begin
-        short_any_q <= short;
-        visit_sum_q <= term2_q.enable ? SumWidth'(term2_q.visit) : '0;
-        visit_min_q <= term2_q.enable ? term2_q.visit : '1;
-        round_q     <= term2_q.enable ?
-                       RoundWidth'(share) + RoundWidth'(term2_q.handoff) : '0;
-        shift_sum_q <= term2_q.enable ?
-                       SumWidth'(term2_q.swing) + SumWidth'(term2_q.handoff) : '0;
+        short_any_q   <= short;
+        misfit_any_q  <= misfit;
+        visit_sum_q   <= term2_q.enable ? SumWidth'(term2_q.visit) : '0;
+        visit_min_q   <= term2_q.enable ? term2_q.visit : '1;
+        round_q       <= term2_q.enable ?
+                         RoundWidth'(share) + RoundWidth'(term2_q.handoff) : '0;
+        quantum_sum_q <= term2_q.enable ? SumWidth'(share) : '0;
+        swing_sum_q   <= term2_q.enable ? SumWidth'(term2_q.swing) : '0;
+        handoff_sum_q <= term2_q.enable ? SumWidth'(term2_q.handoff) : '0;
       end else begin
-        short_any_q <= short_any_q || short;
+        short_any_q  <= short_any_q || short;
+        misfit_any_q <= misfit_any_q || misfit;
         if (term2_q.enable) begin
           visit_sum_q <= visit_sum_q + SumWidth'(term2_q.visit);
           if (term2_q.visit < visit_min_q) begin
             visit_min_q <= term2_q.visit;
           end
-          round_q <= round_q + RoundWidth'(share) + RoundWidth'(term2_q.handoff);
-          shift_sum_q <= shift_sum_q + SumWidth'(term2_q.swing) + SumWidth'(term2_q.handoff);
+          round_q       <= round_q + RoundWidth'(share) + RoundWidth'(term2_q.handoff);
+          quantum_sum_q <= quantum_sum_q + SumWidth'(share);
+          swing_sum_q   <= swing_sum_q + SumWidth'(term2_q.swing);
+          handoff_sum_q <= handoff_sum_q + SumWidth'(term2_q.handoff);
         end
       end
     end
@@ -617,20 +607,34 @@ module coc_regs_check
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      others_q <= '0;
-      unfair_q <= '0;
-    end else if (use_valid && tag2_q.op == OP_FAIR_OTHERS) begin
-      others_q <= product_q;
-    end else if (use_valid && tag2_q.op == OP_FAIR_OWN) begin
-      unfair_q[tag2_q.index] <= term2_q.enable && (fair_bad2_q || (others_q > product_q));
-    end
-  end
+  // Fairness rule, fed from the quantum pass just done
+  coc_regs_fair #(
+    .NumSubch(NumSubch),
+    .MulWidth(MulWidth)
+  ) u_fair (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .quantum_sum_i(quantum_sum_q),
+    .swing_sum_i  (swing_sum_q),
+    .handoff_sum_i(handoff_sum_q),
+    .round_i      (round_q),
+    .misfit_i     (misfit_any_q),
+    .step_i       (step_q),
+    .share_i      (share_q[index_q]),
+    .swing_i      (swing_now),
+    .mul_a_o      (fair_a),
+    .mul_b_o      (fair_b),
+    .use_valid_i  (use_valid && tag2_q.op == OP_FAIR),
+    .use_step_i   (tag2_q.step),
+    .use_index_i  (tag2_q.index),
+    .use_enable_i (term2_q.enable),
+    .product_i    (product_q),
+    .flush_i      (rule_write || restart),
+    .unfair_o     (unfair_o)
+  );
 
   assign quantum_o = share_q;
   assign clamped_o = clamped_q;
-  assign unfair_o  = unfair_q;
 
   // Verdict, on the engine enable the write leaves. With no page enabled the
   // visit sum is zero and the grant rule holds.
@@ -659,6 +663,7 @@ module coc_regs_check
 
   `COC_ASSERT_INIT(subch_range_a, NumSubch >= 1 && NumSubch <= MaxSubch)
   `COC_ASSERT_INIT(product_width_a, QuantumWidth <= ProductWidth)
+  `COC_ASSERT_INIT(sum_width_a, SumWidth == MulWidth && RoundWidth == MulWidth)
   `COC_ASSERT(verdict_after_start_a, rule_write |=> !done_o)
   `COC_ASSERT(plain_write_at_once_a, start_i && !rule_write |=> done_o && !refuse_o)
   `COC_ASSERT(refuse_with_verdict_a, refuse_o |-> done_o)
@@ -666,6 +671,18 @@ module coc_regs_check
   `COC_ASSERT(check_only_summed_a,
               tag2_q.valid && tag2_q.check |-> tag2_q.op inside {OP_QUANTUM, OP_TABLE})
   `COC_ASSERT(walk_before_pass_a, state_q == SEQ_WALK |-> check_q)
+  // The first page's floor steps read the round's product, and every page's
+  // error steps read its deviation, each stored the cycle before
+  `COC_ASSERT(floor_after_round_a,
+              issue && issue_op == OP_FAIR && step_q == FAIR_FLOOR_LOW && index_q == '0 &&
+              !rule_write && !restart |->
+              $past(tag2_q.valid && tag2_q.op == OP_FAIR && tag2_q.step == FAIR_ROUND))
+  `COC_ASSERT(error_after_deviation_a,
+              issue && issue_op == OP_FAIR && step_q == FAIR_ERROR_LOW && !rule_write &&
+              !restart |->
+              $past(tag2_q.valid && tag2_q.op == OP_FAIR && tag2_q.step == FAIR_REST) &&
+              $past(tag2_q.index) == index_q)
+  `COC_ASSERT(fair_outside_check_a, state_q == SEQ_FAIR |-> !check_q)
 
 `ifndef SYNTHESIS
   // The verdict arrives NumSubch * (NumKinds + 1) + 4 cycles after the start
