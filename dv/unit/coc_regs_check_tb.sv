@@ -6,9 +6,10 @@ module coc_regs_check_tb;
   parameter int unsigned NumSubch = 8;
 
   localparam int unsigned WaitTarget = 40_000;
-  localparam int unsigned FairSlack = 13_107;
+  localparam longint FairWindow = 262_144;
+  localparam longint FairTolerance = 20;
   localparam int unsigned VerdictCycles = NumSubch * (NumKinds + 1) + 4;
-  localparam int unsigned FlagCycles = (NumKinds + 3) * NumSubch + 4;
+  localparam int unsigned FlagCycles = 14 * NumSubch + 7;
   localparam int unsigned MaxPrints = 20;
 
   // Word offsets from the interface specification
@@ -208,23 +209,49 @@ module coc_regs_check_tb;
     return no_progress_ok(g, p) && budget_ok(g, p) && table_ok(g, p, t) && grant_ok(g, p);
   endfunction
 
+  // Fairness rule: every enabled page holds one quantum and a swing in a
+  // slice, the window keeps a positive floor of charged cycles, and page s
+  // has 20 * R * ((Q - q_s) * (q_s + e) + q_s * (E - e)) <= q_s * F with the
+  // floor F = Q * (262,144 - 2 * H) - E * H
   function automatic bit fair_ok(glb_cfg_t g, page_cfg_t p[NumSubch], int s);
     /* verilator no_inline_task */
     longint e = longint'(g.slice_min) + 32 + g.port_stall;
-    longint round = 0;
+    longint quanta = 0;
     longint swings = 0;
     longint uncharged = 0;
-    longint q = longint'(p[s].weight) * g.quantum_unit;
+    longint q = share_of(g, p[s]);
+    longint floor_cycles;
+    longint deviation;
     for (int j = 0; j < NumSubch; j++) begin
-      longint h = longint'(p[j].release_timeout) + p[j].response_window + 8;
       if (p[j].enable) begin
-        round += share_of(g, p[j]) + h;
+        if (longint'(p[j].weight) * g.quantum_unit + e > slice_max_of(g, p[j])) return 1'b0;
+        quanta += share_of(g, p[j]);
         swings += e;
-        uncharged += h;
+        uncharged += longint'(p[j].release_timeout) + p[j].response_window + 8;
       end
     end
-    if (q + e > slice_max_of(g, p[s])) return 1'b0;
-    return (round - q) * (q + 2 * e) + q * (swings - e + uncharged) <= longint'(FairSlack) * q;
+    floor_cycles = quanta * (FairWindow - 2 * uncharged) - swings * uncharged;
+    if (floor_cycles < 0) return 1'b0;
+    deviation = (quanta - q) * (q + e) + q * (swings - e);
+    return FairTolerance * (quanta + uncharged) * deviation <= q * floor_cycles;
+  endfunction
+
+  // The rule's bound on the share error of page s, relative to its share
+  function automatic real fair_bound(glb_cfg_t g, page_cfg_t p[NumSubch], int s);
+    /* verilator no_inline_task */
+    real e = real'(g.slice_min) + 32.0 + real'(g.port_stall);
+    real quanta = 0.0;
+    real swings = 0.0;
+    real uncharged = 0.0;
+    real q = real'(share_of(g, p[s]));
+    for (int j = 0; j < NumSubch; j++)
+      if (p[j].enable) begin
+        quanta += real'(share_of(g, p[j]));
+        swings += e;
+        uncharged += real'(p[j].release_timeout) + real'(p[j].response_window) + 8.0;
+      end
+    return ((quanta - q) * (q + e) + q * (swings - e)) * (quanta + uncharged) /
+           (q * (quanta * (real'(FairWindow) - 2.0 * uncharged) - swings * uncharged));
   endfunction
 
   // Writes to these registers wait for the rules, the others answer at once
@@ -488,7 +515,7 @@ module coc_regs_check_tb;
     $display("largest grant bound while the engine was enabled %0d cycles", worst_bound);
   endtask
 
-  // The default settings meet every rule except fairness, and the rules' corners at the defaults
+  // The default settings meet every rule, fairness included, and the rules' corners at the defaults
   task automatic test_directed();
     summary_t example;
     // the summary of the example tables of the interface specification at the default
@@ -507,8 +534,7 @@ module coc_regs_check_tb;
     write(1'b1, 0, GlbCtrl, 32'h1, 12);
     if (refuse) fail("engine enable refused at the default settings with the example tables");
     settle_and_check_flags("defaults");
-    if (NumSubch == 8 && unfair != '1)
-      fail($sformatf("fairness not flagged at the default settings: %b", unfair));
+    if (unfair != '0) fail($sformatf("fairness flagged at the default settings: %b", unfair));
 
     // a data timeout one cycle longer breaks the table rule on write Vref 2D
     write(1'b0, 1, PageDataTimeout, 32'd33);
@@ -550,6 +576,134 @@ module coc_regs_check_tb;
     write(1'b1, 0, GlbCtrl, 32'h1, 3);
     if (refuse) fail("engine enable without the costly table refused");
     settle_and_check_flags("enabled again");
+  endtask
+
+  function automatic bit all_fair(glb_cfg_t g, page_cfg_t p[NumSubch]);
+    /* verilator no_inline_task */
+    for (int s = 0; s < NumSubch; s++) if (p[s].enable && !fair_ok(g, p, s)) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic logic [NumSubch-1:0] expected_flags(glb_cfg_t g, page_cfg_t p[NumSubch]);
+    /* verilator no_inline_task */
+    logic [NumSubch-1:0] flags;
+    for (int s = 0; s < NumSubch; s++) flags[s] = p[s].enable && !fair_ok(g, p, s);
+    return flags;
+  endfunction
+
+  int unsigned flag_latency_worst = 0;
+
+  // A write that must be stored, then the cycles until every flag follows it
+  task automatic fair_write(bit is_global, int s, logic [5:0] off, logic [31:0] data,
+                            string where);
+    logic [NumSubch-1:0] expected;
+    write(is_global, s, off, data);
+    if (refuse) fail($sformatf("%s: write refused", where));
+    expected = expected_flags(glb_model, page_model);
+    while (unfair !== expected && cycle < last_rule_write + 4 * longint'(FlagCycles)) tick();
+    if (unfair === expected && cycle - last_rule_write > longint'(flag_latency_worst))
+      flag_latency_worst = int'(cycle - last_rule_write);
+    settle_and_check_flags(where);
+    $display("%s: flags %b, bound of page 0 %0.4f, of page %0d %0.4f", where, unfair,
+             fair_bound(glb_model, page_model, 0), NumSubch - 1,
+             fair_bound(glb_model, page_model, NumSubch - 1));
+  endtask
+
+  // The fairness rule at the defaults and one step either side of its edges
+  task automatic test_fairness();
+    summary_t example;
+    int unsigned fixed[NumKinds] = '{330, 304, 332, 302, 412, 412, 179};
+    int unsigned count[NumKinds] = '{1, 1, 1, 1, 1, 1, 2};
+    glb_cfg_t g;
+    page_cfg_t p[NumSubch];
+    int unsigned unit;
+    int unsigned weight;
+    int unsigned release_timeout;
+    int heavy = 0;
+    int slow = NumSubch > 3 ? 3 : NumSubch - 1;
+    int clamp_page = NumSubch > 5 ? 5 : NumSubch - 1;
+    int unsigned slice_max;
+    for (int k = 0; k < NumKinds; k++) begin
+      example.valid[k] = 1'b1;
+      example.fixed[k] = fixed[k];
+      example.count[k] = count[k];
+    end
+
+    // defaults with every page and the engine enabled
+    for (int s = 0; s < NumSubch; s++) fair_write(1'b0, s, PageCtrl, 32'h1, "page enable");
+    summary_next = example;
+    write(1'b1, 0, GlbCtrl, 32'h1, 7);
+    if (refuse) fail("engine enable refused at the default settings");
+    settle_and_check_flags("defaults");
+    if (unfair != '0) fail($sformatf("fairness flagged at the defaults: %b", unfair));
+    $display("defaults: bound %0.4f of each share", fair_bound(glb_model, page_model, 0));
+
+    // equal weights: the largest quantum unit inside the rule, then one more
+    g = glb_model;
+    p = page_model;
+    unit = g.quantum_unit;
+    do begin
+      unit++;
+      g.quantum_unit = 12'(unit);
+    end while (all_fair(g, p) && unit < 4095);
+    fair_write(1'b1, 0, GlbQuantum, unit - 1, "equal weights, last unit inside");
+    if (unfair != '0) fail("equal weights at the last quantum unit inside the rule flagged");
+    fair_write(1'b1, 0, GlbQuantum, unit, "equal weights, first unit outside");
+    if (unfair == '0) fail("equal weights past the rule not flagged");
+    fair_write(1'b1, 0, GlbQuantum, 135, "default unit again");
+
+    // unequal weights: one page heavier until the light pages fall outside
+    g = glb_model;
+    p = page_model;
+    weight = p[heavy].weight;
+    do begin
+      weight++;
+      p[heavy].weight = 8'(weight);
+    end while (all_fair(g, p) && weight < 255);
+    fair_write(1'b0, heavy, PageWeight, weight - 1, "unequal weights, last inside");
+    if (NumSubch > 1 && unfair != '0) fail("unequal weights inside the rule flagged");
+    fair_write(1'b0, heavy, PageWeight, weight, "unequal weights, first outside");
+    if (NumSubch > 1 && unfair == '0) fail("unequal weights past the rule not flagged");
+
+    // one slow release among unequal weights
+    fair_write(1'b0, heavy, PageWeight, 8, "heavy page at weight 8");
+    g = glb_model;
+    p = page_model;
+    release_timeout = p[slow].release_timeout;
+    do begin
+      release_timeout++;
+      p[slow].release_timeout = 12'(release_timeout);
+    end while (all_fair(g, p) && release_timeout < 2000);
+    fair_write(1'b0, slow, PageMstrTimeout, {4'h0, 12'(release_timeout - 1), 4'h0, 12'd64},
+               "slow release, last inside");
+    if (!all_fair(glb_model, page_model)) fail("slow release model outside the rule");
+    fair_write(1'b0, slow, PageMstrTimeout, {4'h0, 12'(release_timeout), 4'h0, 12'd64},
+               "slow release, first outside");
+    fair_write(1'b0, slow, PageMstrTimeout, {4'h0, 12'd32, 4'h0, 12'd64}, "release again");
+    fair_write(1'b0, heavy, PageWeight, 4, "heavy page back");
+
+    // a clamped quantum puts every page outside, because its page no longer
+    // takes its weight's share
+    fair_write(1'b0, clamp_page, PageWeight, 31, "clamped quantum");
+    if (!clamped[clamp_page]) fail("weight 31 quantum not clamped");
+    if (unfair != expected_flags(glb_model, page_model) || unfair == '0)
+      fail("clamped quantum not flagged on every page");
+    fair_write(1'b0, clamp_page, PageWeight, 4, "clamp lifted");
+
+    // a slice maximum one cycle short of a quantum and a swing
+    slice_max = 4 * 135 + 444 + 32 + 16;
+    fair_write(1'b0, clamp_page, PageSliceMax, slice_max, "slice max holds a quantum and a swing");
+    if (unfair != '0) fail("slice maximum of a quantum and a swing flagged");
+    fair_write(1'b0, clamp_page, PageSliceMax, slice_max - 1, "slice max one short");
+    if (unfair == '0) fail("slice maximum one short of a quantum and a swing not flagged");
+    fair_write(1'b0, clamp_page, PageSliceMax, 4096, "slice max again");
+
+    // one page alone always has its share
+    for (int s = 1; s < NumSubch; s++) fair_write(1'b0, s, PageCtrl, 32'h0, "pages off");
+    fair_write(1'b0, 0, PageWeight, 9, "one page");
+    if (unfair != '0) fail("a page alone flagged");
+    $display("flags followed a write within %0d cycles of its response, bound %0d",
+             flag_latency_worst, FlagCycles);
   endtask
 
   // The example tables of the interface specification, walked at the default
@@ -679,6 +833,7 @@ module coc_regs_check_tb;
       "random": test_random(3000);
       "directed": test_directed();
       "cost": test_cost();
+      "fairness": test_fairness();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
