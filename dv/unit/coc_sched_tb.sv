@@ -140,6 +140,11 @@ module coc_sched_tb;
     int unsigned turn_hold = 0;
     longint held_until = -1;
     int unsigned held_grants = 0;
+    // Slice ends chosen to push one page's share error up (fair_adversary)
+    bit adversary = 1'b0;
+    int adversary_focus = 0;
+    int unsigned adversary_phase = 64;
+    int unsigned adversary_visits[NumSubch];
 
     bit req[NumSubch];
     bit ack[NumSubch];
@@ -804,6 +809,30 @@ module coc_sched_tb;
       slice_ack_fall = -1;
       slice_cleanup = slice_grant.cleanup;
       slice_window = 1'b0;
+      if (adversary) plan_adversary(s, limit);
+    endtask
+
+    // Each page keeps one kind of slice end for a phase of visits and then
+    // switches. In even phases the focus page overruns by the whole margin and
+    // the others leave the longest tail, in odd phases the reverse, so some
+    // window starts with every deficit at one end of its range and finishes
+    // with it at the other. Releases are the longest the rule counts in the
+    // first two phases, then long and short in turn per visit and page.
+    task plan_adversary(int s, int unsigned limit);
+      int unsigned phase = adversary_visits[s] / adversary_phase;
+      bit focus = s == adversary_focus;
+      bit overrun_end = (phase % 2 == 0) == focus;
+      int unsigned tail = int'(glb_cfg.slice_min) + 15;
+      int unsigned ack_latency = overrun_end ? page_cfg[s].mstr_ack_timeout - 1 : 2;
+      int unsigned hold;
+      bit long_release = phase < 2 || ((adversary_visits[s] + s) % 2 == 0);
+      if (overrun_end) hold = limit + int'(overrun());
+      else hold = limit > tail ? limit - tail : 0;
+      if (hold < ack_latency + 1) hold = ack_latency + 1;
+      slice_ack_rise = slice_rise + ack_latency;
+      slice_release = slice_rise + hold - 1;
+      slice_release_latency = long_release ? page_cfg[s].release_timeout : 1;
+      adversary_visits[s]++;
     endtask
 
     // Next cycle's inputs from the stand-ins
@@ -1038,34 +1067,51 @@ module coc_sched_tb;
                               worst_subch, worst_relative));
     endtask
 
-    // Fairness rule of the design specification, written from its text
-    function automatic bit fairness_rule(int unsigned weights[NumSubch], output real bound);
-      longint q[NumSubch];
-      longint e[NumSubch];
-      longint h[NumSubch];
-      longint round = 0;
+    // Fairness rule of the design specification, written from its text. The
+    // deviation term of page s, (Q - q_s) * (q_s + e_s) + q_s * (E - e_s), over
+    // Q bounds |C_s - rho_s * C| in cycles, and the floor over R bounds C.
+    function automatic longint fair_deviation(int unsigned weights[NumSubch], int s);
+      longint quanta = 0;
       longint swings = 0;
-      longint handoffs_worst = 0;
+      longint q = longint'(weights[s]) * glb_next.quantum_unit;
+      longint e = longint'(glb_next.slice_min) + SwingMargin + glb_next.port_stall;
+      for (int j = 0; j < NumSubch; j++) begin
+        quanta += longint'(weights[j]) * glb_next.quantum_unit;
+        swings += e;
+      end
+      return (quanta - q) * (q + e) + q * (swings - e);
+    endfunction
+
+    function automatic bit fairness_rule(int unsigned weights[NumSubch], output real bound);
+      longint quanta = 0;
+      longint swings = 0;
+      longint uncharged = 0;
+      longint floor_cycles;
+      longint e = longint'(glb_next.slice_min) + SwingMargin + glb_next.port_stall;
+      longint ceiling = SliceMaxCycles - OverrunMax - longint'(glb_next.port_stall);
       bit ok = 1'b1;
       bound = 0.0;
       for (int s = 0; s < NumSubch; s++) begin
-        q[s] = longint'(weights[s]) * glb_next.quantum_unit;
-        e[s] = longint'(glb_next.slice_min) + SwingMargin + glb_next.port_stall;
-        h[s] = longint'(page_next[s].release_timeout) + page_next[s].response_window +
-            HandoffAllowance;
-        round += (q[s] > page_next[s].slice_max ? page_next[s].slice_max : q[s]) + h[s];
-        swings += e[s];
-        handoffs_worst += h[s];
-      end
-      for (int s = 0; s < NumSubch; s++) begin
-        longint lhs = (round - q[s]) * (q[s] + 2 * e[s]) + q[s] * (swings - e[s] + handoffs_worst);
-        longint clamped = q[s] > page_next[s].slice_max ? page_next[s].slice_max : q[s];
-        real relative = real'(lhs) / real'(q[s]) / real'(FairWindow);
-        if (relative > bound) bound = relative;
-        if (q[s] + e[s] > page_next[s].slice_max || lhs > 13_107 * q[s]) ok = 1'b0;
-        if (clamped < longint'(page_next[s].mstr_ack_timeout) + glb_next.slice_min + OverrunMax +
-                      glb_next.port_stall)
+        longint q = longint'(weights[s]) * glb_next.quantum_unit;
+        longint slice_max = page_next[s].slice_max > ceiling ? ceiling : page_next[s].slice_max;
+        if (q + e > slice_max) ok = 1'b0;
+        if (q < longint'(page_next[s].mstr_ack_timeout) + glb_next.slice_min + OverrunMax +
+                glb_next.port_stall)
           ok = 1'b0;
+        quanta += q;
+        swings += e;
+        uncharged += longint'(page_next[s].release_timeout) + page_next[s].response_window +
+            HandoffAllowance;
+      end
+      floor_cycles = quanta * (FairWindow - 2 * uncharged) - swings * uncharged;
+      if (floor_cycles <= 0) return 1'b0;
+      for (int s = 0; s < NumSubch; s++) begin
+        longint q = longint'(weights[s]) * glb_next.quantum_unit;
+        longint deviation = fair_deviation(weights, s);
+        real relative = real'(deviation) * real'(quanta + uncharged) /
+                        (real'(q) * real'(floor_cycles));
+        if (relative > bound) bound = relative;
+        if (20 * (quanta + uncharged) * deviation > q * floor_cycles) ok = 1'b0;
       end
       return ok;
     endfunction
@@ -1281,6 +1327,107 @@ module coc_sched_tb;
       run(cycles);
       check_shares(weights, 1'b1);
       report_common();
+    endtask
+
+    // Slice ends that push the share error of one page up, at the register
+    // defaults or with one page at the heaviest weight the fairness rule
+    // accepts there. Every page always has work, every visit is granted in
+    // turn, and the worst error over every sliding window must stay within
+    // the rule's own bound, both in cycles and relative to the share.
+    task test_fair_adversary(bit weighted);
+      int unsigned weights[NumSubch];
+      real bound;
+      glb_next.quantum_unit = 135;
+      glb_next.slice_min = 444;
+      glb_next.port_stall = 16;
+      for (int s = 0; s < NumSubch; s++) begin
+        weights[s] = (weighted && s == 0) ? 9 : 4;
+        page_next[s].weight = 8'(weights[s]);
+        page_next[s].mstr_ack_timeout = 64;
+        page_next[s].release_timeout = 32;
+        page_next[s].response_window = 8;
+      end
+      adversary_focus = NumSubch - 1;
+      order_check = 1'b1;
+      handoff_check = 1'b1;
+      early_end_percent = 0;
+      overrun_percent = 0;
+      slices_per_job_max = 1_000_000;
+      if (!fairness_rule(weights, bound))
+        fail(cycle, "test settings outside the fairness rule of the specification");
+      $display("fairness rule bound at these settings %0.4f of the share", bound);
+      run(4);
+      start_all_busy(JOB_FIRMWARE);
+      run(20_000);
+      adversary = 1'b1;
+      record_charge = 1'b1;
+      while (adversary_visits[adversary_focus] < 4 * adversary_phase) run(1000);
+      run(20_000);
+      check_share_bound(weights);
+      if (stand_in_grants != 0) fail(cycle, $sformatf("%0d stand-in grants", stand_in_grants));
+      report_common();
+    endtask
+
+    // Worst share error over every sliding window against the rule's bound
+    task check_share_bound(int unsigned weights[NumSubch]);
+      longint quanta = 0;
+      longint uncharged = 0;
+      longint swings = 0;
+      longint floor_cycles;
+      longint e = longint'(glb_next.slice_min) + SwingMargin + glb_next.port_stall;
+      int unsigned length = prefix[0].size();
+      real worst_cycles[NumSubch];
+      real worst_relative[NumSubch];
+      longint worst_end[NumSubch];
+      longint fewest = -1;
+      for (int s = 0; s < NumSubch; s++) begin
+        quanta += longint'(weights[s]) * glb_next.quantum_unit;
+        swings += e;
+        uncharged += longint'(page_next[s].release_timeout) + page_next[s].response_window +
+            HandoffAllowance;
+        worst_cycles[s] = 0.0;
+        worst_relative[s] = 0.0;
+        worst_end[s] = -1;
+      end
+      floor_cycles = quanta * (FairWindow - 2 * uncharged) - swings * uncharged;
+      if (length <= FairWindow) begin
+        fail(cycle, $sformatf("run of %0d cycles shorter than one fairness window", length));
+        return;
+      end
+      for (int unsigned t = FairWindow; t < length; t++) begin
+        longint total = 0;
+        longint used_cycles[NumSubch];
+        for (int s = 0; s < NumSubch; s++) begin
+          used_cycles[s] = prefix[s][t] - prefix[s][t-FairWindow];
+          total += used_cycles[s];
+        end
+        if (fewest < 0 || total < fewest) fewest = total;
+        for (int s = 0; s < NumSubch; s++) begin
+          real target = real'(weights[s] * glb_next.quantum_unit) / real'(quanta);
+          real deviation = real'(used_cycles[s]) - target * real'(total);
+          if (deviation < 0.0) deviation = -deviation;
+          if (deviation > worst_cycles[s]) worst_cycles[s] = deviation;
+          if (deviation / (target * real'(total)) > worst_relative[s]) begin
+            worst_relative[s] = deviation / (target * real'(total));
+            worst_end[s] = t;
+          end
+        end
+      end
+      $display("fewest charged cycles in a window %0d, rule floor %0.1f", fewest,
+               real'(floor_cycles) / real'(quanta + uncharged));
+      if (real'(fewest) < real'(floor_cycles) / real'(quanta + uncharged))
+        fail(cycle, "charged cycles of a window below the rule's floor");
+      for (int s = 0; s < NumSubch; s++) begin
+        longint q = longint'(weights[s]) * glb_next.quantum_unit;
+        real bound_cycles = real'(fair_deviation(weights, s)) / real'(quanta);
+        real bound_relative = real'(fair_deviation(weights, s)) * real'(quanta + uncharged) /
+                              (real'(q) * real'(floor_cycles));
+        $display("FAIR_ADVERSARY subch %0d weight %0d: worst error %0.1f cycles (bound %0.1f), %0.4f of the share (bound %0.4f), window ending %0d",
+                 s, weights[s], worst_cycles[s], bound_cycles, worst_relative[s], bound_relative,
+                 worst_end[s]);
+        if (worst_cycles[s] > bound_cycles || worst_relative[s] > bound_relative)
+          fail(cycle, $sformatf("share error of subch %0d past the fairness rule's bound", s));
+      end
     endtask
 
     // A PHY-update window held open on one subchannel for a long stretch. The
@@ -1539,6 +1686,8 @@ module coc_sched_tb;
       "queues": bench.test_queues();
       "fair_equal": bench.test_fair(1'b0, 800_000);
       "fair_weighted": bench.test_fair(1'b1, 800_000);
+      "fair_adversary": bench.test_fair_adversary(1'b0);
+      "fair_adversary_weighted": bench.test_fair_adversary(1'b1);
       "clamp": bench.test_clamp();
       "budget": bench.test_budget();
       "budget_release": bench.test_budget_release();
