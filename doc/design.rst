@@ -247,15 +247,14 @@ Fairness
 Fairness is measured per 262,144-cycle window, sliding by one cycle, while
 every enabled subchannel requests retraining without a break. A subchannel's
 share is its charged cycles (its PHY-master request high) over all charged
-cycles in the window, and its
-target share is its weight over the sum of the weights of the enabled
-subchannels. The share must lie within 5% of the target share, relative to that
-share, in every window::
+cycles in the window, and its target share is its weight over the sum of the
+weights of the enabled subchannels. The share must lie within 5% of the
+target share, relative to that share, in every window::
 
    |share - target| <= 0.05 * target
 
-At eight equal weights the target is 0.125, so a subchannel may be off by
-0.00625 of the window (1,638 cycles) and no more.
+At eight equal weights the target is 0.125, so a share may be off by 0.00625,
+which at the defaults is about 1,500 of the charged cycles of a window.
 
 The target is measured on request-high cycles only, because those are the
 engine's cycles. The engine works for a subchannel only while its PHY-master
@@ -263,32 +262,99 @@ request is high. The release that follows belongs to the memory controller,
 which is finishing its own handover while the engine already waits for the
 next owner. A page whose controller releases slowly therefore holds more wall
 time than its share, and the releases and handoffs of every page only stretch
-the round (``h_j`` below).
+the round.
 
-The bound follows from the deficit. Each visit of a subchannel that always has
-work charges its quantum on average, because the deficit carries what a slice
-leaves unused and what it overruns. Before a credit the deficit of page ``j``
-stays between ``-o`` and ``slice_min + 16``, a range of ``e_j``, so one visit
-charges at most ``q_j + e_j``. Every visit also takes time that is charged to
-nobody: the release, up to ``release_timeout_j``, and the handoff, up to
-``response_window_j + 8`` cycles. We take that time at its worst,
-``h_j = release_timeout_j + response_window_j + 8``, because it makes the
-round longest and leaves a window the fewest charged cycles. With
-``R = sum(q_j + h_j)`` over the enabled pages, ``rho_s = q_s / R``,
-``E = sum(e_j)`` and ``H = sum(h_j)``, subchannel ``s`` receives ``rho_s`` of
-any stretch of time give or take ``(1 - rho_s) * (q_s + 2*e_s)`` for its own
-visits and deficit, and ``rho_s * (E - e_s + H)`` for the deficits of the
-others and the releases and handoffs of every page, which move its visits in
-time. Dividing by ``rho_s * 262,144`` and asking for 5% at most gives the
-fairness rule. Every enabled page ``s`` must satisfy
+We bound the error of one page ``s`` in three steps. The terms are, over the
+enabled pages:
 
-* ``q_s + e_s <= slice_max'_s``, so the quantum is not clamped and a credited
-  deficit fits in one slice, and
-* ``(R - q_s) * (q_s + 2*e_s) + q_s * (E - e_s + H) <= 13,107 * q_s``,
+* ``q_j = weight_j * quantum_unit``, the quantum of page ``j``,
+* ``e_j = slice_min + 32 + L``, its deficit swing, which is the longest
+  unused tail ``T = slice_min + 16`` plus the overrun margin ``o``,
+* ``h_j = release_timeout_j + response_window_j + 8``, the most that one visit
+  of page ``j`` leaves charged to nobody (its release and the handoff after it),
+* ``Q``, ``E`` and ``H``, the sums of ``q_j``, ``e_j`` and ``h_j``, and
+  ``R = Q + H``,
+* ``rho_s = q_s / Q``, the target share, and ``W = 262,144``,
+* ``C_s`` and ``C``, the charged cycles of page ``s`` and of every page in a
+  window.
 
-with ``q_j = weight_j * quantum_unit``, ``e_j = slice_min + 32 + L`` and
-``h_j`` as above. In ``R`` a clamped quantum counts at ``slice_max'``, because
-that is what its page takes each round. The rule also assumes that
+First, each page's charges follow its credits. A slice is granted with its
+deficit as its limit and ends with less than ``T`` of that limit unused or at
+most ``o`` past it, so the deficit before each credit lies between ``-o`` and
+``T``. The credit lifts it below ``q_j + T``, which is under the cap of
+``q_j + e_j``, and the floor of ``-o`` is never reached, so neither of them
+ever drops or adds a cycle. A run of ``m`` consecutive slices of page ``j``
+then charges exactly ``m * q_j`` plus the deficit before the first credit
+less the deficit after the last slice, which is ``m * q_j`` give or take
+``e_j``. The deficit stays the limit only if ``q_j + e_j <= slice_max'_j``,
+because a longer slice maximum would cut the slice and leave the deficit to
+pile up against the cap, and then the page takes less than its weight's
+share.
+
+Second, the slices run in round-robin order, because every page always has
+work and every visit is granted at its turn (the no-progress rule). The
+slices that overlap a window are therefore a contiguous run of the cyclic
+page order, and all but the first and the last lie wholly inside it. Say
+page ``s`` has ``k`` slices wholly inside. Every other page then overlaps the
+window with at most ``k + 1`` slices, one between each two of page ``s`` and
+one at either end. We count the cut slices as empty for ``s`` and as whole
+for the others, which gives ``C_s >= k * q_s - e_s`` and
+``C_j <= (k + 1) * q_j + e_j``, and so
+
+``C_s - rho_s * C = (1 - rho_s) * C_s - rho_s * (C - C_s) >= -B_s / Q``
+
+with ``B_s = (Q - q_s) * (q_s + e_s) + q_s * (E - e_s)``. The case in which
+page ``s`` has one slice more than the others gives the same bound from above,
+so ``|C_s - rho_s * C| <= B_s / Q`` in every window. The page's own swing
+enters once and every other page's swing once, weighted by ``rho_s``.
+
+Third, the window holds enough charged cycles. Every cycle of it is charged
+or belongs to a release or a handoff. If the slices wholly inside make ``k``
+full rounds and part of another, the visits that overlap the window number
+at most ``k + 2`` for each page, both as owner and as the next candidate
+whose response window delays the handoff. The uncharged time is therefore at
+most ``(k + 2) * H``, while the first step gives ``C >= k * Q - E``. Taking
+``k`` out of the two gives ``C >= F / R`` with the floor
+
+``F = Q * (W - 2*H) - E * H``.
+
+The relative error is ``|C_s - rho_s * C| / (rho_s * C)``, at most
+``B_s * R / (q_s * F)``, and asking for 5% at most gives the fairness rule.
+It holds when every enabled page has ``q_j + e_j <= slice_max'_j``, ``F`` is
+positive, and page ``s`` has
+
+``20 * R * B_s <= q_s * F``.
+
+A page whose quantum and swing do not fit in its slice maximum puts every
+enabled page outside the rule, its own and all the others, because its share
+falls short of its weight and every other target moves with it. The checker
+evaluates every condition exactly, without a divide. For example, at the defaults (``q``
+540, ``e`` 492 and ``h`` 48 on eight equal pages) ``Q`` is 4,320, ``E``
+3,936, ``H`` 384 and ``R`` 4,704, so ``B_s`` is 5,760,720 and ``F`` is
+1,127,632,896. A page may then be off its target by 1,333.5 cycles in a window
+that holds at least 239,717 charged cycles, which is 4.45% of its share.
+
+The derivation also needs every slice to end within ``o`` of its limit, which
+a PHY that meets ``L`` does, and no stand-in grant (Scheduling). A stand-in
+slice is an extra credited visit out of turn, so each one in a window can add
+a quantum of the stand-in to the error of page ``s`` (``rho_s * q_j`` when
+page ``j`` stands in, ``(1 - rho_s) * q_s`` when ``s`` does itself). Their
+number has no bound while a PHY-update window is held open, so the rule does
+not count them.
+
+The scheduler unit test drives every page with work and slice ends chosen to
+push one page's error up (the longest tail and the full overrun, switched
+between phases, and releases at their longest and shortest), and checks the
+worst error of every sliding window against ``B_s / Q`` and the relative
+bound (``sched_fair_adversary``, ``make test``). At the defaults the page it
+drives is off by 1,330.9 cycles against the bound of 1,333.5. That is 4.29%
+of its share against 4.45%, because the unit test hands off in two cycles
+rather than the response window, so its windows hold more charged cycles than
+the floor. With one page at weight 9 the light page it drives reaches 1,291.1
+cycles against 1,292.8, and 4.73% against 4.93%
+(``sched_fair_adversary_weighted``).
+
+The rule also assumes that
 ``slice_min`` covers the costliest first piece of the tables, which the table
 rule enforces, and that no budget runs out, because
 a budget deliberately caps a share below the weight's share. It counts every
@@ -308,11 +374,11 @@ refusal would forbid legal settings such as acknowledge timeouts near their
 2,000-cycle limit, whose handshakes alone make a round too long to hold 5% of
 a small share. ``coc_regs_check`` evaluates the rule on the current settings
 whenever no write is being checked (Checked writes), and the flag follows the
-last write to a register that the rules read within ``10*NumSubch + 4``
-cycles of that write's response.
+last write to a register that the rules read within ``14*NumSubch + 7``
+cycles of that write's response (119 at the default build).
 
 Defaults. The register defaults are chosen so that the no-progress, table,
-budget and grant rules hold at eight enabled pages of equal weight with every
+budget, grant and fairness rules hold at eight enabled pages of equal weight with every
 example step table of the interface specification (Example step tables), at
 acknowledges and releases one cycle before their timeouts. They are a
 ``DATA_TIMEOUT`` of 32 (the plant's read latency of 24 and 8 cycles to
@@ -355,18 +421,17 @@ of ``64 + 444 + 32 = 540``, which weight 4 and the quantum unit of 135 give
 exactly. The budget rule asks for ``96 + 64 + 444 = 604`` cycles of budget,
 and the grant bound is ``7 * (4,064 + 16 + 32 + 8 + 64) = 29,288`` cycles.
 
-The fairness rule does not hold at these defaults. With ``q`` 540, ``e`` 492
-and ``h`` 48 on eight equal pages its bound is 5.94%, so every enabled page
-shows ``fairness_unmet`` at the reset values. No ``SLICE_MIN`` that admits
-the write Vref 2D example can do better, because the swing ``e`` enters the
-bound once for every page and twice for the page itself, and even the
-smallest quantum the no-progress rule allows leaves it above 5%. The largest
-``SLICE_MIN`` that meets 5% at these defaults is 356, with a quantum unit of
-113 (bound 4.99%). That covers the write leveling, read gate, write centering
-and write drift examples but not read centering, read Vref 2D or write Vref
-2D, so firmware that runs only the former can lower both registers and have
-all rules met. These figures are the rules', computed from their formulas,
-and not measured.
+The fairness rule holds at these defaults. With ``q`` 540, ``e`` 492 and
+``h`` 48 on eight equal pages its bound is 4.45% (Fairness), so no enabled
+page shows ``fairness_unmet`` at the reset values. The step tables enter the
+rule only through ``SLICE_MIN``, so the bound is the same with every example
+table. Firmware that runs only some of the examples can lower ``SLICE_MIN``
+to their largest bound in the table rule and the quantum unit to what the
+no-progress rule then asks, which gives 2.82% with write drift alone (243 and
+85) and 3.80% with read centering (364 and 115). The largest ``SLICE_MIN``
+that meets 5% at these defaults is 512, with a quantum unit of 152 (bound
+4.9999%). These figures are the rules', computed from their formulas, and
+not measured.
 
 A share of only a few minimum slices per window cannot be held to 5% by any
 slicing scheduler, and the rule says how few is too few. A page at weight 1
@@ -510,9 +575,17 @@ clamped quantum and its clamp flag to the scheduler with the page settings,
 and the scheduler credits that value and shows the flag in the page status.
 While no write is being checked, the checker walks the current settings
 without a break, which refreshes the quanta and then evaluates the fairness
-rule page by page with two products each (Fairness). A checked write stops
-the walk, and it starts again from page 0 after the verdict and again when
-the write is stored.
+rule (Fairness) in ``coc_regs_fair``. The multiplier is 17 by 17 bits, so the
+wide products are taken in halves. The walk first takes ``H * (2*Q + E)`` for
+the floor ``F``, then six products for each page: ``(Q - q_s) * (q_s + e_s)``
+and ``q_s * (E - e_s)`` for ``B_s``, ``q_s * F`` in two halves and
+``R * B_s`` in two halves. The halves are added in the cycle their second
+product arrives, ``20 * R * B_s`` is formed by shifts one cycle later, and the
+page's flag is set or cleared one cycle after that. A walk therefore takes
+``14*NumSubch + 3`` cycles, and a flag follows a stored write within
+``14*NumSubch + 7`` cycles of its response. A checked write stops the walk,
+and it starts again from page 0 after the verdict and again when the write is
+stored.
 
 Slices and the sequencer
 ------------------------

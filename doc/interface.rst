@@ -259,7 +259,8 @@ pages, and the table rule on the step tables as they were read at the last
 engine enable. A write that disables the engine or a page is never refused.
 ``STATUS.fairness_unmet`` of an enabled page is set while its settings are
 outside the fairness rule, and it follows the last write to a register that
-the rules read within ``10*NumSubch + 4`` cycles of that write's response.
+the rules read within ``14*NumSubch + 7`` cycles of that write's response
+(119 at the default build).
 It refuses nothing.
 
 A register read completes with exactly one wait state. A write to one of the
