@@ -92,7 +92,7 @@ module coc_regs_fair
 
   // Products
   logic [FloorWidth:0] window_term;
-  logic floor_negative_q;
+  logic floor_short_q;
   logic misfit_q;
   logic [DeviationWidth-1:0] own_q;
   logic [SideWidth-1:0] allowed_q;
@@ -103,7 +103,7 @@ module coc_regs_fair
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       floor_q <= '0;
-      floor_negative_q <= 1'b0;
+      floor_short_q <= 1'b0;
       misfit_q <= 1'b0;
       own_q <= '0;
       deviation_q <= '0;
@@ -112,7 +112,7 @@ module coc_regs_fair
     end else if (use_valid_i && !flush_i) begin
       unique case (use_step_i)
         FAIR_ROUND: begin
-          floor_negative_q <= (FloorWidth + 1)'(product_i) > window_term;
+          floor_short_q <= (FloorWidth + 1)'(product_i) >= window_term;
           floor_q <= FloorWidth'(window_term - (FloorWidth + 1)'(product_i));
           misfit_q <= misfit_i;
         end
@@ -156,7 +156,7 @@ module coc_regs_fair
       needed_q <= (weighted_q << 4) + (weighted_q << 2);
       if (compare_valid_q && !flush_i) begin
         unfair_q[compare_index_q] <= compare_enable_q &&
-                                     (misfit_q || floor_negative_q || needed_q > allowed_q);
+                                     (misfit_q || floor_short_q || needed_q > allowed_q);
       end
     end
   end
@@ -186,6 +186,6 @@ module coc_regs_fair
               $past(use_valid_i && use_step_i == FAIR_REST, 3))
   `COC_ASSERT(compare_after_scale_a, compare_valid_q |-> $past(scale_valid_q))
   `COC_COVER(unfair_page_c, compare_valid_q && compare_enable_q && needed_q > allowed_q)
-  `COC_COVER(floor_negative_c, compare_valid_q && floor_negative_q)
+  `COC_COVER(floor_short_c, compare_valid_q && floor_short_q)
 
 endmodule

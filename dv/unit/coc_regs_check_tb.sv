@@ -231,7 +231,7 @@ module coc_regs_check_tb;
       end
     end
     floor_cycles = quanta * (FairWindow - 2 * uncharged) - swings * uncharged;
-    if (floor_cycles < 0) return 1'b0;
+    if (floor_cycles <= 0) return 1'b0;
     deviation = (quanta - q) * (q + e) + q * (swings - e);
     return FairTolerance * (quanta + uncharged) * deviation <= q * floor_cycles;
   endfunction
