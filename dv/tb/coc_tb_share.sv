@@ -52,7 +52,8 @@ package coc_tb_share_pkg;
 
   localparam longint WaitTarget = 40000;
   localparam int unsigned StFairnessUnmet = 7;
-  localparam longint FairSlack = 13107;
+  localparam longint FairWindow = 262144;
+  localparam longint FairTolerance = 20;
 
   // Overrun margin past the limit, and the slice maximum clamped so that the overrun
   // stays inside the ownership watchdog
@@ -153,29 +154,33 @@ package coc_tb_share_pkg;
     return longint'(cfg.release_timeout[s]) + cfg.response_window[s] + 8;
   endfunction
 
-  // Fairness rule, page by page; the flag of a page is set when it fails
+  // Fairness rule, page by page; the flag of a page is set when it fails. A
+  // page whose quantum and swing overflow its slice maximum fails every page.
   function automatic bit fairness_unmet(share_settings_t cfg, int unsigned s, int unsigned subchs);
-    longint round;
+    longint quanta;
     longint swings;
     longint uncharged;
     longint quantum;
+    longint floor_cycles;
+    longint deviation;
     if (!cfg.enable[s]) return 1'b0;
-    round = 0;
+    quanta = 0;
     swings = 0;
     uncharged = 0;
-    // a clamped quantum takes its slice maximum each round
     for (int j = 0; j < subchs; j++)
       if (cfg.enable[j]) begin
         quantum = longint'(cfg.weight[j]) * cfg.quantum_unit;
-        if (quantum > slice_max_of(cfg, j)) quantum = slice_max_of(cfg, j);
-        round += quantum + uncharged_of(cfg, j);
+        if (quantum + swing_of(cfg, j) > slice_max_of(cfg, j)) return 1'b1;
+        quanta += quantum;
         swings += swing_of(cfg, j);
         uncharged += uncharged_of(cfg, j);
       end
+    floor_cycles = quanta * (FairWindow - 2 * uncharged) - swings * uncharged;
+    if (floor_cycles <= 0) return 1'b1;
     quantum = longint'(cfg.weight[s]) * cfg.quantum_unit;
-    if (quantum + swing_of(cfg, s) > slice_max_of(cfg, s)) return 1'b1;
-    return (round - quantum) * (quantum + 2 * swing_of(cfg, s)) +
-           quantum * (swings - swing_of(cfg, s) + uncharged) > FairSlack * quantum;
+    deviation = (quanta - quantum) * (quantum + swing_of(cfg, s)) +
+                quantum * (swings - swing_of(cfg, s));
+    return FairTolerance * (quanta + uncharged) * deviation > quantum * floor_cycles;
   endfunction
 
   // Example step tables and mode-register table of the interface specification, entry
@@ -2309,7 +2314,7 @@ package coc_tb_share_pkg;
     task rules_flags(share_settings_t cfg, string label, ref int unsigned flags_set,
                      ref string issue);
       logic [31:0] data;
-      ticks(10 * num_subch + 4);
+      ticks(14 * num_subch + 7);
       for (int s = 0; s < num_subch; s++) begin
         bit expected;
         expected = fairness_unmet(cfg, s, num_subch);
