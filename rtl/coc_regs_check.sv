@@ -546,7 +546,7 @@ module coc_regs_check
                        ((ProductWidth'(kind_fixed_i[tag2_q.kind]) + product_q) >
                         ProductWidth'(term2_q.slice_min));
 
-  // Round, quanta, swings and handoffs of the enabled pages for the fairness rule
+  // Rule sums over the enabled pages
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       short_any_q   <= 1'b0;

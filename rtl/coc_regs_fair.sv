@@ -111,6 +111,8 @@ module coc_regs_fair
       weighted_q <= '0;
     end else if (use_valid_i && !flush_i) begin
       unique case (use_step_i)
+        // The misfit flag is kept with the floor, because the next quantum
+        // pass rewrites the checker's sums while the last page is compared
         FAIR_ROUND: begin
           floor_short_q <= (FloorWidth + 1)'(product_i) >= window_term;
           floor_q <= FloorWidth'(window_term - (FloorWidth + 1)'(product_i));
