@@ -286,10 +286,10 @@ most ``o`` past it, so the deficit before each credit lies between ``-o`` and
 ever drops or adds a cycle. A run of ``m`` consecutive slices of page ``j``
 then charges exactly ``m * q_j`` plus the deficit before the first credit
 less the deficit after the last slice, which is ``m * q_j`` give or take
-``e_j``. The deficit stays the limit only if ``q_j + e_j <= slice_max'_j``,
-because a longer slice maximum would cut the slice and leave the deficit to
-pile up against the cap, and then the page takes less than its weight's
-share.
+``e_j``. The deficit stays the limit only while the budget does not limit
+the slice and ``q_j + e_j <= slice_max'_j``. A shorter slice maximum would
+cut the slice and leave the deficit to pile up against the cap, and then the
+page takes less than its weight's share.
 
 Second, the slices run in round-robin order, because every page always has
 work and every visit is granted at its turn (the no-progress rule). The
