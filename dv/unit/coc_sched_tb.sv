@@ -1361,7 +1361,9 @@ module coc_sched_tb;
       run(20_000);
       adversary = 1'b1;
       record_charge = 1'b1;
-      while (adversary_visits[adversary_focus] < 4 * adversary_phase) run(1000);
+      while (adversary_visits[adversary_focus] < 4 * adversary_phase ||
+             prefix[0].size() < 2 * FairWindow)
+        run(1000);
       run(20_000);
       check_share_bound(weights);
       if (stand_in_grants != 0) fail(cycle, $sformatf("%0d stand-in grants", stand_in_grants));
