@@ -328,11 +328,14 @@ positive, and page ``s`` has
 A page whose quantum and swing do not fit in its slice maximum puts every
 enabled page outside the rule, its own and all the others, because its share
 falls short of its weight and every other target moves with it. The checker
-evaluates every condition exactly, without a divide. For example, at the defaults (``q``
-540, ``e`` 492 and ``h`` 48 on eight equal pages) ``Q`` is 4,320, ``E``
-3,936, ``H`` 384 and ``R`` 4,704, so ``B_s`` is 5,760,720 and ``F`` is
-1,127,632,896. A page may then be off its target by 1,333.5 cycles in a window
-that holds at least 239,717 charged cycles, which is 4.45% of its share.
+evaluates every condition exactly, without a divide.
+
+For example, at the defaults (``q`` 540, ``e`` 492 and ``h`` 48 on eight
+equal pages) ``Q`` is 4,320, ``E`` 3,936, ``H`` 384 and ``R`` 4,704, so
+``B_s`` is 5,760,720 and ``F`` is 1,127,632,896. A page may then be off its
+target by 1,333.5 cycles in a window that holds at least 239,717 charged
+cycles, which is 4.45% of its share. These figures are computed from the
+formula.
 
 The derivation also needs every slice to end within ``o`` of its limit, which
 a PHY that meets ``L`` does, and no stand-in grant (Scheduling). A stand-in
@@ -378,8 +381,8 @@ last write to a register that the rules read within ``14*NumSubch + 7``
 cycles of that write's response (119 at the default build).
 
 Defaults. The register defaults are chosen so that the no-progress, table,
-budget, grant and fairness rules hold at eight enabled pages of equal weight with every
-example step table of the interface specification (Example step tables), at
+budget, grant and fairness rules hold at eight enabled pages of equal weight
+with every example step table of the interface specification (Example step tables), at
 acknowledges and releases one cycle before their timeouts. They are a
 ``DATA_TIMEOUT`` of 32 (the plant's read latency of 24 and 8 cycles to
 spare), a ``PORT_STALL`` of 16, a PHY-master acknowledge timeout of 64 with a
@@ -428,7 +431,7 @@ rule only through ``SLICE_MIN``, so the bound is the same with every example
 table. Firmware that runs only some of the examples can lower ``SLICE_MIN``
 to their largest bound in the table rule and the quantum unit to what the
 no-progress rule then asks, which gives 2.82% with write drift alone (243 and
-85) and 3.80% with read centering (364 and 115). The largest ``SLICE_MIN``
+85) and 3.80% with read centering alone (364 and 115). The largest ``SLICE_MIN``
 that meets 5% at these defaults is 512, with a quantum unit of 152 (bound
 4.9999%). These figures are the rules', computed from their formulas, and
 not measured.
