@@ -1,11 +1,12 @@
 // Delay write port and code shadow
 //
-// Sequencer and tracking writes share a three-stage pipeline: stage A accepts
-// one request and reads its shadow word, stage B merges the write into the word
-// with bypasses from the write landing in C, and stage C drives the port. The
-// shadow word is written in the cycle its commit or delta transfers, so a write
-// that is dropped for a lost window leaves the shadow untouched. The read port
-// also serves sequencer and APB reads in cycles the pipeline leaves free.
+// Stage A takes one sequencer or tracking request a cycle and reads its shadow
+// word. Each source then has its own merge stage B and its own port slot C,
+// and the port offers the two slots in alternate cycles while both hold a
+// write, so a write that the PHY refuses holds up only its own source. The
+// shadow word is written in the cycle its commit or delta transfers, so a
+// dropped write leaves it untouched. The read port also serves sequencer and
+// APB reads in cycles the pipeline leaves free.
 
 `include "coc_assert.svh"
 
@@ -106,6 +107,8 @@ module coc_dly
     SRC_TRK = 1'b1
   } source_e;
 
+  localparam int unsigned NumSources = 2;
+
   function automatic addr_t word_addr(input subch_id_t subch, input rank_id_t rank,
                                       input nibble_id_t nibble);
     return addr_t'((32'(subch) * NumRanks + 32'(rank)) * NumNibbles + 32'(nibble));
@@ -158,111 +161,150 @@ module coc_dly
 
   assign init_done_o = init_done_q;
 
-  // Pipeline registers
-  logic b_valid_q;
-  source_e b_src_q;
-  dly_req_t b_req_q;
-  addr_t b_addr_q;
-  stored_t b_hold_q;
-  logic b_use_hold_q;
+  // Pipeline registers, one path per source
+  logic [NumSources-1:0] b_valid_q;
+  dly_req_t [NumSources-1:0] b_req_q;
+  addr_t [NumSources-1:0] b_addr_q;
+  stored_t [NumSources-1:0] b_hold_q;
+  logic [NumSources-1:0] b_use_hold_q;
 
-  logic c_valid_q;
-  source_e c_src_q;
-  dly_write_t c_write_q;
-  dly_op_e c_op_q;
-  addr_t c_addr_q;
-  stored_t c_data_q;
-  logic c_wshadow_q;
+  logic [NumSources-1:0] c_valid_q;
+  dly_write_t [NumSources-1:0] c_write_q;
+  dly_op_e [NumSources-1:0] c_op_q;
+  addr_t [NumSources-1:0] c_addr_q;
+  stored_t [NumSources-1:0] c_data_q;
+  logic [NumSources-1:0] c_wshadow_q;
 
   stored_t ram_rdata;
 
-  // Stage C, window check
+  // Port slots and window check
   logic [NumSubch-1:0] mstr_live_q;
   logic [NumSubch-1:0] upd_live_q;
-  logic [SubchSel-1:0] c_subch;
-  logic c_live;
-  logic c_live_prev;
-  logic c_kill;
+  logic last_trk_offer_q;
+  source_e sel;
+  logic [NumSources-1:0][SubchSel-1:0] c_subch;
+  logic [NumSources-1:0] c_live;
+  logic [NumSources-1:0] c_live_prev;
+  logic [NumSources-1:0] c_kill;
+  logic [NumSources-1:0] offer;
+  logic [NumSources-1:0] xfer;
+  logic [NumSources-1:0] drop;
+  logic [NumSources-1:0] c_leave;
+  logic [NumSources-1:0] c_free;
   logic transfer;
-  logic drop;
-  logic c_leave;
-  logic c_free;
   logic landing;
+  addr_t landing_addr;
+  stored_t landing_data;
 
-  assign c_subch = c_write_q.subch[SubchSel-1:0];
-  assign c_live = (c_src_q == SRC_TRK) ? upd_live_i[c_subch] : mstr_live_i[c_subch];
-  assign c_live_prev = (c_src_q == SRC_TRK) ? upd_live_q[c_subch] : mstr_live_q[c_subch];
-  assign c_kill = (c_src_q == SRC_TRK) ? trk_kill_i[c_subch] : seq_kill_i;
+  // The slot not offered in the last cycle goes first. The choice uses
+  // registers only, so the acknowledges reach the valid but not the payload.
+  assign sel = (c_valid_q[SRC_TRK] && (!c_valid_q[SRC_SEQ] || !last_trk_offer_q)) ? SRC_TRK :
+      SRC_SEQ;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NumSources; i++) begin
+      c_subch[i] = c_write_q[i].subch[SubchSel-1:0];
+    end
+  end
+
+  assign c_live[SRC_SEQ] = mstr_live_i[c_subch[SRC_SEQ]];
+  assign c_live[SRC_TRK] = upd_live_i[c_subch[SRC_TRK]];
+  assign c_live_prev[SRC_SEQ] = mstr_live_q[c_subch[SRC_SEQ]];
+  assign c_live_prev[SRC_TRK] = upd_live_q[c_subch[SRC_TRK]];
+  assign c_kill[SRC_SEQ] = seq_kill_i;
+  assign c_kill[SRC_TRK] = trk_kill_i[c_subch[SRC_TRK]];
 
   // A write waits through the cycle in which its live flag falls, because the
   // window flag may still be up then. Low in this cycle and the one before
-  // means the window is gone. A port-stall fence withdraws the write on offer
-  // at once, because its window is being closed for that very stall.
-  assign dly_valid_o = c_valid_q & c_live & ~c_kill;
+  // means the window is gone. A port-stall fence drops the write in its slot
+  // at once, offered or not, because its window is being closed for that
+  // very stall.
+  assign dly_valid_o = c_valid_q[sel] & c_live[sel] & ~c_kill[sel];
+  assign dly_write_o = c_write_q[sel];
   assign transfer = dly_valid_o & dly_ready_i;
-  assign drop = c_valid_q & ((~c_live & ~c_live_prev) | c_kill);
-  assign c_leave = transfer | drop;
-  assign c_free = ~c_valid_q | c_leave;
-  assign landing = transfer & c_wshadow_q;
-  assign dly_write_o = c_write_q;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NumSources; i++) begin
+      offer[i] = dly_valid_o & (sel == source_e'(i));
+      xfer[i] = offer[i] & dly_ready_i;
+      drop[i] = c_valid_q[i] & ((~c_live[i] & ~c_live_prev[i]) | c_kill[i]);
+      c_leave[i] = xfer[i] | drop[i];
+      c_free[i] = ~c_valid_q[i] | c_leave[i];
+    end
+  end
+
+  assign landing = transfer & c_wshadow_q[sel];
+  assign landing_addr = c_addr_q[sel];
+  assign landing_data = c_data_q[sel];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mstr_live_q <= '0;
-      upd_live_q  <= '0;
+      upd_live_q <= '0;
+      last_trk_offer_q <= 1'b0;
     end else begin
       mstr_live_q <= mstr_live_i;
       upd_live_q  <= upd_live_i;
+      if (|c_valid_q) begin
+        last_trk_offer_q <= sel == SRC_TRK;
+      end
     end
   end
 
-  // Port-stall counts. A cycle counts for a source when a write of it waits
-  // (on offer, or queued behind the write on offer) without a transfer of the
-  // source, in this cycle and in the one before. The costs pay two cycles a
-  // write, so one cycle of waiting is free, a port that takes one write every
-  // two cycles never counts, and a write queued behind another source's
-  // stalled write counts for both.
-  logic c_offer;
-  logic seq_waiting;
-  logic seq_transfer;
-  logic seq_waited_q;
-  logic [NumSubch-1:0] trk_waiting;
-  logic [NumSubch-1:0] trk_transfer;
-  logic [NumSubch-1:0] trk_waited_q;
+  // Port-stall counts. A cycle counts for the window of a slot's write when
+  // that write is live, was on offer in this cycle or the one before, and no
+  // write of the window transferred in either. The costs pay two cycles a
+  // write, so the first refused cycle after a transfer is free, and the cycle
+  // after a refusal counts even when the other slot is on offer, because the
+  // refused write loses that cycle too.
+  logic [NumSources-1:0] refused_q;
+  logic [NumSources-1:0] xfer_q;
+  logic [NumSources-1:0][SubchSel-1:0] xfer_subch_q;
+  logic [NumSources-1:0] stall;
 
-  assign c_offer = dly_valid_o;
-  assign seq_waiting = (c_offer & (c_src_q == SRC_SEQ)) |
-                       (c_offer & (seq_valid_i | (b_valid_q & (b_src_q == SRC_SEQ))));
-  assign seq_transfer = transfer & (c_src_q == SRC_SEQ);
-  assign seq_stall_o = seq_waiting & ~seq_transfer & seq_waited_q;
+  always_comb begin
+    for (int unsigned i = 0; i < NumSources; i++) begin
+      stall[i] = c_valid_q[i] & c_live[i] & ~xfer[i] &
+                 ~(xfer_q[i] & (xfer_subch_q[i] == c_subch[i])) & (offer[i] | refused_q[i]);
+    end
+  end
+
+  assign seq_stall_o = stall[SRC_SEQ];
 
   always_comb begin
     for (int unsigned s = 0; s < NumSubch; s++) begin
-      trk_waiting[s] = (c_offer & (c_src_q == SRC_TRK) & (32'(c_subch) == s)) |
-                       (c_offer & ((trk_valid_i & (32'(trk_req_i.write.subch) == s)) |
-                                   (b_valid_q & (b_src_q == SRC_TRK) &
-                                    (32'(b_req_q.write.subch) == s))));
-      trk_transfer[s] = transfer & (c_src_q == SRC_TRK) & (32'(c_subch) == s);
-      trk_stall_o[s] = trk_waiting[s] & ~trk_transfer[s] & trk_waited_q[s];
+      trk_stall_o[s] = stall[SRC_TRK] & (32'(c_subch[SRC_TRK]) == s);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      seq_waited_q <= 1'b0;
-      trk_waited_q <= '0;
+      refused_q <= '0;
+      xfer_q <= '0;
+      xfer_subch_q <= '0;
     end else begin
-      seq_waited_q <= seq_waiting & ~seq_transfer;
-      trk_waited_q <= trk_waiting & ~trk_transfer;
+      for (int unsigned i = 0; i < NumSources; i++) begin
+        refused_q[i] <= offer[i] & ~xfer[i];
+        xfer_q[i] <= xfer[i];
+        if (xfer[i]) begin
+          xfer_subch_q[i] <= c_subch[i];
+        end
+      end
     end
   end
 
   // Stage A, alternation and read port
   logic last_trk_q;
+  logic seq_taken_q;
   logic [ApbWaitWidth-1:0] apb_wait_q;
   logic apb_reserve;
-  logic b_free;
-  logic can_accept;
+  logic apb_take;
+  logic [NumSources-1:0] b_free;
+  logic [NumSources-1:0] can_take;
+  logic [NumSources-1:0] want;
+  logic [NumSources-1:0] take;
+  logic trk_turn;
+  logic seq_turn;
   logic pick_trk;
   logic accept;
   dly_req_t a_req;
@@ -272,33 +314,58 @@ module coc_dly
   addr_t seq_addr;
   addr_t apb_addr;
 
+  always_comb begin
+    for (int unsigned i = 0; i < NumSources; i++) begin
+      b_free[i]   = ~b_valid_q[i] | c_free[i];
+      can_take[i] = init_done_q & b_free[i];
+    end
+  end
+
+  assign want[SRC_SEQ] = can_take[SRC_SEQ] & seq_valid_i;
+  assign want[SRC_TRK] = can_take[SRC_TRK] & trk_valid_i;
+  assign trk_turn = want[SRC_TRK] & (~want[SRC_SEQ] | ~last_trk_q);
+  assign seq_turn = want[SRC_SEQ] & ~trk_turn;
+
+  // An APB read that has waited ApbWaitMax cycles takes the read port, but
+  // not from a sequencer turn right after a cycle without one, so the
+  // sequencer keeps its costed write every two cycles. Tracking pays instead,
+  // and the APB read waits one cycle more at most.
   assign apb_reserve = apb_wait_q == ApbWaitWidth'(ApbWaitMax);
-  assign b_free = ~b_valid_q | c_free;
-  assign can_accept = init_done_q & ~apb_reserve & b_free;
-  assign pick_trk = trk_valid_i & (~seq_valid_i | ~last_trk_q);
-  assign accept = can_accept & (seq_valid_i | trk_valid_i);
-  assign seq_ready_o = can_accept & ~pick_trk;
-  assign trk_ready_o = can_accept & pick_trk;
+  assign apb_take = init_done_q & apb_rd_req_i & apb_reserve & ~(seq_turn & ~seq_taken_q);
+
+  assign pick_trk = trk_turn & ~apb_take;
+  assign take[SRC_SEQ] = seq_turn & ~apb_take;
+  assign take[SRC_TRK] = pick_trk;
+  assign accept = |take;
+  assign seq_ready_o = can_take[SRC_SEQ] & ~trk_turn & ~apb_take;
+  assign trk_ready_o = pick_trk;
   assign a_req = pick_trk ? trk_req_i : seq_req_i;
   assign a_addr = word_addr(a_req.write.subch, a_req.write.rank, a_req.write.nibble);
 
   assign seq_addr = word_addr(seq_rd_addr_i.subch, seq_rd_addr_i.rank, seq_rd_addr_i.nibble);
   assign apb_addr = word_addr(apb_rd_addr_i.subch, apb_rd_addr_i.rank, apb_rd_addr_i.nibble);
-  assign seq_gnt = init_done_q & seq_rd_req_i & ~accept & ~apb_reserve;
-  assign apb_gnt = init_done_q & apb_rd_req_i & (apb_reserve | (~accept & ~seq_rd_req_i));
+  assign seq_gnt = init_done_q & seq_rd_req_i & ~accept & ~apb_take;
+  assign apb_gnt = apb_take | (init_done_q & apb_rd_req_i & ~accept & ~seq_rd_req_i);
   assign seq_rd_gnt_o = seq_gnt;
   assign apb_rd_gnt_o = apb_gnt;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      last_trk_q <= 1'b0;
-      apb_wait_q <= '0;
+      last_trk_q  <= 1'b0;
+      seq_taken_q <= 1'b0;
+      apb_wait_q  <= '0;
     end else begin
-      if (accept) begin
+      seq_taken_q <= take[SRC_SEQ];
+      // A reserve cycle stands for a tracking turn, so the sequencer goes next
+      if (apb_take) begin
+        last_trk_q <= 1'b1;
+      end else if (accept) begin
         last_trk_q <= pick_trk;
       end
       if (init_done_q && apb_rd_req_i && !apb_gnt) begin
-        apb_wait_q <= apb_wait_q + 1'b1;
+        if (!apb_reserve) begin
+          apb_wait_q <= apb_wait_q + 1'b1;
+        end
       end else begin
         apb_wait_q <= '0;
       end
@@ -306,76 +373,81 @@ module coc_dly
   end
 
   // Stage B, merge
-  stored_t b_word;
-  stored_t b_base;
-  stored_t b_merged;
-  logic [SlotSel-1:0] b_slot;
-  short_code_t b_code;
-  short_code_t b_current;
-  logic b_wshadow;
-  dly_write_t b_write;
+  stored_t [NumSources-1:0] b_word;
+  stored_t [NumSources-1:0] b_base;
+  stored_t [NumSources-1:0] b_merged;
+  dly_write_t [NumSources-1:0] b_write;
+  logic [NumSources-1:0] b_wshadow;
 
   always_comb begin
-    b_word = b_use_hold_q ? b_hold_q : ram_rdata;
-    // Back-to-back writes to one word
-    b_base = (landing && c_addr_q == b_addr_q) ? c_data_q : b_word;
-    b_slot = slot_of(b_req_q.write.field, b_req_q.write.bit_sel);
-    b_current = b_base.codes[b_slot];
+    for (int unsigned i = 0; i < NumSources; i++) begin
+      logic [SlotSel-1:0] slot;
+      short_code_t current;
+      short_code_t code;
 
-    case (b_req_q.op)
-      DLY_OP_DELTA: b_code = b_current + b_req_q.write.code[CodeWidth-1:0];
-      DLY_OP_RESTORE: b_code = b_current;
-      DLY_OP_SCRATCH, DLY_OP_COMMIT: b_code = b_req_q.write.code[CodeWidth-1:0];
-      default: b_code = b_req_q.write.code[CodeWidth-1:0];
-    endcase
+      // Every write that lands on the word while it waits here
+      b_word[i] = b_use_hold_q[i] ? b_hold_q[i] : ram_rdata;
+      b_base[i] = (landing && landing_addr == b_addr_q[i]) ? landing_data : b_word[i];
+      slot = slot_of(b_req_q[i].write.field, b_req_q[i].write.bit_sel);
+      current = b_base[i].codes[slot];
 
-    b_wshadow = b_req_q.op == DLY_OP_COMMIT || b_req_q.op == DLY_OP_DELTA;
-    b_merged = b_base;
-    b_merged.codes[b_slot] = b_code;
-    if (b_req_q.op == DLY_OP_COMMIT) begin
-      b_merged.committed[b_req_q.write.field] = 1'b1;
+      case (b_req_q[i].op)
+        DLY_OP_DELTA: code = current + b_req_q[i].write.code[CodeWidth-1:0];
+        DLY_OP_RESTORE: code = current;
+        DLY_OP_SCRATCH, DLY_OP_COMMIT: code = b_req_q[i].write.code[CodeWidth-1:0];
+        default: code = b_req_q[i].write.code[CodeWidth-1:0];
+      endcase
+
+      b_wshadow[i] = b_req_q[i].op == DLY_OP_COMMIT || b_req_q[i].op == DLY_OP_DELTA;
+      b_merged[i] = b_base[i];
+      b_merged[i].codes[slot] = code;
+      if (b_req_q[i].op == DLY_OP_COMMIT) begin
+        b_merged[i].committed[b_req_q[i].write.field] = 1'b1;
+      end
+
+      b_write[i] = b_req_q[i].write;
+      b_write[i].code = code_t'(code);
     end
-
-    b_write = b_req_q.write;
-    b_write.code = code_t'(b_code);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      b_valid_q <= 1'b0;
-      b_use_hold_q <= 1'b0;
-      c_valid_q <= 1'b0;
+      b_valid_q <= '0;
+      b_use_hold_q <= '0;
+      c_valid_q <= '0;
     end else begin
-      if (b_free) begin
-        b_valid_q <= accept;
-        // The RAM returns the old word when the landing write hits the read
-        b_use_hold_q <= accept & landing & (c_addr_q == a_addr);
-      end else begin
-        b_use_hold_q <= 1'b1;
-      end
-      if (c_free) begin
-        c_valid_q <= b_valid_q;
+      for (int unsigned i = 0; i < NumSources; i++) begin
+        if (b_free[i]) begin
+          b_valid_q[i] <= take[i];
+          // The RAM returns the old word when the landing write hits the read
+          b_use_hold_q[i] <= take[i] & landing & (landing_addr == a_addr);
+        end else begin
+          b_use_hold_q[i] <= 1'b1;
+        end
+        if (c_free[i]) begin
+          c_valid_q[i] <= b_valid_q[i];
+        end
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (accept) begin
-      b_src_q  <= pick_trk ? SRC_TRK : SRC_SEQ;
-      b_req_q  <= a_req;
-      b_addr_q <= a_addr;
-      b_hold_q <= c_data_q;
-    end else if (b_valid_q && !c_free) begin
-      b_hold_q <= b_word;
-    end
+    for (int unsigned i = 0; i < NumSources; i++) begin
+      if (take[i]) begin
+        b_req_q[i]  <= a_req;
+        b_addr_q[i] <= a_addr;
+        b_hold_q[i] <= landing_data;
+      end else if (b_valid_q[i] && !c_free[i]) begin
+        b_hold_q[i] <= b_base[i];
+      end
 
-    if (b_valid_q && c_free) begin
-      c_src_q <= b_src_q;
-      c_write_q <= b_write;
-      c_op_q <= b_req_q.op;
-      c_addr_q <= b_addr_q;
-      c_data_q <= b_merged;
-      c_wshadow_q <= b_wshadow;
+      if (b_valid_q[i] && c_free[i]) begin
+        c_write_q[i] <= b_write[i];
+        c_op_q[i] <= b_req_q[i].op;
+        c_addr_q[i] <= b_addr_q[i];
+        c_data_q[i] <= b_merged[i];
+        c_wshadow_q[i] <= b_wshadow[i];
+      end
     end
   end
 
@@ -389,8 +461,8 @@ module coc_dly
   assign ram_re = accept | seq_gnt | apb_gnt;
   assign ram_raddr = accept ? a_addr : (seq_gnt ? seq_addr : apb_addr);
   assign ram_we = ~init_done_q | landing;
-  assign ram_waddr = init_done_q ? c_addr_q : init_addr_q;
-  assign ram_wdata = init_done_q ? c_data_q : '0;
+  assign ram_waddr = init_done_q ? landing_addr : init_addr_q;
+  assign ram_wdata = init_done_q ? landing_data : '0;
 
   coc_ram_1r1w #(
     .Depth(Depth),
@@ -421,13 +493,13 @@ module coc_dly
     end else begin
       seq_rd_valid_q <= seq_gnt;
       apb_rd_valid_q <= apb_gnt;
-      rd_fwd_q <= (seq_gnt | apb_gnt) & landing & (c_addr_q == ram_raddr);
+      rd_fwd_q <= (seq_gnt | apb_gnt) & landing & (landing_addr == ram_raddr);
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (seq_gnt || apb_gnt) begin
-      rd_fwd_data_q <= c_data_q;
+      rd_fwd_data_q <= landing_data;
     end
   end
 
@@ -453,10 +525,10 @@ module coc_dly
       trk_drop_q <= 1'b0;
       event_valid_q <= 1'b0;
     end else begin
-      seq_done_q <= c_leave & (c_src_q == SRC_SEQ);
-      seq_drop_q <= drop & (c_src_q == SRC_SEQ);
-      trk_done_q <= c_leave & (c_src_q == SRC_TRK);
-      trk_drop_q <= drop & (c_src_q == SRC_TRK);
+      seq_done_q <= c_leave[SRC_SEQ];
+      seq_drop_q <= drop[SRC_SEQ];
+      trk_done_q <= c_leave[SRC_TRK];
+      trk_drop_q <= drop[SRC_TRK];
       event_valid_q <= transfer;
     end
   end
@@ -464,11 +536,11 @@ module coc_dly
   always_ff @(posedge clk_i) begin
     if (transfer) begin
       event_q <= '{
-          subch: c_write_q.subch,
-          rank: c_write_q.rank,
-          nibble: c_write_q.nibble,
-          field: c_write_q.field,
-          op: c_op_q
+          subch: dly_write_o.subch,
+          rank: dly_write_o.rank,
+          nibble: dly_write_o.nibble,
+          field: dly_write_o.field,
+          op: c_op_q[sel]
       };
     end
   end
@@ -484,11 +556,35 @@ module coc_dly
   `COC_ASSERT_INIT(word_width_a, WordWidth <= NumFields + NumSlots * MaxCodeWidth)
 
   // Port handshake and window
-  `COC_ASSERT(port_stable_a, dly_valid_o && !dly_ready_i |=> c_valid_q && $stable(dly_write_o))
-  `COC_ASSERT(port_live_a, dly_valid_o |-> c_live)
+  `COC_ASSERT(port_live_a, dly_valid_o |-> c_live[sel])
   `COC_ASSERT(port_code_a, dly_valid_o |-> (32'(dly_write_o.code) >> CodeWidth) == 0)
-  `COC_ASSERT(drop_dead_window_a, drop |-> (!c_live && !c_live_prev) || c_kill)
-  `COC_COVER(kill_c, c_valid_q && c_kill)
+  `COC_COVER(kill_c, c_valid_q[SRC_SEQ] && c_kill[SRC_SEQ] || c_valid_q[SRC_TRK] && c_kill[SRC_TRK])
+  `COC_COVER(replaced_c, offer[SRC_SEQ] && !dly_ready_i ##1 offer[SRC_TRK])
+
+  for (genvar i = 0; i < NumSources; i++) begin : gen_slot_checks
+    // A refused write keeps its slot and comes back within two cycles
+    `COC_ASSERT(slot_stable_a, offer[i] && !dly_ready_i |=> c_valid_q[i] && $stable(c_write_q[i]))
+    `COC_ASSERT(slot_turn_a,
+                c_valid_q[i] && sel != source_e'(i) && !c_leave[i] |=> sel == source_e'(i))
+    `COC_ASSERT(drop_dead_window_a, drop[i] |-> (!c_live[i] && !c_live_prev[i]) || c_kill[i])
+
+    // A count needs a refusal of the slot's own write in this cycle or the last
+    `COC_ASSERT(stall_own_refusal_a,
+                stall[i] |-> (offer[i] && !dly_ready_i) || $past(offer[i] && !dly_ready_i))
+  end
+
+  // The other source never lands on the word of a live write in a slot
+  logic [NumSources-1:0] cross_hit;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NumSources; i++) begin
+      cross_hit[i] = landing && sel != source_e'(i) && c_valid_q[i] && c_addr_q[i] == landing_addr;
+    end
+  end
+
+  `COC_ASSERT(cross_word_a, (cross_hit & c_live) == '0)
+
+  `COC_ASSERT(trk_stall_one_a, $onehot0(trk_stall_o))
 
   // Sources
   logic a_in_range;
@@ -501,7 +597,7 @@ module coc_dly
   `COC_ASSERT(accept_range_a, accept |-> a_in_range)
   `COC_ASSERT(one_read_a, $onehot0({accept, seq_gnt, apb_gnt}))
 
-  // Alternation: a source passed over once is served at the next accept
+  // Alternation: a source passed over once is taken at its next chance
   logic seq_passed_q;
   logic trk_passed_q;
 
@@ -510,16 +606,19 @@ module coc_dly
       seq_passed_q <= 1'b0;
       trk_passed_q <= 1'b0;
     end else if (accept) begin
-      seq_passed_q <= seq_valid_i & pick_trk;
-      trk_passed_q <= trk_valid_i & ~pick_trk;
+      seq_passed_q <= want[SRC_SEQ] & pick_trk;
+      trk_passed_q <= want[SRC_TRK] & ~pick_trk;
     end
   end
 
-  `COC_ASSERT(seq_alternation_a, seq_passed_q && seq_valid_i && can_accept |-> seq_ready_o)
-  `COC_ASSERT(trk_alternation_a, trk_passed_q && trk_valid_i && can_accept |-> trk_ready_o)
+  `COC_ASSERT(seq_alternation_a, seq_passed_q && want[SRC_SEQ] |-> seq_ready_o)
+  `COC_ASSERT(trk_alternation_a, trk_passed_q && want[SRC_TRK] && !apb_take |-> trk_ready_o)
 
-  // APB reads wait at most ApbWaitMax cycles
-  `COC_ASSERT(apb_bound_a, apb_rd_req_i && apb_reserve |-> apb_rd_gnt_o)
+  // The sequencer waits at most one cycle at stage A, whatever APB does
+  `COC_ASSERT(seq_share_a, want[SRC_SEQ] && !seq_ready_o |=> !want[SRC_SEQ] || seq_ready_o)
+
+  // APB reads wait at most ApbWaitMax cycles and one more
+  `COC_ASSERT(apb_bound_a, apb_rd_req_i && apb_reserve && !apb_rd_gnt_o |=> apb_rd_gnt_o)
   `COC_ASSERT(apb_hold_a, apb_rd_req_i && !apb_rd_gnt_o |=> apb_rd_req_i)
   `COC_ASSERT(apb_addr_a, apb_rd_req_i && !apb_rd_gnt_o |=> $stable(apb_rd_addr_i))
 
@@ -528,13 +627,13 @@ module coc_dly
   `COC_ASSERT_KNOWN(done_known_a, {seq_done_o, trk_done_o, event_valid_o})
 
 `ifndef SYNTHESIS
-  // Issue order per source, checked where writes leave stage C
+  // Issue order per source, checked where writes leave their slot
   localparam int unsigned TagWidth = 2;
 
-  logic [1:0][TagWidth-1:0] issue_tag_q;
-  logic [1:0][TagWidth-1:0] leave_tag_q;
-  logic [TagWidth-1:0] b_tag_q;
-  logic [TagWidth-1:0] c_tag_q;
+  logic [NumSources-1:0][TagWidth-1:0] issue_tag_q;
+  logic [NumSources-1:0][TagWidth-1:0] leave_tag_q;
+  logic [NumSources-1:0][TagWidth-1:0] b_tag_q;
+  logic [NumSources-1:0][TagWidth-1:0] c_tag_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -543,20 +642,63 @@ module coc_dly
       b_tag_q <= '0;
       c_tag_q <= '0;
     end else begin
-      if (accept) begin
-        issue_tag_q[pick_trk] <= issue_tag_q[pick_trk] + 1'b1;
-        b_tag_q <= issue_tag_q[pick_trk];
-      end
-      if (b_valid_q && c_free) begin
-        c_tag_q <= b_tag_q;
-      end
-      if (c_leave) begin
-        leave_tag_q[c_src_q] <= leave_tag_q[c_src_q] + 1'b1;
+      for (int unsigned i = 0; i < NumSources; i++) begin
+        if (take[i]) begin
+          issue_tag_q[i] <= issue_tag_q[i] + 1'b1;
+          b_tag_q[i] <= issue_tag_q[i];
+        end
+        if (b_valid_q[i] && c_free[i]) begin
+          c_tag_q[i] <= b_tag_q[i];
+        end
+        if (c_leave[i]) begin
+          leave_tag_q[i] <= leave_tag_q[i] + 1'b1;
+        end
       end
     end
   end
 
-  `COC_ASSERT(source_order_a, c_leave |-> c_tag_q == leave_tag_q[c_src_q])
+  for (genvar i = 0; i < NumSources; i++) begin : gen_order
+    `COC_ASSERT(source_order_a, c_leave[i] |-> c_tag_q[i] == leave_tag_q[i])
+  end
+
+  // The counts follow the rule seen at the ports: for every subchannel and
+  // window kind, a live window whose write was refused in this cycle or the
+  // last counts, unless one of its writes transferred in either cycle.
+  logic [1:0][NumSubch-1:0] pin_offer;
+  logic [1:0][NumSubch-1:0] pin_xfer;
+  logic [1:0][NumSubch-1:0] pin_live;
+  logic [1:0][NumSubch-1:0] pin_count;
+  logic [1:0][NumSubch-1:0] pin_refused_q;
+  logic [1:0][NumSubch-1:0] pin_xfer_q;
+
+  assign pin_live[SRC_SEQ] = mstr_live_i;
+  assign pin_live[SRC_TRK] = upd_live_i;
+
+  always_comb begin
+    for (int unsigned k = 0; k < 2; k++) begin
+      for (int unsigned s = 0; s < NumSubch; s++) begin
+        pin_offer[k][s] = dly_valid_o && 32'(dly_write_o.subch) == s && pin_live[k][s];
+        pin_xfer[k][s] = pin_offer[k][s] && dly_ready_i;
+        pin_count[k][s] = pin_live[k][s] && !pin_xfer[k][s] && !pin_xfer_q[k][s] &&
+                          (pin_offer[k][s] || pin_refused_q[k][s]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pin_refused_q <= '0;
+      pin_xfer_q <= '0;
+    end else begin
+      for (int unsigned k = 0; k < 2; k++) begin
+        pin_refused_q[k] <= pin_offer[k] & ~pin_xfer[k];
+        pin_xfer_q[k] <= pin_xfer[k];
+      end
+    end
+  end
+
+  `COC_ASSERT(seq_stall_pins_a, seq_stall_o == |pin_count[SRC_SEQ])
+  `COC_ASSERT(trk_stall_pins_a, trk_stall_o == pin_count[SRC_TRK])
 `endif
 
 endmodule
