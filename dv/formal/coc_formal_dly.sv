@@ -1,4 +1,4 @@
-// Formal wrapper of coc_dfi and coc_dly: delay writes only in granted windows
+// Formal wrapper of coc_dfi and coc_dly: windows, stall counts and re-offers
 
 module coc_formal_dly
   import coc_pkg::*;
@@ -189,6 +189,142 @@ module coc_formal_dly
   always_comb begin
     assert (!(dly_valid && dly_ready_i) || ((target & granted) != '0));
     assert (!dly_valid || ((target & granted) != '0));
+  end
+
+  // Stall counts against the rule seen at the ports: a live window whose
+  // write is on offer, or was refused in the cycle before, counts unless one
+  // of its writes transfers in this cycle or the one before
+  logic [NumSubch-1:0] mstr_offer;
+  logic [NumSubch-1:0] upd_offer;
+  logic [NumSubch-1:0] mstr_count;
+  logic [NumSubch-1:0] upd_count;
+  logic [NumSubch-1:0] mstr_refused_q;
+  logic [NumSubch-1:0] upd_refused_q;
+  logic [NumSubch-1:0] mstr_xfer_q;
+  logic [NumSubch-1:0] upd_xfer_q;
+
+  assign mstr_offer = dly_valid ? (target & mstr_live) : '0;
+  assign upd_offer = dly_valid ? (target & upd_live) : '0;
+
+  always_comb begin
+    for (int s = 0; s < NumSubch; s++) begin
+      mstr_count[s] = mstr_live[s] && !(mstr_offer[s] && dly_ready_i) && !mstr_xfer_q[s] &&
+                      (mstr_offer[s] || mstr_refused_q[s]);
+      upd_count[s] = upd_live[s] && !(upd_offer[s] && dly_ready_i) && !upd_xfer_q[s] &&
+                     (upd_offer[s] || upd_refused_q[s]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mstr_refused_q <= '0;
+      upd_refused_q <= '0;
+      mstr_xfer_q <= '0;
+      upd_xfer_q <= '0;
+    end else begin
+      mstr_refused_q <= dly_ready_i ? '0 : mstr_offer;
+      upd_refused_q <= dly_ready_i ? '0 : upd_offer;
+      mstr_xfer_q <= dly_ready_i ? mstr_offer : '0;
+      upd_xfer_q <= dly_ready_i ? upd_offer : '0;
+    end
+  end
+
+  // Free slice starts can open both windows of a subchannel here, which the
+  // scheduler never does, and then the ports cannot tell the two streams apart
+  logic both_live;
+  logic both_live_q;
+
+  assign both_live = (mstr_live & upd_live) != '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      both_live_q <= 1'b0;
+    end else begin
+      both_live_q <= both_live;
+    end
+  end
+
+  always_comb begin
+    if (rst_ni && !both_live && !both_live_q) begin
+      assert (seq_stall == (|mstr_count));
+      assert (trk_stall == upd_count);
+    end
+  end
+
+  // A refused write is on offer again, unchanged, within two cycles, unless
+  // its window has gone or its subchannel is fenced. One tracker per window
+  // kind, because the two kinds alternate at the port.
+  logic [1:0] held_q;
+  logic [1:0][1:0] held_age_q;
+  dly_write_t [1:0] held_write_q;
+  logic [1:0] held_shown;
+  logic [1:0] held_gone;
+  logic [1:0] held_kill;
+  logic [1:0] held_killed_q;
+  logic [1:0] refused;
+
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      held_shown[k] = dly_valid && dly_write == held_write_q[k];
+      // The kill inputs are free here and need not name the write's subchannel
+      held_kill[k] = (k == 0) ? (|seq_stall_fault_i) : upd_stall_fault[held_write_q[k].subch];
+      held_gone[k] = fenced[held_write_q[k].subch] || held_kill[k] || held_killed_q[k] ||
+                     ((k == 0) ? !mstr_live[held_write_q[k].subch] : !upd_live[held_write_q[k].subch]);
+    end
+    refused[0] = dly_valid && !dly_ready_i && mstr_live[dly_write.subch] && !both_live;
+    refused[1] = dly_valid && !dly_ready_i && upd_live[dly_write.subch] && !both_live;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+      held_age_q <= '0;
+      held_write_q <= '0;
+      held_killed_q <= '0;
+    end else begin
+      for (int k = 0; k < 2; k++) begin
+        held_killed_q[k] <= held_q[k] && (held_kill[k] || held_killed_q[k]);
+        if (refused[k]) begin
+          held_q[k] <= 1'b1;
+          held_age_q[k] <= '0;
+          held_write_q[k] <= dly_write;
+          held_killed_q[k] <= 1'b0;
+        end else if (held_q[k] && (held_shown[k] || held_gone[k] || both_live)) begin
+          held_q[k] <= 1'b0;
+        end else if (held_q[k] && held_age_q[k] != 2'd3) begin
+          held_age_q[k] <= held_age_q[k] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      for (int k = 0; k < 2; k++) begin
+        assert (!held_q[k] || held_age_q[k] <= 2'd1 || held_gone[k] || both_live);
+      end
+    end
+  end
+
+  // Each slot that holds a write is offered at least every other cycle
+  logic [1:0] passed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      passed_q <= '0;
+    end else begin
+      for (int i = 0; i < 2; i++) begin
+        passed_q[i] <= u_dly.c_valid_q[i] && 32'(u_dly.sel) != i && !u_dly.c_leave[i];
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      for (int i = 0; i < 2; i++) begin
+        assert (!passed_q[i] || 32'(u_dly.sel) == i);
+      end
+    end
   end
 
 endmodule

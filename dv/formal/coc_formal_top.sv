@@ -211,8 +211,10 @@ module coc_formal_top
     assert (!u_dut.u_seq.u_dly.out_valid_q ||
             32'(u_dut.u_seq.u_dly.out_req_q.write.subch) < NumSubch);
     assert (!u_dut.u_track.req_valid_q || 32'(u_dut.u_track.req_q.write.subch) < NumSubch);
-    assert (!u_dut.u_dly.b_valid_q || 32'(u_dut.u_dly.b_req_q.write.subch) < NumSubch);
-    assert (!u_dut.u_dly.c_valid_q || 32'(u_dut.u_dly.c_write_q.subch) < NumSubch);
+    for (int i = 0; i < 2; i++) begin
+      assert (!u_dut.u_dly.b_valid_q[i] || 32'(u_dut.u_dly.b_req_q[i].write.subch) < NumSubch);
+      assert (!u_dut.u_dly.c_valid_q[i] || 32'(u_dut.u_dly.c_write_q[i].subch) < NumSubch);
+    end
   end
 `endif
 
