@@ -60,9 +60,6 @@ module coc_top_sva
   logic [DataWidth-1:0] cmd_wdata_q;
   logic cmd_ack_q;
   logic dly_stalled_q;
-  dly_write_t dly_write_q;
-  logic dly_mstr_ack_q;
-  logic dly_upd_ack_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -71,33 +68,21 @@ module coc_top_sva
       cmd_wdata_q <= '0;
       cmd_ack_q <= 1'b0;
       dly_stalled_q <= 1'b0;
-      dly_write_q <= '0;
-      dly_mstr_ack_q <= 1'b0;
-      dly_upd_ack_q <= 1'b0;
     end else begin
       cmd_stalled_q <= cmd_valid_i && !cmd_ready_i;
       cmd_q <= cmd_i;
       cmd_wdata_q <= cmd_wdata_i;
       cmd_ack_q <= cmd_window;
       dly_stalled_q <= dly_valid_i && !dly_ready_i;
-      dly_write_q <= dly_write_i;
-      dly_mstr_ack_q <= dly_mstr_ack;
-      dly_upd_ack_q <= dly_upd_ack;
     end
   end
 
   logic cmd_ack_fell;
-  logic dly_ack_fell;
   logic cmd_held;
-  logic dly_held;
 
   assign cmd_ack_fell = cmd_ack_q && cmd_q.subch < NumSubch && !dfi_phymstr_ack_i[cmd_q.subch];
-  assign dly_ack_fell = dly_write_q.subch < NumSubch &&
-                        ((dly_mstr_ack_q && !dfi_phymstr_ack_i[dly_write_q.subch]) ||
-                         (dly_upd_ack_q && !dfi_phyupd_ack_i[dly_write_q.subch]));
   assign cmd_held = cmd_valid_i && cmd_i == cmd_q &&
                     (cmd_i.kind != CMD_WR || cmd_wdata_i == cmd_wdata_q);
-  assign dly_held = dly_valid_i && dly_write_i == dly_write_q;
 
   // Ownership and windows
   cmd_only_in_window: assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -130,29 +115,21 @@ module coc_top_sva
       else coc_tb_pkg::tb_fail($sformatf("assertion one_request: subch %0d", s));
   end
 
-  // Stability until transfer. A stalled valid may also fall at a port-stall
-  // fence, which shows as the subchannel fenced in the next cycle.
+  // Command stability until transfer. A stalled valid may also fall at a
+  // port-stall fence, which shows as the subchannel fenced in the next cycle.
   logic cmd_withdrawn;
-  logic dly_withdrawn;
   logic cmd_withdrawn_q;
-  logic dly_withdrawn_q;
   subch_id_t cmd_withdrawn_subch_q;
-  subch_id_t dly_withdrawn_subch_q;
 
   assign cmd_withdrawn = cmd_stalled_q && !cmd_held && !cmd_ack_fell;
-  assign dly_withdrawn = dly_stalled_q && !dly_held && !dly_ack_fell;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cmd_withdrawn_q <= 1'b0;
-      dly_withdrawn_q <= 1'b0;
       cmd_withdrawn_subch_q <= '0;
-      dly_withdrawn_subch_q <= '0;
     end else begin
       cmd_withdrawn_q <= cmd_withdrawn;
-      dly_withdrawn_q <= dly_withdrawn;
       cmd_withdrawn_subch_q <= cmd_q.subch;
-      dly_withdrawn_subch_q <= dly_write_q.subch;
     end
   end
 
@@ -160,17 +137,67 @@ module coc_top_sva
     cmd_withdrawn |-> !cmd_valid_i && cmd_q.subch < NumSubch)
     else coc_tb_pkg::tb_fail("assertion cmd_stable");
 
-  dly_stable: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    dly_withdrawn |-> !dly_valid_i && dly_write_q.subch < NumSubch)
-    else coc_tb_pkg::tb_fail("assertion dly_stable");
-
   cmd_withdrawn_fenced: assert property (@(posedge clk_i) disable iff (!rst_ni)
     cmd_withdrawn_q |-> fenced_i[cmd_withdrawn_subch_q])
     else coc_tb_pkg::tb_fail("assertion cmd_withdrawn_fenced");
 
-  dly_withdrawn_fenced: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    dly_withdrawn_q |-> fenced_i[dly_withdrawn_subch_q])
-    else coc_tb_pkg::tb_fail("assertion dly_withdrawn_fenced");
+  // Delay writes: sequencer and tracking writes alternate while both wait, so
+  // a refused write may give way for one cycle to a write of another
+  // subchannel. It must be on offer again, unchanged, two cycles after the
+  // refusal at the latest, unless its acknowledge has fallen or its
+  // subchannel has been fenced. One tracker per window kind.
+  logic [1:0] dly_refused;
+  logic [1:0] dly_pend_q;
+  logic [1:0][1:0] dly_pend_age_q;
+  dly_write_t [1:0] dly_pend_write_q;
+  logic [1:0] dly_pend_shown;
+  logic [1:0] dly_pend_gone;
+
+  assign dly_refused[0] = dly_valid_i && !dly_ready_i && dly_mstr_ack;
+  assign dly_refused[1] = dly_valid_i && !dly_ready_i && dly_upd_ack;
+
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      dly_pend_shown[k] = dly_valid_i && dly_write_i == dly_pend_write_q[k];
+      dly_pend_gone[k] = dly_pend_write_q[k].subch >= NumSubch ||
+                         fenced_i[dly_pend_write_q[k].subch] ||
+                         ((k == 0) ? !dfi_phymstr_ack_i[dly_pend_write_q[k].subch] :
+                                     !dfi_phyupd_ack_i[dly_pend_write_q[k].subch]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dly_pend_q <= '0;
+      dly_pend_age_q <= '0;
+      dly_pend_write_q <= '0;
+    end else begin
+      for (int k = 0; k < 2; k++) begin
+        if (dly_refused[k]) begin
+          dly_pend_q[k] <= 1'b1;
+          dly_pend_age_q[k] <= '0;
+          dly_pend_write_q[k] <= dly_write_i;
+        end else if (dly_pend_q[k] && (dly_pend_shown[k] || dly_pend_gone[k])) begin
+          dly_pend_q[k] <= 1'b0;
+        end else if (dly_pend_q[k] && dly_pend_age_q[k] != 2'd3) begin
+          dly_pend_age_q[k] <= dly_pend_age_q[k] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar k = 0; k < 2; k++) begin : gen_dly_kind
+    dly_gives_way: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dly_pend_q[k] && !dly_pend_shown[k] && dly_valid_i |->
+        dly_write_i.subch != dly_pend_write_q[k].subch)
+      else coc_tb_pkg::tb_fail($sformatf("assertion dly_gives_way: subch %0d", dly_write_i.subch));
+
+    dly_offered_again: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dly_pend_q[k] && dly_pend_age_q[k] >= 2'd2 |-> dly_pend_gone[k])
+      else coc_tb_pkg::tb_fail($sformatf("assertion dly_offered_again: subch %0d field %s",
+                                         dly_pend_write_q[k].subch,
+                                         dly_pend_write_q[k].field.name()));
+  end
 
   // Valid withdrawn without a transfer
   cmd_withdrawn_c: cover property (@(posedge clk_i) disable iff (!rst_ni)
