@@ -232,9 +232,9 @@ deficit to settle and is granted after the handoff settling of three cycles.
 While a stand-in runs, the candidate stays announced, so
 ``coc_dfi`` holds off its new update requests and only the window already
 open must drain. For example, at the defaults with eight pages, a window of
-page 7 acknowledged just before page 7 is announced closes within 97 cycles
-of the announcement at the default build (33 for the batch stop in Tracking,
-the release timeout of 32 and ``2*L``). If page 6's visit ends sooner, page 0 stands
+page 7 acknowledged just before page 7 is announced closes within 89 cycles
+of the announcement at the default build (53 for the batch stop in Tracking,
+4 for the request to fall and the release timeout of 32). If page 6's visit ends sooner, page 0 stands
 in for one slice and page 7 is granted after it. A fenced subchannel takes no submits, and each one
 sets submit-dropped. The periodic timer runs only while the page is enabled
 and unfenced. ``coc_dfi`` withdraws an unacknowledged PHY-update request of
@@ -404,11 +404,15 @@ rule guarantees (Scheduling). It also assumes that a candidate's update window, 
 closes within the visit in progress. Each stand-in slice granted while it is
 still open adds one visit of the stand-in to the wait. A batch stops at the
 announcement of its subchannel (Tracking), so that window closes within
-``2*(NumNibbles*(NumRanks - 1) + 1) + NumRanks + 9 + release_timeout_s + 2*L``
-cycles of the announcement, and a stand-in is needed only when the visit in
-progress ends sooner. The ``2*L`` covers a stall of the candidate's own
-tracking write and one of another source's write that it waits behind, each
-within ``L``.
+``floor(8*(S + 2)/7) + 4 + release_timeout_s`` cycles of the announcement,
+with ``S`` from Tracking, and a stand-in is needed only when the visit in
+progress ends sooner. The ``L`` in ``S`` covers the stall cycles of the
+candidate's own window, and no other window's stalls add to it. Sequencer
+stalls never hold a tracking write beyond its turn, and a batch starts only
+after the batch before it in grant order has left the delay port. Another
+page's stall can therefore delay the candidate's batch only while the
+candidate's window still waits for its turn, and such a window closes at the
+announcement with nothing written.
 
 Grant rule. The grant bound of every enabled page must be at most 40,000
 cycles, the wait target. At the register limits (``L`` 1,023, so
@@ -581,7 +585,10 @@ rank cover.
 
 The costs assume that the command port takes a command every cycle and the
 delay port a sequencer write every two cycles. A cycle of delay beyond those
-rates is a stall cycle, counted as Handshakes and fencing describes. Every
+rates is a stall cycle, counted as Handshakes and fencing describes. Only the
+slice's own commands and writes count, and neither a tracking write that the
+PHY refuses nor a shadow readback holds the sequencer's writes beyond their
+turn (Delay port and shadow). Every
 piece of work started under the fit check ends by its costed end plus its own
 stall cycles, and the exit that follows it does the same, because a counted
 stall cycle delays the slice by at most one cycle. A slice with ``s`` counted
@@ -1422,11 +1429,21 @@ subchannel first on a tie. A batch goes rank by rank in ascending order, read
 DQS moves by nibble and then write DQS moves. With the port always ready and
 tracking served every other cycle, a batch of ``W`` writes ends within
 ``2*W + NumRanks + 5`` cycles of its start, which is the later of its grant
-and the last write of the batch granted before it, and with every window granted in
-one cycle the last batch ends within
-``NumSubch*(4*NumNibbles*NumRanks + NumRanks + 5) + 1`` cycles (697 at the
-default build, 1,353 at the maximum). Each cycle in which the PHY holds
-``dly_ready_i`` low adds one. The PHY-update type must cover this bound.
+and the moment the last write of the batch granted before it leaves the delay
+port. Each counted stall cycle of its window (Port stalls) adds one, and each
+shadow readback that takes a tracking turn at the read port adds two (Delay
+port and shadow). Stalls of sequencer writes add nothing, because they never
+hold a tracking write beyond its turn. A window counts at most ``port_stall``
+cycles. One that passes it is fenced in the next cycle, and its writes still
+in the delay port drop within three cycles of the fence, so stalls add at
+most ``port_stall + 4`` cycles to a batch either way, and a later batch waits
+no longer for it. Readbacks take a turn at most once in any 16 cycles, so a
+stretch of ``T`` cycles holds at most ``ceil(T/16)`` of them. With every
+window granted in one cycle the last batch therefore ends within
+``floor(8*(B + 2)/7)`` cycles, where
+``B = NumSubch*(4*NumNibbles*NumRanks + NumRanks + 9 + L) + 1`` is the bound
+without readbacks. That is 981 cycles at the default build and 1,731 at the
+maximum, both at ``L`` 16. The PHY-update type must cover this bound.
 
 A batch stops early when its subchannel is announced as the scheduler's next
 candidate, because the candidate's PHY-master request cannot rise while its
@@ -1453,9 +1470,13 @@ A stopped batch writes at most ``NumNibbles*(NumRanks - 1) + 1`` writes after
 the announcement, so with the port always ready its last write lands within
 ``2*(NumNibbles*(NumRanks - 1) + 1) + NumRanks + 5`` cycles of the
 announcement (29 at the default build, 71 at the maximum), and the request
-falls within 4 cycles of that landing. Each cycle in which the PHY holds
-``dly_ready_i`` low adds one. The window then closes when the memory
-controller drops its acknowledge, within ``release_timeout``.
+falls within 4 cycles of that landing. Stall cycles of the window add at most
+``L`` and readbacks two each, as above, so with
+``S = 2*(NumNibbles*(NumRanks - 1) + 1) + NumRanks + 5 + L`` the last write
+lands within ``floor(8*(S + 2)/7)`` cycles of the announcement (53 at the
+default build and 101 at the maximum, both at ``L`` 16). The window then
+closes when the memory controller drops its acknowledge, within
+``release_timeout``.
 
 A batch can also be cut by a disable or a fence, and neither may leave the
 ranks of a nibble apart. A read DQS move is started once its first write has
@@ -1550,47 +1571,64 @@ a move that the model does not predict.
 Delay port and shadow
 ---------------------
 
-``coc_dly`` takes write requests from the sequencer and from tracking. When
-both wait, they alternate, so each is served at least every other cycle. The
+``coc_dly`` takes write requests from the sequencer and from tracking. The
 write kinds are scratch (code to the PHY only), commit (code to the PHY and the
 shadow), delta (shadow value plus a signed move, to the PHY and the shadow) and
 restore (shadow value to the PHY). A sequencer write may transfer only while
 its subchannel's PHY-master window is live, and a tracking write only while
-its PHY-update window is live. A write waiting at the port is dropped, and
-its source told, when its live flag has been low for two cycles in a row.
-The first low cycle is not enough, because ``coc_dfi`` clears a window flag
-one cycle after the acknowledge falls.
+its PHY-update window is live.
+
+Each source has its own path through the unit, and only the shadow read is
+shared. Stage A takes one request a cycle and reads its shadow word, and when
+both sources wait and both can be taken, they alternate. Stage B merges the
+write into its word, and stage C holds it in the port slot of its source.
+When both slots hold a write, the port offers them in alternate cycles, the
+slot that was not offered in the cycle before going first. Otherwise it offers
+the slot that holds a write. The choice is made from registers, so a turn
+whose write has just lost its window leaves the port idle for that cycle. A
+write that the PHY refuses therefore holds up only the writes of its own
+source queued behind it, and the other source still gets every other cycle,
+which is the share that the sequencer costs and the tracking batch bound pay
+for. With the port always ready, a source that keeps its slot filled
+transfers at least one write every two cycles, and a source alone at the port
+one a cycle.
+
+A write waiting in a slot is dropped, and its source told, when its live flag
+has been low for two cycles in a row. The first low cycle is not enough,
+because ``coc_dfi`` clears a window flag one cycle after the acknowledge
+falls. Each slot drops on its own, so one cycle can see a drop in one slot and
+a transfer or a drop in the other. The two slots never hold live writes of one
+subchannel, because the PHY-master and PHY-update windows of a subchannel
+never overlap, and a write whose window has gone leaves its slot before the
+other window of its subchannel can open.
 
 The shadow is a 1R1W RAM with one word per subchannel, rank and nibble. A
-commit or delta is a pipelined read-merge-write at one write a cycle, with a
-bypass for back-to-back writes to one word. The shadow word is written when
-the write transfers at the port, so a dropped write leaves it unchanged.
-Because the RAM returns old data when one word is read and written in the
-same cycle, a write that lands in the read cycle is forwarded into the read
-data, and the stage holding the next write to the port is a bypass source at
-merge time. Only a write that transfers is a bypass source, so a dropped
-write never leaks into the next merge, and drops happen at the port stage
-only, one at a time and in issue order per source. The
-read port serves the pipeline first, then sequencer reads, then APB readback,
-and an APB read waits at most 16 cycles.
+commit or delta is a pipelined read-merge-write at one write a cycle for each
+source. The shadow word is written when the write transfers at the port, so a
+dropped write leaves it unchanged, and at most one write lands in a cycle.
+Because the RAM returns old data when one word is read and written in the same
+cycle, a write that lands in the read cycle is forwarded into the read data.
+While a write waits in stage B, every write that lands on its word is taken
+into the word it holds. It moves into its slot in the cycle the write in the
+slot leaves, and merges over that write if it lands then. Only a write that
+transfers is a bypass source, so a dropped write never leaks into the next
+merge, and drops happen in the slots only, one at a time and in issue order
+per source. A write of the other source can land on the word of a write
+waiting in a slot only after the waiting write's window has gone, and the
+waiting write then drops before it could transfer, so it never writes a stale
+word.
 
-The unit also counts the port stalls of each source for Handshakes and
-fencing. The sources are the sequencer and the tracking batch of each
-subchannel. A write of a source waits while it is on offer at the port, or
-queued (in the pipeline or at the source's output) behind the write on offer.
-A cycle counts for a source when a write of it waits and none of its writes
-transfers, in this cycle and in the cycle before. The costs pay two cycles a
-write, so the first cycle of a wait is free and a port that takes one write
-every two cycles never counts. A write queued behind another source's
-stalled write counts for both sources, because the port is shared. For
-example, a sequencer write that finds ``dly_ready_i`` low for three cycles
-counts two, and a sequencer write that alternates with tracking writes while
-``dly_ready_i`` is high on every other cycle counts two per write, which is
-the delay it suffers beyond the guaranteed share. At a port-stall fence the
-write on offer of the fenced window is withdrawn in the fence cycle
-(``dly_valid_o`` falls without a transfer) and reported to its source as
-dropped. Writes of that window still in the pipeline drop as after any lost
-window.
+The read port serves the pipeline first, then sequencer reads, then APB
+readback. An APB read that has waited 15 cycles takes the read port in the
+next cycle in which stage A would take a tracking request, nothing, or a
+sequencer request right after another one, and so it waits at most 17 cycles.
+The sequencer never loses a turn to it, because a sequencer turn that follows
+a cycle without one is never taken. Tracking loses at most two cycles of its
+share for each such readback, and there is at most one in any 16 cycles,
+because the next read starts its wait afresh.
+
+The unit also counts the port stalls of each window for Handshakes and
+fencing (Port stalls).
 
 Handshakes and fencing
 ----------------------
@@ -1634,10 +1672,10 @@ cycle the acknowledge falls. Such a valid may fall without a transfer.
      - codes restored and epilogue run while the window holds, then fenced
    * - more than ``port_stall`` counted stall cycles in a slice
      - ``coc_seq``, ``coc_dly``
-     - command or write on offer withdrawn, request dropped, fenced, dirty record kept
+     - command on offer withdrawn, the slice's write dropped from its port slot, request dropped, fenced, dirty record kept
    * - more than ``port_stall`` counted stall cycles in a PHY-update window
      - ``coc_dly``, ``coc_dfi``
-     - write on offer withdrawn, request dropped, fenced
+     - the window's write dropped from its port slot, request dropped, fenced
    * - empty eye or dead lane
      - ``coc_eye``
      - good bits committed, failing bit keeps its code, restore and epilogue, job stopped, fenced
@@ -1706,42 +1744,74 @@ The PHY may hold ``cmd_ready_i`` or ``dly_ready_i`` low, but the bounds of
 Scheduling hold only for a PHY that meets the port-stall limit
 ``port_stall`` (global ``PORT_STALL``): within any one window the block never
 counts more than ``port_stall`` stall cycles. A stall cycle is delay beyond
-the rates that the costs pay for, one command a cycle and one sequencer write
-every two cycles. Each window has its own count.
+the rates that the costs pay for, one command a cycle and one write every two
+cycles for each source at the delay port. Each window has its own count, and
+only its own commands and writes count for it.
 
-* A slice counts from its grant to the fall of its PHY-master request. A
-  cycle counts once when the owner's command is on offer with ``cmd_ready_i``
-  low, or when the delay port counts a cycle for the sequencer (Delay port
-  and shadow), or both.
-* A PHY-update window counts from the acknowledge rise to the request fall,
-  in the cycles in which the delay port counts for that subchannel's tracking
-  batch.
+* A command counts in every cycle in which it is on offer with
+  ``cmd_ready_i`` low.
+* A delay write counts for its window in a cycle in which the window is live,
+  a write of the window is on offer in this cycle or was on offer in the
+  cycle before, and no write of the window transfers in this cycle or the
+  cycle before.
+* A slice counts from its grant to the fall of its PHY-master request, and a
+  cycle in which both its command and its write count counts once.
+* A PHY-update window counts from the acknowledge rise to the request fall.
 * ``port_stall`` is latched at the grant of a slice and at the acknowledge
   rise of a PHY-update window, and a new value applies from the next window.
 
-When a count passes ``port_stall`` in a cycle, the window's subchannel is
-fenced with ``ERR_PORT_STALL`` in the next cycle. In that fence cycle the
-command or delay write on offer for the window falls without a transfer, and
-a withdrawn write is reported to its source as dropped. Without this, a
-command stalled at the fence could reach the DRAM after the request fell,
-while the acknowledge still waits out its release. For a slice the fence is a
-lost window: the request falls at once, because the restore would need the
-stalled port itself, and the dirty record stays for the cleanup after
-recovery. Its ``ERROR_INFO`` record names the slice's kind and rank. For a
-PHY-update window it is an update-window fault. Moves that transferred are in
-the PHY and the shadow together, and the Tracking section says what becomes
-of a move started on some ranks.
+The costs pay two cycles a write, so the first refused cycle after a transfer
+of the window is free, and a port that takes one write every two cycles from
+a source alone never counts. The cycle after a refusal counts even when the
+other source's write is on offer in it, because the refused write has lost
+that cycle too. For example, a sequencer write that finds ``dly_ready_i`` low
+for three cycles after a transfer of its slice counts two. A sequencer write
+that alternates with tracking writes and is refused once in its turn also
+counts two, that cycle and the tracking write's cycle after it, because its
+next turn comes two cycles later. A count needs a write of the window itself
+on offer, so a write that the PHY refuses never counts for another window,
+and every counted cycle delays its source by at most one cycle against one
+write every two cycles. A slice with ``s`` counted cycles therefore releases
+by ``rise + limit - 1 + s`` (Slices and the sequencer).
 
-The delay port is shared, so a write queued behind another source's stalled
-write counts for both. A PHY that holds ``dly_ready_i`` low past
-``port_stall`` therefore fences every subchannel whose work waited through
-the stall, the owner of the engine included, and no other. The command port
-serves only the owner, so a command stall fences the owner alone.
+When a count passes ``port_stall`` in a cycle, the window's subchannel is
+fenced with ``ERR_PORT_STALL`` in the next cycle. In that fence cycle a
+command of the window on offer falls without a transfer, and the window's
+write in its port slot is dropped, whether or not it is on offer in that
+cycle, and reported to its source as dropped. Without this, a command stalled
+at the fence could reach the DRAM after the request fell, while the
+acknowledge still waits out its release. For a slice the fence is a lost
+window: the request falls at once, because the restore would need the stalled
+port itself, and the dirty record stays for the cleanup after recovery. Its
+``ERROR_INFO`` record names the slice's kind and rank. For a PHY-update
+window it is an update-window fault. Moves that transferred are in the PHY
+and the shadow together, and the Tracking section says what becomes of a move
+started on some ranks.
+
+A stall fences only the window whose commands or writes the PHY held. The
+sequencer and tracking writes go on beside each other at one write every two
+cycles or better, so a refused tracking write never delays the engine owner's
+slice past its own bound, and a refused sequencer write never delays a
+tracking batch. Tracking windows drain one at a time in grant order, so a
+refused tracking write delays the windows granted after it, by at most
+``port_stall + 4`` cycles each (Tracking), but it never counts for them. A
+PHY that holds ``dly_ready_i`` low for every write fences each window that
+has a write at the port, each for its own writes. A PHY that takes a write
+only every other cycle, in step with the alternation, serves one source fully
+and refuses the other in every turn, so only the refused window counts. The
+command port serves only the owner, so a command stall fences the owner
+alone.
 
 For example, with ``port_stall`` 16, a slice whose RD waits 16 cycles for
 ``cmd_ready_i`` releases at most 16 cycles late and is not fenced. Had the RD
 waited 17 cycles, the owner would be fenced in the cycle after the 17th, with
-the RD withdrawn.
+the RD withdrawn. In the same way, a tracking write of page 3 that the PHY
+refuses for 40 cycles while page 0 owns the engine makes page 3's window
+count its 17th cycle at most 18 cycles into the hold, and page 3 is fenced in
+the next cycle with the write dropped. Page 0's sequencer writes go on in
+alternate cycles, count nothing, and its slice ends within its bound. A
+window of page 5 granted after page 3's starts its batch once page 3's writes
+have left the port, and its moves land on every rank.
 
 RAMs
 ----

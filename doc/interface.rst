@@ -167,13 +167,29 @@ A write transfers in a cycle where ``dly_valid_o`` and ``dly_ready_i`` are both
 high. ``dly_valid_o`` is high only while the write's own subchannel has a
 granted window with its acknowledge high in the same cycle: the PHY-master
 window for sequencer writes and the PHY-update window for tracking writes.
-When that acknowledge falls, ``dly_valid_o`` falls in the same cycle without a
-transfer and the write is dropped. The same happens in the cycle in which the
-write's subchannel is fenced for a port stall of the write's own window (design
-specification, Handshakes and fencing). Apart from these cases, a valid write
-stays stable until it transfers. Writes of one source transfer in the order they
-were issued. The order between sequencer and tracking writes is free, because
-they never target one subchannel at the same time.
+
+The port carries two streams, sequencer writes and tracking writes. While both
+have a write waiting, the port offers them in alternate cycles, so a write
+that does not transfer can be replaced in the next cycle by the other
+stream's write, which always belongs to another subchannel, and it is offered
+again in the cycle after. In the turn of a stream whose write has just lost
+its window the port shows no valid. A write that has been on offer without a
+transfer is therefore on offer again, unchanged, in the next cycle or the one
+after, with two exceptions:
+
+* When its acknowledge falls, the write is dropped without a transfer.
+  ``dly_valid_o`` falls in that cycle if the write is on offer.
+* In the cycle in which its subchannel is fenced for a port stall of the
+  write's own window (design specification, Port stalls), the write is
+  dropped without a transfer, whether or not it is on offer in that cycle.
+
+Writes of one stream transfer in the order they were issued. The order
+between sequencer and tracking writes is free, because they never target one
+subchannel at the same time. A write waiting at the port is offered at least
+every other cycle, so a PHY that is always ready takes at least one write
+every two cycles from each stream that keeps writes waiting. Only a cycle in
+which the PHY refuses a write of a window, or the cycle right after, counts
+as a stall cycle of that window (design specification, Port stalls).
 
 .. list-table::
    :header-rows: 1
@@ -591,7 +607,7 @@ bits 0 to 3, and slots 8 to 12 are read DQS, gate coarse, gate fine, write DQS
 and host Vref. Other slots, and subchannels, ranks and nibbles beyond the
 build, are unmapped. The window is read-only, so a write to it returns
 ``pslverr``. A readback waits behind the delay pipeline and sequencer reads
-for at most 16 cycles. Which delay writes it sees is given under accesses
+for at most 17 cycles. Which delay writes it sees is given under accesses
 that meet.
 
 Accesses that meet

@@ -33,7 +33,7 @@ Environment
      - recomputes each code step's pass vector from the returned data, feedback and gate samples and predicts every committed center, leveling edge, gate pair, 2D Vref and the fault record of a failed sweep
    * - top-port assertions
      - ``dv/tb``
-     - ownership, window and stability rules of the interface specification (a valid that falls without a transfer outside an acknowledge fall must be followed by a fence of its subchannel), in every top-level test
+     - ownership, window and stability rules of the interface specification (a command valid that falls without a transfer outside an acknowledge fall must be followed by a fence of its subchannel, and a refused delay write must be on offer again within two cycles, giving way in between only to a write of another subchannel, unless its acknowledge falls or its subchannel is fenced), in every top-level test
    * - eye unit testbench
      - ``dv/unit``
      - an independent implementation of the circular eye rule against random and directed pass patterns, and of the two-dimensional fold against random and directed Vref regions
@@ -300,6 +300,10 @@ assertions, never assumed.
      - ``coc_top``, and ``coc_dfi`` with ``coc_dly``
      - k-induction, and abc pdr on the units
      - k = 4, unbounded on the units
+   * - each window's delay-port stall count by the rule seen at the ports, a refused write on offer again within two cycles unless its window is gone or it is dropped at a fence, and each port slot offered at least every other cycle
+     - ``coc_dfi`` with ``coc_dly``, in cycles in which no subchannel has both windows live (the wrapper's free slice starts allow that, the scheduler never does)
+     - abc pdr
+     - unbounded
    * - every tracking move within the page's step limit
      - ``coc_track`` with two ranks, page writes in any cycle, each write against the step in force when the first write of its move was issued (the wrapper takes the issue of a write and a newly pending move from inside the unit)
      - abc pdr
