@@ -66,12 +66,14 @@ Delay-write pipeline model
 --------------------------
 
 ``coc_dlypipe.m`` follows ``coc_dly`` cycle by cycle. Stage A alternates
-between the sequencer and tracking when both wait and issues the shadow read.
-The read data is in stage B one cycle later, where the field is merged into
-the word. Stage C drives the port, writes the shadow on transfer (COMMIT,
-DELTA) and holds while ready is low. The shadow RAM returns old data when a
-word is read and written in the same cycle. Each subchannel has one word of
-two 2-bit fields.
+between the sequencer and tracking when both wait and both can be taken, and
+issues the shadow read. Each source has its own stage B, where the field is
+merged into the word with the read data of the cycle before, and its own
+stage C, the port slot. While both slots hold a write the port offers them in
+alternate cycles, and otherwise the slot that holds one. The offered slot
+writes the shadow on transfer (COMMIT, DELTA), and a slot holds its write
+while it is not taken. The shadow RAM returns old data when a word is read and
+written in the same cycle. Each subchannel has one word of two 2-bit fields.
 
 Each subchannel has a PHY-master and a PHY-update live flag (window granted
 and acknowledge high), and at most one of them is high. A sequencer write can
@@ -81,15 +83,16 @@ edges the controller can drop a high flag or raise one after a low cycle. The
 sources issue regardless of the windows, so a write can also meet the other
 kind of window or none at all.
 
-Writes are dropped only in stage C. A write there is dropped when its own
-live flag has been low in this cycle and in the previous one. In the first
+Writes are dropped only in the slots. A write there is dropped when its own
+live flag has been low in this cycle and in the previous one, whether or not
+its slot is offered. In the first
 low cycle the valid is gated and the write holds, because the acknowledge may
 just have fallen while the window flag is still up. A drop sends a one-bit
 notice to the write's source and leaves the shadow alone.
 
 The sequencer issues two requests (SCRATCH, COMMIT or RESTORE, to any word
-and field, codes 1 or 2) and tracking issues two DELTA requests of plus or
-minus one. A reference shadow is updated whenever a COMMIT or DELTA
+and field, codes 1 or 2) and tracking issues two DELTA requests of plus
+one. A reference shadow is updated whenever a COMMIT or DELTA
 transfers, and every transfer is checked against it.
 
 =======================================  ===========================================================
@@ -107,7 +110,9 @@ window                                   no transfer unless its source's live fl
 drop order                               every drop notice is for the oldest write of its source
                                          that has neither transferred nor been dropped
 service                                  a waiting source is passed over in at most one cycle in
-                                         which stage A was free
+                                         which stage A could take it
+turn                                     a slot that holds a write is offered at least every
+                                         other cycle
 progress                                 with the port ready and a live window on every subchannel,
                                          some request retires or is dropped within three cycles
 =======================================  ===========================================================
@@ -122,11 +127,13 @@ the times are only a guide.
 model             states       rules fired  seconds   result
 ================  ===========  ===========  ========  ===========
 coc_handshake     1,944,576    19,731,456   141       no error
-coc_dlypipe       12,804,260   57,406,910   99        no error
+coc_dlypipe       9,200,236    40,968,208   187       no error
 ================  ===========  ===========  ========  ===========
 
 The handshake model took 81 s to 220 s over three runs, most of it in the
-single-threaded liveness pass.
+single-threaded liveness pass. The pipeline model's row is from its run with a
+stage B and a slot per source, on eight threads of a heavily loaded machine
+(142 s on two threads of the same machine).
 
 Counterexamples and the rules they added
 ----------------------------------------
@@ -222,9 +229,10 @@ are enforced by the models as written, not found by them.
 ``coc_dly``:
 
 * The data stage B holds must equal the shadow after every write that landed
-  up to and including its read cycle (D1). One way is a register of the word
+  up to and including its read cycle (D1), and after every write that lands
+  while it waits for its slot. One way is a register of the word
   written in the previous cycle, applied when the read data arrives.
-* The window check runs in stage C only. A sequencer write checks the
+* The window check runs in the slots only. A sequencer write checks the
   PHY-master live flag of its subchannel and a tracking write the PHY-update
   flag. The write is dropped when that flag has been low in this cycle and in
   the previous one (D2). In the first low cycle the acknowledge may just have
@@ -232,10 +240,15 @@ are enforced by the models as written, not found by them.
   nothing transfers and the write waits.
 * Only a write that transfers and writes the shadow is a bypass source for
   the merge in stage B. A dropped write never is (D2).
-* Drop notices are one-bit pulses without a tag. At most one write is dropped
-  per cycle, and writes leave stage C in issue order, so each notice belongs
-  to the oldest write of its source that has neither transferred nor been
-  dropped. The sources count notices in that order.
+* Drop notices are one-bit pulses without a tag, one line per source. At
+  most one write of each source is dropped per cycle, and the writes of a
+  source leave its slot in issue order, so each notice belongs to the oldest
+  write of its source that has neither transferred nor been dropped. The
+  sources count notices in that order.
+* The slots are chosen from registers only. A write of the other source can
+  land on the word of a write waiting in a slot only after the waiting write's
+  live flag has been low for two cycles, so the waiting write is dropped and
+  never lands its stale word.
 
 What the models leave out
 -------------------------
@@ -250,19 +263,25 @@ other subchannel's state around each subchannel's step and by the progress
 property, not by comparing whole runs with and without a fault.
 
 The pipeline model has one word per subchannel (one rank, one nibble), two
-fields, two requests per source and codes of 1 or 2 for SCRATCH and COMMIT.
+fields, two requests per source, codes of 1 or 2 for SCRATCH and COMMIT and
+tracking moves of plus one.
 It has no APB readback on the read port and no rank ordering. A live flag
 can rise again after a single low cycle, which is faster than any real
 handshake, so the model is stricter than the hardware there. Its first form,
 with three sequencer requests, all four code values and a "can always
 retire" liveness property, ran past five minutes and was cut down to the
 sizes above. The bounded progress check replaces the liveness property.
+With a stage B and a slot per source and moves of plus and minus one it
+explored 30,120,243 states in 579 s on two threads, so the moves were cut to
+plus one. A lost or doubled move still shows as a wrong code. The model has no
+port-stall counts. Their rule is checked against the ports by the
+``window_unit`` proof and by assertions in every simulation.
 
 Neither model has the port-stall fence. The handshake model's port is
-always ready, and in the pipeline model a write at stage C drops only after
+always ready, and in the pipeline model a write in its slot drops only after
 its live flag has been low for two cycles, while the hardware also drops it
-in the cycle of a port-stall fence of its window. That drop also happens at
-stage C, one at a time and in issue order per source, which is all that the
+in the cycle of a port-stall fence of its window. That drop also happens in
+the slot, one at a time and in issue order per source, which is all that the
 drop notices rely on.
 
 Neither model checks timing beyond the small counters, fairness, or the

@@ -1,4 +1,5 @@
--- coc_dly write pipeline, cycle by cycle: arbitration, shadow read, merge, port
+-- coc_dly write pipeline, cycle by cycle: arbitration, shadow read, merge per
+-- source, port slots per source
 
 const
   SequencerRequests: 2;
@@ -25,7 +26,7 @@ type
     kind: kind_t;
     word: word_t;
     field: field_t;
-    code: code_t;       -- the move for DELTA, 1 or 3 (minus one)
+    code: code_t;       -- the move for DELTA, always 1
     number: count_t;
   end;
 
@@ -43,10 +44,12 @@ var
   retired: array [source_t] of count_t;
   transferred: array [source_t] of 0..4;   -- issue number plus one of the last transfer
   wait_count: array [source_t] of count_t;
+  turn_wait: array [source_t] of count_t;
   idle_cycles: count_t;
   last_grant: source_t;
-  stage_b: stage_t;
-  stage_c: stage_t;
+  last_offer: source_t;
+  stage_b: array [source_t] of stage_t;
+  stage_c: array [source_t] of stage_t;
   shadow: array [word_t] of shadow_word_t;
   expected: array [word_t] of shadow_word_t;
   live: array [word_t] of live_t;
@@ -142,7 +145,8 @@ begin
   end;
 end;
 
--- one clock: C retires or holds, B merges into C, A issues the shadow read
+-- one clock: each slot retires or holds, each stage B merges into its slot,
+-- stage A issues the shadow read
 
 ruleset ready: boolean do
   rule "cycle"
@@ -150,14 +154,18 @@ ruleset ready: boolean do
   ==>
   var
     old_shadow: array [word_t] of shadow_word_t;
-    old_c: stage_t;
-    next_c: stage_t;
-    next_b: stage_t;
+    old_c: array [source_t] of stage_t;
+    next_c: array [source_t] of stage_t;
+    next_b: array [source_t] of stage_t;
     landing: boolean;
+    land_word: word_t;
+    land_data: shadow_word_t;
     bypass: boolean;
-    c_free: boolean;
-    b_free: boolean;
+    c_free: array [source_t] of boolean;
+    b_free: array [source_t] of boolean;
     base: shadow_word_t;
+    offered: boolean;
+    sel: source_t;
     pick: source_t;
     old_retired: 0..8;
   begin
@@ -166,109 +174,147 @@ ruleset ready: boolean do
     old_c := stage_c;
     next_c := stage_c;
     next_b := stage_b;
-    ClearStage(next_c);
     landing := false;
 
-    -- stage C
-    c_free := true;
-    if stage_c.valid then
-      alias r: stage_c.request do
-        if live[r.word] = WindowOf(stage_c.source) then
-          if ready then
-            Transfer(stage_c);
-            if WritesShadow(r.kind) then
-              shadow[r.word] := stage_c.data;
-              landing := true;
+    -- port select from the slots alone, the one not offered last going first
+    offered := stage_c[0].valid | stage_c[1].valid;
+    if stage_c[0].valid & stage_c[1].valid then
+      sel := 1 - last_offer;
+    elsif stage_c[1].valid then
+      sel := 1;
+    else
+      sel := 0;
+    end;
+
+    -- slots
+    for s: source_t do
+      c_free[s] := true;
+      ClearStage(next_c[s]);
+      if stage_c[s].valid then
+        alias r: stage_c[s].request do
+          if live[r.word] = WindowOf(s) then
+            if offered & sel = s & ready then
+              Transfer(stage_c[s]);
+              if WritesShadow(r.kind) then
+                landing := true;
+                land_word := r.word;
+                land_data := stage_c[s].data;
+              end;
+            else
+              next_c[s] := stage_c[s];
+              c_free[s] := false;
             end;
+          elsif live_before[r.word] = WindowOf(s) then
+            -- first low cycle, valid gated
+            next_c[s] := stage_c[s];
+            c_free[s] := false;
           else
-            next_c := stage_c;
-            c_free := false;
+            Drop(stage_c[s]);
           end;
-        elsif live_before[r.word] = WindowOf(stage_c.source) then
-          -- first low cycle, valid gated
-          next_c := stage_c;
-          c_free := false;
-        else
-          Drop(stage_c);
         end;
       end;
     end;
+    if landing then
+      shadow[land_word] := land_data;
+    end;
 
-    -- stage B, merge into C
-    b_free := true;
-    if stage_b.valid then
-      alias r: stage_b.request do
-        if c_free then
+    -- every slot that holds a write is offered at least every other cycle
+    for s: source_t do
+      if stage_c[s].valid & !(offered & sel = s) then
+        turn_wait[s] := turn_wait[s] + 1;
+        assert turn_wait[s] < 2 "slot passed over in two cycles in a row";
+      else
+        turn_wait[s] := 0;
+      end;
+    end;
+    if offered then
+      last_offer := sel;
+    end;
+
+    -- stage B of each source, merge into its slot
+    for s: source_t do
+      b_free[s] := true;
+      if stage_b[s].valid then
+        alias r: stage_b[s].request do
           if BypassLandingOnly then
-            bypass := landing & old_c.request.word = r.word;
+            bypass := landing & land_word = r.word;
           else
-            bypass := old_c.valid & old_c.request.word = r.word;
+            bypass := old_c[s].valid & old_c[s].request.word = r.word;
           end;
           if bypass then
-            base := old_c.data;
+            if BypassLandingOnly then
+              base := land_data;
+            else
+              base := old_c[s].data;
+            end;
           else
-            base := stage_b.data;
+            base := stage_b[s].data;
           end;
 
-          next_c.valid := true;
-          next_c.source := stage_b.source;
-          next_c.request := r;
-          next_c.data := base;
-          switch r.kind
-          case SCRATCH:
-            next_c.port_code := r.code;
-          case COMMIT:
-            next_c.port_code := r.code;
-            next_c.data[r.field] := r.code;
-          case DELTA:
-            next_c.port_code := (base[r.field] + r.code) % 4;
-            next_c.data[r.field] := next_c.port_code;
-          case RESTORE:
-            next_c.port_code := base[r.field];
+          if c_free[s] then
+            next_c[s].valid := true;
+            next_c[s].source := s;
+            next_c[s].request := r;
+            next_c[s].data := base;
+            switch r.kind
+            case SCRATCH:
+              next_c[s].port_code := r.code;
+            case COMMIT:
+              next_c[s].port_code := r.code;
+              next_c[s].data[r.field] := r.code;
+            case DELTA:
+              next_c[s].port_code := (base[r.field] + r.code) % 4;
+              next_c[s].data[r.field] := next_c[s].port_code;
+            case RESTORE:
+              next_c[s].port_code := base[r.field];
+            end;
+          else
+            -- the word it holds takes every landing on it while it waits
+            b_free[s] := false;
+            next_b[s].data := base;
           end;
-        else
-          b_free := false;
         end;
       end;
-    end;
-    if b_free then
-      ClearStage(next_b);
+      if b_free[s] then
+        ClearStage(next_b[s]);
+      end;
     end;
 
-    -- stage A, alternate when both wait
-    if b_free & (waiting[0].valid | waiting[1].valid) then
-      if waiting[0].valid & waiting[1].valid then
+    -- stage A, alternate when both wait and both can be taken
+    if (waiting[0].valid & b_free[0]) | (waiting[1].valid & b_free[1]) then
+      if waiting[0].valid & b_free[0] & waiting[1].valid & b_free[1] then
         pick := 1 - last_grant;
-      elsif waiting[0].valid then
+      elsif waiting[0].valid & b_free[0] then
         pick := 0;
       else
         pick := 1;
       end;
 
-      next_b.valid := true;
-      next_b.source := pick;
-      next_b.request := waiting[pick];
+      next_b[pick].valid := true;
+      next_b[pick].source := pick;
+      next_b[pick].request := waiting[pick];
       -- the RAM returns old data when the same word is written in the read cycle
-      if ForwardLandingToRead & landing & old_c.request.word = waiting[pick].word then
-        next_b.data := old_c.data;
+      if ForwardLandingToRead & landing & land_word = waiting[pick].word then
+        next_b[pick].data := land_data;
       else
-        next_b.data := old_shadow[waiting[pick].word];
+        next_b[pick].data := old_shadow[waiting[pick].word];
       end;
-      undefine next_b.port_code;
+      undefine next_b[pick].port_code;
       last_grant := pick;
       ClearRequest(waiting[pick]);
       wait_count[pick] := 0;
 
-      if waiting[1 - pick].valid then
+      if waiting[1 - pick].valid & b_free[1 - pick] then
         wait_count[1 - pick] := wait_count[1 - pick] + 1;
-        assert wait_count[1 - pick] < 2 "source waits two free cycles of stage A";
+        assert wait_count[1 - pick] < 2 "source waits two cycles in which stage A could take it";
       end;
     end;
 
     stage_b := next_b;
     stage_c := next_c;
     -- progress with the port ready and every window live
-    if ready & (stage_b.valid | stage_c.valid | waiting[0].valid | waiting[1].valid)
+    if ready & (stage_b[0].valid | stage_b[1].valid | stage_c[0].valid | stage_c[1].valid |
+                waiting[0].valid | waiting[1].valid)
        & forall w: word_t do live[w] != L_NONE end
        & retired[0] + retired[1] = old_retired then
       idle_cycles := idle_cycles + 1;
@@ -332,7 +378,7 @@ ruleset word: word_t; field: field_t; code: code_t do
   end;
 
   rule "tracking move"
-    !waiting[1].valid & issued[1] < TrackingRequests & (code = 1 | code = 3)
+    !waiting[1].valid & issued[1] < TrackingRequests & code = 1
   ==>
   begin
     waiting[1].valid := true;
@@ -368,11 +414,13 @@ begin
     retired[s] := 0;
     transferred[s] := 0;
     wait_count[s] := 0;
+    turn_wait[s] := 0;
+    ClearStage(stage_b[s]);
+    ClearStage(stage_c[s]);
   end;
   idle_cycles := 0;
   last_grant := 1;
-  ClearStage(stage_b);
-  ClearStage(stage_c);
+  last_offer := 1;
   for w: word_t do
     for f: field_t do
       shadow[w][f] := 0;
