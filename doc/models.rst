@@ -127,13 +127,13 @@ the times are only a guide.
 model             states       rules fired  seconds   result
 ================  ===========  ===========  ========  ===========
 coc_handshake     1,944,576    19,731,456   141       no error
-coc_dlypipe       9,200,236    40,968,208   187       no error
+coc_dlypipe       9,200,236    40,968,208   114       no error
 ================  ===========  ===========  ========  ===========
 
 The handshake model took 81 s to 220 s over three runs, most of it in the
 single-threaded liveness pass. The pipeline model's row is from its run with a
-stage B and a slot per source, on eight threads of a heavily loaded machine
-(142 s on two threads of the same machine).
+stage B and a slot per source, in ``make model`` on eight threads of a loaded
+machine. It took 142 s on two threads and 187 s on eight under a heavier load.
 
 Counterexamples and the rules they added
 ----------------------------------------
