@@ -9,10 +9,10 @@ module coc_dly_cover (
     input logic trk_valid_i,
     input logic seq_drop_o,
     input logic trk_drop_o,
-    input logic b_use_hold_q
+    input logic [1:0] b_use_hold_q
 );
   `COC_COVER(window_drop_c, seq_drop_o || trk_drop_o)
-  `COC_COVER(shadow_bypass_c, b_use_hold_q)
+  `COC_COVER(shadow_bypass_c, |b_use_hold_q)
   `COC_COVER(sources_waiting_c, seq_valid_i && trk_valid_i)
 endmodule
 
