@@ -444,7 +444,9 @@ package coc_pkg;
     ST_DRAIN,
     ST_ABANDON,
     ST_END_VREF,
-    ST_CLEAN_VREF
+    ST_CLEAN_VREF,
+    ST_JOB_END,
+    ST_CHAIN
   } seq_state_e;
 
   // Paired commit of one nibble (read gate coarse and fine, or write DQS and

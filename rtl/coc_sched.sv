@@ -5,7 +5,9 @@
 // eligibility of every subchannel, so the handoff only waits for the
 // pipeline to settle on the final deficit and budget of the old slice. The
 // slice limit is the smallest of the slice maximum, the credited deficit and
-// the budget left less the release allowance. A candidate whose PHY-master
+// the budget left less the release allowance. When the owner's job completes
+// inside its slice, the slice may go on with the owner's next queued job, so
+// short jobs do not give up the rest of their credit. A candidate whose PHY-master
 // request cannot rise when the engine is free is not waited for, because an
 // update window held open by delay-port backpressure has no bound. Ready
 // subchannels after it stand in, one slice each, and it keeps its turn.
@@ -54,6 +56,12 @@ module coc_sched
   input  logic slice_done_i,
   input  slice_result_t slice_result_i,
 
+  // Next job of the owner, taken inside its slice
+  output logic next_valid_o,
+  output job_t next_job_o,
+  input  logic chain_done_i,
+  input  logic chain_start_i,
+
   output sched_status_t [NumSubch-1:0] status_o
 );
   // verilator lint_on SYNCASYNCNET
@@ -92,6 +100,10 @@ module coc_sched
   job_t [NumSubch-1:0] active_job;
   logic [NumSubch-1:0] new_job;
   logic [NumSubch-1:0] result_valid;
+  logic [NumSubch-1:0] owner_chain_done;
+  logic [NumSubch-1:0] owner_chain_start;
+  logic [NumSubch-1:0] next_valid;
+  job_t [NumSubch-1:0] next_job;
 
   // Candidate pick
   index_t pointer_q, pointer_d;
@@ -140,6 +152,8 @@ module coc_sched
 
   for (genvar s = 0; s < NumSubch; s++) begin : g_subch
     assign result_valid[s] = slice_done_i && (slice_result_i.subch == subch_id_t'(s));
+    assign owner_chain_done[s] = chain_done_i && owner_valid_q && (owner_q == index_t'(s));
+    assign owner_chain_start[s] = chain_start_i && owner_valid_q && (owner_q == index_t'(s));
 
     coc_sched_subch #(
       .DeficitWidth(DeficitWidth)
@@ -161,6 +175,10 @@ module coc_sched
       .result_valid_i (result_valid[s]),
       .result_done_i  (slice_result_i.job_done),
       .result_failed_i(slice_result_i.job_failed),
+      .chain_done_i   (owner_chain_done[s]),
+      .chain_start_i  (owner_chain_start[s]),
+      .next_valid_o   (next_valid[s]),
+      .next_job_o     (next_job[s]),
       .eligible_o     (eligible[s]),
       .short_o        (short[s]),
       .limit_o        (limit[s]),
@@ -365,6 +383,8 @@ module coc_sched
   assign slice_grant_o = grant_q;
   assign owner_valid_o = owner_valid_q;
   assign owner_o       = subch_id_t'(owner_q);
+  assign next_valid_o  = owner_valid_q && next_valid[owner_q];
+  assign next_job_o    = next_job[owner_q];
 
   always_comb begin
     next_candidate_o = '0;
@@ -421,6 +441,11 @@ module coc_sched
       pointer_past_grant_a,
       grant_fire && !use_fallback |=> pointer_q == ((owner_q == index_t'(NumSubch - 1)) ? '0 : owner_q + 1'b1))
   `COC_ASSERT(stand_in_keeps_pointer_a, grant_fire && use_fallback |=> $stable(pointer_q))
+  // Jobs are taken inside a slice only while the owner's request is high
+  `COC_ASSERT(chain_in_slice_a,
+              chain_done_i || chain_start_i
+              |-> state_q == ENG_SLICE && !done_seen_q && !slice_done_i && mstr_req_i[owner_q])
+  `COC_ASSERT(chain_done_queued_a, chain_done_i |-> next_valid_o)
   `COC_COVER(credit_pass_c, credit_pass)
   `COC_COVER(direct_handoff_c, handoff && grant_fire)
   `COC_COVER(fallback_grant_c, grant_fire && use_fallback)

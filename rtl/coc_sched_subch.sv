@@ -1,7 +1,9 @@
 // Jobs, deficit and budget of one subchannel
 //
 // Three class queues feed one active job, which keeps the subchannel's job
-// slot until the sequencer reports it done or failed. The deficit is charged
+// slot until the sequencer reports it done or failed. A job that completes
+// inside its slice is reported at once, and the slice may then take the head
+// of the queues as the next active job without a new grant. The deficit is charged
 // every cycle the PHY-master request is high, and the budget every cycle the
 // handshake is busy, release included. Eligibility and the slice limit go
 // through two register stages, so the arbiter reads them settled a few cycles
@@ -45,6 +47,12 @@ module coc_sched_subch
   input  logic result_valid_i,
   input  logic result_done_i,
   input  logic result_failed_i,
+
+  // Job end inside the slice, and the next job taken from the queues
+  input  logic chain_done_i,
+  input  logic chain_start_i,
+  output logic next_valid_o,
+  output job_t next_job_o,
 
   // Registered eligibility and limit
   output logic eligible_o,
@@ -105,6 +113,9 @@ module coc_sched_subch
   logic [NumClasses-1:0][LevelWidth-1:0] level;
   logic [NumClasses-1:0] nonempty;
   logic queues_empty;
+  job_class_e head_class;
+  logic ended_q, ended_d;
+  job_class_e chain_class_q;
   logic active_q, active_d;
   job_t job_q, job_d;
   logic started_q, started_d;
@@ -244,22 +255,29 @@ module coc_sched_subch
 
   assign queues_empty = (nonempty == '0);
 
-  // Active job
+  always_comb begin
+    if (nonempty[JOB_INITIAL]) begin
+      head_class = JOB_INITIAL;
+    end else if (nonempty[JOB_FIRMWARE]) begin
+      head_class = JOB_FIRMWARE;
+    end else begin
+      head_class = JOB_PERIODIC;
+    end
+  end
+
+  // Active job. An ended job keeps the slot until its slice ends or the next
+  // job takes it, so no other job is started behind the sequencer's back.
   assign fence_rise = fenced_i && !fenced_q;
   assign activate = !active_q && !fenced_i && !queues_empty;
-  assign complete   = result_valid_i && slice_has_job_q && active_q &&
+  assign complete   = result_valid_i && slice_has_job_q && active_q && !ended_q &&
                       (result_done_i || result_failed_i);
 
   always_comb begin
     pop = '0;
     if (activate) begin
-      if (nonempty[JOB_INITIAL]) begin
-        pop[JOB_INITIAL] = 1'b1;
-      end else if (nonempty[JOB_FIRMWARE]) begin
-        pop[JOB_FIRMWARE] = 1'b1;
-      end else begin
-        pop[JOB_PERIODIC] = 1'b1;
-      end
+      pop[head_class] = 1'b1;
+    end else if (chain_start_i) begin
+      pop[chain_class_q] = 1'b1;
     end
   end
 
@@ -268,15 +286,21 @@ module coc_sched_subch
     job_d           = job_q;
     started_d       = started_q;
     slice_has_job_d = slice_has_job_q;
+    ended_d         = ended_q;
 
     if (activate) begin
       active_d  = 1'b1;
       started_d = 1'b0;
-      unique case (1'b1)
-        pop[JOB_INITIAL]:  job_d = head[JOB_INITIAL];
-        pop[JOB_FIRMWARE]: job_d = head[JOB_FIRMWARE];
-        default:           job_d = head[JOB_PERIODIC];
-      endcase
+      job_d     = head[head_class];
+    end
+
+    if (chain_done_i) begin
+      ended_d = 1'b1;
+    end
+    if (chain_start_i) begin
+      ended_d   = 1'b0;
+      started_d = 1'b1;
+      job_d     = head[chain_class_q];
     end
 
     if (grant_i) begin
@@ -286,16 +310,18 @@ module coc_sched_subch
       end
     end
 
-    if (complete) begin
+    if (complete || (result_valid_i && ended_q)) begin
       active_d = 1'b0;
     end
     if (result_valid_i) begin
       slice_has_job_d = 1'b0;
+      ended_d         = 1'b0;
     end
 
     if (fenced_i) begin
       active_d        = 1'b0;
       slice_has_job_d = 1'b0;
+      ended_d         = 1'b0;
     end
   end
 
@@ -351,6 +377,8 @@ module coc_sched_subch
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fenced_q          <= 1'b0;
+      ended_q           <= 1'b0;
+      chain_class_q     <= JOB_INITIAL;
       active_q          <= 1'b0;
       job_q             <= '0;
       started_q         <= 1'b0;
@@ -371,6 +399,10 @@ module coc_sched_subch
       job_done_q        <= 1'b0;
     end else begin
       fenced_q <= fenced_i;
+      ended_q  <= ended_d;
+      if (chain_done_i) begin
+        chain_class_q <= head_class;
+      end
       active_q <= active_d;
       job_q <= job_d;
       started_q <= started_d;
@@ -394,17 +426,19 @@ module coc_sched_subch
       periodic_missed_q <= timer_fire && !accept[JOB_PERIODIC][1];
       jobs_flushed_q    <= fence_rise ? FlushWidth'(level[JOB_INITIAL]) +
                            FlushWidth'(level[JOB_FIRMWARE]) + FlushWidth'(level[JOB_PERIODIC]) +
-                           FlushWidth'(active_q) : '0;
-      job_done_q <= complete && result_done_i && !fenced_i;
+                           FlushWidth'(active_q && !ended_q) : '0;
+      job_done_q <= (complete && result_done_i && !fenced_i) || (chain_done_i && !fenced_i);
     end
   end
 
-  assign eligible_o  = eligible_q;
-  assign short_o     = short_q;
-  assign limit_o     = limit_q;
-  assign grantable_o = enabled && work && ready_i && positive_q && budget_ok_q;
-  assign job_o       = active_q ? job_q : '0;
-  assign new_job_o   = active_q && !started_q;
+  assign eligible_o   = eligible_q;
+  assign short_o      = short_q;
+  assign limit_o      = limit_q;
+  assign grantable_o  = enabled && work && ready_i && positive_q && budget_ok_q;
+  assign job_o        = active_q ? job_q : '0;
+  assign new_job_o    = active_q && !started_q;
+  assign next_valid_o = enabled && !queues_empty;
+  assign next_job_o   = head[head_class];
 
   always_comb begin
     status_o                 = '0;
@@ -491,5 +525,14 @@ module coc_sched_subch
   `COC_ASSERT(grant_not_credit_a, !(grant_i && credit_i))
   `COC_ASSERT(fenced_holds_no_job_a, fenced_q |-> !active_q && queues_empty)
   `COC_ASSERT(one_pop_a, $onehot0(pop))
+
+  // A job end inside the slice, then at most one job taken from the queues
+  `COC_ASSERT(chain_done_job_a, chain_done_i |-> active_q && !ended_q && slice_has_job_q)
+  `COC_ASSERT(chain_start_ended_a, chain_start_i |-> active_q && ended_q && nonempty[chain_class_q])
+  `COC_ASSERT(chain_pulses_apart_a, !(chain_done_i && chain_start_i))
+  `COC_ASSERT(pop_is_start_a, pop != '0 |-> activate || chain_start_i)
+  `COC_ASSERT(ended_in_slice_a, ended_q |-> active_q && slice_has_job_q)
+  `COC_COVER(chain_start_c, chain_start_i)
+  `COC_COVER(chain_done_alone_c, result_valid_i && ended_q)
 
 endmodule

@@ -97,6 +97,12 @@ module coc_seq
   output logic [NumNibbles-1:0][MrDataWidth-1:0] osc_data_o,
   output logic [NumSubch-1:0] job_end_o,
 
+  // Next job of the owner, taken inside its slice
+  input  logic next_valid_i,
+  input  job_t next_job_i,
+  output logic chain_done_o,
+  output logic chain_start_o,
+
   output logic engine_idle_o,
   output logic [NumSubch-1:0] dirty_o,
   output seq_status_t [NumSubch-1:0] status_o
@@ -469,6 +475,10 @@ module coc_seq
     .end_fail_i         (end_fail),
     .end_cleanup_i      (end_cleanup),
     .end_err_i          (end_err),
+    .next_valid_i       (next_valid_i),
+    .next_job_i         (next_job_i),
+    .chain_done_o       (chain_done_o),
+    .chain_start_o      (chain_start_o),
     .cur_kind_i         (cur_kind),
     .first_found_i      (first_found),
     .next_found_i       (next_found),
@@ -542,6 +552,8 @@ module coc_seq
     .entry_valid_i     (entry_valid),
     .entry_i           (pass_entry),
     .mrr_timeout_i     (mrr_timeout),
+    .chain_done_i      (chain_done_o),
+    .chain_start_i     (chain_start_o),
     .sweep_code_i      (sweep_code),
     .sweep_done_i      (pass_done),
     .sweep_fail_i      (pass_fail),
@@ -655,7 +667,7 @@ module coc_seq
     .base_wr_dqs_i (base_wr_dqs),
     .slice_active_i(state != ST_IDLE),
     .slice_dirty_i (rec_all || rec_swept || rec_mode),
-    .job_done_i    (ctx_save && state == ST_DRAIN && end_job_done),
+    .job_done_i    ((ctx_save && state == ST_DRAIN && end_job_done) || chain_done_o),
     .job_failed_i  (ctx_save && state == ST_DRAIN && end_fail),
     .err_i         (end_err),
     .stall_event_i (stall_event),

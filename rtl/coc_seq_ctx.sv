@@ -222,7 +222,7 @@ module coc_seq_ctx
   // Assertions
   `COC_ASSERT(owner_in_range_a, int'(owner_i) < NumSubch)
   `COC_ASSERT(end_exclusive_a, !(job_done_i && job_failed_i))
-  `COC_ASSERT(end_with_save_a, (job_done_i || job_failed_i) |-> save_i)
+  `COC_ASSERT(end_with_save_a, job_failed_i |-> save_i)
   `COC_ASSERT(stall_not_at_end_a, !(stall_event_i && job_failed_i))
 
 endmodule

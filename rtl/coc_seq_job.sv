@@ -29,6 +29,10 @@ module coc_seq_job
   input  step_entry_t entry_i,
   input  logic mrr_timeout_i,
 
+  // Next job of the owner taken inside the slice
+  input  logic chain_done_i,
+  input  logic chain_start_i,
+
   // Sweep progress
   input  logic [CodeWidth:0] sweep_code_i,
   input  logic sweep_done_i,
@@ -196,6 +200,26 @@ module coc_seq_job
             rec_kind_q <= kind_q;
             rec_rank_q <= rank_q;
           end
+          if (chain_start_i) begin
+            active_q <= 1'b1;
+          end
+        end
+
+        // The completed job went to the scheduler with the job end, so the
+        // slice result no longer carries it
+        ST_JOB_END: begin
+          if (chain_done_i) begin
+            end_job_done_q <= 1'b0;
+          end
+        end
+        ST_CHAIN: begin
+          kind_q <= first_kind_i;
+          rank_q <= first_rank_i;
+          step_q <= '0;
+          code_q <= '0;
+          sweep_q <= 1'b0;
+          base_valid_q <= 1'b0;
+          end_job_done_q <= !first_found_i;
         end
         ST_PRO_RUN, ST_BODY_RUN: begin
           if (exec_done_i) begin
@@ -308,6 +332,7 @@ module coc_seq_job
 
   // Assertions
   `COC_ASSERT(fail_ends_job_a, end_fail_q |-> !active_q)
+  `COC_ASSERT(chain_after_end_a, chain_done_i |-> !active_q && end_job_done_q && !end_fail_q)
   `COC_ASSERT(sweep_code_range_a, sweep_q |-> code_q <= (CodeWidth + 1)'((1 << CodeWidth) + 7))
   `COC_ASSERT_KNOWN(record_known_a, {rec_all_q, rec_swept_q, rec_mode_q})
 

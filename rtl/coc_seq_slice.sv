@@ -1,4 +1,10 @@
 // Slice state machine of the sequencer
+//
+// A slice loads the owner's context, runs a cleanup or the job's passes, each
+// piece fit-checked against the limit, and ends with the write-back and the
+// epilogue. When the job completes with room left, we ask the scheduler for
+// the owner's next job and run its first pass in the same slice; the job
+// leaves its queue only once its prologue has passed the fit check.
 
 `include "coc_assert.svh"
 
@@ -71,6 +77,12 @@ module coc_seq_slice
   input  logic end_cleanup_i,
   input  err_info_t end_err_i,
 
+  // Next job of the owner from the scheduler
+  input  logic next_valid_i,
+  input  job_t next_job_i,
+  output logic chain_done_o,
+  output logic chain_start_o,
+
   // Kind and rank order
   input  train_kind_e cur_kind_i,
   input  logic first_found_i,
@@ -142,6 +154,8 @@ module coc_seq_slice
   // A new kind or rank scans its table and reads the rank's shadow words
   // before its prologue check, so it starts only with room for both
   localparam int unsigned PassStartCost = StepsPerKind + 2 * NumNibbles + 8 + EndMargin;
+  // A next job first passes the job-end and hand-off states
+  localparam int unsigned ChainStartCost = PassStartCost + 2;
   localparam int unsigned SubchIndexWidth = (NumSubch > 1) ? $clog2(NumSubch) : 1;
   localparam logic [IndexWidth-1:0] TableEnd = IndexWidth'(StepsPerKind);
   localparam logic [CostWidth-1:0] PerBitWrites = CostWidth'(NumBits);
@@ -181,6 +195,7 @@ module coc_seq_slice
   logic [StallWidth-1:0] stall_limit_q;
   logic [StallWidth:0] stall_count_q;
   logic stall_fault_q;
+  logic chain_pending_q;
 
   // Slice end
   logic slice_done_q;
@@ -200,6 +215,10 @@ module coc_seq_slice
   logic exec_done;
   logic fit_ok;
   logic start_fits;
+  logic chain_fits;
+  logic end_settled;
+  logic chain_done;
+  logic chain_start;
   logic [CostWidth-1:0] entry_cost;
   logic scan_start;
   logic shadow_start;
@@ -261,6 +280,10 @@ module coc_seq_slice
 
   assign fit_ok = ((CostWidth + 1)'(used_q) + need_q) <= (CostWidth + 1)'(limit_q);
   assign start_fits = (int'(used_q) + PassStartCost) <= int'(limit_q);
+  assign chain_fits = (int'(used_q) + ChainStartCost) <= int'(limit_q);
+
+  // Everything of the job has landed, as at the slice end
+  assign end_settled = exec_done && walk_idle_i && sweep_eye_idle_i && !sweep_busy_i && win_seen_q;
 
   assign entry_args = step_wait_t'(entry_i.args);
   // An MRR holds the next entry until its data is in, for up to the data timeout
@@ -289,6 +312,8 @@ module coc_seq_slice
     entry_pop = exec_pop;
     ctx_save = 1'b0;
     vref_restore_start = 1'b0;
+    chain_done = 1'b0;
+    chain_start = 1'b0;
 
     unique case (state_q)
       ST_IDLE: begin
@@ -302,7 +327,7 @@ module coc_seq_slice
         if (cleanup_req_q || ctx_dirty_i) begin
           state_d = ST_CLEAN_BEGIN;
         end else if (new_job_q || !ctx_active_i) begin
-          state_d = first_found_i ? ST_PASS_BEGIN : ST_DRAIN;
+          state_d = first_found_i ? ST_PASS_BEGIN : ST_JOB_END;
         end else begin
           state_d = ST_PASS_BEGIN;
         end
@@ -378,6 +403,7 @@ module coc_seq_slice
           fetch_start = 1'b1;
           fetch_first = '0;
           fetch_end = pro_end_i;
+          chain_start = chain_pending_q;
           state_d = ST_PRO_RUN;
         end else begin
           state_d = ST_END;
@@ -454,11 +480,33 @@ module coc_seq_slice
         if (exec_done && walk_idle_i) begin
           if (end_fail_i) begin
             state_d = ST_DRAIN;
-          end else if (next_found_i && start_fits) begin
-            state_d = ST_PASS_BEGIN;
+          end else if (next_found_i) begin
+            state_d = start_fits ? ST_PASS_BEGIN : ST_DRAIN;
+          end else begin
+            state_d = ST_JOB_END;
+          end
+        end
+      end
+
+      // Job complete: report it and try the next queued job, or end the slice
+      ST_JOB_END: begin
+        if (end_settled) begin
+          if (!end_fail_i && next_valid_i && chain_fits) begin
+            chain_done = 1'b1;
+            state_d = ST_CHAIN;
           end else begin
             state_d = ST_DRAIN;
           end
+        end
+      end
+      // The order unit sees the next job from here. A job with nothing to run
+      // in this build leaves its queue and completes at once.
+      ST_CHAIN: begin
+        if (first_found_i) begin
+          state_d = ST_PASS_BEGIN;
+        end else begin
+          chain_start = 1'b1;
+          state_d = ST_JOB_END;
         end
       end
 
@@ -511,6 +559,8 @@ module coc_seq_slice
       walk_replay = 1'b0;
       ctx_save = 1'b0;
       vref_restore_start = 1'b0;
+      chain_done = 1'b0;
+      chain_start = 1'b0;
     end
   end
 
@@ -535,8 +585,18 @@ module coc_seq_slice
       scanned_q <= 1'b0;
       scanned_kind_q <= KIND_WR_LEVEL;
       clean_vref_q <= 1'b0;
+      chain_pending_q <= 1'b0;
     end else begin
       state_q <= state_d;
+
+      // A tried job that fails its prologue check stays queued
+      if (chain_done) begin
+        job_q <= next_job_i;
+        chain_pending_q <= 1'b1;
+      end
+      if (chain_start || state_q == ST_PRO_CHECK || lost || slice_start_i) begin
+        chain_pending_q <= 1'b0;
+      end
 
       if (state_q == ST_IDLE) begin
         if (slice_start_i) begin
@@ -611,6 +671,9 @@ module coc_seq_slice
       release_q <= '0;
       fence_q <= '0;
       job_end_q <= '0;
+      if (chain_done) begin
+        job_end_q[owner_index] <= 1'b1;
+      end
       if (ctx_save) begin
         slice_done_q <= 1'b1;
         slice_result_q <= '0;
@@ -639,6 +702,8 @@ module coc_seq_slice
   assign fence_o = fence_q;
   assign fence_err_o = fence_err_q;
   assign job_end_o = job_end_q;
+  assign chain_done_o = chain_done;
+  assign chain_start_o = chain_start;
   assign engine_idle_o = (state_q == ST_IDLE);
 
   assign state_o = state_q;
@@ -683,6 +748,21 @@ module coc_seq_slice
               ctx_save && state_q == ST_DRAIN && win_seen_q
               |-> (UsedWidth + 2)'(used_q) + (UsedWidth + 2)'(2) <=
                   (UsedWidth + 2)'(limit_q) + (UsedWidth + 2)'(stall_count_q))
+
+  // A next job is tried only in a live window with room for its pass start,
+  // and leaves its queue once, after its prologue check or as an empty job
+  `COC_ASSERT(chain_done_room_a,
+              chain_done_o |-> state_q == ST_JOB_END && owner_live && next_valid_i &&
+                               (int'(used_q) + ChainStartCost) <= int'(limit_q))
+  `COC_ASSERT(chain_start_once_a, chain_start_o |-> chain_pending_q && owner_live)
+  `COC_ASSERT(chain_start_fits_a,
+              chain_start_o |-> (state_q == ST_PRO_CHECK && fit_ok) ||
+                                (state_q == ST_CHAIN && !first_found_i))
+  `COC_ASSERT(chain_done_alone_a, chain_done_o |-> !chain_pending_q)
+  `COC_ASSERT(chain_not_clean_a, chain_done_o || chain_start_o |-> !clean_q)
+  `COC_COVER(chain_done_c, chain_done_o)
+  `COC_COVER(chain_misfit_c, chain_pending_q && state_q == ST_PRO_CHECK && !fit_ok)
+  `COC_COVER(chain_empty_c, chain_start_o && state_q == ST_CHAIN)
 
   `COC_ASSERT(start_when_idle_a, slice_start_i |-> state_q == ST_IDLE)
   `COC_ASSERT(release_owner_a, mstr_release_o != '0 |-> mstr_release_o == (NumSubch'(1) << owner_q))

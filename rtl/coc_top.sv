@@ -110,6 +110,10 @@ module coc_top
   logic engine_idle;
   logic [NumSubch-1:0] dirty;
   logic [NumSubch-1:0] job_end;
+  logic next_valid;
+  job_t next_job;
+  logic chain_done;
+  logic chain_start;
 
   // Windows
   logic [NumSubch-1:0] mstr_win;
@@ -257,6 +261,10 @@ module coc_top
     .next_candidate_o(next_candidate),
     .slice_done_i    (slice_done),
     .slice_result_i  (slice_result),
+    .next_valid_o    (next_valid),
+    .next_job_o      (next_job),
+    .chain_done_i    (chain_done),
+    .chain_start_i   (chain_start),
     .status_o        (sched_status)
   );
 
@@ -359,6 +367,10 @@ module coc_top
     .osc_tag_o         (osc_tag),
     .osc_data_o        (osc_data),
     .job_end_o         (job_end),
+    .next_valid_i      (next_valid),
+    .next_job_i        (next_job),
+    .chain_done_o      (chain_done),
+    .chain_start_o     (chain_start),
     .engine_idle_o     (engine_idle),
     .dirty_o           (dirty),
     .status_o          (seq_status)
