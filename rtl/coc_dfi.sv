@@ -78,7 +78,9 @@ module coc_dfi
 
   logic [NumRanks-1:0] grant_ranks;
 
-  assign grant_ranks = slice_grant_i.cleanup ? '1 : slice_grant_i.job.ranks[NumRanks-1:0];
+  // A slice announces every rank, because it can go on with a next job of any
+  // ranks after the job it was granted for
+  assign grant_ranks = '1;
 
   for (genvar s = 0; s < NumSubch; s++) begin : g_subch
     logic start;

@@ -716,7 +716,8 @@ package coc_tb_env_pkg;
       tlm.job_begin(subch);
       monitor.expect_window[subch] = 1'b1;
       monitor.check_fields[subch] = 1'b1;
-      monitor.expect_cs_state[subch] = ranks;
+      // every rank of the build, whatever ranks the job names
+      monitor.expect_cs_state[subch] = MaxRanks'((1 << num_ranks) - 1);
       apb.read(page_addr(subch, PageJobCount), jobs_before);
       if (jobs_before[15:0] != 16'(jobs_expected[subch]))
         tb_fail($sformatf("job count %0d before the job, %0d jobs completed", jobs_before[15:0],
