@@ -64,6 +64,10 @@ module coc_sched_tb;
   logic [NumSubch-1:0] next_candidate;
   logic slice_done;
   slice_result_t slice_result;
+  logic next_valid;
+  job_t next_job;
+  logic chain_done;
+  logic chain_start;
   sched_status_t [NumSubch-1:0] status;
 
   coc_sched #(
@@ -88,6 +92,10 @@ module coc_sched_tb;
       .next_candidate_o(next_candidate),
       .slice_done_i(slice_done),
       .slice_result_i(slice_result),
+      .next_valid_o(next_valid),
+      .next_job_o(next_job),
+      .chain_done_i(chain_done),
+      .chain_start_i(chain_start),
       .status_o(status)
   );
 
@@ -236,6 +244,33 @@ module coc_sched_tb;
     bit record_charge = 1'b0;
     int unsigned prefix[NumSubch][$];
 
+    // Sequencer stand-in for jobs that end inside a slice. A job is a number
+    // of window cycles. At its end the stand-in tries the next queued job as
+    // the sequencer does: a start test on the limit left, a table scan, then
+    // the prologue check, and the job leaves its queue only if that passes.
+    bit chain_mode = 1'b0;
+    int unsigned job_min[NumSubch];
+    int unsigned job_max[NumSubch];
+    longint job_left[NumSubch];
+    int unsigned piece_min = 60;
+    int unsigned piece_max = 200;
+    longint trial_end = -1;
+    longint trial_piece;
+    longint slice_hold;
+    bit slice_job_end;
+    bit chain_done_pending = 1'b0;
+    bit chain_start_pending = 1'b0;
+    bit slot_ended[NumSubch];
+    int chain_class[NumSubch];
+    job_t chain_job[NumSubch];
+    int unsigned chains[NumSubch];
+    int unsigned chain_misfits[NumSubch];
+    int unsigned job_ends[NumSubch];
+    longint credited_low[NumSubch];
+    longint credited_high[NumSubch];
+    longint left_low[NumSubch];
+    longint left_high[NumSubch];
+
     function new();
       for (int s = 0; s < NumSubch; s++) begin
         busy_fall[s] = -1;
@@ -367,8 +402,9 @@ module coc_sched_tb;
         flushed += queue_q[s][c].size();
         queue_q[s][c].delete();
       end
-      if (slot_valid[s] && FlushCountsActiveJob) flushed++;
+      if (slot_valid[s] && !slot_ended[s] && FlushCountsActiveJob) flushed++;
       slot_valid[s] = 1'b0;
+      slot_ended[s] = 1'b0;
       exp_flushed[s] += flushed;
       deficit[s] = 0;
       wait_from[s] = -1;
@@ -426,6 +462,8 @@ module coc_sched_tb;
       end
       slice_done = done_pending;
       slice_result = done_pending ? result_pending : slice_result_t'($urandom);
+      chain_done = chain_done_pending;
+      chain_start = chain_start_pending;
     endtask
 
     // One cycle: drive, sample, check, then plan the next cycle's inputs
@@ -435,6 +473,8 @@ module coc_sched_tb;
       drive();
       for (int s = 0; s < NumSubch; s++) submit_pending[s] = 1'b0;
       done_pending = 1'b0;
+      chain_done_pending = 1'b0;
+      chain_start_pending = 1'b0;
       #1;
       check_cycle();
       plan_next();
@@ -453,7 +493,9 @@ module coc_sched_tb;
     task check_cycle();
       int ones = 0;
 
-      // Submits, fences and results of this cycle go into the model first
+      // Submits, fences and results of this cycle go into the model first. A
+      // job start inside a slice takes its queue's head before a submit lands.
+      if (chain_done || chain_start) model_chain();
       for (int s = 0; s < NumSubch; s++) if (job_submit[s]) model_submit(s, job_in[s]);
       if (slice_done) model_result(slice_result);
 
@@ -545,7 +587,12 @@ module coc_sched_tb;
                  result.job_failed, result.cleanup_done);
       if (result.cleanup_done) dirty_q[s] = 1'b0;
       if (result.job_done) exp_done[s]++;
-      if (result.job_done || result.job_failed) begin
+      if (slot_ended[s]) begin
+        slot_ended[s] = 1'b0;
+        slot_valid[s] = 1'b0;
+        wait_from[s] = -1;
+        start_next_job(s);
+      end else if (result.job_done || result.job_failed) begin
         slot_valid[s] = 1'b0;
         wait_from[s] = -1;
         start_next_job(s);
@@ -804,6 +851,7 @@ module coc_sched_tb;
       slice_ack_fall = -1;
       slice_cleanup = slice_grant.cleanup;
       slice_window = 1'b0;
+      if (chain_mode) start_chain_slice(s);
     endtask
 
     // Next cycle's inputs from the stand-ins
@@ -816,6 +864,7 @@ module coc_sched_tb;
 
       if (slice_active) begin
         int s = slice_subch;
+        if (chain_mode) plan_chain(next);
         if (next == slice_rise) req[s] = 1'b1;
         if (next == slice_ack_rise && req[s]) begin
           ack[s] = 1'b1;
@@ -829,6 +878,7 @@ module coc_sched_tb;
           result_pending = '0;
           result_pending.subch = subch_id_t'(s);
           if (slice_cleanup) result_pending.cleanup_done = 1'b1;
+          else if (chain_mode) result_pending.job_done = slice_job_end;
           else if (slot_valid[s] && slice_window) begin
             slices_left[s]--;
             if (slices_left[s] <= 0) begin
@@ -851,6 +901,7 @@ module coc_sched_tb;
             straddles++;
           last_fall_cycle = next;
           last_fall_subch = s;
+          if (chain_mode) note_deficit(s, 1'b0);
           if (slot_valid[s] && wait_from[s] < 0) wait_from[s] = next;
           if (result_pending.job_failed && result_pending.subch == s) begin
             fence_at[s] = next + 1;
@@ -1091,6 +1142,202 @@ module coc_sched_tb;
                    p - BudgetPhaseSpan);
         end
       if (!any) fail(cycle, $sformatf("%s: no budget-window phase keeps occupancy and limits", where));
+    endtask
+
+    // Jobs that end inside a slice
+
+    localparam longint ChainStartCost = 78;
+    localparam longint ScanCycles = 60;
+    localparam longint EndCycles = 4;
+
+    // The job the scheduler would start next, and whether the slice may take
+    // it: a job queued, page and engine enabled, not fenced
+    function automatic int head_class(int s);
+      for (int c = 0; c < NumClasses; c++) if (queue_q[s][c].size() != 0) return c;
+      return -1;
+    endfunction
+
+    function automatic bit model_next_valid(int s);
+      return head_class(s) >= 0 && !fenced_q[s] && glb_cfg.engine_enable && page_cfg[s].enable;
+    endfunction
+
+    task start_chain_slice(int s);
+      slice_hold = slice_release;
+      slice_job_end = 1'b0;
+      trial_end = -1;
+      if (!slice_grant.cleanup && slot_valid[s] && job_left[s] <= 0)
+        job_left[s] = pick(job_min[s], job_max[s]);
+      note_deficit(s, 1'b1);
+    endtask
+
+    // Work advances in window cycles until the planned slice end. A job end
+    // tries the next job, and the slice then ends at the failed test or runs
+    // on to its planned end, at least through the new job's first piece.
+    task plan_chain(longint next);
+      int s = slice_subch;
+      longint left = longint'(slice_limit) - (next - slice_rise);
+      longint last = slice_rise + slice_limit - 1;
+      // Work held past the limit by an overrun ends in the cycle it ends
+      if (last < next) last = next;
+      if (slice_cleanup || !slot_valid[s] || !slice_window || next <= slice_ack_rise ||
+          next >= slice_release)
+        return;
+
+      if (trial_end >= 0) begin
+        if (next == trial_end) begin
+          trial_end = -1;
+          if (left >= trial_piece) begin
+            chain_start_pending = 1'b1;
+            job_left[s] = pick(job_min[s], job_max[s]);
+            slice_release = slice_hold;
+            if (slice_release < next + trial_piece)
+              slice_release = next + trial_piece < last ? next + trial_piece : last;
+          end else begin
+            chain_misfits[s]++;
+            slice_release = next + EndCycles < last ? next + EndCycles : last;
+          end
+        end
+        return;
+      end
+
+      if (job_left[s] <= 0) return;
+      job_left[s]--;
+      if (job_left[s] != 0) return;
+
+      // The job ends in cycle next. The scheduler's view is checked in this
+      // cycle, one before the decision, which nothing but a submit can change.
+      job_ends[s]++;
+      if (next_valid !== model_next_valid(s))
+        fail(cycle, $sformatf("subch %0d next_valid_o %b at a job end, model %b", s, next_valid,
+                              model_next_valid(s)));
+      if (model_next_valid(s) && next_job !== queue_q[s][head_class(s)][0])
+        fail(cycle, $sformatf("subch %0d next_job_o %h, model head %h", s, next_job,
+                              queue_q[s][head_class(s)][0]));
+      if (model_next_valid(s) && next_valid && left >= ChainStartCost) begin
+        chain_done_pending = 1'b1;
+        trial_end = next + ScanCycles;
+        trial_piece = pick(piece_min, piece_max);
+        slice_release = trial_end + 1;
+      end else begin
+        slice_job_end = 1'b1;
+        slice_release = next + EndCycles < last ? next + EndCycles : last;
+      end
+    endtask
+
+    // Model side of the two pulses: a job end reported inside the slice, and
+    // the tried job leaving its queue
+    task model_chain();
+      int s = int'(owner);
+      if (trace)
+        $display("cycle %0d job end %b start %b subch %0d job_left %0d", cycle, chain_done,
+                 chain_start, s, job_left[s]);
+      if (!slice_active || s != slice_subch || !owner_valid)
+        fail(cycle, "job pulse with no slice in progress");
+      if (chain_done) begin
+        if (!slot_valid[s] || slot_ended[s])
+          fail(cycle, $sformatf("subch %0d job end with no job in hand", s));
+        exp_done[s]++;
+        slot_ended[s] = 1'b1;
+        chain_class[s] = head_class(s);
+        if (chain_class[s] >= 0) chain_job[s] = queue_q[s][chain_class[s]][0];
+        if (keep_work) submit(s, random_job(refill_class));
+      end
+      if (chain_start) begin
+        if (!slot_ended[s] || chain_class[s] < 0 || queue_q[s][chain_class[s]].size() == 0)
+          fail(cycle, $sformatf("subch %0d job start with nothing tried", s));
+        else begin
+          job_t j = queue_q[s][chain_class[s]].pop_front();
+          if (j !== chain_job[s])
+            fail(cycle, $sformatf("subch %0d started %h, tried %h", s, j, chain_job[s]));
+          slot_job[s] = j;
+          slot_started[s] = 1'b1;
+          slot_ended[s] = 1'b0;
+          wait_from[s] = -1;
+          chains[s]++;
+        end
+      end
+    endtask
+
+    task note_deficit(int s, bit at_grant);
+      if (at_grant) begin
+        if (deficit[s] < credited_low[s]) credited_low[s] = deficit[s];
+        if (deficit[s] > credited_high[s]) credited_high[s] = deficit[s];
+      end else begin
+        if (deficit[s] < left_low[s]) left_low[s] = deficit[s];
+        if (deficit[s] > left_high[s]) left_high[s] = deficit[s];
+      end
+    endtask
+
+    task report_chain();
+      for (int s = 0; s < NumSubch; s++)
+        $display("  subch %0d jobs of %0d to %0d cycles: job ends %0d, started inside a slice %0d, prologue misfits %0d, deficit at grants %0d to %0d, left at slice ends %0d to %0d",
+                 s, job_min[s], job_max[s], job_ends[s], chains[s], chain_misfits[s],
+                 credited_low[s], credited_high[s], left_low[s], left_high[s]);
+    endtask
+
+    // Jobs shorter than a slice on the even pages and jobs of many slices on
+    // the odd ones. Every page keeps a job queued, so each requests without a
+    // break, and each share must stay within 5% of its weight's share over
+    // every window.
+    task test_short(bit weighted, longint cycles);
+      int unsigned weights[NumSubch];
+      real bound;
+      int unsigned started = 0;
+      chain_mode = 1'b1;
+      order_check = 1'b1;
+      handoff_check = 1'b1;
+      early_end_percent = 0;
+      overrun_percent = 5;
+      fail_percent = 0;
+      for (int s = 0; s < NumSubch; s++) begin
+        weights[s] = 4;
+        if (s % 2 == 0) begin
+          job_min[s] = 120;
+          job_max[s] = 300;
+        end else begin
+          job_min[s] = 3000;
+          job_max[s] = 20_000;
+        end
+        credited_low[s] = 1 << 30;
+        credited_high[s] = -(1 << 30);
+        left_low[s] = 1 << 30;
+        left_high[s] = -(1 << 30);
+      end
+      if (weighted) begin
+        for (int s = 0; s < NumSubch; s++) weights[s] = (s == 0) ? 19 : 10;
+        glb_next.quantum_unit = 56;
+        if (NumSubch == 2) begin
+          weights[0] = 67;
+          weights[1] = 10;
+        end
+      end
+      for (int s = 0; s < NumSubch; s++) page_next[s].weight = 8'(weights[s]);
+      ack_latency_max = 40;
+      release_latency_max = 30;
+      tail_max = glb_next.slice_min + 16;
+      piece_max = glb_next.slice_min - int'(ChainStartCost);
+      if (!fairness_rule(weights, bound))
+        fail(cycle, "test settings outside the fairness rule of the specification");
+      $display("fairness rule bound at these settings %0.4f of each share", bound);
+      run(4);
+
+      start_all_busy(JOB_FIRMWARE);
+      run(20_000);
+      record_charge = 1'b1;
+      run(cycles);
+      check_shares(weights, 1'b1);
+      for (int s = 0; s < NumSubch; s++) started += chains[s];
+      if (started == 0) fail(cycle, "no job started inside a slice");
+      report_chain();
+      check_waits();
+
+      // A job_done pulse follows its job end by a cycle, so at most one is
+      // still on its way
+      for (int s = 0; s < NumSubch; s++)
+        if (obs_done[s] + 1 < exp_done[s] || obs_done[s] > exp_done[s])
+          fail(cycle, $sformatf("subch %0d job_done pulses %0d, model %0d", s, obs_done[s],
+                                exp_done[s]));
+      report_common();
     endtask
 
     // Tests
@@ -1548,6 +1795,8 @@ module coc_sched_tb;
       "overrun": bench.test_overrun(1'b0);
       "overrun_wait": bench.test_overrun(1'b1);
       "candidate_turn": bench.test_candidate_turn();
+      "short_equal": bench.test_short(1'b0, 800_000);
+      "short_weighted": bench.test_short(1'b1, 800_000);
       default: fail(0, $sformatf("unknown test %s", test_name));
     endcase
     finish_test();
