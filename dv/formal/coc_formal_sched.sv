@@ -22,7 +22,11 @@ module coc_formal_sched
   input  logic finish_i,
   input  logic finish_fence_i,
   input  slice_result_t finish_result_i,
-  input  err_info_t finish_err_i
+  input  err_info_t finish_err_i,
+
+  // Sequencer choices inside a slice: a job end, and the next job's start
+  input  logic chain_done_i,
+  input  logic chain_start_i
 );
 
   // Register values of the proof. They keep the grant bound shallow. The
@@ -99,6 +103,10 @@ module coc_formal_sched
   logic [NumSubch-1:0] mstr_release;
   logic [NumSubch-1:0] seq_fence;
   sched_status_t [NumSubch-1:0] sched_status;
+  logic next_valid;
+  job_t next_job;
+  logic chain_done;
+  logic chain_start;
 
   logic [NumSubch-1:0] mstr_req;
   logic [NumSubch-1:0][1:0] mstr_type;
@@ -137,6 +145,10 @@ module coc_formal_sched
     .next_candidate_o(next_candidate),
     .slice_done_i    (slice_done),
     .slice_result_i  (slice_result),
+    .next_valid_o    (next_valid),
+    .next_job_o      (next_job),
+    .chain_done_i    (chain_done),
+    .chain_start_i   (chain_start),
     .status_o        (sched_status)
   );
 
@@ -260,6 +272,34 @@ module coc_formal_sched
         seen_q <= 1'b1;
         seen_at_q <= index;
       end
+    end
+  end
+
+  // A job may end inside a live slice that holds a job, with a next job
+  // queued, and that job may then start, as the sequencer does it. Neither
+  // comes with the slice end or after a fence.
+  logic [NumSubch-1:0] holds_job;
+  logic [NumSubch-1:0] job_ended;
+
+  for (genvar s = 0; s < NumSubch; s++) begin : g_chain
+    assign holds_job[s] = u_sched.g_subch[s].u_subch.slice_has_job_q &&
+                          u_sched.g_subch[s].u_subch.active_q;
+    assign job_ended[s] = u_sched.g_subch[s].u_subch.ended_q;
+  end
+
+  assign chain_done = chain_done_i;
+  assign chain_start = chain_start_i;
+
+  always_comb begin
+    if (chain_done_i || chain_start_i) begin
+      assume (active_q && rose_q && seen_q && !finish && !slice_start &&
+              (fenced & slice_mask) == '0 && !(chain_done_i && chain_start_i));
+    end
+    if (chain_done_i) begin
+      assume (next_valid && (holds_job & slice_mask) != '0 && (job_ended & slice_mask) == '0);
+    end
+    if (chain_start_i) begin
+      assume ((job_ended & slice_mask) != '0);
     end
   end
 
