@@ -111,14 +111,19 @@ runs over the ranks of the mask in ascending order.
 Each subchannel has three queues of two entries, one per class. With no job in
 progress, a subchannel starts the head of the first non-empty queue in the
 order initial, firmware, periodic. A started job keeps the subchannel's job
-slot across as many slices as it needs, until it completes or fails. A submit
-to a full queue is dropped and sets the page's submit-dropped error. A periodic
-timer that fires while the periodic queue is full counts a missed job.
+slot across as many slices as it needs, until it completes or fails. A slice
+does not end with its job. When a job completes with limit left, the slice
+goes on with the subchannel's next job, taken in the same class order (Job
+ends inside a slice), so one slice can finish one job and start the next, or
+carry several short jobs. A submit to a full queue is dropped and sets the
+page's submit-dropped error. A periodic timer that fires while the periodic
+queue is full counts a missed job.
 
 Jobs of one subchannel run one at a time, because later kinds depend on the
 results of earlier ones. The 40,000-cycle wait bound therefore covers the wait
 of a subchannel's active job, from becoming active to its first slice and
-between any two of its slices.
+between any two of its slices. A job that starts inside the slice of the job
+before it becomes active in that slice and does not wait at all.
 
 Scheduling
 ----------
@@ -138,9 +143,11 @@ The deficit is capped at ``q + e``, one quantum plus the deficit swing
 ``e = slice_min + 32 + L``. The swing covers the unused tail of a slice,
 which is shorter than ``slice_min + 16`` cycles because ``slice_min`` covers
 the costliest first piece of work of the tables (the table rule below), and
-the overrun margin. The cap keeps the deficit bounded and still carries every
-unused tail to the next visit. A write that lowers the cap during a slice
-takes effect when the request falls, because the slice was granted against
+the overrun margin. A job end does not lengthen the tail, because the slice
+then goes on with the next queued job and stops only where a piece of work
+does not fit (Job ends inside a slice). The cap keeps the deficit bounded and
+still carries every unused tail to the next visit. A write that lowers the
+cap during a slice takes effect when the request falls, because the slice was granted against
 its credited deficit and capping it in flight would charge the rest of the
 slice below the floor. The floor is ``-o``: the deficit is not charged below
 it, which a slice of a PHY that meets ``L`` never reaches. The deficit is
@@ -291,16 +298,7 @@ with ``q_j = weight_j * quantum_unit``, ``e_j = slice_min + 32 + L`` and
 that is what its page takes each round. The rule also assumes that
 ``slice_min`` covers the costliest first piece of the tables, which the table
 rule enforces, and that no budget runs out, because
-a budget deliberately caps a share below the weight's share. It counts every
-slice as one of a long job. A slice in which a job ends stops early, and the
-next credit keeps at most ``e`` of what it left, so each job end within a
-slice can forfeit up to ``q - e`` cycles of its subchannel's credit while the
-next job waits in the queue. The rule does not count this loss. A subchannel
-with no job queued when its job ends loses the whole credit left, because its
-deficit is cleared. The 5% target at the widest spread the rule accepts is
-therefore shown only by measurement (``top_share_spread``, ``make test``), not
-by the rule. The scheduler unit test ends jobs after 1 to 12 slices and stays
-inside 5%.
+a budget deliberately caps a share below the weight's share.
 
 The rule is a condition on settings, and it is flagged, never refused: a page
 outside it shows ``STATUS.fairness_unmet`` (bit 7) while it is enabled. A
@@ -617,8 +615,8 @@ the next slice.
 At the slice end the restore writes of the swept field and the epilogue run
 side by side. The sequencer then waits for the last entry's wait, any MRR
 data, every delay write and the eye, and pulses the release, the slice
-result, a fence (on failure) and the job end together. An MRR holds the next
-entry until its data returns, and missing data ``data_timeout`` cycles after
+result, a fence (on failure) and the end of a job still in hand together. An
+MRR holds the next entry until its data returns, and missing data ``data_timeout`` cycles after
 the MRR transferred fails the job with a data timeout after the epilogue. A job with no kind or no rank
 of the build completes in its first window.
 
@@ -635,6 +633,57 @@ field, waits ``settle`` cycles after the last write has transferred, issues
 ``bursts`` RD commands ``burst_gap`` cycles apart, and waits for the compare
 result. With ``write_first`` set, it first issues ``bursts`` WR commands with
 generated bursts, then the RDs.
+
+Job ends inside a slice
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A slice is not cut short by the end of its job. When a job completes, the
+sequencer goes on with the subchannel's next job in the same slice, much as
+deficit round robin sends a flow's next packet, so a subchannel whose jobs
+are shorter than its quantum still uses its whole quantum. Once the last
+epilogue of the job has run and its last entry wait, MRR data and delay
+writes are done, the sequencer looks at the job that the subchannel would
+start next, the head of the first non-empty queue in the order initial,
+firmware, periodic. It tries that job when all of these hold in that cycle:
+
+* a job is queued, the page and the engine are enabled and the subchannel is
+  not fenced,
+* at least ``32 + 2*NumNibbles + 26`` cycles of the limit remain, the start of
+  a new kind or rank from the cost table and two cycles of hand-off.
+
+The job that has completed is reported at once, with ``job_done``, the job
+count, the trained flag and the restart of its tracking interval, as at a
+slice end. The sequencer then scans the table of the next job's first kind,
+reads the rank's shadow words and fit-checks the prologue, as for any new
+kind. When the check passes, the job leaves its queue and becomes the active
+job in that cycle, and its prologue runs. When it fails, the job stays in its
+queue and the slice ends as at any piece that does not fit. The next grant
+then carries the head of the queues in class order at that time, which is a
+job submitted to an earlier class during the try if there is one. A job with
+no kind or no rank of the build leaves its queue and completes in one step,
+and the test above is made again for the job after it.
+
+When no job is queued, or the tests fail, the slice ends with the job that
+completed. Only the head is tried, so a job of a later class never goes ahead
+of it, and the job tried is fixed in the cycle of the test. A job submitted
+after that cycle waits behind it, or for the next grant. A slice therefore
+ends with limit left only when its next piece of work does not fit or when
+nothing is queued, and the deficit carries what it leaves (Scheduling). For
+example, a page at the defaults that runs the example write-drift table back
+to back ends a slice only where the next job's pass start or prologue no
+longer fits. The tail carried to its next visit is then below that table's
+``work_k`` of 243 cycles, where without the hand-off it could be most of a
+540-cycle limit.
+
+Every request announces all ranks of the build on ``dfi_phymstr_cs_state_o``,
+because a slice can go on with a job that names ranks the first one did not.
+Everything else stays per job. A job that fails still ends the slice and
+fences the subchannel, and nothing is started after it. The dirty record is
+kept per kind and rank, so the epilogue of the finished job has already
+cleared it and the first prologue of the next job sets it again. The next job
+runs with the data timeout that the slice latched at its grant. The limit,
+the overrun margin and the release bound of the slice do not change, because
+every piece of the next job is fit-checked against the same limit.
 
 Training in the tracked frame
 -----------------------------
@@ -665,12 +714,19 @@ dirty. A dirty record makes an enabled, unfenced subchannel eligible without a
 job, and its first window runs the cleanup before any job or tracking move.
 Recovery is reported complete when the fence clears on a clean record, and
 otherwise at the end of the cleanup. A slice that begins dirty runs only the
-cleanup, and the job starts or continues at the subchannel's next grant. The
-grant's ``new_job`` flag marks the first grant that carries the job, which
-can be a cleanup grant. The sequencer then runs only the cleanup, with the
-saved context of the pass that was cut, so a roll-forward uses that pass's
-base codes. The new job's context is set up at its next grant, which also
-brings its first sweep. After reset every record is dirty, so the first windows of each subchannel run the exit entries
+cleanup and never goes on with a job, so the job starts or continues at the
+subchannel's next grant. The grant's ``new_job`` flag marks the first grant
+that carries the job, which can be a cleanup grant. The sequencer then runs
+only the cleanup, with the saved context of the pass that was cut, so a
+roll-forward uses that pass's base codes. The new job's context is set up at
+its next grant, which also brings its first sweep. A job that starts inside
+the slice of the job before it (Job ends inside a slice) has no such grant,
+because its context is set up as it starts. The last slice of a cleanup can
+leave more of its limit unused than the deficit swing covers, so the page can
+lose part of that credit at the cap. This comes once after each reset or
+recovery, and the fairness target, which is stated for pages that request
+retraining without a break, does not cover the cleanup visits. After reset
+every record is dirty, so the first windows of each subchannel run the exit entries
 of every kind on every rank, and tracking moves no field until it has been
 committed since reset.
 

@@ -52,7 +52,7 @@ Top-level ports
    * - ``dfi_phymstr_cs_state_o[s]``
      - out
      - ``NumRanks``
-     - one bit per rank of the job, valid with the request
+     - every rank of the build, valid with the request, because a slice can go on with a next job of other ranks
    * - ``dfi_phymstr_ack_i[s]``
      - in
      - 1
@@ -300,8 +300,20 @@ in the cycle the cleanup clears it. ``STATUS.fenced`` clears when the fence
 clears.
 
 ``IRQ_STATUS.job_done`` is set in the cycle a job completes and stays set
-until it is cleared. ``JOB_COUNT`` counts completed jobs only, so a job that
-fails moves neither. For a dead lane ``ERROR_INFO`` names the nibble with bit
+until it is cleared. A job completes at the end of its last slice, or, when
+the slice goes on with the next job (design specification, Job ends inside a
+slice), as soon as its last epilogue has run. Several jobs can therefore
+complete in one slice. ``JOB_COUNT`` counts each of them, while the status bit
+shows only that at least one job has completed since it was last cleared.
+``JOB_COUNT`` counts completed jobs only, so a job that fails moves neither.
+
+A job leaves its queue when it becomes the active job. After a job that ends
+its slice, the next one does so in the cycle in which that job completes, and
+``STATUS.busy`` is low in that cycle only. A job started inside a slice
+leaves its queue in the cycle in which its first prologue passes its fit
+check, and ``STATUS.busy`` stays set from the job before it.
+
+For a dead lane ``ERROR_INFO`` names the nibble with bit
 0. For a port stall of a slice (``ERR_PORT_STALL``) it names the kind and rank
 the slice was working on, with nibble and bit 0, and a port stall of a
 PHY-update window gives a handshake record.
@@ -623,6 +635,12 @@ APB, so no unit update meets them.
      - the start frees its place first, so a submit to a full queue is taken when a job leaves the queue in that cycle
    * - ``JOB_PERIODIC`` write and the periodic timer firing in the same cycle
      - the written job enters the periodic queue first, then the timer's job. When only one place is free the timer's job is counted as missed (``ERROR.periodic_missed``, ``MISSED_COUNT``)
+   * - job submit and a job start inside a slice
+     - the job tried is the head of the first non-empty queue in the cycle its predecessor completed. A job submitted later, of any class, waits behind it. When the tried job's prologue does not fit, it stays queued, and the next grant carries the head in class order at the slice end, which can be the later submit
+   * - fence of the owner while the slice tries its next job
+     - the window is lost before the job leaves its queue, and the fence flushes it with the queue (``DROPPED_COUNT``). The job that completed before it stays counted in ``JOB_COUNT``
+   * - page or engine enable cleared during a slice
+     - a job that the slice is already trying still starts when its prologue fits. No other job is started inside the slice after the write
    * - job submit and a fence of the same subchannel
      - the job never runs. A submit that arrives while ``fenced_o`` is high is dropped and sets ``ERROR.submit_dropped``. One that arrived earlier is flushed by the fence and counted in ``DROPPED_COUNT``
    * - ``CTRL`` recover write and a fence
