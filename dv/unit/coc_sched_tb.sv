@@ -266,6 +266,8 @@ module coc_sched_tb;
     int unsigned chains[NumSubch];
     int unsigned chain_misfits[NumSubch];
     int unsigned job_ends[NumSubch];
+    int unsigned ends_unqueued = 0;
+    int unsigned ends_disabled = 0;
     longint credited_low[NumSubch];
     longint credited_high[NumSubch];
     longint left_low[NumSubch];
@@ -1207,6 +1209,8 @@ module coc_sched_tb;
       // The job ends in cycle next. The scheduler's view is checked in this
       // cycle, one before the decision, which nothing but a submit can change.
       job_ends[s]++;
+      if (head_class(s) < 0) ends_unqueued++;
+      else if (!page_cfg[s].enable) ends_disabled++;
       if (next_valid !== model_next_valid(s))
         fail(cycle, $sformatf("subch %0d next_valid_o %b at a job end, model %b", s, next_valid,
                               model_next_valid(s)));
@@ -1331,12 +1335,22 @@ module coc_sched_tb;
       report_chain();
       check_waits();
 
-      // A job_done pulse follows its job end by a cycle, so at most one is
-      // still on its way
-      for (int s = 0; s < NumSubch; s++)
-        if (obs_done[s] + 1 < exp_done[s] || obs_done[s] > exp_done[s])
-          fail(cycle, $sformatf("subch %0d job_done pulses %0d, model %0d", s, obs_done[s],
-                                exp_done[s]));
+      // A page disabled in its slice takes no next job, though one is queued
+      wait_grant(0, 100_000);
+      page_next[0].enable = 1'b0;
+      run(8_000);
+      page_next[0].enable = 1'b1;
+      if (ends_disabled == 0) fail(cycle, "no job ended on a disabled page with a job queued");
+
+      // Nothing more is queued, so the last job of every page ends its slice
+      keep_work = 1'b0;
+      for (int s = 0; s < NumSubch; s++) wait_idle(s, 600_000);
+      run(SettleCycles + 1);
+      for (int s = 0; s < NumSubch; s++) check_levels(s, "drained");
+      check_counts("drained");
+      if (ends_unqueued == 0) fail(cycle, "no job ended with nothing queued");
+      $display("job ends with nothing queued %0d, on a disabled page %0d", ends_unqueued,
+               ends_disabled);
       report_common();
     endtask
 
