@@ -431,12 +431,14 @@ module coc_sched_subch
     end
   end
 
-  assign eligible_o   = eligible_q;
-  assign short_o      = short_q;
-  assign limit_o      = limit_q;
-  assign grantable_o  = enabled && work && ready_i && positive_q && budget_ok_q;
-  assign job_o        = active_q ? job_q : '0;
-  assign new_job_o    = active_q && !started_q;
+  assign eligible_o  = eligible_q;
+  assign short_o     = short_q;
+  assign limit_o     = limit_q;
+  assign grantable_o = enabled && work && ready_i && positive_q && budget_ok_q;
+  assign job_o       = active_q ? job_q : '0;
+  assign new_job_o   = active_q && !started_q;
+
+  // Job the slice may take when the active one ends
   assign next_valid_o = enabled && !queues_empty;
   assign next_job_o   = head[head_class];
 

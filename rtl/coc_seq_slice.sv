@@ -3,7 +3,7 @@
 // A slice loads the owner's context, runs a cleanup or the job's passes, each
 // piece fit-checked against the limit, and ends with the write-back and the
 // epilogue. When the job completes with room left, we ask the scheduler for
-// the owner's next job and run its first pass in the same slice; the job
+// the owner's next job and run its first pass in the same slice. That job
 // leaves its queue only once its prologue has passed the fit check.
 
 `include "coc_assert.svh"
