@@ -573,6 +573,42 @@ package coc_tb_share_pkg;
       end
     endtask
 
+    // A victim drawn from the seed with read DQS trained on every rank, so that its
+    // tracking can move. Every page can run write-drift jobs with no delay write, one
+    // slice each, and the slices are at most 2,048 cycles.
+    task quiet_victim_start(int unsigned dly_pct, ref share_settings_t cfg,
+                            output int unsigned victim);
+      logic [MaxSubch-1:0] pages;
+      choose_addresses();
+      set_backpressure(100, dly_pct);
+      victim = pick_victim();
+      focus = victim;
+      pages = MaxSubch'((1 << num_subch) - 1);
+      if (num_subch < 3) tb_fail("the test needs at least three subchannels");
+      start_run(0);
+      grant_check_start();
+
+      make_dqs_eyes(victim);
+      program_tables(DLY_RD_DQS);
+      program_quiet_drift_table(DriftWait);
+      for (int s = 0; s < num_subch; s++) begin
+        apb.write(page_addr(s, PageSliceMax), 32'd2048);
+        apb.write(page_addr(s, PageDataTimeout), 32'd128);
+        apb.write(page_addr(s, PageIrqEnable), 32'h2);
+        apb.write(page_addr(s, PageTrackGain), {16'h0, 8'd0, 8'd64});
+        apb.write(page_addr(s, PageTrackCtrl), {16'd256, 8'h00, 4'd1, 4'd0});
+        apb.write(page_addr(s, PageCtrl), (s == victim) ? 32'h3 : 32'h1);
+      end
+      fit_slice_min(cfg, (plain_work(128, DLY_RD_DQS) > quiet_work(DriftWait, 128)) ?
+                         plain_work(128, DLY_RD_DQS) : quiet_work(DriftWait, 128));
+      engine_on("engine enable at the register defaults");
+      wait_clean(pages, 60000);
+      grant_check.active = 1'b1;
+      submit(victim, MaxRanks'((1 << num_ranks) - 1));
+      wait_jobs(MaxSubch'(1 << victim), 1, 300000);
+      apb.write(page_addr(victim, PageIrqStatus), 32'h2);
+    endtask
+
     // The candidate's PHY-update window held by delay-port backpressure while the others
     // keep the engine busy with jobs that write no delay: the candidate is fenced for the
     // port stall, the others are granted within the grant bound, and after recovery the
@@ -588,42 +624,12 @@ package coc_tb_share_pkg;
       longint held_from;
       longint ready_at;
       longint victim_rise;
-      int unsigned slice_max;
 
       monitor.cycle_budget = 600000;
-      choose_addresses();
-      set_backpressure(100, 100);
-      victim = pick_victim();
-      focus = victim;
+      quiet_victim_start(100, cfg, victim);
       pages = MaxSubch'((1 << num_subch) - 1);
       others = pages & ~(MaxSubch'(1) << victim);
-      if (num_subch < 3) tb_fail("the test needs at least three subchannels");
-      slice_max = 2048;
-      start_run(0);
-      grant_check_start();
-
-      // read DQS trained on the victim, so that its tracking can move; the others
-      // run write-drift jobs with no delay write
-      make_dqs_eyes(victim);
-      program_tables(DLY_RD_DQS);
-      program_quiet_drift_table(DriftWait);
-      for (int s = 0; s < num_subch; s++) begin
-        apb.write(page_addr(s, PageSliceMax), slice_max);
-        apb.write(page_addr(s, PageDataTimeout), 32'd128);
-        apb.write(page_addr(s, PageIrqEnable), 32'h2);
-        apb.write(page_addr(s, PageTrackGain), {16'h0, 8'd0, 8'd64});
-        apb.write(page_addr(s, PageTrackCtrl), {16'd256, 8'h00, 4'd1, 4'd0});
-        apb.write(page_addr(s, PageCtrl), (s == victim) ? 32'h3 : 32'h1);
-      end
-      fit_slice_min(cfg, (plain_work(128, DLY_RD_DQS) > quiet_work(DriftWait, 128)) ?
-                         plain_work(128, DLY_RD_DQS) : quiet_work(DriftWait, 128));
       grant_bound = grant_bound_of(cfg, victim, num_subch);
-      apb.write(GlbCtrl, 32'h1);
-      wait_clean(pages, 60000);
-      grant_check.active = 1'b1;
-      submit(victim, MaxRanks'((1 << num_ranks) - 1));
-      wait_jobs(MaxSubch'(1 << victim), 1, 300000);
-      apb.write(page_addr(victim, PageIrqStatus), 32'h2);
 
       // the victim's phase detector aims far off, so every interval asks for a move
       plants[victim].drift_period = 0;
@@ -785,6 +791,38 @@ package coc_tb_share_pkg;
       return 1'b1;
     endfunction
 
+    // The widest spread of page 0 over seven light pages that the rules accept, each light
+    // weight at the smallest quantum unit the no-progress rule allows. Returns the unit,
+    // or 0 when nothing fits.
+    function int unsigned widest_spread(share_settings_t cfg,
+                                        output int unsigned weights[MaxSubch]);
+      share_settings_t trial;
+      longint need;
+      int unsigned unit;
+      real best;
+      need = longint'(cfg.ack_timeout[0]) + cfg.slice_min + overrun_of(cfg);
+      unit = 0;
+      best = 0.0;
+      weights = cfg.weight;
+      for (int light = 1; light <= 64; light++) begin
+        int unsigned light_unit;
+        light_unit = int'((need + light - 1) / light);
+        trial = cfg;
+        trial.quantum_unit = light_unit;
+        for (int s = 1; s < MaxSubch; s++) trial.weight[s] = light;
+        for (int heavy = light; heavy <= 255; heavy++) begin
+          trial.weight[0] = heavy;
+          if (!share_fits(trial)) break;
+          if (real'(heavy) / real'(light) > best + 1.0e-9) begin
+            best = real'(heavy) / real'(light);
+            unit = light_unit;
+            weights = trial.weight;
+          end
+        end
+      end
+      return unit;
+    endfunction
+
     // Eight subchannels retraining without a break, every share against its weight's
     // share over sliding 262,144-cycle windows. The plain read-centering table at a data
     // timeout of 24 sets SLICE_MIN, the other registers keep their reset values, and the
@@ -796,13 +834,7 @@ package coc_tb_share_pkg;
       share_settings_t trial;
       int unsigned weights[MaxSubch];
       int unsigned unit;
-      logic [31:0] data;
       longint start;
-      longint end_cycle;
-      longint need;
-      tb_tests base;
-      // the fairness observer's job flags, hidden here by the budget test's own
-      base = this;
       monitor.cycle_budget = 60000 + 200000 + FairWindow + FairExtra + 200000;
       choose_addresses();
       set_backpressure(100, 90);
@@ -817,29 +849,11 @@ package coc_tb_share_pkg;
       for (int s = 0; s < MaxSubch; s++) cfg.work_max[s] = (s < num_subch) ? plain_work(24) : 0;
       cfg.slice_min = int'(plain_work(24));
       cfg.engine_enable = 1'b1;
-      need = longint'(cfg.ack_timeout[0]) + cfg.slice_min + overrun_of(cfg);
 
       // the edge of the rules, found by search
       unit = 0;
       if (spread == 2) begin
-        real best;
-        best = 0.0;
-        for (int light = 1; light <= 64; light++) begin
-          int unsigned light_unit;
-          light_unit = int'((need + light - 1) / light);
-          trial = cfg;
-          trial.quantum_unit = light_unit;
-          for (int s = 1; s < MaxSubch; s++) trial.weight[s] = light;
-          for (int heavy = light; heavy <= 255; heavy++) begin
-            trial.weight[0] = heavy;
-            if (!share_fits(trial)) break;
-            if (real'(heavy) / real'(light) > best + 1.0e-9) begin
-              best = real'(heavy) / real'(light);
-              unit = light_unit;
-              weights = trial.weight;
-            end
-          end
-        end
+        unit = widest_spread(cfg, weights);
       end else begin
         // equal weights of 4, or the smallest levels w + 2, w, w + 1, w, ... that fit
         for (int level = (spread == 0) ? 4 : 1; level <= 64 && unit == 0; level++) begin
@@ -878,59 +892,10 @@ package coc_tb_share_pkg;
         apb.write(page_addr(s, PageWeight), weights[s]);
         apb.write(page_addr(s, PageIrqEnable), 32'h2);
       end
-      apb.write(GlbCtrl, 32'h1);
-      apb.check(GlbCtrl, 32'h1, 32'h1, "engine enable inside the setting rules");
+      engine_on("engine enable inside the setting rules");
       wait_clean(MaxSubch'((1 << num_subch) - 1), 60000);
       grant_check.active = 1'b1;
-
-      occupancy = new[FairWindow];
-      fair_head = 0;
-      fair_samples = 0;
-      worst_share_error = 0.0;
-      largest_wait = 0;
-      for (int s = 0; s < MaxSubch; s++) begin
-        worst_rel_error[s] = 0.0;
-        worst_rel_cycle[s] = -1;
-        share_cycles[s] = 0;
-        base.job_active[s] = 1'b0;
-        base.wait_start[s] = -1;
-      end
-      // a second job waits in every queue, so that no page is ever without work
-      for (int s = 0; s < num_subch; s++) begin
-        submit(s, MaxRanks'(1));
-        submit(s, MaxRanks'(1));
-        base.job_active[s] = 1'b1;
-        base.wait_start[s] = now;
-      end
-
-      // shares count once every subchannel has had a slice
-      start = now;
-      while (1) begin
-        bit all_started;
-        all_started = 1'b1;
-        for (int s = 0; s < num_subch; s++) if (mstr_rise_count[s] == 0) all_started = 1'b0;
-        if (all_started) break;
-        tick();
-        if (now - start > 100000) tb_fail("not every subchannel got a slice");
-      end
-      fair_on = 1'b1;
-      start = now;
-      end_cycle = now + FairWindow + FairExtra;
-      while (now < end_cycle) begin
-        apb.read(GlbIrqSummary, data);
-        for (int s = 0; s < num_subch; s++) begin
-          if (data[s]) begin
-            base.job_active[s] = 1'b0;
-            apb.write(page_addr(s, PageIrqStatus), 32'h2);
-            submit(s, MaxRanks'(1));
-            base.job_active[s] = 1'b1;
-            base.wait_start[s] = now;
-          end
-        end
-        if (vif.fenced != '0) tb_fail($sformatf("fenced %b", vif.fenced));
-        ticks(32);
-      end
-      fair_on = 1'b0;
+      measure_shares(2, start);
       $display("FAIR_RUN %s unit=%0d slice_min=%0d release_timeout=%0d", label, unit,
                cfg.slice_min, cfg.release_timeout[0]);
       report_fairness(start);
@@ -985,6 +950,41 @@ package coc_tb_share_pkg;
           if (ExampleTables[k][e] == 64'h0) break;
         end
     endtask
+
+    // A run on the example tables with every port ready and the grant model started,
+    // the focus on page 0 or on a victim drawn from the seed, and plain eyes on no page,
+    // the focus page or every page
+    typedef enum int {EYES_NONE, EYES_FOCUS, EYES_ALL} eyes_e;
+
+    task example_setup(eyes_e eyes, bit pick, output int unsigned victim);
+      example_start();
+      set_backpressure(100, 100);
+      victim = pick ? pick_victim() : 0;
+      focus = victim;
+      grant_check_start();
+      for (int s = 0; s < num_subch; s++)
+        if (eyes == EYES_ALL || (eyes == EYES_FOCUS && s == victim)) make_plain_eyes(s);
+      program_example_tables();
+    endtask
+
+    task enable_pages(logic [MaxSubch-1:0] pages);
+      for (int s = 0; s < num_subch; s++)
+        if (pages[s]) begin
+          apb.write(page_addr(s, PageIrqEnable), 32'h2);
+          apb.write(page_addr(s, PageCtrl), 32'h1);
+        end
+    endtask
+
+    task engine_on(string what);
+      apb.write(GlbCtrl, 32'h1);
+      apb.check(GlbCtrl, 32'h1, 32'h1, what);
+    endtask
+
+    function void check_rules(ref share_settings_t cfg, input string what);
+      cfg.engine_enable = 1'b1;
+      if (refused_rules_issue(cfg, num_subch) != "")
+        tb_fail($sformatf("%s: %s", what, refused_rules_issue(cfg, num_subch)));
+    endfunction
 
     // Costliest piece of the example tables at a data timeout
     function longint example_work(longint data_timeout);
@@ -1066,12 +1066,8 @@ package coc_tb_share_pkg;
       monitor.cycle_budget = 900000;
       wait_kind = kind;
       label = worst ? "worst settings" : "register defaults";
-      example_start();
-      set_backpressure(100, 100);
-      focus = 0;
       pages = MaxSubch'((1 << num_subch) - 1);
-      grant_check_start();
-      program_example_tables();
+      example_setup(EYES_NONE, 1'b0, focus);
       for (int s = 0; s < num_subch; s++) apb.write(page_addr(s, PageCtrl), 32'h1);
       read_settings(cfg);
 
@@ -1099,15 +1095,12 @@ package coc_tb_share_pkg;
           apb.write(page_addr(s, PageMstrTimeout), {4'h0, 12'd2000, 4'h0, 12'd2000});
         end
       end
-      cfg.engine_enable = 1'b1;
       $display("WAIT_SETTINGS %s kind=%s quantum_unit=%0d slice_min=%0d release_allow=%0d port_stall=%0d weight=%0d slice_max=%0d ack_timeout=%0d release_timeout=%0d response_window=%0d costliest_piece=%0d grant_bound=%0d",
                label, kind.name(), cfg.quantum_unit, cfg.slice_min, cfg.release_allow,
                cfg.port_stall, cfg.weight[0], cfg.slice_max[0], cfg.ack_timeout[0],
                cfg.release_timeout[0], cfg.response_window[0], cfg.work_max[0],
                grant_bound_of(cfg, 0, num_subch));
-      if (refused_rules_issue(cfg, num_subch) != "")
-        tb_fail($sformatf("%s outside the rules with the example tables: %s", label,
-                          refused_rules_issue(cfg, num_subch)));
+      check_rules(cfg, $sformatf("%s outside the rules with the example tables", label));
 
       // controllers at the edge of both timeouts
       for (int s = 0; s < num_subch; s++) begin
@@ -1117,8 +1110,7 @@ package coc_tb_share_pkg;
         mstr_mc[s].release_max = cfg.release_timeout[s] - 2;
         apb.write(page_addr(s, PageIrqEnable), 32'h2);
       end
-      apb.write(GlbCtrl, 32'h1);
-      apb.check(GlbCtrl, 32'h1, 32'h1, $sformatf("engine enable at the %s", label));
+      engine_on($sformatf("engine enable at the %s", label));
       wait_clean(pages, 400000);
       grant_check.active = 1'b1;
       grant_check.defer = 1'b1;
@@ -1323,28 +1315,16 @@ package coc_tb_share_pkg;
 
       monitor.cycle_budget = 900000;
       port = hold_delay ? "dly_ready" : "cmd_ready";
-      example_start();
-      set_backpressure(100, 100);
-      victim = pick_victim();
-      focus = victim;
       pages = MaxSubch'((1 << num_subch) - 1);
+      example_setup(EYES_ALL, 1'b1, victim);
       others = pages & ~(MaxSubch'(1) << victim);
-      grant_check_start();
-      for (int s = 0; s < num_subch; s++) make_plain_eyes(s);
-      program_example_tables();
       apb.write(GlbBudgetWindow, CutWindow);
-      for (int s = 0; s < num_subch; s++) begin
-        apb.write(page_addr(s, PageIrqEnable), 32'h2);
-        apb.write(page_addr(s, PageCtrl), 32'h1);
-      end
+      enable_pages(pages);
       // a double weight, so that the victim's limits come from its budget
       apb.write(page_addr(victim, PageWeight), 32'd8);
       read_settings(cfg);
-      cfg.engine_enable = 1'b1;
-      if (refused_rules_issue(cfg, num_subch) != "")
-        tb_fail($sformatf("settings outside the rules: %s", refused_rules_issue(cfg, num_subch)));
-      apb.write(GlbCtrl, 32'h1);
-      apb.check(GlbCtrl, 32'h1, 32'h1, "engine enable at the register defaults");
+      check_rules(cfg, "settings outside the rules");
+      engine_on("engine enable at the register defaults");
       wait_clean(pages, 200000);
       grant_check.active = 1'b1;
       stall_limit = cfg.port_stall;
@@ -1601,23 +1581,13 @@ package coc_tb_share_pkg;
       string issue;
       issue = "";
       monitor.cycle_budget = 400000;
-      example_start();
-      set_backpressure(100, 100);
-      focus = 0;
-      grant_check_start();
-      program_example_tables();
-      for (int s = 0; s < num_subch; s++) begin
-        apb.write(page_addr(s, PageIrqEnable), 32'h2);
-        apb.write(page_addr(s, PageCtrl), 32'h1);
-      end
+      example_setup(EYES_NONE, 1'b0, focus);
+      enable_pages(MaxSubch'((1 << num_subch) - 1));
       read_settings(cfg);
-      cfg.engine_enable = 1'b1;
       $display("TABLE_RULE slice_min=%0d costliest_piece=%0d data_timeout_costs: 32 %0d, 64 %0d, 128 %0d, 256 %0d",
                cfg.slice_min, cfg.work_max[0], example_work(32), example_work(64),
                example_work(128), example_work(256));
-      if (refused_rules_issue(cfg, num_subch) != "")
-        tb_fail($sformatf("register defaults outside the rules with the example tables: %s",
-                          refused_rules_issue(cfg, num_subch)));
+      check_rules(cfg, "register defaults outside the rules with the example tables");
       expect_write(GlbCtrl, 32'h1, 1'b0, "engine enable with the example tables", issue);
 
       // the write-centering precharge with a wait past SLICE_MIN, written while enabled
@@ -1719,14 +1689,8 @@ package coc_tb_share_pkg;
       longint slice_min;
       longint quantum;
       monitor.cycle_budget = 3000000;
-      example_start();
-      set_backpressure(100, 100);
-      victim = pick_victim();
-      focus = victim;
-      grant_check_start();
-      make_plain_eyes(victim);
+      example_setup(EYES_FOCUS, 1'b1, victim);
       plants[victim].vref_model = 1'b0;
-      program_example_tables();
       foreach (none[d]) none[d] = 0;
 
       // a port-stall limit above the stall, and the minimum slice and quantum that the
@@ -1746,13 +1710,10 @@ package coc_tb_share_pkg;
         tb_fail("the default budget is below the budget rule at these settings");
       apb.write(GlbSliceMin, cfg.slice_min);
       apb.write(GlbQuantum, cfg.quantum_unit);
-      cfg.engine_enable = 1'b1;
       $display("RD_STALL port_stall=%0d data_timeout=%0d stall=%0d slice_min=%0d quantum_unit=%0d",
                cfg.port_stall, StallDataTimeout, StallLength, cfg.slice_min, cfg.quantum_unit);
-      if (refused_rules_issue(cfg, num_subch) != "")
-        tb_fail($sformatf("settings outside the rules: %s", refused_rules_issue(cfg, num_subch)));
-      apb.write(GlbCtrl, 32'h1);
-      apb.check(GlbCtrl, 32'h1, 32'h1, "engine enable with a long port-stall limit");
+      check_rules(cfg, "settings outside the rules");
+      engine_on("engine enable with a long port-stall limit");
       wait_clean(MaxSubch'(1 << victim), 200000);
       grant_check.active = 1'b1;
 
@@ -1820,21 +1781,15 @@ package coc_tb_share_pkg;
       longint worst;
       int unsigned worst_subch;
       monitor.cycle_budget = 900000;
-      example_start();
-      set_backpressure(100, 100);
-      focus = 0;
       pages = MaxSubch'((1 << num_subch) - 1);
-      grant_check_start();
-      for (int s = 0; s < num_subch; s++) make_plain_eyes(s);
-      program_example_tables();
+      example_setup(EYES_ALL, 1'b0, focus);
       apb.write(GlbBudgetWindow, SlowWindow);
       apb.write(GlbReleaseAllow, 32'd64);
+      enable_pages(pages);
       for (int s = 0; s < num_subch; s++) begin
         logic [31:0] data;
         read_field(s, PageMstrTimeout, data);
         apb.write(page_addr(s, PageMstrTimeout), {4'h0, 12'(SlowRelease), data[15:0]});
-        apb.write(page_addr(s, PageIrqEnable), 32'h2);
-        apb.write(page_addr(s, PageCtrl), 32'h1);
         mstr_mc[s].release_min = SlowRelease - 2;
         mstr_mc[s].release_max = SlowRelease - 2;
       end
@@ -1844,13 +1799,10 @@ package coc_tb_share_pkg;
         apb.write(page_addr(s, PageBudget), 32'(budget));
         cfg.budget[s] = int'(budget);
       end
-      cfg.engine_enable = 1'b1;
       $display("BUDGET_RELEASE release_allow=%0d release_timeout=%0d reserve=%0d budget=%0d window=%0d",
                cfg.release_allow, SlowRelease, budget_reserve_of(cfg, 0), budget, SlowWindow);
-      if (refused_rules_issue(cfg, num_subch) != "")
-        tb_fail($sformatf("settings outside the rules: %s", refused_rules_issue(cfg, num_subch)));
-      apb.write(GlbCtrl, 32'h1);
-      apb.check(GlbCtrl, 32'h1, 32'h1, "engine enable with slow releases");
+      check_rules(cfg, "settings outside the rules");
+      engine_on("engine enable with slow releases");
       wait_clean(pages, 400000);
       grant_check.active = 1'b1;
       grant_check.defer = 1'b1;
@@ -1902,19 +1854,10 @@ package coc_tb_share_pkg;
       longint start;
       bit done;
       monitor.cycle_budget = 2500000;
-      example_start();
-      set_backpressure(100, 100);
-      focus = 0;
       pages = MaxSubch'((1 << num_subch) - 1);
-      grant_check_start();
-      for (int s = 0; s < num_subch; s++) make_plain_eyes(s);
-      program_example_tables();
-      for (int s = 0; s < num_subch; s++) begin
-        apb.write(page_addr(s, PageIrqEnable), 32'h2);
-        apb.write(page_addr(s, PageCtrl), 32'h1);
-      end
-      apb.write(GlbCtrl, 32'h1);
-      apb.check(GlbCtrl, 32'h1, 32'h1, "engine enable at the register defaults");
+      example_setup(EYES_ALL, 1'b0, focus);
+      enable_pages(pages);
+      engine_on("engine enable at the register defaults");
       inject_on = 1'b1;
       fork
         while (inject_on) begin
@@ -2040,38 +1983,9 @@ package coc_tb_share_pkg;
       longint grant_bound;
 
       monitor.cycle_budget = 600000;
-      choose_addresses();
-      set_backpressure(100, 90);
-      victim = pick_victim();
-      focus = victim;
+      quiet_victim_start(90, cfg, victim);
       pages = MaxSubch'((1 << num_subch) - 1);
-      if (num_subch < 3) tb_fail("the test needs at least three subchannels");
-      start_run(0);
-      grant_check_start();
-
-      // read DQS trained on the victim, so that its tracking can move; every page runs
-      // write-drift jobs with no delay write, one slice each
-      make_dqs_eyes(victim);
-      program_tables(DLY_RD_DQS);
-      program_quiet_drift_table(DriftWait);
-      for (int s = 0; s < num_subch; s++) begin
-        apb.write(page_addr(s, PageSliceMax), 32'd2048);
-        apb.write(page_addr(s, PageDataTimeout), 32'd128);
-        apb.write(page_addr(s, PageIrqEnable), 32'h2);
-        apb.write(page_addr(s, PageTrackGain), {16'h0, 8'd0, 8'd64});
-        apb.write(page_addr(s, PageTrackCtrl), {16'd256, 8'h00, 4'd1, 4'd0});
-        apb.write(page_addr(s, PageCtrl), (s == victim) ? 32'h3 : 32'h1);
-      end
-      fit_slice_min(cfg, (plain_work(128, DLY_RD_DQS) > quiet_work(DriftWait, 128)) ?
-                         plain_work(128, DLY_RD_DQS) : quiet_work(DriftWait, 128));
       grant_bound = grant_bound_of(cfg, victim, num_subch);
-      apb.write(GlbCtrl, 32'h1);
-      apb.check(GlbCtrl, 32'h1, 32'h1, "engine enable at the register defaults");
-      wait_clean(pages, 60000);
-      grant_check.active = 1'b1;
-      submit(victim, MaxRanks'((1 << num_ranks) - 1));
-      wait_jobs(MaxSubch'(1 << victim), 1, 300000);
-      apb.write(page_addr(victim, PageIrqStatus), 32'h2);
 
       // the victim's phase detector always reports late, so every interval asks for a move
       plants[victim].drift_period = 0;

@@ -119,6 +119,8 @@ package coc_tb_tests_pkg;
       now = 0;
       focus = 0;
       fair_on = 1'b0;
+      fair_keep_full = 1'b0;
+      foreach (fair_kinds[s]) fair_kinds[s] = NumKinds'(1 << KIND_RD_CENTER);
       watch_cleanup = 1'b0;
       capture_cmds = 1'b0;
       step_limit = 1;
@@ -1024,10 +1026,7 @@ package coc_tb_tests_pkg;
     // unequal set of its form), a minimum slice of 128 and a data timeout that keeps a
     // code step within that minimum.
     task test_fairness(bit weighted = 1'b0);
-      logic [31:0] data;
       longint start;
-      longint end_cycle;
-      longint wall_start;
       monitor.cycle_budget = 60000 + 200000 + FairWindow + FairExtra + 200000;
       choose_addresses();
       // the short data timeout needs every read command taken at once
@@ -1051,7 +1050,27 @@ package coc_tb_tests_pkg;
       enable_engine();
       wait_clean(MaxSubch'((1 << num_subch) - 1), 60000);
       grant_check.active = 1'b1;
+      measure_shares(1, start);
+      report_fairness(start);
+    endtask
 
+    // Jobs kept in hand while the shares are measured: a kind mask per page, run on rank 0
+    logic [NumKinds-1:0] fair_kinds[MaxSubch];
+    bit fair_keep_full;
+
+    task fair_submit(int unsigned subch);
+      apb.write(page_addr(subch, PageJobInitial), {20'h0, 4'h1, 1'b0, 7'(fair_kinds[subch])});
+    endtask
+
+    // Every page retraining without a break while the shares are measured over sliding
+    // windows, from the cycle every page has had a slice (`start`) for FairExtra windows.
+    // Each page starts with `depth` jobs, and each finished job is replaced at once. With
+    // fair_keep_full set, every poll tops the initial queue up to two entries instead, so
+    // that a page whose jobs end inside a slice always has the next one queued.
+    task measure_shares(int unsigned depth, output longint start);
+      logic [31:0] data;
+      logic [31:0] status;
+      longint end_cycle;
       occupancy = new[FairWindow];
       fair_head = 0;
       fair_samples = 0;
@@ -1065,7 +1084,7 @@ package coc_tb_tests_pkg;
         wait_start[s] = -1;
       end
       for (int s = 0; s < num_subch; s++) begin
-        submit(s, MaxRanks'(1));
+        repeat (depth) fair_submit(s);
         job_active[s] = 1'b1;
         wait_start[s] = now;
       end
@@ -1084,23 +1103,26 @@ package coc_tb_tests_pkg;
       start = now;
       end_cycle = now + FairWindow + FairExtra;
 
-      // resubmit each job as it completes
+      // replace each job as it completes
       while (now < end_cycle) begin
         apb.read(GlbIrqSummary, data);
         for (int s = 0; s < num_subch; s++) begin
           if (data[s]) begin
             job_active[s] = 1'b0;
             apb.write(page_addr(s, PageIrqStatus), 32'h2);
-            submit(s, MaxRanks'(1));
+            if (!fair_keep_full) fair_submit(s);
             job_active[s] = 1'b1;
             wait_start[s] = now;
+          end
+          if (fair_keep_full) begin
+            read_field(s, PageStatus, status);
+            for (int level = int'(status[9:8]); level < 2; level++) fair_submit(s);
           end
         end
         if (vif.fenced != '0) tb_fail($sformatf("fenced %b", vif.fenced));
         ticks(32);
       end
       fair_on = 1'b0;
-      report_fairness(start);
     endtask
 
     // Model of grants, fed the APB writes at the falling edge, where a completing
