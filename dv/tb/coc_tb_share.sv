@@ -178,6 +178,58 @@ package coc_tb_share_pkg;
            quantum * (swings - swing_of(cfg, s) + uncharged) > FairSlack * quantum;
   endfunction
 
+  // Fairness rule of the tighter derivation, per enabled page s, with W the window:
+  //   20 * R * ((Q - q_s)(q_s + e_s) + q_s(E - e_s)) <= q_s * (Q(W - 2H) - (E + q_max)H)
+  // The left side over 20 times the right is the rule's bound on the share error of s
+  // relative to its target share.
+  function automatic void tight_terms(share_settings_t cfg, int unsigned s, int unsigned subchs,
+                                      output longint left, output longint right);
+    longint q[MaxSubch];
+    longint total;
+    longint swings;
+    longint uncharged;
+    longint largest;
+    longint round;
+    total = 0;
+    swings = 0;
+    uncharged = 0;
+    largest = 0;
+    for (int j = 0; j < subchs; j++) begin
+      q[j] = longint'(cfg.weight[j]) * cfg.quantum_unit;
+      if (q[j] > slice_max_of(cfg, j)) q[j] = slice_max_of(cfg, j);
+      if (!cfg.enable[j]) continue;
+      total += q[j];
+      swings += swing_of(cfg, j);
+      uncharged += uncharged_of(cfg, j);
+      if (q[j] > largest) largest = q[j];
+    end
+    round = total + uncharged;
+    left = 20 * round * ((total - q[s]) * (q[s] + swing_of(cfg, s)) +
+                         q[s] * (swings - swing_of(cfg, s)));
+    right = q[s] * (total * (longint'(FairWindow) - 2 * uncharged) -
+                    (swings + largest) * uncharged);
+  endfunction
+
+  function automatic bit tight_unmet(share_settings_t cfg, int unsigned s, int unsigned subchs);
+    longint left;
+    longint right;
+    longint quantum;
+    if (!cfg.enable[s]) return 1'b0;
+    quantum = longint'(cfg.weight[s]) * cfg.quantum_unit;
+    if (quantum + swing_of(cfg, s) > slice_max_of(cfg, s)) return 1'b1;
+    tight_terms(cfg, s, subchs, left, right);
+    return left > right;
+  endfunction
+
+  // The rule's bound as a fraction of the target share, 1.0 where nothing is bounded
+  function automatic real tight_bound(share_settings_t cfg, int unsigned s, int unsigned subchs);
+    longint left;
+    longint right;
+    tight_terms(cfg, s, subchs, left, right);
+    if (right <= 0) return 1.0;
+    return real'(left) / (20.0 * real'(right));
+  endfunction
+
   // Example step tables and mode-register table of the interface specification, entry
   // by entry, and the fields the plants and models need to follow them
   localparam int unsigned ExampleEntries = 11;
@@ -784,17 +836,20 @@ package coc_tb_share_pkg;
       return table_work(entries, KIND_RD_CENTER, num_nibbles, data_timeout);
     endfunction
 
-    // Every refused rule met and no page flagged by the fairness rule
-    function bit share_fits(share_settings_t cfg);
+    // Every refused rule met and no page flagged by the fairness rule, the rule of the
+    // tighter derivation when `tight` is set
+    function bit share_fits(share_settings_t cfg, bit tight = 1'b0);
       if (refused_rules_issue(cfg, num_subch) != "") return 1'b0;
-      for (int s = 0; s < num_subch; s++) if (fairness_unmet(cfg, s, num_subch)) return 1'b0;
+      for (int s = 0; s < num_subch; s++)
+        if (tight ? tight_unmet(cfg, s, num_subch) : fairness_unmet(cfg, s, num_subch))
+          return 1'b0;
       return 1'b1;
     endfunction
 
     // The widest spread of page 0 over seven light pages that the rules accept, each light
     // weight at the smallest quantum unit the no-progress rule allows. Returns the unit,
     // or 0 when nothing fits.
-    function int unsigned widest_spread(share_settings_t cfg,
+    function int unsigned widest_spread(share_settings_t cfg, bit tight,
                                         output int unsigned weights[MaxSubch]);
       share_settings_t trial;
       longint need;
@@ -812,7 +867,7 @@ package coc_tb_share_pkg;
         for (int s = 1; s < MaxSubch; s++) trial.weight[s] = light;
         for (int heavy = light; heavy <= 255; heavy++) begin
           trial.weight[0] = heavy;
-          if (!share_fits(trial)) break;
+          if (!share_fits(trial, tight)) break;
           if (real'(heavy) / real'(light) > best + 1.0e-9) begin
             best = real'(heavy) / real'(light);
             unit = light_unit;
@@ -853,7 +908,7 @@ package coc_tb_share_pkg;
       // the edge of the rules, found by search
       unit = 0;
       if (spread == 2) begin
-        unit = widest_spread(cfg, weights);
+        unit = widest_spread(cfg, 1'b0, weights);
       end else begin
         // equal weights of 4, or the smallest levels w + 2, w, w + 1, w, ... that fit
         for (int level = (spread == 0) ? 4 : 1; level <= 64 && unit == 0; level++) begin
@@ -900,6 +955,170 @@ package coc_tb_share_pkg;
                cfg.slice_min, cfg.release_timeout[0]);
       report_fairness(start);
     endtask
+
+    // Shares with short jobs on some pages and long ones on the others, against the
+    // bound of the tighter fairness rule. Even pages run write-drift jobs, which end
+    // within one quantum, and odd pages run read centering on rank 0 over many slices,
+    // each page with its next job always queued. `mode` 0 keeps the register defaults.
+    // Mode 1 keeps them but for the weights: page 0 at the heaviest weight the rule
+    // accepts, page 2 at 5 and the others at 4. Mode 2 takes the widest spread of page 0
+    // over seven light pages and the quantum unit that the rules accept, found as
+    // share_spread finds them, with only the two tables programmed and SLICE_MIN at
+    // their cost.
+    task test_share_short(string label, int mode);
+      share_settings_t cfg;
+      logic [MaxSubch-1:0] pages;
+      int unsigned weights[MaxSubch];
+      logic [31:0] data;
+      longint start;
+      longint work;
+
+      monitor.cycle_budget = 400000 + FairWindow + FairExtra + 200000;
+      pages = MaxSubch'((1 << num_subch) - 1);
+      example_setup(EYES_ALL, 1'b0, focus, 90);
+      if (mode == 2)
+        for (int k = 0; k < NumKinds; k++)
+          if (k != KIND_RD_CENTER && k != KIND_WR_DRIFT) write_step(k, 0, step_end());
+      for (int s = 0; s < MaxSubch; s++)
+        fair_kinds[s] = NumKinds'(1 << ((s % 2 == 0) ? KIND_WR_DRIFT : KIND_RD_CENTER));
+      enable_pages(pages);
+      read_settings(cfg);
+
+      if (mode == 1) begin
+        cfg.weight[2] = 5;
+        for (int heavy = cfg.weight[1]; heavy <= 255; heavy++) begin
+          share_settings_t trial;
+          trial = cfg;
+          trial.weight[0] = heavy;
+          trial.engine_enable = 1'b1;
+          if (!share_fits(trial, 1'b1)) break;
+          cfg.weight[0] = heavy;
+        end
+      end else if (mode == 2) begin
+        read_field(0, PageDataTimeout, data);
+        work = table_work_of(KIND_RD_CENTER, data[15:0]);
+        if (table_work_of(KIND_WR_DRIFT, data[15:0]) > work)
+          work = table_work_of(KIND_WR_DRIFT, data[15:0]);
+        for (int s = 0; s < MaxSubch; s++) cfg.work_max[s] = (s < num_subch) ? work : 0;
+        cfg.slice_min = int'(work);
+        cfg.engine_enable = 1'b1;
+        cfg.quantum_unit = widest_spread(cfg, 1'b1, weights);
+        if (cfg.quantum_unit == 0) tb_fail($sformatf("%s: no settings inside the rules", label));
+        cfg.weight = weights;
+        apb.write(GlbSliceMin, cfg.slice_min);
+        apb.write(GlbQuantum, cfg.quantum_unit);
+      end
+      for (int s = 0; s < num_subch; s++) begin
+        fair_weight[s] = cfg.weight[s];
+        if (mode != 0) apb.write(page_addr(s, PageWeight), cfg.weight[s]);
+      end
+      for (int s = num_subch; s < MaxSubch; s++) fair_weight[s] = 0;
+      check_rules(cfg, $sformatf("%s: settings outside the rules", label));
+      share_settings_line(label, cfg);
+      for (int s = 0; s < num_subch; s++)
+        if (tight_unmet(cfg, s, num_subch))
+          tb_fail($sformatf("%s: subch %0d outside the fairness rule, bound %0.4f", label, s,
+                            tight_bound(cfg, s, num_subch)));
+
+      engine_on($sformatf("engine enable for %s", label));
+      wait_clean(pages, 400000);
+      grant_check.active = 1'b1;
+      grant_check.defer = 1'b1;
+      fair_keep_full = 1'b1;
+      measure_shares(2, start);
+      fair_keep_full = 1'b0;
+      share_result_lines(label, cfg);
+      report_fairness(start);
+      grant_verdict();
+    endtask
+
+    // Shares at the register defaults with the example tables, every controller
+    // acknowledging and releasing one cycle before its timeout. Every page runs write
+    // Vref 2D jobs (`mix` clear), or page s runs jobs of kind s modulo seven (set), each
+    // page with its next job always queued. STATUS.fairness_unmet of every page must
+    // follow the tighter fairness rule.
+    task test_share_defaults(string label, bit mix);
+      share_settings_t cfg;
+      logic [MaxSubch-1:0] pages;
+      logic [31:0] data;
+      longint start;
+      string flag_issue;
+
+      monitor.cycle_budget = 600000 + FairWindow + FairExtra + 200000;
+      pages = MaxSubch'((1 << num_subch) - 1);
+      example_setup(EYES_NONE, 1'b0, focus);
+      for (int s = 0; s < MaxSubch; s++)
+        fair_kinds[s] = NumKinds'(1 << (mix ? s % NumKinds : KIND_WR_VREF));
+      enable_pages(pages);
+      read_settings(cfg);
+      for (int s = 0; s < MaxSubch; s++) fair_weight[s] = (s < num_subch) ? cfg.weight[s] : 0;
+      check_rules(cfg, $sformatf("%s: register defaults outside the rules", label));
+      share_settings_line(label, cfg);
+      for (int s = 0; s < num_subch; s++) begin
+        mstr_mc[s].mode = MC_DELAY;
+        mstr_mc[s].delay_cycles = cfg.ack_timeout[s] - 2;
+        mstr_mc[s].release_min = cfg.release_timeout[s] - 2;
+        mstr_mc[s].release_max = cfg.release_timeout[s] - 2;
+      end
+
+      engine_on($sformatf("engine enable for %s", label));
+      wait_clean(pages, 600000);
+      flag_issue = "";
+      for (int s = 0; s < num_subch; s++) begin
+        read_field(s, PageStatus, data);
+        $display("FAIRNESS_FLAG %s subch=%0d flag=%0d rule=%0d bound=%0.4f", label, s,
+                 data[StFairnessUnmet], tight_unmet(cfg, s, num_subch),
+                 tight_bound(cfg, s, num_subch));
+        if (data[StFairnessUnmet] != tight_unmet(cfg, s, num_subch) && flag_issue == "")
+          flag_issue = $sformatf("subch %0d STATUS.fairness_unmet %0d, the fairness rule says %0d",
+                                 s, data[StFairnessUnmet], tight_unmet(cfg, s, num_subch));
+      end
+      grant_check.active = 1'b1;
+      grant_check.defer = 1'b1;
+      fair_keep_full = 1'b1;
+      measure_shares(2, start);
+      fair_keep_full = 1'b0;
+      share_result_lines(label, cfg);
+      if (flag_issue != "") tb_fail(flag_issue);
+      report_fairness(start);
+      grant_verdict();
+    endtask
+
+    function longint table_work_of(int unsigned kind, longint data_timeout);
+      logic [63:0] entries[];
+      entries = new[ExampleEntries];
+      for (int e = 0; e < ExampleEntries; e++) entries[e] = ExampleTables[kind][e];
+      return table_work(entries, kind, num_nibbles, data_timeout);
+    endfunction
+
+    function void share_settings_line(string label, share_settings_t cfg);
+      $display("SHARE_SETTINGS %s quantum_unit=%0d slice_min=%0d weights=%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d ack_timeout=%0d release_timeout=%0d port_stall=%0d",
+               label, cfg.quantum_unit, cfg.slice_min, cfg.weight[0], cfg.weight[1],
+               cfg.weight[2], cfg.weight[3], cfg.weight[4], cfg.weight[5], cfg.weight[6],
+               cfg.weight[7], cfg.ack_timeout[0], cfg.release_timeout[0], cfg.port_stall);
+    endfunction
+
+    // Measured error and the rule's bound, page by page and at the worst page
+    function void share_result_lines(string label, share_settings_t cfg);
+      real worst_bound;
+      worst_bound = 0.0;
+      for (int s = 0; s < num_subch; s++) begin
+        $display("SHARE_BOUND %s subch=%0d kinds=0x%02h weight=%0d worst_rel_error=%0.4f rule_bound=%0.4f",
+                 label, s, fair_kinds[s], cfg.weight[s], worst_rel_error[s],
+                 tight_bound(cfg, s, num_subch));
+        if (tight_bound(cfg, s, num_subch) > worst_bound)
+          worst_bound = tight_bound(cfg, s, num_subch);
+      end
+      $display("SHARE_RESULT %s worst_rel_error=%0.4f subch=%0d rule_bound=%0.4f target=%0.2f",
+               label, worst_share_error, worst_share_subch, worst_bound, FairTolerance);
+    endfunction
+
+    function void grant_verdict();
+      grant_check.report("share");
+      if (grant_check.deferred != 0)
+        tb_fail($sformatf("%0d disagreements with the grant model, first: %s",
+                          grant_check.deferred, grant_check.first_deferred));
+    endfunction
 
     // Plants, models and sweep fields of the example tables. Every eye spans the whole
     // circle, so that each kind finds its edges and centers on every page.
@@ -956,9 +1175,10 @@ package coc_tb_share_pkg;
     // the focus page or every page
     typedef enum int {EYES_NONE, EYES_FOCUS, EYES_ALL} eyes_e;
 
-    task example_setup(eyes_e eyes, bit pick, output int unsigned victim);
+    task example_setup(eyes_e eyes, bit pick, output int unsigned victim,
+                       input int unsigned dly_pct = 100);
       example_start();
-      set_backpressure(100, 100);
+      set_backpressure(100, dly_pct);
       victim = pick ? pick_victim() : 0;
       focus = victim;
       grant_check_start();
@@ -2516,7 +2736,9 @@ package coc_tb_share_pkg;
           if (fences.error != "") tb_fail(fences.error);
           if (observe_error != "") tb_fail(observe_error);
         end
-        "share_equal", "share_unequal", "share_spread": begin
+        "share_equal", "share_unequal", "share_spread", "share_short_equal",
+        "share_short_weighted", "share_short_spread", "share_default_wr_vref",
+        "share_default_mix": begin
           fork
             monitor.run();
             observer();
@@ -2524,6 +2746,11 @@ package coc_tb_share_pkg;
           case (name)
             "share_equal": test_share(name, 0);
             "share_unequal": test_share(name, 1);
+            "share_short_equal": test_share_short(name, 0);
+            "share_short_weighted": test_share_short(name, 1);
+            "share_short_spread": test_share_short(name, 2);
+            "share_default_wr_vref": test_share_defaults(name, 1'b0);
+            "share_default_mix": test_share_defaults(name, 1'b1);
             default: test_share(name, 2);
           endcase
           if (fences.error != "") tb_fail(fences.error);
