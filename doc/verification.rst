@@ -101,6 +101,12 @@ are named in the known-issues list beside it, with their reasons.
    * - ``share_equal``, ``share_unequal``, ``share_spread``
      - the same with ``SLICE_MIN`` at the cost of the read-centering table at a data timeout of 24 and the other registers at their defaults, the weights and quantum unit found by search at the edge of the rules: the longest round at equal weights, the longest at weights 7,5,6,5,7,5,6,5, and the widest spread of one heavy page over seven light ones. A second job is always queued, and each subchannel's worst relative error is reported
      - in regression
+   * - ``share_short_equal``, ``share_short_weighted``, ``share_short_spread``
+     - write-drift jobs, each shorter than a quantum, on the even pages and read centering of rank 0 on the odd ones, with every page's initial queue topped up to two jobs so that the next job is always queued. The registers keep their defaults with equal weights, then with page 0 at the heaviest weight the fairness rule accepts beside weights 5 and 4, then at the widest spread of page 0 over seven light pages and the quantum unit that the rules accept (found as in ``share_spread``, with only the two example tables programmed and ``SLICE_MIN`` at their cost). Each share must lie within 5% of its target share, relative to that share, over every sliding 262,144-cycle window of PHY-master request-high cycles. The worst error is printed beside the fairness rule's bound, which the testbench computes from its own model of the rule, and every grant and every job end inside a slice is checked against the model
+     - in regression, known issue
+   * - ``share_default_wr_vref``, ``share_default_mix``
+     - every register at its reset value apart from the page enables and interrupt enables, the example tables, every acknowledge and release one cycle before its timeout, and write Vref 2D jobs on every page or kind ``s`` modulo 7 on page ``s``, the next job always queued. ``STATUS.fairness_unmet`` of every page must equal the testbench's model of the fairness rule, and each share must lie within 5% as above, with the rule's bound printed beside the measured figure
+     - in regression, known issue
    * - ``wait_worst``
      - every active job's wait for the engine at the worst settings the rules accept (both PHY-master timeouts 2,000, the longest slice maximum the grant rule accepts), with the example step tables, read Vref 2D jobs on even pages and write-drift jobs on odd ones, every acknowledge and release one cycle before its timeout: the wait for a grant and for a working slice (one that sends a read, a write or a mode-register read, or ends its job) within 40,000 cycles, every grant against the model
      - in regression
