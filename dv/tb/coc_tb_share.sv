@@ -1054,12 +1054,7 @@ package coc_tb_share_pkg;
       for (int s = 0; s < MaxSubch; s++) fair_weight[s] = (s < num_subch) ? cfg.weight[s] : 0;
       check_rules(cfg, $sformatf("%s: register defaults outside the rules", label));
       share_settings_line(label, cfg);
-      for (int s = 0; s < num_subch; s++) begin
-        mstr_mc[s].mode = MC_DELAY;
-        mstr_mc[s].delay_cycles = cfg.ack_timeout[s] - 2;
-        mstr_mc[s].release_min = cfg.release_timeout[s] - 2;
-        mstr_mc[s].release_max = cfg.release_timeout[s] - 2;
-      end
+      edge_controllers(cfg);
 
       engine_on($sformatf("engine enable for %s", label));
       wait_clean(pages, 600000);
@@ -1255,6 +1250,17 @@ package coc_tb_share_pkg;
       end
     endtask
 
+    // Every controller acknowledging one cycle before its timeout and releasing one cycle
+    // before the release timeout
+    function void edge_controllers(share_settings_t cfg);
+      for (int s = 0; s < num_subch; s++) begin
+        mstr_mc[s].mode = MC_DELAY;
+        mstr_mc[s].delay_cycles = cfg.ack_timeout[s] - 2;
+        mstr_mc[s].release_min = cfg.release_timeout[s] - 2;
+        mstr_mc[s].release_max = cfg.release_timeout[s] - 2;
+      end
+    endfunction
+
     // Even pages run jobs of the kind under test, which take many slices, so that the
     // wait between two slices of one job is measured. Odd pages run write-drift jobs of
     // one slice each, which end within the run, so that the wait of a job that has just
@@ -1322,14 +1328,8 @@ package coc_tb_share_pkg;
                grant_bound_of(cfg, 0, num_subch));
       check_rules(cfg, $sformatf("%s outside the rules with the example tables", label));
 
-      // controllers at the edge of both timeouts
-      for (int s = 0; s < num_subch; s++) begin
-        mstr_mc[s].mode = MC_DELAY;
-        mstr_mc[s].delay_cycles = cfg.ack_timeout[s] - 2;
-        mstr_mc[s].release_min = cfg.release_timeout[s] - 2;
-        mstr_mc[s].release_max = cfg.release_timeout[s] - 2;
-        apb.write(page_addr(s, PageIrqEnable), 32'h2);
-      end
+      edge_controllers(cfg);
+      for (int s = 0; s < num_subch; s++) apb.write(page_addr(s, PageIrqEnable), 32'h2);
       engine_on($sformatf("engine enable at the %s", label));
       wait_clean(pages, 400000);
       grant_check.active = 1'b1;
@@ -2696,30 +2696,23 @@ package coc_tb_share_pkg;
       int unsigned weights[MaxSubch];
       case (name)
         "table_apb_wait": begin
+          start_observers();
           fork
-            monitor.run();
-            observer();
             apb_watch();
           join_none
           test_table_apb_wait();
-          if (fences.error != "") tb_fail(fences.error);
-          if (observe_error != "") tb_fail(observe_error);
+          check_observers();
         end
         "setting_rules": begin
-          fork
-            monitor.run();
-            observer();
-          join_none
+          start_observers();
           test_setting_rules();
-          if (fences.error != "") tb_fail(fences.error);
-          if (observe_error != "") tb_fail(observe_error);
+          check_observers();
         end
         "wait_worst", "wait_default_wl", "wait_default_gate", "wait_default_rd",
         "wait_default_wr", "wait_default_rd_vref", "wait_default_wr_vref",
         "wait_default_drift": begin
+          start_observers();
           fork
-            monitor.run();
-            observer();
             share_watch();
             train_watch();
           join_none
@@ -2733,16 +2726,12 @@ package coc_tb_share_pkg;
             "wait_default_drift": test_wait_worst(KIND_WR_DRIFT, 1'b0);
             default: test_wait_worst(KIND_RD_VREF, 1'b1);
           endcase
-          if (fences.error != "") tb_fail(fences.error);
-          if (observe_error != "") tb_fail(observe_error);
+          check_observers();
         end
         "share_equal", "share_unequal", "share_spread", "share_short_equal",
         "share_short_weighted", "share_short_spread", "share_default_wr_vref",
         "share_default_mix": begin
-          fork
-            monitor.run();
-            observer();
-          join_none
+          start_observers();
           case (name)
             "share_equal": test_share(name, 0);
             "share_unequal": test_share(name, 1);
@@ -2753,14 +2742,12 @@ package coc_tb_share_pkg;
             "share_default_mix": test_share_defaults(name, 1'b1);
             default: test_share(name, 2);
           endcase
-          if (fences.error != "") tb_fail(fences.error);
-          if (observe_error != "") tb_fail(observe_error);
+          check_observers();
         end
         "slice_cut_cmd", "slice_cut_dly", "stall_cmd_under", "stall_cmd_over",
         "stall_dly_under", "stall_dly_over", "stall_cmd_latched": begin
+          start_observers();
           fork
-            monitor.run();
-            observer();
             cut_watch();
             stall_watch();
           join_none
@@ -2773,13 +2760,11 @@ package coc_tb_share_pkg;
             "stall_cmd_latched": test_slice_cut(1'b0, 3);
             default: test_slice_cut(1'b1, 2);
           endcase
-          if (fences.error != "") tb_fail(fences.error);
-          if (observe_error != "") tb_fail(observe_error);
+          check_observers();
         end
         "table_rule", "rd_center_stall", "budget_release", "dly_half_rate": begin
+          start_observers();
           fork
-            monitor.run();
-            observer();
             train_watch();
             budget_watch();
           join_none
@@ -2789,31 +2774,26 @@ package coc_tb_share_pkg;
             "budget_release": test_budget_release();
             default: test_dly_half_rate();
           endcase
-          if (fences.error != "") tb_fail(fences.error);
-          if (observe_error != "") tb_fail(observe_error);
+          check_observers();
         end
         "batch_stop": begin
+          start_observers();
           fork
-            monitor.run();
-            observer();
             share_watch();
             stop_watch();
           join_none
           test_batch_stop();
-          if (fences.error != "") tb_fail(fences.error);
-          if (observe_error != "") tb_fail(observe_error);
+          check_observers();
         end
         "grant_upd_held": begin
+          start_observers();
           fork
-            monitor.run();
-            observer();
             share_watch();
           join_none
           case (name)
             default: test_grant_upd_held();
           endcase
-          if (fences.error != "") tb_fail(fences.error);
-          if (observe_error != "") tb_fail(observe_error);
+          check_observers();
         end
         default: super.run(name);
       endcase
