@@ -52,7 +52,6 @@ package coc_tb_share_pkg;
 
   localparam longint WaitTarget = 40000;
   localparam int unsigned StFairnessUnmet = 7;
-  localparam longint FairSlack = 13107;
 
   // Overrun margin past the limit, and the slice maximum clamped so that the overrun
   // stays inside the ownership watchdog
@@ -153,79 +152,57 @@ package coc_tb_share_pkg;
     return longint'(cfg.release_timeout[s]) + cfg.response_window[s] + 8;
   endfunction
 
-  // Fairness rule, page by page; the flag of a page is set when it fails
-  function automatic bit fairness_unmet(share_settings_t cfg, int unsigned s, int unsigned subchs);
-    longint round;
-    longint swings;
-    longint uncharged;
-    longint quantum;
-    if (!cfg.enable[s]) return 1'b0;
-    round = 0;
-    swings = 0;
-    uncharged = 0;
-    // a clamped quantum takes its slice maximum each round
-    for (int j = 0; j < subchs; j++)
-      if (cfg.enable[j]) begin
-        quantum = longint'(cfg.weight[j]) * cfg.quantum_unit;
-        if (quantum > slice_max_of(cfg, j)) quantum = slice_max_of(cfg, j);
-        round += quantum + uncharged_of(cfg, j);
-        swings += swing_of(cfg, j);
-        uncharged += uncharged_of(cfg, j);
-      end
-    quantum = longint'(cfg.weight[s]) * cfg.quantum_unit;
-    if (quantum + swing_of(cfg, s) > slice_max_of(cfg, s)) return 1'b1;
-    return (round - quantum) * (quantum + 2 * swing_of(cfg, s)) +
-           quantum * (swings - swing_of(cfg, s) + uncharged) > FairSlack * quantum;
-  endfunction
 
-  // Fairness rule of the tighter derivation, per enabled page s, with W the window:
-  //   20 * R * ((Q - q_s)(q_s + e_s) + q_s(E - e_s)) <= q_s * (Q(W - 2H) - (E + q_max)H)
-  // The left side over 20 times the right is the rule's bound on the share error of s
-  // relative to its target share.
-  function automatic void tight_terms(share_settings_t cfg, int unsigned s, int unsigned subchs,
-                                      output longint left, output longint right);
-    longint q[MaxSubch];
+  // Fairness rule, per enabled page s, with W the window:
+  //   20 * R * B_s <= q_s * F, B_s = (Q - q_s)(q_s + e_s) + q_s(E - e_s), F = Q(W - 2H) - EH
+  // B_s * R / (q_s * F) is the rule's bound on the share error of s relative to its
+  // target share.
+  function automatic void fairness_terms(share_settings_t cfg, int unsigned s, int unsigned subchs,
+                                         output longint left, output longint right,
+                                         output longint floor);
+    longint quantum;
     longint total;
     longint swings;
     longint uncharged;
-    longint largest;
     longint round;
     total = 0;
     swings = 0;
     uncharged = 0;
-    largest = 0;
-    for (int j = 0; j < subchs; j++) begin
-      q[j] = longint'(cfg.weight[j]) * cfg.quantum_unit;
-      if (q[j] > slice_max_of(cfg, j)) q[j] = slice_max_of(cfg, j);
-      if (!cfg.enable[j]) continue;
-      total += q[j];
-      swings += swing_of(cfg, j);
-      uncharged += uncharged_of(cfg, j);
-      if (q[j] > largest) largest = q[j];
-    end
+    for (int j = 0; j < subchs; j++)
+      if (cfg.enable[j]) begin
+        total += longint'(cfg.weight[j]) * cfg.quantum_unit;
+        swings += swing_of(cfg, j);
+        uncharged += uncharged_of(cfg, j);
+      end
+    quantum = longint'(cfg.weight[s]) * cfg.quantum_unit;
     round = total + uncharged;
-    left = 20 * round * ((total - q[s]) * (q[s] + swing_of(cfg, s)) +
-                         q[s] * (swings - swing_of(cfg, s)));
-    right = q[s] * (total * (longint'(FairWindow) - 2 * uncharged) -
-                    (swings + largest) * uncharged);
+    floor = total * (longint'(FairWindow) - 2 * uncharged) - swings * uncharged;
+    left = 20 * round * ((total - quantum) * (quantum + swing_of(cfg, s)) +
+                         quantum * (swings - swing_of(cfg, s)));
+    right = quantum * floor;
   endfunction
 
-  function automatic bit tight_unmet(share_settings_t cfg, int unsigned s, int unsigned subchs);
+  // A page whose quantum and swing overrun its slice maximum puts every enabled page
+  // outside the rule
+  function automatic bit fairness_unmet(share_settings_t cfg, int unsigned s, int unsigned subchs);
     longint left;
     longint right;
-    longint quantum;
+    longint floor;
     if (!cfg.enable[s]) return 1'b0;
-    quantum = longint'(cfg.weight[s]) * cfg.quantum_unit;
-    if (quantum + swing_of(cfg, s) > slice_max_of(cfg, s)) return 1'b1;
-    tight_terms(cfg, s, subchs, left, right);
-    return left > right;
+    for (int j = 0; j < subchs; j++)
+      if (cfg.enable[j] &&
+          longint'(cfg.weight[j]) * cfg.quantum_unit + swing_of(cfg, j) > slice_max_of(cfg, j))
+        return 1'b1;
+    fairness_terms(cfg, s, subchs, left, right, floor);
+    return floor <= 0 || left > right;
   endfunction
 
   // The rule's bound as a fraction of the target share, 1.0 where nothing is bounded
-  function automatic real tight_bound(share_settings_t cfg, int unsigned s, int unsigned subchs);
+  function automatic real fairness_bound(share_settings_t cfg, int unsigned s, int unsigned subchs);
     longint left;
     longint right;
-    tight_terms(cfg, s, subchs, left, right);
+    longint floor;
+    fairness_terms(cfg, s, subchs, left, right, floor);
     if (right <= 0) return 1.0;
     return real'(left) / (20.0 * real'(right));
   endfunction
@@ -836,20 +813,17 @@ package coc_tb_share_pkg;
       return table_work(entries, KIND_RD_CENTER, num_nibbles, data_timeout);
     endfunction
 
-    // Every refused rule met and no page flagged by the fairness rule, the rule of the
-    // tighter derivation when `tight` is set
-    function bit share_fits(share_settings_t cfg, bit tight = 1'b0);
+    // Every refused rule met and no page flagged by the fairness rule
+    function bit share_fits(share_settings_t cfg);
       if (refused_rules_issue(cfg, num_subch) != "") return 1'b0;
-      for (int s = 0; s < num_subch; s++)
-        if (tight ? tight_unmet(cfg, s, num_subch) : fairness_unmet(cfg, s, num_subch))
-          return 1'b0;
+      for (int s = 0; s < num_subch; s++) if (fairness_unmet(cfg, s, num_subch)) return 1'b0;
       return 1'b1;
     endfunction
 
     // The widest spread of page 0 over seven light pages that the rules accept, each light
     // weight at the smallest quantum unit the no-progress rule allows. Returns the unit,
     // or 0 when nothing fits.
-    function int unsigned widest_spread(share_settings_t cfg, bit tight,
+    function int unsigned widest_spread(share_settings_t cfg,
                                         output int unsigned weights[MaxSubch]);
       share_settings_t trial;
       longint need;
@@ -867,7 +841,7 @@ package coc_tb_share_pkg;
         for (int s = 1; s < MaxSubch; s++) trial.weight[s] = light;
         for (int heavy = light; heavy <= 255; heavy++) begin
           trial.weight[0] = heavy;
-          if (!share_fits(trial, tight)) break;
+          if (!share_fits(trial)) break;
           if (real'(heavy) / real'(light) > best + 1.0e-9) begin
             best = real'(heavy) / real'(light);
             unit = light_unit;
@@ -908,7 +882,7 @@ package coc_tb_share_pkg;
       // the edge of the rules, found by search
       unit = 0;
       if (spread == 2) begin
-        unit = widest_spread(cfg, 1'b0, weights);
+        unit = widest_spread(cfg, weights);
       end else begin
         // equal weights of 4, or the smallest levels w + 2, w, w + 1, w, ... that fit
         for (int level = (spread == 0) ? 4 : 1; level <= 64 && unit == 0; level++) begin
@@ -957,7 +931,7 @@ package coc_tb_share_pkg;
     endtask
 
     // Shares with short jobs on some pages and long ones on the others, against the
-    // bound of the tighter fairness rule. Even pages run write-drift jobs, which end
+    // bound of the fairness rule. Even pages run write-drift jobs, which end
     // within one quantum, and odd pages run read centering on rank 0 over many slices,
     // each page with its next job always queued. `mode` 0 keeps the register defaults.
     // Mode 1 keeps them but for the weights: page 0 at the heaviest weight the rule
@@ -991,7 +965,7 @@ package coc_tb_share_pkg;
           trial = cfg;
           trial.weight[0] = heavy;
           trial.engine_enable = 1'b1;
-          if (!share_fits(trial, 1'b1)) break;
+          if (!share_fits(trial)) break;
           cfg.weight[0] = heavy;
         end
       end else if (mode == 2) begin
@@ -1002,7 +976,7 @@ package coc_tb_share_pkg;
         for (int s = 0; s < MaxSubch; s++) cfg.work_max[s] = (s < num_subch) ? work : 0;
         cfg.slice_min = int'(work);
         cfg.engine_enable = 1'b1;
-        cfg.quantum_unit = widest_spread(cfg, 1'b1, weights);
+        cfg.quantum_unit = widest_spread(cfg, weights);
         if (cfg.quantum_unit == 0) tb_fail($sformatf("%s: no settings inside the rules", label));
         cfg.weight = weights;
         apb.write(GlbSliceMin, cfg.slice_min);
@@ -1016,9 +990,9 @@ package coc_tb_share_pkg;
       check_rules(cfg, $sformatf("%s: settings outside the rules", label));
       share_settings_line(label, cfg);
       for (int s = 0; s < num_subch; s++)
-        if (tight_unmet(cfg, s, num_subch))
+        if (fairness_unmet(cfg, s, num_subch))
           tb_fail($sformatf("%s: subch %0d outside the fairness rule, bound %0.4f", label, s,
-                            tight_bound(cfg, s, num_subch)));
+                            fairness_bound(cfg, s, num_subch)));
 
       engine_on($sformatf("engine enable for %s", label));
       wait_clean(pages, 400000);
@@ -1036,7 +1010,7 @@ package coc_tb_share_pkg;
     // acknowledging and releasing one cycle before its timeout. Every page runs write
     // Vref 2D jobs (`mix` clear), or page s runs jobs of kind s modulo seven (set), each
     // page with its next job always queued. STATUS.fairness_unmet of every page must
-    // follow the tighter fairness rule.
+    // follow the fairness rule.
     task test_share_defaults(string label, bit mix);
       share_settings_t cfg;
       logic [MaxSubch-1:0] pages;
@@ -1062,11 +1036,11 @@ package coc_tb_share_pkg;
       for (int s = 0; s < num_subch; s++) begin
         read_field(s, PageStatus, data);
         $display("FAIRNESS_FLAG %s subch=%0d flag=%0d rule=%0d bound=%0.4f", label, s,
-                 data[StFairnessUnmet], tight_unmet(cfg, s, num_subch),
-                 tight_bound(cfg, s, num_subch));
-        if (data[StFairnessUnmet] != tight_unmet(cfg, s, num_subch) && flag_issue == "")
+                 data[StFairnessUnmet], fairness_unmet(cfg, s, num_subch),
+                 fairness_bound(cfg, s, num_subch));
+        if (data[StFairnessUnmet] != fairness_unmet(cfg, s, num_subch) && flag_issue == "")
           flag_issue = $sformatf("subch %0d STATUS.fairness_unmet %0d, the fairness rule says %0d",
-                                 s, data[StFairnessUnmet], tight_unmet(cfg, s, num_subch));
+                                 s, data[StFairnessUnmet], fairness_unmet(cfg, s, num_subch));
       end
       grant_check.active = 1'b1;
       grant_check.defer = 1'b1;
@@ -1100,9 +1074,9 @@ package coc_tb_share_pkg;
       for (int s = 0; s < num_subch; s++) begin
         $display("SHARE_BOUND %s subch=%0d kinds=0x%02h weight=%0d worst_rel_error=%0.4f rule_bound=%0.4f",
                  label, s, fair_kinds[s], cfg.weight[s], worst_rel_error[s],
-                 tight_bound(cfg, s, num_subch));
-        if (tight_bound(cfg, s, num_subch) > worst_bound)
-          worst_bound = tight_bound(cfg, s, num_subch);
+                 fairness_bound(cfg, s, num_subch));
+        if (fairness_bound(cfg, s, num_subch) > worst_bound)
+          worst_bound = fairness_bound(cfg, s, num_subch);
       end
       $display("SHARE_RESULT %s worst_rel_error=%0.4f subch=%0d rule_bound=%0.4f target=%0.2f",
                label, worst_share_error, worst_share_subch, worst_bound, FairTolerance);
@@ -2443,7 +2417,7 @@ package coc_tb_share_pkg;
     task rules_flags(share_settings_t cfg, string label, ref int unsigned flags_set,
                      ref string issue);
       logic [31:0] data;
-      ticks(10 * num_subch + 4);
+      ticks(14 * num_subch + 7);
       for (int s = 0; s < num_subch; s++) begin
         bit expected;
         expected = fairness_unmet(cfg, s, num_subch);
