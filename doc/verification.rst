@@ -99,7 +99,7 @@ are named in the known-issues list beside it, with their reasons.
      - eight subchannels retraining at equal weights and at weights 2,1,1,1,1,1,1,1, each share within 5% of its weight's share (relative to that share) over every sliding 262,144-cycle window, largest active-job wait, every grant against the model
      - in regression
    * - ``share_equal``, ``share_unequal``, ``share_spread``
-     - the same with ``SLICE_MIN`` at the cost of the read-centering table at a data timeout of 24 and the other registers at their defaults, the weights and quantum unit found by search at the edge of the rules: the longest round at equal weights, the longest at weights 7,5,6,5,7,5,6,5, and the widest spread of one heavy page over seven light ones. A second job is always queued, and each subchannel's worst relative error is reported
+     - the same with ``SLICE_MIN`` at the cost of the read-centering table at a data timeout of 24 and the other registers at their defaults, the weights and quantum unit found by search at the edge of the rules: the longest round at equal weights, the longest at the smallest weights of the form w + 2, w, w + 1, w that fit (4,2,3,2,4,2,3,2 under the present rule), and the widest spread of one heavy page over seven light ones. A second job is always queued, and each subchannel's worst relative error is reported
      - in regression
    * - ``share_short_equal``, ``share_short_weighted``, ``share_short_spread``
      - write-drift jobs, each shorter than a quantum, on the even pages and read centering of rank 0 on the odd ones, with every page's initial queue topped up to two jobs so that the next job is always queued. The registers keep their defaults with equal weights, then with page 0 at the heaviest weight the fairness rule accepts beside weights 5 and 4, then at the widest spread of page 0 over seven light pages and the quantum unit that the rules accept (found as in ``share_spread``, with only the two example tables programmed and ``SLICE_MIN`` at their cost). Each share must lie within 5% of its target share, relative to that share, over every sliding 262,144-cycle window of PHY-master request-high cycles. The worst error is printed beside the fairness rule's bound, which the testbench computes from its own model of the rule, and every grant and every job end inside a slice is checked against the model
