@@ -1129,6 +1129,7 @@ package coc_tb_tests_pkg;
     // access still shows pready
     task grant_check_start();
       grant_check = new(num_subch);
+      grant_check.num_nibbles = num_nibbles;
       grant_check.reset_release = run_origin;
       grant_check.trace = $test$plusargs("grant_trace");
       fork

@@ -1169,11 +1169,24 @@ package coc_tlm_pkg;
   //    on offer and no write of the owner transferring in that cycle and the one before.
   //    A write of the owner queued behind another source's cannot be seen, so any
   //    stalled write counts, and the count can be over the design's, never short.
+  //  - A job end inside a slice (Job ends inside a slice) is seen as the rise of the
+  //    job-done interrupt, a few cycles after the sequencer's test, so the cycles left
+  //    at the test are known within ChainSlack. The next job starts in the slice when
+  //    the head job of the queues was submitted before the test, the slice did not
+  //    begin with a cleanup, and both the pass start of a new kind with the two
+  //    hand-off cycles and then its first prologue with the epilogue and 16 cycles
+  //    fit. The scan between the
+  //    two checks takes at most the pass start. A start is seen as a command of the
+  //    owner after the job end, so a job whose first prologue has none is not judged,
+  //    and a job end reported with the release counts as one with no start. Where the
+  //    figures leave it open either is accepted.
   localparam int unsigned BudgetPhases = 4;
   // swing past slice_min and the port-stall limit: the 16-cycle tail margin and the
   // 16-cycle overrun margin
   localparam int unsigned DeficitSwing = 32;
   localparam int unsigned OverrunMargin = 16;
+  localparam int unsigned ChainSlack = 4;
+  localparam int unsigned ChainHandoff = 2;
 
   // Register reset values that the scheduling rules read
   localparam int unsigned ResetQuantumUnit = 135;
@@ -1186,9 +1199,24 @@ package coc_tlm_pkg;
   localparam int unsigned ResetSliceMax = 4096;
   localparam int unsigned ResetAckTimeout = 64;
   localparam int unsigned ResetReleaseTimeout = 32;
+  localparam int unsigned ResetDataTimeout = 32;
+
+  localparam int unsigned NumClasses = 3;
+  localparam int unsigned StepEntries = 32;
+
+  // A job as submitted, with the cycle its submit completed
+  typedef struct {
+    logic [NumKinds-1:0] kinds;
+    logic [MaxRanks-1:0] ranks;
+    longint at;
+  } job_word_t;
+
+  // What a job end inside a slice must be followed by
+  typedef enum int {CHAIN_NONE, CHAIN_NO, CHAIN_YES, CHAIN_OPEN} chain_e;
 
   class grant_model;
     int unsigned num_subch;
+    int unsigned num_nibbles;
     bit active;
     bit trace;
 
@@ -1212,9 +1240,15 @@ package coc_tlm_pkg;
     int unsigned ack_timeout[MaxSubch];
     int unsigned release_timeout[MaxSubch];
     bit irq_job_only[MaxSubch];
+    int unsigned data_timeout[MaxSubch];
+    logic [63:0] step_entry[NumKinds][StepEntries];
+    logic [31:0] step_low;
 
     // queues, deficits and budgets
     int unsigned outstanding[MaxSubch];
+    job_word_t queued[MaxSubch][NumClasses][$];
+    job_word_t active_job[MaxSubch];
+    bit has_active[MaxSubch];
     bit dirty[MaxSubch];
     longint deficit[MaxSubch];
     longint used[MaxSubch][BudgetPhases];
@@ -1241,6 +1275,18 @@ package coc_tlm_pkg;
     bit irq_q[MaxSubch];
     bit fenced_q[MaxSubch];
 
+    // job ends inside a slice, and the start expected after each
+    bit slice_cleanup[MaxSubch];
+    chain_e chain_expect[MaxSubch];
+    bit chain_seen[MaxSubch];
+    longint chain_end_at[MaxSubch];
+    string chain_why[MaxSubch];
+    int unsigned chain_counts[4];
+    int unsigned chains_started;
+    longint last_rise[MaxSubch];
+    longint last_fall[MaxSubch];
+    longint now_cycle;
+
     // APB write in flight
     bit apb_busy;
 
@@ -1257,6 +1303,7 @@ package coc_tlm_pkg;
 
     function new(int unsigned subchs);
       num_subch = subchs;
+      num_nibbles = MaxNibbles;
       trace = 1'b0;
       active = 1'b0;
       defer = 1'b0;
@@ -1295,7 +1342,10 @@ package coc_tlm_pkg;
         ack_timeout[s] = ResetAckTimeout;
         release_timeout[s] = ResetReleaseTimeout;
         irq_job_only[s] = 1'b0;
+        data_timeout[s] = ResetDataTimeout;
       end
+      foreach (step_entry[k, e]) step_entry[k][e] = '0;
+      step_low = '0;
     endfunction
 
     function void start();
@@ -1315,7 +1365,17 @@ package coc_tlm_pkg;
         end
         wait_seen[s] = 2'b00;
         ready_seen[s] = 2'b00;
+        foreach (queued[s][c]) queued[s][c].delete();
+        has_active[s] = 1'b0;
+        slice_cleanup[s] = 1'b0;
+        chain_expect[s] = CHAIN_NONE;
+        chain_seen[s] = 1'b0;
+        last_rise[s] = -1;
+        last_fall[s] = -1;
       end
+      foreach (chain_counts[i]) chain_counts[i] = 0;
+      chains_started = 0;
+      now_cycle = 0;
       rr_last = -1;
       stand_in_last = -1;
       owner = -1;
@@ -1426,6 +1486,15 @@ package coc_tlm_pkg;
       int unsigned s;
       logic [7:0] offset;
       if (!(psel && penable && pready && pwrite) || pslverr || pstrb != 4'hF) return;
+      if (paddr[15:12] == 4'h2) begin
+        int unsigned kind;
+        int unsigned entry;
+        kind = paddr[11:8];
+        entry = paddr[7:3];
+        if (!paddr[2]) step_low = pwdata;
+        else if (kind < NumKinds) step_entry[kind][entry] = {pwdata, step_low};
+        return;
+      end
       if (paddr[15:8] == 8'h00) begin
         case (paddr[7:0])
           8'h08: engine_enable = pwdata[0];
@@ -1445,7 +1514,19 @@ package coc_tlm_pkg;
         8'h00: page_enable[s] = pwdata[0];
         8'h04, 8'h08, 8'h0C: begin
           // a fenced page takes no submits
-          if (!fenced_q[s]) outstanding[s]++;
+          if (!fenced_q[s]) begin
+            job_word_t job;
+            job.kinds = pwdata[NumKinds-1:0];
+            job.ranks = pwdata[8 +: MaxRanks];
+            job.at = now_cycle;
+            outstanding[s]++;
+            if (!has_active[s]) begin
+              active_job[s] = job;
+              has_active[s] = 1'b1;
+            end else begin
+              queued[s][offset[3:2] - 1].push_back(job);
+            end
+          end
         end
         8'h10: weight[s] = pwdata[7:0];
         8'h14: budget[s] = pwdata[19:0];
@@ -1456,6 +1537,7 @@ package coc_tlm_pkg;
           if (ack_timeout[s] == 0) ack_timeout[s] = 1;
           if (release_timeout[s] == 0) release_timeout[s] = 1;
         end
+        8'h28: data_timeout[s] = pwdata[15:0];
         8'h4C: irq_job_only[s] = pwdata[3:0] == 4'h2;
         default: ;
       endcase
@@ -1567,15 +1649,20 @@ package coc_tlm_pkg;
         return;
       end
 
+      now_cycle = cycle;
+
       // job ends and fences
       for (int s = 0; s < num_subch; s++) begin
         if (irq_job_only[s] && irq[s] && !irq_q[s] && outstanding[s] > 0) begin
           outstanding[s]--;
-          window_for_job[s] = 1'b0;
+          job_end(s, cycle, mstr_req[s], fenced[s]);
         end
         if (fenced[s] && !fenced_q[s]) begin
           outstanding[s] = 0;
           window_for_job[s] = 1'b0;
+          foreach (queued[s][c]) queued[s][c].delete();
+          has_active[s] = 1'b0;
+          chain_expect[s] = CHAIN_NONE;
         end
         irq_q[s] = irq[s];
         fenced_q[s] = fenced[s];
@@ -1583,7 +1670,12 @@ package coc_tlm_pkg;
 
       // a rise is the grant of the cycle before, judged on what was seen up to then
       for (int s = 0; s < num_subch; s++) begin
-        if (mstr_req[s] && !req_q[s]) window_for_job[s] = outstanding[s] > 0;
+        if (mstr_req[s] && !req_q[s]) begin
+          last_rise[s] = cycle;
+          window_for_job[s] = outstanding[s] > 0;
+          slice_cleanup[s] = dirty[s] || !has_active[s];
+          chain_expect[s] = CHAIN_NONE;
+        end
         if (active && mstr_req[s] && !req_q[s]) begin
           rise_cycle[s] = cycle;
           stall_cycles[s] = 0;
@@ -1609,6 +1701,10 @@ package coc_tlm_pkg;
 
         // the request stays high at most the slice limit plus its stall cycles, and never
         // past the overrun margin
+        if (!mstr_req[s] && req_q[s]) begin
+          last_fall[s] = cycle;
+          chain_close(s);
+        end
         if (!mstr_req[s] && req_q[s] && active && rise_cycle[s] >= 0) begin
           longint margin;
           longint stalls;
@@ -1641,9 +1737,145 @@ package coc_tlm_pkg;
       end
     endfunction
 
-    // Port stalls of the owner seen at the pins, before the sample of the same cycle
+    // Cost of one table entry, and of a kind's prologue or epilogue with its table RAM
+    // cycle for every eight entries
+    function longint entry_cost(logic [63:0] entry, int unsigned s);
+      return 1 + longint'(entry[15:0]) + ((entry[63:60] == 4'd2) ? longint'(data_timeout[s]) : 0);
+    endfunction
+
+    function longint part_cost(int unsigned kind, int unsigned s, bit epilogue);
+      longint cost;
+      int unsigned count;
+      bit counting;
+      cost = 0;
+      count = 0;
+      counting = !epilogue;
+      for (int e = 0; e < StepEntries; e++) begin
+        logic [3:0] op;
+        op = step_entry[kind][e][63:60];
+        if (op == 4'd0) break;
+        if (op == 4'd7) begin
+          if (!epilogue) break;
+          counting = 1'b1;
+          continue;
+        end
+        if (!epilogue && (op == 4'd5 || op == 4'd6)) break;
+        if (counting) begin
+          cost += entry_cost(step_entry[kind][e], s);
+          count++;
+        end
+      end
+      return cost + (count + 7) / 8;
+    endfunction
+
+    // The second test of a start: the first kind's prologue, its epilogue and 16 cycles
+    function longint start_cost(job_word_t job, int unsigned s);
+      for (int k = 0; k < NumKinds; k++)
+        if (job.kinds[k]) return part_cost(k, s, 1'b0) + part_cost(k, s, 1'b1) + 16;
+      return 0;
+    endfunction
+
+    // A start is seen by the first command of its prologue
+    function bit start_visible(job_word_t job);
+      for (int k = 0; k < NumKinds; k++)
+        if (job.kinds[k]) begin
+          for (int e = 0; e < StepEntries; e++) begin
+            logic [3:0] op;
+            op = step_entry[k][e][63:60];
+            if (op == 4'd0 || op == 4'd5 || op == 4'd6 || op == 4'd7) return 1'b0;
+            if (op == 4'd1 || op == 4'd2 || op == 4'd3) return 1'b1;
+          end
+          return 1'b0;
+        end
+      return 1'b0;
+    endfunction
+
+    // The pass start of a new kind or rank with the two hand-off cycles
+    function longint chain_start_cycles();
+      return 32 + 2 * longint'(num_nibbles) + 24 + ChainHandoff;
+    endfunction
+
+    // A job end: the next job of the queues becomes the active one, and inside a slice
+    // the start of that job in the same slice is predicted from the cycles left
+    function void job_end(int unsigned s, longint cycle, bit req, bit fenced);
+      int head_class;
+      longint left;
+      longint need;
+      longint at;
+      bit window;
+      chain_close(s);
+      head_class = -1;
+      for (int c = 0; c < NumClasses; c++)
+        if (queued[s][c].size() != 0) begin
+          head_class = c;
+          break;
+        end
+      has_active[s] = 1'b0;
+      window_for_job[s] = outstanding[s] > 0;
+      if (head_class >= 0) begin
+        active_job[s] = queued[s][head_class].pop_front();
+        has_active[s] = 1'b1;
+      end
+      // an end reported with the release is judged at the fall, and nothing can follow it
+      window = req_q[s];
+      at = cycle;
+      if (!window && last_fall[s] >= 0 && cycle - last_fall[s] <= ChainSlack + 2) at = last_fall[s];
+      else if (!window) return;
+      if (!active || last_rise[s] < 0) return;
+
+      chain_end_at[s] = cycle;
+      chain_seen[s] = 1'b0;
+      left = limit_high[s] - (at - last_rise[s]);
+      need = has_active[s] ? start_cost(active_job[s], s) : 0;
+      if (head_class < 0 || !engine_enable || !page_enable[s] || fenced || slice_cleanup[s]) begin
+        chain_expect[s] = CHAIN_NO;
+        chain_why[s] = $sformatf("no job to start (queued %0d, cleanup slice %0d)",
+                                 head_class >= 0, slice_cleanup[s]);
+      end else if (active_job[s].at + 2 * longint'(ChainSlack) >= cycle) begin
+        chain_expect[s] = CHAIN_OPEN;
+        chain_why[s] = "next job submitted around the test";
+      end else if (!start_visible(active_job[s])) begin
+        chain_expect[s] = CHAIN_OPEN;
+        chain_why[s] = "no command in the next job's first prologue";
+      end else if (left >= chain_start_cycles() + need) begin
+        chain_expect[s] = CHAIN_YES;
+        chain_why[s] = $sformatf("%0d cycles left, pass start %0d and first prologue with exit %0d",
+                                 left, chain_start_cycles(), need);
+      end else if (left + ChainSlack < chain_start_cycles() || left + ChainSlack < need + ChainHandoff) begin
+        chain_expect[s] = CHAIN_NO;
+        chain_why[s] = $sformatf("%0d cycles left, pass start %0d and first prologue with exit %0d",
+                                 left, chain_start_cycles(), need);
+      end else begin
+        chain_expect[s] = CHAIN_OPEN;
+        chain_why[s] = "cycles left within the test's uncertainty";
+      end
+      if (trace)
+        $display("grant model: cycle %0d subch %0d job end, %0d left, expect %s (%s)", cycle, s,
+                 left, chain_expect[s].name(), chain_why[s]);
+      if (!window) chain_close(s);
+    endfunction
+
+    // Judge the last job end of a slice by what followed it
+    function void chain_close(int unsigned s);
+      if (chain_expect[s] == CHAIN_NONE) return;
+      chain_counts[chain_expect[s]]++;
+      if (chain_seen[s]) chains_started++;
+      if (chain_expect[s] == CHAIN_YES && !chain_seen[s])
+        complain($sformatf("cycle %0d: subch %0d started no job after the job end at %0d, the model expects one: %s",
+                           now_cycle, s, chain_end_at[s], chain_why[s]));
+      if (chain_expect[s] == CHAIN_NO && chain_seen[s])
+        complain($sformatf("cycle %0d: subch %0d went on after the job end at %0d, the model expects the slice to end: %s",
+                           now_cycle, s, chain_end_at[s], chain_why[s]));
+      chain_expect[s] = CHAIN_NONE;
+    endfunction
+
+    // Port stalls of the owner seen at the pins, before the sample of the same cycle,
+    // and the owner's commands after a job end inside its slice
     function void note_ports(logic cmd_valid, logic cmd_ready, int unsigned cmd_subch,
                              logic dly_valid, logic dly_ready, int unsigned dly_subch);
+      if (cmd_valid && cmd_ready && cmd_subch < num_subch && req_q[cmd_subch] &&
+          chain_expect[cmd_subch] != CHAIN_NONE)
+        chain_seen[cmd_subch] = 1'b1;
       for (int s = 0; s < num_subch; s++) begin
         bit transfer;
         transfer = dly_valid && dly_ready && dly_subch == s;
@@ -1658,6 +1890,10 @@ package coc_tlm_pkg;
       $display("GRANT_MODEL %s grants=%0d exact=%0d open=%0d substitutes=%0d limit_checks=%0d worst_limit_margin=%0d limit_overruns=%0d disagreements=%0d",
                what, grants, exact, open_choices, substitutes, limit_checks,
                (limit_checks == 0) ? 0 : worst_limit_margin, limit_overruns, deferred);
+      $display("GRANT_MODEL %s job_ends_in_slice=%0d next_job_started=%0d expected_start=%0d expected_end=%0d open=%0d",
+               what, chain_counts[CHAIN_NO] + chain_counts[CHAIN_YES] + chain_counts[CHAIN_OPEN],
+               chains_started, chain_counts[CHAIN_YES], chain_counts[CHAIN_NO],
+               chain_counts[CHAIN_OPEN]);
       if (first_deferred != "") $display("GRANT_MODEL first disagreement: %s", first_deferred);
     endfunction
   endclass
