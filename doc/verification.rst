@@ -30,7 +30,7 @@ Environment
      - acknowledges PHY-master and PHY-update requests with programmable latency
    * - transaction-level model
      - ``dv/tb``
-     - recomputes each code step's pass vector from the returned data, feedback and gate samples and predicts every committed center, leveling edge, gate pair, 2D Vref and the fault record of a failed sweep
+     - recomputes each code step's pass vector from the returned data, feedback and gate samples and predicts every committed center, leveling edge, gate pair, 2D Vref and the fault record of a failed sweep. Its grant part predicts each grant, slice limit and deficit, and after a job end inside a slice whether the head job of the queues starts in the same slice, from the cycles left against the pass start and the first prologue with its exit
    * - top-port assertions
      - ``dv/tb``
      - ownership, window and stability rules of the interface specification (a valid that falls without a transfer outside an acknowledge fall must be followed by a fence of its subchannel), in every top-level test
@@ -103,10 +103,10 @@ are named in the known-issues list beside it, with their reasons.
      - in regression
    * - ``share_short_equal``, ``share_short_weighted``, ``share_short_spread``
      - write-drift jobs, each shorter than a quantum, on the even pages and read centering of rank 0 on the odd ones, with every page's initial queue topped up to two jobs so that the next job is always queued. The registers keep their defaults with equal weights, then with page 0 at the heaviest weight the fairness rule accepts beside weights 5 and 4, then at the widest spread of page 0 over seven light pages and the quantum unit that the rules accept (found as in ``share_spread``, with only the two example tables programmed and ``SLICE_MIN`` at their cost). Each share must lie within 5% of its target share, relative to that share, over every sliding 262,144-cycle window of PHY-master request-high cycles. The worst error is printed beside the fairness rule's bound, which the testbench computes from its own model of the rule, and every grant and every job end inside a slice is checked against the model
-     - in regression, known issue
+     - in regression
    * - ``share_default_wr_vref``, ``share_default_mix``
-     - every register at its reset value apart from the page enables and interrupt enables, the example tables, every acknowledge and release one cycle before its timeout, and write Vref 2D jobs on every page or kind ``s`` modulo 7 on page ``s``, the next job always queued. ``STATUS.fairness_unmet`` of every page must equal the testbench's model of the fairness rule, and each share must lie within 5% as above, with the rule's bound printed beside the measured figure
-     - in regression, known issue
+     - every register at its reset value apart from the page enables and interrupt enables, the example tables, every acknowledge and release one cycle before its timeout, and write Vref 2D jobs on every page or kind ``s`` modulo 7 on page ``s``, the next job always queued. A write Vref 2D job outlasts the run, so the first test has no job end in its windows, while the second has several hundred. ``STATUS.fairness_unmet`` of every page must equal the testbench's model of the fairness rule, and each share must lie within 5% as above, with the rule's bound printed beside the measured figure
+     - in regression
    * - ``wait_worst``
      - every active job's wait for the engine at the worst settings the rules accept (both PHY-master timeouts 2,000, the longest slice maximum the grant rule accepts), with the example step tables, read Vref 2D jobs on even pages and write-drift jobs on odd ones, every acknowledge and release one cycle before its timeout: the wait for a grant and for a working slice (one that sends a read, a write or a mode-register read, or ends its job) within 40,000 cycles, every grant against the model
      - in regression
