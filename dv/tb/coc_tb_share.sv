@@ -865,13 +865,7 @@ package coc_tb_share_pkg;
       int unsigned unit;
       longint start;
       monitor.cycle_budget = 60000 + 200000 + FairWindow + FairExtra + 200000;
-      choose_addresses();
-      set_backpressure(100, 90);
-      focus = 0;
-      start_run(0);
-      grant_check_start();
-      for (int s = 0; s < num_subch; s++) make_plain_eyes(s);
-      program_tables(DLY_RD_DQ);
+      plain_share_start();
       for (int s = 0; s < num_subch; s++) apb.write(page_addr(s, PageDataTimeout), 32'd24);
       for (int s = 0; s < num_subch; s++) apb.write(page_addr(s, PageCtrl), 32'h1);
       read_settings(cfg);
@@ -944,7 +938,6 @@ package coc_tb_share_pkg;
       logic [MaxSubch-1:0] pages;
       int unsigned weights[MaxSubch];
       logic [31:0] data;
-      longint start;
       longint work;
 
       monitor.cycle_budget = 400000 + FairWindow + FairExtra + 200000;
@@ -996,14 +989,7 @@ package coc_tb_share_pkg;
 
       engine_on($sformatf("engine enable for %s", label));
       wait_clean(pages, 400000);
-      grant_check.active = 1'b1;
-      grant_check.defer = 1'b1;
-      fair_keep_full = 1'b1;
-      measure_shares(2, start);
-      fair_keep_full = 1'b0;
-      share_result_lines(label, cfg);
-      report_fairness(start);
-      grant_verdict();
+      measure_full_queues(label, cfg, "");
     endtask
 
     // Shares at the register defaults with the example tables, every controller
@@ -1015,7 +1001,6 @@ package coc_tb_share_pkg;
       share_settings_t cfg;
       logic [MaxSubch-1:0] pages;
       logic [31:0] data;
-      longint start;
       string flag_issue;
 
       monitor.cycle_budget = 600000 + FairWindow + FairExtra + 200000;
@@ -1042,13 +1027,20 @@ package coc_tb_share_pkg;
           flag_issue = $sformatf("subch %0d STATUS.fairness_unmet %0d, the fairness rule says %0d",
                                  s, data[StFairnessUnmet], fairness_unmet(cfg, s, num_subch));
       end
+      measure_full_queues(label, cfg, flag_issue);
+    endtask
+
+    // Shares with every initial queue kept full, the grant model deferring its
+    // disagreements to the end, and an issue found before the run reported after it
+    task measure_full_queues(string label, share_settings_t cfg, string issue);
+      longint start;
       grant_check.active = 1'b1;
       grant_check.defer = 1'b1;
       fair_keep_full = 1'b1;
       measure_shares(2, start);
       fair_keep_full = 1'b0;
       share_result_lines(label, cfg);
-      if (flag_issue != "") tb_fail(flag_issue);
+      if (issue != "") tb_fail(issue);
       report_fairness(start);
       grant_verdict();
     endtask
@@ -1072,13 +1064,13 @@ package coc_tb_share_pkg;
       real worst_bound;
       worst_bound = 0.0;
       for (int s = 0; s < num_subch; s++) begin
-        $display("SHARE_BOUND %s subch=%0d kinds=0x%02h weight=%0d worst_rel_error=%0.4f rule_bound=%0.4f",
+        $display("SHARE_BOUND %s subch=%0d kinds=0x%02h weight=%0d worst_rel_error=%0.4f rule_bound=%0.5f",
                  label, s, fair_kinds[s], cfg.weight[s], worst_rel_error[s],
                  fairness_bound(cfg, s, num_subch));
         if (fairness_bound(cfg, s, num_subch) > worst_bound)
           worst_bound = fairness_bound(cfg, s, num_subch);
       end
-      $display("SHARE_RESULT %s worst_rel_error=%0.4f subch=%0d rule_bound=%0.4f target=%0.2f",
+      $display("SHARE_RESULT %s worst_rel_error=%0.4f subch=%0d rule_bound=%0.5f target=%0.2f",
                label, worst_share_error, worst_share_subch, worst_bound, FairTolerance);
     endfunction
 

@@ -1028,14 +1028,7 @@ package coc_tb_tests_pkg;
     task test_fairness(bit weighted = 1'b0);
       longint start;
       monitor.cycle_budget = 60000 + 200000 + FairWindow + FairExtra + 200000;
-      choose_addresses();
-      // the short data timeout needs every read command taken at once
-      set_backpressure(100, 90);
-      focus = 0;
-      start_run(0);
-      grant_check_start();
-      for (int s = 0; s < num_subch; s++) make_plain_eyes(s);
-      program_tables(DLY_RD_DQ);
+      plain_share_start();
       for (int s = 0; s < MaxSubch; s++) fair_weight[s] = weighted ? ((s == 0) ? 2 : 1) : 4;
       apb.write(GlbQuantum, weighted ? 32'd400 : 32'd128);
       apb.write(GlbSliceMin, 32'd128);
@@ -1052,6 +1045,18 @@ package coc_tb_tests_pkg;
       grant_check.active = 1'b1;
       measure_shares(1, start);
       report_fairness(start);
+    endtask
+
+    // Plain read-centering eyes and tables on every page, with the grant model started.
+    // The short data timeout of these runs needs every read command taken at once.
+    task plain_share_start();
+      choose_addresses();
+      set_backpressure(100, 90);
+      focus = 0;
+      start_run(0);
+      grant_check_start();
+      for (int s = 0; s < num_subch; s++) make_plain_eyes(s);
+      program_tables(DLY_RD_DQ);
     endtask
 
     // Jobs kept in hand while the shares are measured: a kind mask per page, run on rank 0
