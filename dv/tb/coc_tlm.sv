@@ -1279,6 +1279,7 @@ package coc_tlm_pkg;
     bit slice_cleanup[MaxSubch];
     chain_e chain_expect[MaxSubch];
     bit chain_seen[MaxSubch];
+    int tried_class[MaxSubch];
     longint chain_end_at[MaxSubch];
     string chain_why[MaxSubch];
     int unsigned chain_counts[4];
@@ -1370,6 +1371,7 @@ package coc_tlm_pkg;
         slice_cleanup[s] = 1'b0;
         chain_expect[s] = CHAIN_NONE;
         chain_seen[s] = 1'b0;
+        tried_class[s] = -1;
         last_rise[s] = -1;
         last_fall[s] = -1;
       end
@@ -1812,6 +1814,7 @@ package coc_tlm_pkg;
         end
       has_active[s] = 1'b0;
       window_for_job[s] = outstanding[s] > 0;
+      tried_class[s] = head_class;
       if (head_class >= 0) begin
         active_job[s] = queued[s][head_class].pop_front();
         has_active[s] = 1'b1;
@@ -1855,9 +1858,20 @@ package coc_tlm_pkg;
       if (!window) chain_close(s);
     endfunction
 
-    // Judge the last job end of a slice by what followed it
+    // Judge the last job end of a slice by what followed it. A job that did not start
+    // goes back to its queue, and the head in class order at the slice end is the next
+    // active job, which can be a later submit of an earlier class.
     function void chain_close(int unsigned s);
       if (chain_expect[s] == CHAIN_NONE) return;
+      if (!chain_seen[s] && has_active[s] && tried_class[s] >= 0) begin
+        queued[s][tried_class[s]].push_front(active_job[s]);
+        for (int c = 0; c < NumClasses; c++)
+          if (queued[s][c].size() != 0) begin
+            active_job[s] = queued[s][c].pop_front();
+            break;
+          end
+      end
+      tried_class[s] = -1;
       chain_counts[chain_expect[s]]++;
       if (chain_seen[s]) chains_started++;
       if (chain_expect[s] == CHAIN_YES && !chain_seen[s])
