@@ -52,8 +52,6 @@ package coc_tb_share_pkg;
 
   localparam longint WaitTarget = 40000;
   localparam int unsigned StFairnessUnmet = 7;
-  localparam longint FairWindow = 262144;
-  localparam longint FairTolerance = 20;
 
   // Overrun margin past the limit, and the slice maximum clamped so that the overrun
   // stays inside the ownership watchdog
@@ -154,33 +152,59 @@ package coc_tb_share_pkg;
     return longint'(cfg.release_timeout[s]) + cfg.response_window[s] + 8;
   endfunction
 
-  // Fairness rule, page by page; the flag of a page is set when it fails. A
-  // page whose quantum and swing overflow its slice maximum fails every page.
-  function automatic bit fairness_unmet(share_settings_t cfg, int unsigned s, int unsigned subchs);
-    longint quanta;
+
+  // Fairness rule, per enabled page s, with W the window:
+  //   20 * R * B_s <= q_s * F, B_s = (Q - q_s)(q_s + e_s) + q_s(E - e_s), F = Q(W - 2H) - EH
+  // B_s * R / (q_s * F) is the rule's bound on the share error of s relative to its
+  // target share.
+  function automatic void fairness_terms(share_settings_t cfg, int unsigned s, int unsigned subchs,
+                                         output longint left, output longint right,
+                                         output longint floor);
+    longint quantum;
+    longint total;
     longint swings;
     longint uncharged;
-    longint quantum;
-    longint floor_cycles;
-    longint deviation;
-    if (!cfg.enable[s]) return 1'b0;
-    quanta = 0;
+    longint round;
+    total = 0;
     swings = 0;
     uncharged = 0;
     for (int j = 0; j < subchs; j++)
       if (cfg.enable[j]) begin
-        quantum = longint'(cfg.weight[j]) * cfg.quantum_unit;
-        if (quantum + swing_of(cfg, j) > slice_max_of(cfg, j)) return 1'b1;
-        quanta += quantum;
+        total += longint'(cfg.weight[j]) * cfg.quantum_unit;
         swings += swing_of(cfg, j);
         uncharged += uncharged_of(cfg, j);
       end
-    floor_cycles = quanta * (FairWindow - 2 * uncharged) - swings * uncharged;
-    if (floor_cycles <= 0) return 1'b1;
     quantum = longint'(cfg.weight[s]) * cfg.quantum_unit;
-    deviation = (quanta - quantum) * (quantum + swing_of(cfg, s)) +
-                quantum * (swings - swing_of(cfg, s));
-    return FairTolerance * (quanta + uncharged) * deviation > quantum * floor_cycles;
+    round = total + uncharged;
+    floor = total * (longint'(FairWindow) - 2 * uncharged) - swings * uncharged;
+    left = 20 * round * ((total - quantum) * (quantum + swing_of(cfg, s)) +
+                         quantum * (swings - swing_of(cfg, s)));
+    right = quantum * floor;
+  endfunction
+
+  // A page whose quantum and swing overrun its slice maximum puts every enabled page
+  // outside the rule
+  function automatic bit fairness_unmet(share_settings_t cfg, int unsigned s, int unsigned subchs);
+    longint left;
+    longint right;
+    longint floor;
+    if (!cfg.enable[s]) return 1'b0;
+    for (int j = 0; j < subchs; j++)
+      if (cfg.enable[j] &&
+          longint'(cfg.weight[j]) * cfg.quantum_unit + swing_of(cfg, j) > slice_max_of(cfg, j))
+        return 1'b1;
+    fairness_terms(cfg, s, subchs, left, right, floor);
+    return floor <= 0 || left > right;
+  endfunction
+
+  // The rule's bound as a fraction of the target share, 1.0 where nothing is bounded
+  function automatic real fairness_bound(share_settings_t cfg, int unsigned s, int unsigned subchs);
+    longint left;
+    longint right;
+    longint floor;
+    fairness_terms(cfg, s, subchs, left, right, floor);
+    if (right <= 0) return 1.0;
+    return real'(left) / (20.0 * real'(right));
   endfunction
 
   // Example step tables and mode-register table of the interface specification, entry
@@ -578,6 +602,42 @@ package coc_tb_share_pkg;
       end
     endtask
 
+    // A victim drawn from the seed with read DQS trained on every rank, so that its
+    // tracking can move. Every page can run write-drift jobs with no delay write, one
+    // slice each, and the slices are at most 2,048 cycles.
+    task quiet_victim_start(int unsigned dly_pct, ref share_settings_t cfg,
+                            output int unsigned victim);
+      logic [MaxSubch-1:0] pages;
+      choose_addresses();
+      set_backpressure(100, dly_pct);
+      victim = pick_victim();
+      focus = victim;
+      pages = MaxSubch'((1 << num_subch) - 1);
+      if (num_subch < 3) tb_fail("the test needs at least three subchannels");
+      start_run(0);
+      grant_check_start();
+
+      make_dqs_eyes(victim);
+      program_tables(DLY_RD_DQS);
+      program_quiet_drift_table(DriftWait);
+      for (int s = 0; s < num_subch; s++) begin
+        apb.write(page_addr(s, PageSliceMax), 32'd2048);
+        apb.write(page_addr(s, PageDataTimeout), 32'd128);
+        apb.write(page_addr(s, PageIrqEnable), 32'h2);
+        apb.write(page_addr(s, PageTrackGain), {16'h0, 8'd0, 8'd64});
+        apb.write(page_addr(s, PageTrackCtrl), {16'd256, 8'h00, 4'd1, 4'd0});
+        apb.write(page_addr(s, PageCtrl), (s == victim) ? 32'h3 : 32'h1);
+      end
+      fit_slice_min(cfg, (plain_work(128, DLY_RD_DQS) > quiet_work(DriftWait, 128)) ?
+                         plain_work(128, DLY_RD_DQS) : quiet_work(DriftWait, 128));
+      engine_on("engine enable at the register defaults");
+      wait_clean(pages, 60000);
+      grant_check.active = 1'b1;
+      submit(victim, MaxRanks'((1 << num_ranks) - 1));
+      wait_jobs(MaxSubch'(1 << victim), 1, 300000);
+      apb.write(page_addr(victim, PageIrqStatus), 32'h2);
+    endtask
+
     // The candidate's PHY-update window held by delay-port backpressure while the others
     // keep the engine busy with jobs that write no delay: the candidate is fenced for the
     // port stall, the others are granted within the grant bound, and after recovery the
@@ -593,42 +653,12 @@ package coc_tb_share_pkg;
       longint held_from;
       longint ready_at;
       longint victim_rise;
-      int unsigned slice_max;
 
       monitor.cycle_budget = 600000;
-      choose_addresses();
-      set_backpressure(100, 100);
-      victim = pick_victim();
-      focus = victim;
+      quiet_victim_start(100, cfg, victim);
       pages = MaxSubch'((1 << num_subch) - 1);
       others = pages & ~(MaxSubch'(1) << victim);
-      if (num_subch < 3) tb_fail("the test needs at least three subchannels");
-      slice_max = 2048;
-      start_run(0);
-      grant_check_start();
-
-      // read DQS trained on the victim, so that its tracking can move; the others
-      // run write-drift jobs with no delay write
-      make_dqs_eyes(victim);
-      program_tables(DLY_RD_DQS);
-      program_quiet_drift_table(DriftWait);
-      for (int s = 0; s < num_subch; s++) begin
-        apb.write(page_addr(s, PageSliceMax), slice_max);
-        apb.write(page_addr(s, PageDataTimeout), 32'd128);
-        apb.write(page_addr(s, PageIrqEnable), 32'h2);
-        apb.write(page_addr(s, PageTrackGain), {16'h0, 8'd0, 8'd64});
-        apb.write(page_addr(s, PageTrackCtrl), {16'd256, 8'h00, 4'd1, 4'd0});
-        apb.write(page_addr(s, PageCtrl), (s == victim) ? 32'h3 : 32'h1);
-      end
-      fit_slice_min(cfg, (plain_work(128, DLY_RD_DQS) > quiet_work(DriftWait, 128)) ?
-                         plain_work(128, DLY_RD_DQS) : quiet_work(DriftWait, 128));
       grant_bound = grant_bound_of(cfg, victim, num_subch);
-      apb.write(GlbCtrl, 32'h1);
-      wait_clean(pages, 60000);
-      grant_check.active = 1'b1;
-      submit(victim, MaxRanks'((1 << num_ranks) - 1));
-      wait_jobs(MaxSubch'(1 << victim), 1, 300000);
-      apb.write(page_addr(victim, PageIrqStatus), 32'h2);
 
       // the victim's phase detector aims far off, so every interval asks for a move
       plants[victim].drift_period = 0;
@@ -790,6 +820,38 @@ package coc_tb_share_pkg;
       return 1'b1;
     endfunction
 
+    // The widest spread of page 0 over seven light pages that the rules accept, each light
+    // weight at the smallest quantum unit the no-progress rule allows. Returns the unit,
+    // or 0 when nothing fits.
+    function int unsigned widest_spread(share_settings_t cfg,
+                                        output int unsigned weights[MaxSubch]);
+      share_settings_t trial;
+      longint need;
+      int unsigned unit;
+      real best;
+      need = longint'(cfg.ack_timeout[0]) + cfg.slice_min + overrun_of(cfg);
+      unit = 0;
+      best = 0.0;
+      weights = cfg.weight;
+      for (int light = 1; light <= 64; light++) begin
+        int unsigned light_unit;
+        light_unit = int'((need + light - 1) / light);
+        trial = cfg;
+        trial.quantum_unit = light_unit;
+        for (int s = 1; s < MaxSubch; s++) trial.weight[s] = light;
+        for (int heavy = light; heavy <= 255; heavy++) begin
+          trial.weight[0] = heavy;
+          if (!share_fits(trial)) break;
+          if (real'(heavy) / real'(light) > best + 1.0e-9) begin
+            best = real'(heavy) / real'(light);
+            unit = light_unit;
+            weights = trial.weight;
+          end
+        end
+      end
+      return unit;
+    endfunction
+
     // Eight subchannels retraining without a break, every share against its weight's
     // share over sliding 262,144-cycle windows. The plain read-centering table at a data
     // timeout of 24 sets SLICE_MIN, the other registers keep their reset values, and the
@@ -801,50 +863,20 @@ package coc_tb_share_pkg;
       share_settings_t trial;
       int unsigned weights[MaxSubch];
       int unsigned unit;
-      logic [31:0] data;
       longint start;
-      longint end_cycle;
-      longint need;
-      tb_tests base;
-      // the fairness observer's job flags, hidden here by the budget test's own
-      base = this;
       monitor.cycle_budget = 60000 + 200000 + FairWindow + FairExtra + 200000;
-      choose_addresses();
-      set_backpressure(100, 90);
-      focus = 0;
-      start_run(0);
-      grant_check_start();
-      for (int s = 0; s < num_subch; s++) make_plain_eyes(s);
-      program_tables(DLY_RD_DQ);
+      plain_share_start();
       for (int s = 0; s < num_subch; s++) apb.write(page_addr(s, PageDataTimeout), 32'd24);
       for (int s = 0; s < num_subch; s++) apb.write(page_addr(s, PageCtrl), 32'h1);
       read_settings(cfg);
       for (int s = 0; s < MaxSubch; s++) cfg.work_max[s] = (s < num_subch) ? plain_work(24) : 0;
       cfg.slice_min = int'(plain_work(24));
       cfg.engine_enable = 1'b1;
-      need = longint'(cfg.ack_timeout[0]) + cfg.slice_min + overrun_of(cfg);
 
       // the edge of the rules, found by search
       unit = 0;
       if (spread == 2) begin
-        real best;
-        best = 0.0;
-        for (int light = 1; light <= 64; light++) begin
-          int unsigned light_unit;
-          light_unit = int'((need + light - 1) / light);
-          trial = cfg;
-          trial.quantum_unit = light_unit;
-          for (int s = 1; s < MaxSubch; s++) trial.weight[s] = light;
-          for (int heavy = light; heavy <= 255; heavy++) begin
-            trial.weight[0] = heavy;
-            if (!share_fits(trial)) break;
-            if (real'(heavy) / real'(light) > best + 1.0e-9) begin
-              best = real'(heavy) / real'(light);
-              unit = light_unit;
-              weights = trial.weight;
-            end
-          end
-        end
+        unit = widest_spread(cfg, weights);
       end else begin
         // equal weights of 4, or the smallest levels w + 2, w, w + 1, w, ... that fit
         for (int level = (spread == 0) ? 4 : 1; level <= 64 && unit == 0; level++) begin
@@ -883,63 +915,171 @@ package coc_tb_share_pkg;
         apb.write(page_addr(s, PageWeight), weights[s]);
         apb.write(page_addr(s, PageIrqEnable), 32'h2);
       end
-      apb.write(GlbCtrl, 32'h1);
-      apb.check(GlbCtrl, 32'h1, 32'h1, "engine enable inside the setting rules");
+      engine_on("engine enable inside the setting rules");
       wait_clean(MaxSubch'((1 << num_subch) - 1), 60000);
       grant_check.active = 1'b1;
-
-      occupancy = new[FairWindow];
-      fair_head = 0;
-      fair_samples = 0;
-      worst_share_error = 0.0;
-      largest_wait = 0;
-      for (int s = 0; s < MaxSubch; s++) begin
-        worst_rel_error[s] = 0.0;
-        worst_rel_cycle[s] = -1;
-        share_cycles[s] = 0;
-        base.job_active[s] = 1'b0;
-        base.wait_start[s] = -1;
-      end
-      // a second job waits in every queue, so that no page is ever without work
-      for (int s = 0; s < num_subch; s++) begin
-        submit(s, MaxRanks'(1));
-        submit(s, MaxRanks'(1));
-        base.job_active[s] = 1'b1;
-        base.wait_start[s] = now;
-      end
-
-      // shares count once every subchannel has had a slice
-      start = now;
-      while (1) begin
-        bit all_started;
-        all_started = 1'b1;
-        for (int s = 0; s < num_subch; s++) if (mstr_rise_count[s] == 0) all_started = 1'b0;
-        if (all_started) break;
-        tick();
-        if (now - start > 100000) tb_fail("not every subchannel got a slice");
-      end
-      fair_on = 1'b1;
-      start = now;
-      end_cycle = now + FairWindow + FairExtra;
-      while (now < end_cycle) begin
-        apb.read(GlbIrqSummary, data);
-        for (int s = 0; s < num_subch; s++) begin
-          if (data[s]) begin
-            base.job_active[s] = 1'b0;
-            apb.write(page_addr(s, PageIrqStatus), 32'h2);
-            submit(s, MaxRanks'(1));
-            base.job_active[s] = 1'b1;
-            base.wait_start[s] = now;
-          end
-        end
-        if (vif.fenced != '0) tb_fail($sformatf("fenced %b", vif.fenced));
-        ticks(32);
-      end
-      fair_on = 1'b0;
+      measure_shares(2, start);
       $display("FAIR_RUN %s unit=%0d slice_min=%0d release_timeout=%0d", label, unit,
                cfg.slice_min, cfg.release_timeout[0]);
       report_fairness(start);
     endtask
+
+    // Shares with short jobs on some pages and long ones on the others, against the
+    // bound of the fairness rule. Even pages run write-drift jobs, which end
+    // within one quantum, and odd pages run read centering on rank 0 over many slices,
+    // each page with its next job always queued. `mode` 0 keeps the register defaults.
+    // Mode 1 keeps them but for the weights: page 0 at the heaviest weight the rule
+    // accepts, page 2 at 5 and the others at 4. Mode 2 takes the widest spread of page 0
+    // over seven light pages and the quantum unit that the rules accept, found as
+    // share_spread finds them, with only the two tables programmed and SLICE_MIN at
+    // their cost.
+    task test_share_short(string label, int mode);
+      share_settings_t cfg;
+      logic [MaxSubch-1:0] pages;
+      int unsigned weights[MaxSubch];
+      logic [31:0] data;
+      longint work;
+
+      monitor.cycle_budget = 400000 + FairWindow + FairExtra + 200000;
+      pages = MaxSubch'((1 << num_subch) - 1);
+      example_setup(EYES_ALL, 1'b0, focus, 90);
+      if (mode == 2)
+        for (int k = 0; k < NumKinds; k++)
+          if (k != KIND_RD_CENTER && k != KIND_WR_DRIFT) write_step(k, 0, step_end());
+      for (int s = 0; s < MaxSubch; s++)
+        fair_kinds[s] = NumKinds'(1 << ((s % 2 == 0) ? KIND_WR_DRIFT : KIND_RD_CENTER));
+      enable_pages(pages);
+      read_settings(cfg);
+
+      if (mode == 1) begin
+        cfg.weight[2] = 5;
+        for (int heavy = cfg.weight[1]; heavy <= 255; heavy++) begin
+          share_settings_t trial;
+          trial = cfg;
+          trial.weight[0] = heavy;
+          trial.engine_enable = 1'b1;
+          if (!share_fits(trial)) break;
+          cfg.weight[0] = heavy;
+        end
+      end else if (mode == 2) begin
+        read_field(0, PageDataTimeout, data);
+        work = table_work_of(KIND_RD_CENTER, data[15:0]);
+        if (table_work_of(KIND_WR_DRIFT, data[15:0]) > work)
+          work = table_work_of(KIND_WR_DRIFT, data[15:0]);
+        for (int s = 0; s < MaxSubch; s++) cfg.work_max[s] = (s < num_subch) ? work : 0;
+        cfg.slice_min = int'(work);
+        cfg.engine_enable = 1'b1;
+        cfg.quantum_unit = widest_spread(cfg, weights);
+        if (cfg.quantum_unit == 0) tb_fail($sformatf("%s: no settings inside the rules", label));
+        cfg.weight = weights;
+        apb.write(GlbSliceMin, cfg.slice_min);
+        apb.write(GlbQuantum, cfg.quantum_unit);
+      end
+      for (int s = 0; s < num_subch; s++) begin
+        fair_weight[s] = cfg.weight[s];
+        if (mode != 0) apb.write(page_addr(s, PageWeight), cfg.weight[s]);
+      end
+      for (int s = num_subch; s < MaxSubch; s++) fair_weight[s] = 0;
+      check_rules(cfg, $sformatf("%s: settings outside the rules", label));
+      share_settings_line(label, cfg);
+      for (int s = 0; s < num_subch; s++)
+        if (fairness_unmet(cfg, s, num_subch))
+          tb_fail($sformatf("%s: subch %0d outside the fairness rule, bound %0.4f", label, s,
+                            fairness_bound(cfg, s, num_subch)));
+
+      engine_on($sformatf("engine enable for %s", label));
+      wait_clean(pages, 400000);
+      measure_full_queues(label, cfg, "");
+    endtask
+
+    // Shares at the register defaults with the example tables, every controller
+    // acknowledging and releasing one cycle before its timeout. Every page runs write
+    // Vref 2D jobs (`mix` clear), or page s runs jobs of kind s modulo seven (set), each
+    // page with its next job always queued. STATUS.fairness_unmet of every page must
+    // follow the fairness rule.
+    task test_share_defaults(string label, bit mix);
+      share_settings_t cfg;
+      logic [MaxSubch-1:0] pages;
+      logic [31:0] data;
+      string flag_issue;
+
+      monitor.cycle_budget = 600000 + FairWindow + FairExtra + 200000;
+      pages = MaxSubch'((1 << num_subch) - 1);
+      example_setup(EYES_NONE, 1'b0, focus);
+      for (int s = 0; s < MaxSubch; s++)
+        fair_kinds[s] = NumKinds'(1 << (mix ? s % NumKinds : KIND_WR_VREF));
+      enable_pages(pages);
+      read_settings(cfg);
+      for (int s = 0; s < MaxSubch; s++) fair_weight[s] = (s < num_subch) ? cfg.weight[s] : 0;
+      check_rules(cfg, $sformatf("%s: register defaults outside the rules", label));
+      share_settings_line(label, cfg);
+      edge_controllers(cfg);
+
+      engine_on($sformatf("engine enable for %s", label));
+      wait_clean(pages, 600000);
+      flag_issue = "";
+      for (int s = 0; s < num_subch; s++) begin
+        read_field(s, PageStatus, data);
+        $display("FAIRNESS_FLAG %s subch=%0d flag=%0d rule=%0d bound=%0.4f", label, s,
+                 data[StFairnessUnmet], fairness_unmet(cfg, s, num_subch),
+                 fairness_bound(cfg, s, num_subch));
+        if (data[StFairnessUnmet] != fairness_unmet(cfg, s, num_subch) && flag_issue == "")
+          flag_issue = $sformatf("subch %0d STATUS.fairness_unmet %0d, the fairness rule says %0d",
+                                 s, data[StFairnessUnmet], fairness_unmet(cfg, s, num_subch));
+      end
+      measure_full_queues(label, cfg, flag_issue);
+    endtask
+
+    // Shares with every initial queue kept full, the grant model deferring its
+    // disagreements to the end, and an issue found before the run reported after it
+    task measure_full_queues(string label, share_settings_t cfg, string issue);
+      longint start;
+      grant_check.active = 1'b1;
+      grant_check.defer = 1'b1;
+      fair_keep_full = 1'b1;
+      measure_shares(2, start);
+      fair_keep_full = 1'b0;
+      share_result_lines(label, cfg);
+      if (issue != "") tb_fail(issue);
+      report_fairness(start);
+      grant_verdict();
+    endtask
+
+    function longint table_work_of(int unsigned kind, longint data_timeout);
+      logic [63:0] entries[];
+      entries = new[ExampleEntries];
+      for (int e = 0; e < ExampleEntries; e++) entries[e] = ExampleTables[kind][e];
+      return table_work(entries, kind, num_nibbles, data_timeout);
+    endfunction
+
+    function void share_settings_line(string label, share_settings_t cfg);
+      $display("SHARE_SETTINGS %s quantum_unit=%0d slice_min=%0d weights=%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d ack_timeout=%0d release_timeout=%0d port_stall=%0d",
+               label, cfg.quantum_unit, cfg.slice_min, cfg.weight[0], cfg.weight[1],
+               cfg.weight[2], cfg.weight[3], cfg.weight[4], cfg.weight[5], cfg.weight[6],
+               cfg.weight[7], cfg.ack_timeout[0], cfg.release_timeout[0], cfg.port_stall);
+    endfunction
+
+    // Measured error and the rule's bound, page by page and at the worst page
+    function void share_result_lines(string label, share_settings_t cfg);
+      real worst_bound;
+      worst_bound = 0.0;
+      for (int s = 0; s < num_subch; s++) begin
+        $display("SHARE_BOUND %s subch=%0d kinds=0x%02h weight=%0d worst_rel_error=%0.4f rule_bound=%0.5f",
+                 label, s, fair_kinds[s], cfg.weight[s], worst_rel_error[s],
+                 fairness_bound(cfg, s, num_subch));
+        if (fairness_bound(cfg, s, num_subch) > worst_bound)
+          worst_bound = fairness_bound(cfg, s, num_subch);
+      end
+      $display("SHARE_RESULT %s worst_rel_error=%0.4f subch=%0d rule_bound=%0.5f target=%0.2f",
+               label, worst_share_error, worst_share_subch, worst_bound, FairTolerance);
+    endfunction
+
+    function void grant_verdict();
+      grant_check.report("share");
+      if (grant_check.deferred != 0)
+        tb_fail($sformatf("%0d disagreements with the grant model, first: %s",
+                          grant_check.deferred, grant_check.first_deferred));
+    endfunction
 
     // Plants, models and sweep fields of the example tables. Every eye spans the whole
     // circle, so that each kind finds its edges and centers on every page.
@@ -991,6 +1131,42 @@ package coc_tb_share_pkg;
         end
     endtask
 
+    // A run on the example tables with every port ready and the grant model started,
+    // the focus on page 0 or on a victim drawn from the seed, and plain eyes on no page,
+    // the focus page or every page
+    typedef enum int {EYES_NONE, EYES_FOCUS, EYES_ALL} eyes_e;
+
+    task example_setup(eyes_e eyes, bit pick, output int unsigned victim,
+                       input int unsigned dly_pct = 100);
+      example_start();
+      set_backpressure(100, dly_pct);
+      victim = pick ? pick_victim() : 0;
+      focus = victim;
+      grant_check_start();
+      for (int s = 0; s < num_subch; s++)
+        if (eyes == EYES_ALL || (eyes == EYES_FOCUS && s == victim)) make_plain_eyes(s);
+      program_example_tables();
+    endtask
+
+    task enable_pages(logic [MaxSubch-1:0] pages);
+      for (int s = 0; s < num_subch; s++)
+        if (pages[s]) begin
+          apb.write(page_addr(s, PageIrqEnable), 32'h2);
+          apb.write(page_addr(s, PageCtrl), 32'h1);
+        end
+    endtask
+
+    task engine_on(string what);
+      apb.write(GlbCtrl, 32'h1);
+      apb.check(GlbCtrl, 32'h1, 32'h1, what);
+    endtask
+
+    function void check_rules(ref share_settings_t cfg, input string what);
+      cfg.engine_enable = 1'b1;
+      if (refused_rules_issue(cfg, num_subch) != "")
+        tb_fail($sformatf("%s: %s", what, refused_rules_issue(cfg, num_subch)));
+    endfunction
+
     // Costliest piece of the example tables at a data timeout
     function longint example_work(longint data_timeout);
       longint worst;
@@ -1040,6 +1216,17 @@ package coc_tb_share_pkg;
       end
     endtask
 
+    // Every controller acknowledging one cycle before its timeout and releasing one cycle
+    // before the release timeout
+    function void edge_controllers(share_settings_t cfg);
+      for (int s = 0; s < num_subch; s++) begin
+        mstr_mc[s].mode = MC_DELAY;
+        mstr_mc[s].delay_cycles = cfg.ack_timeout[s] - 2;
+        mstr_mc[s].release_min = cfg.release_timeout[s] - 2;
+        mstr_mc[s].release_max = cfg.release_timeout[s] - 2;
+      end
+    endfunction
+
     // Even pages run jobs of the kind under test, which take many slices, so that the
     // wait between two slices of one job is measured. Odd pages run write-drift jobs of
     // one slice each, which end within the run, so that the wait of a job that has just
@@ -1071,12 +1258,8 @@ package coc_tb_share_pkg;
       monitor.cycle_budget = 900000;
       wait_kind = kind;
       label = worst ? "worst settings" : "register defaults";
-      example_start();
-      set_backpressure(100, 100);
-      focus = 0;
       pages = MaxSubch'((1 << num_subch) - 1);
-      grant_check_start();
-      program_example_tables();
+      example_setup(EYES_NONE, 1'b0, focus);
       for (int s = 0; s < num_subch; s++) apb.write(page_addr(s, PageCtrl), 32'h1);
       read_settings(cfg);
 
@@ -1104,26 +1287,16 @@ package coc_tb_share_pkg;
           apb.write(page_addr(s, PageMstrTimeout), {4'h0, 12'd2000, 4'h0, 12'd2000});
         end
       end
-      cfg.engine_enable = 1'b1;
       $display("WAIT_SETTINGS %s kind=%s quantum_unit=%0d slice_min=%0d release_allow=%0d port_stall=%0d weight=%0d slice_max=%0d ack_timeout=%0d release_timeout=%0d response_window=%0d costliest_piece=%0d grant_bound=%0d",
                label, kind.name(), cfg.quantum_unit, cfg.slice_min, cfg.release_allow,
                cfg.port_stall, cfg.weight[0], cfg.slice_max[0], cfg.ack_timeout[0],
                cfg.release_timeout[0], cfg.response_window[0], cfg.work_max[0],
                grant_bound_of(cfg, 0, num_subch));
-      if (refused_rules_issue(cfg, num_subch) != "")
-        tb_fail($sformatf("%s outside the rules with the example tables: %s", label,
-                          refused_rules_issue(cfg, num_subch)));
+      check_rules(cfg, $sformatf("%s outside the rules with the example tables", label));
 
-      // controllers at the edge of both timeouts
-      for (int s = 0; s < num_subch; s++) begin
-        mstr_mc[s].mode = MC_DELAY;
-        mstr_mc[s].delay_cycles = cfg.ack_timeout[s] - 2;
-        mstr_mc[s].release_min = cfg.release_timeout[s] - 2;
-        mstr_mc[s].release_max = cfg.release_timeout[s] - 2;
-        apb.write(page_addr(s, PageIrqEnable), 32'h2);
-      end
-      apb.write(GlbCtrl, 32'h1);
-      apb.check(GlbCtrl, 32'h1, 32'h1, $sformatf("engine enable at the %s", label));
+      edge_controllers(cfg);
+      for (int s = 0; s < num_subch; s++) apb.write(page_addr(s, PageIrqEnable), 32'h2);
+      engine_on($sformatf("engine enable at the %s", label));
       wait_clean(pages, 400000);
       grant_check.active = 1'b1;
       grant_check.defer = 1'b1;
@@ -1328,28 +1501,16 @@ package coc_tb_share_pkg;
 
       monitor.cycle_budget = 900000;
       port = hold_delay ? "dly_ready" : "cmd_ready";
-      example_start();
-      set_backpressure(100, 100);
-      victim = pick_victim();
-      focus = victim;
       pages = MaxSubch'((1 << num_subch) - 1);
+      example_setup(EYES_ALL, 1'b1, victim);
       others = pages & ~(MaxSubch'(1) << victim);
-      grant_check_start();
-      for (int s = 0; s < num_subch; s++) make_plain_eyes(s);
-      program_example_tables();
       apb.write(GlbBudgetWindow, CutWindow);
-      for (int s = 0; s < num_subch; s++) begin
-        apb.write(page_addr(s, PageIrqEnable), 32'h2);
-        apb.write(page_addr(s, PageCtrl), 32'h1);
-      end
+      enable_pages(pages);
       // a double weight, so that the victim's limits come from its budget
       apb.write(page_addr(victim, PageWeight), 32'd8);
       read_settings(cfg);
-      cfg.engine_enable = 1'b1;
-      if (refused_rules_issue(cfg, num_subch) != "")
-        tb_fail($sformatf("settings outside the rules: %s", refused_rules_issue(cfg, num_subch)));
-      apb.write(GlbCtrl, 32'h1);
-      apb.check(GlbCtrl, 32'h1, 32'h1, "engine enable at the register defaults");
+      check_rules(cfg, "settings outside the rules");
+      engine_on("engine enable at the register defaults");
       wait_clean(pages, 200000);
       grant_check.active = 1'b1;
       stall_limit = cfg.port_stall;
@@ -1606,23 +1767,13 @@ package coc_tb_share_pkg;
       string issue;
       issue = "";
       monitor.cycle_budget = 400000;
-      example_start();
-      set_backpressure(100, 100);
-      focus = 0;
-      grant_check_start();
-      program_example_tables();
-      for (int s = 0; s < num_subch; s++) begin
-        apb.write(page_addr(s, PageIrqEnable), 32'h2);
-        apb.write(page_addr(s, PageCtrl), 32'h1);
-      end
+      example_setup(EYES_NONE, 1'b0, focus);
+      enable_pages(MaxSubch'((1 << num_subch) - 1));
       read_settings(cfg);
-      cfg.engine_enable = 1'b1;
       $display("TABLE_RULE slice_min=%0d costliest_piece=%0d data_timeout_costs: 32 %0d, 64 %0d, 128 %0d, 256 %0d",
                cfg.slice_min, cfg.work_max[0], example_work(32), example_work(64),
                example_work(128), example_work(256));
-      if (refused_rules_issue(cfg, num_subch) != "")
-        tb_fail($sformatf("register defaults outside the rules with the example tables: %s",
-                          refused_rules_issue(cfg, num_subch)));
+      check_rules(cfg, "register defaults outside the rules with the example tables");
       expect_write(GlbCtrl, 32'h1, 1'b0, "engine enable with the example tables", issue);
 
       // the write-centering precharge with a wait past SLICE_MIN, written while enabled
@@ -1724,14 +1875,8 @@ package coc_tb_share_pkg;
       longint slice_min;
       longint quantum;
       monitor.cycle_budget = 3000000;
-      example_start();
-      set_backpressure(100, 100);
-      victim = pick_victim();
-      focus = victim;
-      grant_check_start();
-      make_plain_eyes(victim);
+      example_setup(EYES_FOCUS, 1'b1, victim);
       plants[victim].vref_model = 1'b0;
-      program_example_tables();
       foreach (none[d]) none[d] = 0;
 
       // a port-stall limit above the stall, and the minimum slice and quantum that the
@@ -1751,13 +1896,10 @@ package coc_tb_share_pkg;
         tb_fail("the default budget is below the budget rule at these settings");
       apb.write(GlbSliceMin, cfg.slice_min);
       apb.write(GlbQuantum, cfg.quantum_unit);
-      cfg.engine_enable = 1'b1;
       $display("RD_STALL port_stall=%0d data_timeout=%0d stall=%0d slice_min=%0d quantum_unit=%0d",
                cfg.port_stall, StallDataTimeout, StallLength, cfg.slice_min, cfg.quantum_unit);
-      if (refused_rules_issue(cfg, num_subch) != "")
-        tb_fail($sformatf("settings outside the rules: %s", refused_rules_issue(cfg, num_subch)));
-      apb.write(GlbCtrl, 32'h1);
-      apb.check(GlbCtrl, 32'h1, 32'h1, "engine enable with a long port-stall limit");
+      check_rules(cfg, "settings outside the rules");
+      engine_on("engine enable with a long port-stall limit");
       wait_clean(MaxSubch'(1 << victim), 200000);
       grant_check.active = 1'b1;
 
@@ -1825,21 +1967,15 @@ package coc_tb_share_pkg;
       longint worst;
       int unsigned worst_subch;
       monitor.cycle_budget = 900000;
-      example_start();
-      set_backpressure(100, 100);
-      focus = 0;
       pages = MaxSubch'((1 << num_subch) - 1);
-      grant_check_start();
-      for (int s = 0; s < num_subch; s++) make_plain_eyes(s);
-      program_example_tables();
+      example_setup(EYES_ALL, 1'b0, focus);
       apb.write(GlbBudgetWindow, SlowWindow);
       apb.write(GlbReleaseAllow, 32'd64);
+      enable_pages(pages);
       for (int s = 0; s < num_subch; s++) begin
         logic [31:0] data;
         read_field(s, PageMstrTimeout, data);
         apb.write(page_addr(s, PageMstrTimeout), {4'h0, 12'(SlowRelease), data[15:0]});
-        apb.write(page_addr(s, PageIrqEnable), 32'h2);
-        apb.write(page_addr(s, PageCtrl), 32'h1);
         mstr_mc[s].release_min = SlowRelease - 2;
         mstr_mc[s].release_max = SlowRelease - 2;
       end
@@ -1849,13 +1985,10 @@ package coc_tb_share_pkg;
         apb.write(page_addr(s, PageBudget), 32'(budget));
         cfg.budget[s] = int'(budget);
       end
-      cfg.engine_enable = 1'b1;
       $display("BUDGET_RELEASE release_allow=%0d release_timeout=%0d reserve=%0d budget=%0d window=%0d",
                cfg.release_allow, SlowRelease, budget_reserve_of(cfg, 0), budget, SlowWindow);
-      if (refused_rules_issue(cfg, num_subch) != "")
-        tb_fail($sformatf("settings outside the rules: %s", refused_rules_issue(cfg, num_subch)));
-      apb.write(GlbCtrl, 32'h1);
-      apb.check(GlbCtrl, 32'h1, 32'h1, "engine enable with slow releases");
+      check_rules(cfg, "settings outside the rules");
+      engine_on("engine enable with slow releases");
       wait_clean(pages, 400000);
       grant_check.active = 1'b1;
       grant_check.defer = 1'b1;
@@ -1907,19 +2040,10 @@ package coc_tb_share_pkg;
       longint start;
       bit done;
       monitor.cycle_budget = 2500000;
-      example_start();
-      set_backpressure(100, 100);
-      focus = 0;
       pages = MaxSubch'((1 << num_subch) - 1);
-      grant_check_start();
-      for (int s = 0; s < num_subch; s++) make_plain_eyes(s);
-      program_example_tables();
-      for (int s = 0; s < num_subch; s++) begin
-        apb.write(page_addr(s, PageIrqEnable), 32'h2);
-        apb.write(page_addr(s, PageCtrl), 32'h1);
-      end
-      apb.write(GlbCtrl, 32'h1);
-      apb.check(GlbCtrl, 32'h1, 32'h1, "engine enable at the register defaults");
+      example_setup(EYES_ALL, 1'b0, focus);
+      enable_pages(pages);
+      engine_on("engine enable at the register defaults");
       inject_on = 1'b1;
       fork
         while (inject_on) begin
@@ -2045,38 +2169,9 @@ package coc_tb_share_pkg;
       longint grant_bound;
 
       monitor.cycle_budget = 600000;
-      choose_addresses();
-      set_backpressure(100, 90);
-      victim = pick_victim();
-      focus = victim;
+      quiet_victim_start(90, cfg, victim);
       pages = MaxSubch'((1 << num_subch) - 1);
-      if (num_subch < 3) tb_fail("the test needs at least three subchannels");
-      start_run(0);
-      grant_check_start();
-
-      // read DQS trained on the victim, so that its tracking can move; every page runs
-      // write-drift jobs with no delay write, one slice each
-      make_dqs_eyes(victim);
-      program_tables(DLY_RD_DQS);
-      program_quiet_drift_table(DriftWait);
-      for (int s = 0; s < num_subch; s++) begin
-        apb.write(page_addr(s, PageSliceMax), 32'd2048);
-        apb.write(page_addr(s, PageDataTimeout), 32'd128);
-        apb.write(page_addr(s, PageIrqEnable), 32'h2);
-        apb.write(page_addr(s, PageTrackGain), {16'h0, 8'd0, 8'd64});
-        apb.write(page_addr(s, PageTrackCtrl), {16'd256, 8'h00, 4'd1, 4'd0});
-        apb.write(page_addr(s, PageCtrl), (s == victim) ? 32'h3 : 32'h1);
-      end
-      fit_slice_min(cfg, (plain_work(128, DLY_RD_DQS) > quiet_work(DriftWait, 128)) ?
-                         plain_work(128, DLY_RD_DQS) : quiet_work(DriftWait, 128));
       grant_bound = grant_bound_of(cfg, victim, num_subch);
-      apb.write(GlbCtrl, 32'h1);
-      apb.check(GlbCtrl, 32'h1, 32'h1, "engine enable at the register defaults");
-      wait_clean(pages, 60000);
-      grant_check.active = 1'b1;
-      submit(victim, MaxRanks'((1 << num_ranks) - 1));
-      wait_jobs(MaxSubch'(1 << victim), 1, 300000);
-      apb.write(page_addr(victim, PageIrqStatus), 32'h2);
 
       // the victim's phase detector always reports late, so every interval asks for a move
       plants[victim].drift_period = 0;
@@ -2567,30 +2662,23 @@ package coc_tb_share_pkg;
       int unsigned weights[MaxSubch];
       case (name)
         "table_apb_wait": begin
+          start_observers();
           fork
-            monitor.run();
-            observer();
             apb_watch();
           join_none
           test_table_apb_wait();
-          if (fences.error != "") tb_fail(fences.error);
-          if (observe_error != "") tb_fail(observe_error);
+          check_observers();
         end
         "setting_rules": begin
-          fork
-            monitor.run();
-            observer();
-          join_none
+          start_observers();
           test_setting_rules();
-          if (fences.error != "") tb_fail(fences.error);
-          if (observe_error != "") tb_fail(observe_error);
+          check_observers();
         end
         "wait_worst", "wait_default_wl", "wait_default_gate", "wait_default_rd",
         "wait_default_wr", "wait_default_rd_vref", "wait_default_wr_vref",
         "wait_default_drift": begin
+          start_observers();
           fork
-            monitor.run();
-            observer();
             share_watch();
             train_watch();
           join_none
@@ -2604,27 +2692,28 @@ package coc_tb_share_pkg;
             "wait_default_drift": test_wait_worst(KIND_WR_DRIFT, 1'b0);
             default: test_wait_worst(KIND_RD_VREF, 1'b1);
           endcase
-          if (fences.error != "") tb_fail(fences.error);
-          if (observe_error != "") tb_fail(observe_error);
+          check_observers();
         end
-        "share_equal", "share_unequal", "share_spread": begin
-          fork
-            monitor.run();
-            observer();
-          join_none
+        "share_equal", "share_unequal", "share_spread", "share_short_equal",
+        "share_short_weighted", "share_short_spread", "share_default_wr_vref",
+        "share_default_mix": begin
+          start_observers();
           case (name)
             "share_equal": test_share(name, 0);
             "share_unequal": test_share(name, 1);
+            "share_short_equal": test_share_short(name, 0);
+            "share_short_weighted": test_share_short(name, 1);
+            "share_short_spread": test_share_short(name, 2);
+            "share_default_wr_vref": test_share_defaults(name, 1'b0);
+            "share_default_mix": test_share_defaults(name, 1'b1);
             default: test_share(name, 2);
           endcase
-          if (fences.error != "") tb_fail(fences.error);
-          if (observe_error != "") tb_fail(observe_error);
+          check_observers();
         end
         "slice_cut_cmd", "slice_cut_dly", "stall_cmd_under", "stall_cmd_over",
         "stall_dly_under", "stall_dly_over", "stall_cmd_latched": begin
+          start_observers();
           fork
-            monitor.run();
-            observer();
             cut_watch();
             stall_watch();
           join_none
@@ -2637,13 +2726,11 @@ package coc_tb_share_pkg;
             "stall_cmd_latched": test_slice_cut(1'b0, 3);
             default: test_slice_cut(1'b1, 2);
           endcase
-          if (fences.error != "") tb_fail(fences.error);
-          if (observe_error != "") tb_fail(observe_error);
+          check_observers();
         end
         "table_rule", "rd_center_stall", "budget_release", "dly_half_rate": begin
+          start_observers();
           fork
-            monitor.run();
-            observer();
             train_watch();
             budget_watch();
           join_none
@@ -2653,31 +2740,26 @@ package coc_tb_share_pkg;
             "budget_release": test_budget_release();
             default: test_dly_half_rate();
           endcase
-          if (fences.error != "") tb_fail(fences.error);
-          if (observe_error != "") tb_fail(observe_error);
+          check_observers();
         end
         "batch_stop": begin
+          start_observers();
           fork
-            monitor.run();
-            observer();
             share_watch();
             stop_watch();
           join_none
           test_batch_stop();
-          if (fences.error != "") tb_fail(fences.error);
-          if (observe_error != "") tb_fail(observe_error);
+          check_observers();
         end
         "grant_upd_held": begin
+          start_observers();
           fork
-            monitor.run();
-            observer();
             share_watch();
           join_none
           case (name)
             default: test_grant_upd_held();
           endcase
-          if (fences.error != "") tb_fail(fences.error);
-          if (observe_error != "") tb_fail(observe_error);
+          check_observers();
         end
         default: super.run(name);
       endcase
