@@ -152,6 +152,99 @@ package coc_tb_pkg;
   int unsigned cmd_ready_force = 0;
   rng_stream backpressure_rng = new(1);
 
+  // One delay write taken by the PHY
+  typedef struct {
+    longint cycle;
+    dly_write_t write;
+  } taken_write_t;
+
+  // PHY side of the delay port. A hold keeps dly_ready_i low for the writes of one
+  // subchannel, or for every write, and ends after a number of cycles in which a write
+  // it covers was on offer, or when the test ends it. The hold is judged on whatever
+  // write is on offer in each cycle, because the block may replace an offered write
+  // without a transfer.
+  class phy_delay_port;
+    longint cycle;
+    bit hold_on;
+    bit hold_all;
+    int unsigned hold_subch;
+    int unsigned hold_cycles;
+    int unsigned count_target;
+    int unsigned held;
+    longint hold_first;
+    longint hold_last;
+
+    // every write taken while recording, with its cycle
+    bit record_on;
+    taken_write_t taken[$];
+    int unsigned taken_count[MaxSubch];
+
+    function new();
+      cycle = 0;
+      record_on = 1'b0;
+      clear();
+    endfunction
+
+    function void clear();
+      hold_on = 1'b0;
+      hold_all = 1'b0;
+      held = 0;
+      hold_first = -1;
+      hold_last = -1;
+      taken.delete();
+      foreach (taken_count[s]) taken_count[s] = 0;
+    endfunction
+
+    // cycles 0 keeps the hold until end_hold()
+    function void hold(int unsigned subch, int unsigned cycles);
+      hold_on = 1'b1;
+      hold_all = 1'b0;
+      hold_subch = subch;
+      hold_cycles = cycles;
+      count_target = 0;
+      held = 0;
+      hold_first = -1;
+      hold_last = -1;
+    endfunction
+
+    // held until the port-stall model counts `target` cycles in the window of `subch`
+    function void hold_to_count(int unsigned subch, int unsigned target);
+      hold(subch, 0);
+      count_target = target;
+    endfunction
+
+    function void hold_port(int unsigned cycles);
+      hold(0, cycles);
+      hold_all = 1'b1;
+    endfunction
+
+    function void end_hold();
+      hold_on = 1'b0;
+    endfunction
+
+    function bit covers(int unsigned subch);
+      return hold_on && (hold_all || subch == hold_subch);
+    endfunction
+
+    // Called at each clock edge with the port as it was in the cycle that ends
+    function void sample(logic rst_n, logic valid, logic ready, dly_write_t write);
+      cycle++;
+      if (!rst_n) return;
+      if (valid && !ready && covers(write.subch)) begin
+        held++;
+        if (hold_first < 0) hold_first = cycle;
+        hold_last = cycle;
+        if (hold_cycles != 0 && held >= hold_cycles) hold_on = 1'b0;
+      end
+      if (valid && ready) begin
+        if (write.subch < MaxSubch) taken_count[write.subch]++;
+        if (record_on) taken.push_back('{cycle, write});
+      end
+    endfunction
+  endclass
+
+  phy_delay_port dly_phy = new();
+
   // Eye rule on the circle of codes
   typedef struct {
     bit empty;

@@ -166,6 +166,9 @@ module coc_tb_top
   // limit. The forced values of the stall tests bypass this.
   int unsigned window_stalls[NumSubch];
   bit stall_budget_spent;
+  logic dly_ready_q;
+  logic [NumSubch-1:0] dly_hold_q;
+  logic dly_hold_all_q;
 
   always @(posedge clk) begin
     bit cmd_random;
@@ -184,9 +187,27 @@ module coc_tb_top
     dly_random = backpressure_rng.percent(dly_ready_pct) || stall_budget_spent;
     if (cmd_ready_force == 1) cmd_ready <= 1'b0;
     else cmd_ready <= cmd_random;
-    if (dly_ready_force == 1) dly_ready <= 1'b0;
-    else if (dly_ready_force == 2) dly_ready <= 1'b1;
-    else dly_ready <= dly_random;
+    if (dly_ready_force == 1) dly_ready_q <= 1'b0;
+    else if (dly_ready_force == 2) dly_ready_q <= 1'b1;
+    else dly_ready_q <= dly_random;
+  end
+
+  // Holds of the PHY model, judged on the write on offer in the same cycle. The
+  // port-stall model counts the ending cycle before the PHY looks at it, so that a
+  // hold can end on the model's count.
+  assign dly_ready = dly_ready_q && !dly_hold_all_q &&
+                     !(int'(dly_write.subch) < NumSubch && dly_hold_q[dly_write.subch]);
+
+  always @(posedge clk) begin
+    if (stall_model != null)
+      stall_model.sample(rst_n, phymstr_req, phymstr_ack, phyupd_req, phyupd_ack, cmd_valid,
+                         cmd_ready, cmd.subch, dly_valid, dly_ready, dly_write.subch);
+    dly_phy.sample(rst_n, dly_valid, dly_ready, dly_write);
+    if (dly_phy.hold_on && stall_model != null && dly_phy.count_target != 0 &&
+        stall_model.count[dly_phy.hold_subch] >= longint'(dly_phy.count_target))
+      dly_phy.end_hold();
+    for (int s = 0; s < NumSubch; s++) dly_hold_q[s] <= dly_phy.covers(s) && !dly_phy.hold_all;
+    dly_hold_all_q <= dly_phy.hold_on && dly_phy.hold_all;
   end
 
   coc_tlm #(
@@ -295,6 +316,7 @@ module coc_tb_top
     end
     backpressure_rng.reseed(seed);
     tlm_model = new(NumSubch, NumRanks, NumNibbles, NumCodes);
+    stall_model = new(NumSubch);
     apb = new(apb_bus);
     apb.idle();
     env = new(tb_bus, apb, tlm_model, NumSubch, NumNibbles, NumRanks, CodeWidth);

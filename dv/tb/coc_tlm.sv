@@ -1061,6 +1061,150 @@ package coc_tlm_pkg;
     endfunction
   endclass
 
+  // Port stalls counted at the pins by the rule of Port stalls, one count per window: a
+  // slice from its request rise to its fall, a PHY-update window from its acknowledge
+  // rise to its request fall. A cycle counts for a window when its command is on offer
+  // with cmd_ready_i low, or when the window is live, a write of its subchannel is on
+  // offer with dly_ready_i low or was refused in the cycle before, and no write of its
+  // subchannel transfers in this cycle or the cycle before. A write of another window
+  // never counts for it. When a count passes the limit latched at the window's start,
+  // the model predicts the port-stall fence of that subchannel alone.
+  localparam int unsigned StallFenceAllowance = 4;
+
+  class port_stall_model;
+    int unsigned num_subch;
+    int unsigned port_stall;
+    bit predict_on;
+    bit trace;
+    fence_model fences;
+    longint label;
+
+    bit slice_open[MaxSubch];
+    bit upd_open[MaxSubch];
+    bit upd_ack_q[MaxSubch];
+    bit transfer_before[MaxSubch];
+    bit refused_before[MaxSubch];
+    longint count[MaxSubch];
+    longint limit[MaxSubch];
+    longint window_start[MaxSubch];
+    longint passed_at[MaxSubch];
+
+    // figures per subchannel since the last clear
+    int unsigned windows[MaxSubch];
+    int unsigned stalled_windows[MaxSubch];
+    longint worst_count[MaxSubch];
+    int unsigned passes[MaxSubch];
+
+    function new(int unsigned subchs);
+      num_subch = subchs;
+      port_stall = 16;
+      predict_on = 1'b0;
+      trace = $test$plusargs("stall_trace");
+      fences = null;
+      label = 0;
+      on_reset();
+      clear_figures();
+    endfunction
+
+    function void on_reset();
+      for (int s = 0; s < MaxSubch; s++) begin
+        slice_open[s] = 1'b0;
+        upd_open[s] = 1'b0;
+        upd_ack_q[s] = 1'b0;
+        transfer_before[s] = 1'b0;
+        refused_before[s] = 1'b0;
+        count[s] = 0;
+        limit[s] = port_stall;
+        window_start[s] = -1;
+        passed_at[s] = -1;
+      end
+    endfunction
+
+    function void clear_figures();
+      for (int s = 0; s < MaxSubch; s++) begin
+        windows[s] = 0;
+        stalled_windows[s] = 0;
+        worst_count[s] = 0;
+        passes[s] = 0;
+      end
+    endfunction
+
+    function void close_window(int unsigned s);
+      if (trace) $display("stall model: cycle %0d subch %0d window from %0d closed, count %0d",
+                          label, s, window_start[s], count[s]);
+      windows[s]++;
+      if (count[s] != 0) stalled_windows[s]++;
+      if (count[s] > worst_count[s]) worst_count[s] = count[s];
+      window_start[s] = -1;
+    endfunction
+
+    function void open_window(int unsigned s);
+      if (trace) $display("stall model: cycle %0d subch %0d window opened", label, s);
+      count[s] = 0;
+      limit[s] = port_stall;
+      window_start[s] = label;
+      passed_at[s] = -1;
+    endfunction
+
+    // One cycle of the ports, sampled at the edge that ends it
+    function void sample(logic rst_n, logic [MaxSubch-1:0] mstr_req,
+                         logic [MaxSubch-1:0] mstr_ack, logic [MaxSubch-1:0] upd_req,
+                         logic [MaxSubch-1:0] upd_ack, logic cmd_valid, logic cmd_ready,
+                         int unsigned cmd_subch, logic dly_valid, logic dly_ready,
+                         int unsigned dly_subch);
+      if (!rst_n) begin
+        on_reset();
+        label++;
+        return;
+      end
+      for (int s = 0; s < num_subch; s++) begin
+        bit offered;
+        bit live;
+        bit counts;
+
+        // windows
+        if (mstr_req[s] && !slice_open[s]) open_window(s);
+        if (!mstr_req[s] && slice_open[s]) close_window(s);
+        slice_open[s] = mstr_req[s];
+        if (upd_req[s] && upd_ack[s] && !upd_ack_q[s] && !upd_open[s]) begin
+          open_window(s);
+          upd_open[s] = 1'b1;
+        end
+        if (!upd_req[s] && upd_open[s]) begin
+          close_window(s);
+          upd_open[s] = 1'b0;
+        end
+        upd_ack_q[s] = upd_ack[s];
+
+        // stall cycles of the window
+        offered = dly_valid && dly_subch == s;
+        live = (slice_open[s] && mstr_ack[s]) || (upd_open[s] && upd_ack[s]);
+        counts = ((offered && !dly_ready) || (refused_before[s] && live && !offered)) &&
+                 !transfer_before[s];
+        counts |= slice_open[s] && cmd_valid && !cmd_ready && cmd_subch == s;
+        if ((slice_open[s] || upd_open[s]) && counts) begin
+          count[s]++;
+          if (trace)
+            $display("stall model: cycle %0d subch %0d %s window from %0d counts %0d", label, s,
+                     slice_open[s] ? "slice" : "update", window_start[s], count[s]);
+          if (count[s] == limit[s] + 1 && passed_at[s] < 0) begin
+            passed_at[s] = label;
+            passes[s]++;
+            if (predict_on && fences != null) begin
+              fences.predict(s, ERR_PORT_STALL, REF_PORT_STALL, StallFenceAllowance);
+              fences.reference_seen(s, label);
+            end
+          end
+        end
+        transfer_before[s] = offered && dly_ready;
+        refused_before[s] = offered && !dly_ready;
+      end
+      label++;
+    endfunction
+  endclass
+
+  port_stall_model stall_model;
+
   // One delay write as seen at the port
   typedef struct {
     longint cycle;
