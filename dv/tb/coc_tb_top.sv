@@ -11,6 +11,7 @@ module coc_tb_top
   import coc_tb_slices_pkg::*;
   import coc_tb_regs_pkg::*;
   import coc_tb_mut_pkg::*;
+  import coc_tb_stall_pkg::*;
 #(
   parameter int unsigned NumSubch = 8,
   parameter int unsigned NumNibbles = 10,
@@ -301,7 +302,7 @@ module coc_tb_top
     string name;
     int unsigned seed;
     apb_driver apb;
-    tb_mut_tests env;
+    tb_stall_tests env;
 
     if (!$value$plusargs("test=%s", name)) name = "none";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;

@@ -12,6 +12,7 @@ ${COC_ROOT}/dv/tb/coc_tb_track.sv
 ${COC_ROOT}/dv/tb/coc_tb_share.sv
 ${COC_ROOT}/dv/tb/coc_tb_regs.sv
 ${COC_ROOT}/dv/tb/coc_tb_mut.sv
+${COC_ROOT}/dv/tb/coc_tb_stall.sv
 ${COC_ROOT}/dv/tb/coc_top_sva.sv
 ${COC_ROOT}/dv/tb/coc_cover.sv
 ${COC_ROOT}/dv/tb/coc_tb_top.sv

@@ -1,0 +1,892 @@
+// Port stalls held on the delay writes of one subchannel
+
+package coc_tb_stall_pkg;
+  import coc_pkg::*;
+  import coc_tb_pkg::*;
+  import coc_apb_pkg::*;
+  import coc_plant_pkg::*;
+  import coc_tlm_pkg::*;
+  import coc_tb_env_pkg::*;
+  import coc_tb_tests_pkg::*;
+  import coc_tb_slices_pkg::*;
+  import coc_tb_train_pkg::*;
+  import coc_tb_track_pkg::*;
+  import coc_tb_share_pkg::*;
+  import coc_tb_regs_pkg::*;
+  import coc_tb_mut_pkg::*;
+
+  // The engine owner, the page whose writes the PHY holds, the page granted behind it
+  // and one more tracking page
+  localparam int unsigned OwnerPage = 0;
+  localparam int unsigned HeldPage = 3;
+  localparam int unsigned BehindPage = 5;
+  localparam int unsigned BystanderPage = 6;
+
+  // PORT_STALL of the isolation runs, long enough for a batch of another page to be
+  // granted behind a held write before its fence
+  localparam int unsigned IsoPortStall = 120;
+  localparam int unsigned IsoMeasure = 14000;
+  localparam int unsigned IsoTrigger = 60000;
+
+  // Tracking aims this many codes away, so that every interval moves each nibble by the
+  // step limit of 1
+  localparam int unsigned TrackAim = 50;
+
+  // Isolation target of the requirements: under 1% of tracking updates lost
+  localparam int unsigned LossPercent = 1;
+
+  typedef enum int {
+    ISO_HELD_TRACKING,
+    ISO_HELD_OWNER
+  } iso_case_e;
+
+  // What one run leaves besides the tracking record
+  typedef struct {
+    longint trigger;
+    int unsigned owner_jobs;
+    int unsigned owner_code[MaxRanks][MaxNibbles];
+  } iso_result_t;
+
+  class tb_stall_tests extends tb_mut_tests;
+    logic [MaxSubch-1:0] tracked;
+    logic [MaxSubch-1:0] batch_skip;
+    int direction[MaxSubch][MaxNibbles];
+    int landed[MaxSubch][MaxRanks][MaxNibbles];
+    int unsigned batch_writes[MaxSubch];
+    int unsigned batches_whole[MaxSubch];
+    string batch_error;
+
+    // owner slices against the release bound
+    bit release_on;
+    bit owner_req_q;
+    longint owner_rise_at;
+    int unsigned owner_slices_seen;
+    longint worst_release_margin;
+    string release_error;
+    bit hold_seen_in_slice;
+    longint held_slice_length;
+    longint held_slice_limit;
+    longint held_slice_count;
+    longint held_slice_bound;
+
+    // update windows against the batch bound
+    bit upd_granted_q[MaxSubch];
+    bit upd_req_seen_q[MaxSubch];
+    longint upd_grant_at[MaxSubch];
+    int unsigned upd_writes_seen[MaxSubch];
+    longint upd_left[MaxSubch];
+    bit upd_earlier[MaxSubch][MaxSubch];
+    int unsigned windows_checked;
+    longint worst_window_margin;
+    longint longest_window_seen;
+    string window_error_seen;
+
+    // writes during a hold
+    bit hold_watch;
+    longint owner_last_write;
+    logic [MaxSubch-1:0] fenced_q;
+    int unsigned hold_writes[MaxSubch];
+    bit granted_in_hold[MaxSubch];
+
+    function new(virtual coc_tb_if bus, apb_driver driver, rd_center_model model,
+                 int unsigned subchs, int unsigned nibbles, int unsigned ranks,
+                 int unsigned width);
+      super.new(bus, driver, model, subchs, nibbles, ranks, width);
+      release_on = 1'b0;
+      hold_watch = 1'b0;
+      clear_stall_watch();
+    endfunction
+
+    function void clear_stall_watch();
+      batch_error = "";
+      release_error = "";
+      window_error_seen = "";
+      owner_req_q = 1'b0;
+      owner_rise_at = -1;
+      owner_slices_seen = 0;
+      owner_last_write = -1;
+      fenced_q = '0;
+      worst_release_margin = 1 << 30;
+      worst_window_margin = 1 << 30;
+      longest_window_seen = 0;
+      windows_checked = 0;
+      hold_seen_in_slice = 1'b0;
+      held_slice_length = -1;
+      tracked = '0;
+      batch_skip = '0;
+      for (int s = 0; s < MaxSubch; s++) begin
+        batch_writes[s] = 0;
+        batches_whole[s] = 0;
+        upd_granted_q[s] = 1'b0;
+        upd_req_seen_q[s] = 1'b0;
+        upd_writes_seen[s] = 0;
+        upd_left[s] = -1;
+        hold_writes[s] = 0;
+        granted_in_hold[s] = 1'b0;
+        for (int p = 0; p < MaxSubch; p++) upd_earlier[s][p] = 1'b0;
+      end
+    endfunction
+
+    // Bounds of Port stalls and Tracking. A slice releases by its limit plus its own
+    // counted stall cycles. A batch ends within 2*W + NumRanks + 5 cycles of its start
+    // plus the counted stall cycles of its own window, and a fenced one within
+    // 2*W + NumRanks + 9 + PORT_STALL.
+    function longint slice_bound(longint limit, longint own_stalls);
+      return limit + own_stalls;
+    endfunction
+
+    function longint batch_bound(longint writes, longint own_stalls, bit fenced);
+      if (fenced) return 2 * writes + longint'(num_ranks) + 9 + longint'(stall_model.port_stall);
+      return 2 * writes + longint'(num_ranks) + 5 + own_stalls;
+    endfunction
+
+    // A tracking write of a page lands the move the model expects: the step limit of 1
+    // toward the page's phase-detector target, on the code the PHY holds
+    function void check_tracking_write();
+      int unsigned s;
+      int expected;
+      s = vif.dly_write.subch;
+      if (!tracked[s]) return;
+      if (vif.dly_write.field != DLY_RD_DQS) begin
+        if (batch_error == "")
+          batch_error = $sformatf("cycle %0d: subch %0d tracking write of %s", now, s,
+                                  vif.dly_write.field.name());
+        return;
+      end
+      expected = (plants[s].phy_code(vif.dly_write.rank, vif.dly_write.nibble, 0, DLY_RD_DQS) +
+                  direction[s][vif.dly_write.nibble] + int'(num_codes)) % int'(num_codes);
+      if (int'(vif.dly_write.code) != expected && batch_error == "")
+        batch_error = $sformatf("cycle %0d: subch %0d rank %0d nibble %0d read DQS written %0d, model %0d",
+                                now, s, vif.dly_write.rank, vif.dly_write.nibble,
+                                vif.dly_write.code, expected);
+      landed[s][vif.dly_write.rank][vif.dly_write.nibble]++;
+      batch_writes[s]++;
+    endfunction
+
+    // At the end of a window every nibble has the same moves on every rank
+    function void check_batch_whole(int unsigned s);
+      if (!tracked[s] || batch_skip[s]) return;
+      for (int n = 0; n < num_nibbles; n++)
+        for (int r = 1; r < num_ranks; r++)
+          if (landed[s][r][n] != landed[s][0][n] && batch_error == "")
+            batch_error = $sformatf("cycle %0d: subch %0d window closed with nibble %0d moved %0d times on rank 0 and %0d on rank %0d",
+                                    now, s, n, landed[s][0][n], landed[s][r][n], r);
+      batches_whole[s]++;
+    endfunction
+
+    function void watch_release();
+      bit req;
+      req = vif.phymstr_req[OwnerPage];
+      if (req && !owner_req_q) begin
+        owner_rise_at = now;
+        hold_seen_in_slice = 1'b0;
+      end
+      if (req && dly_phy.hold_on) hold_seen_in_slice = 1'b1;
+      if (!req && owner_req_q && owner_rise_at >= 0 && grant_check != null) begin
+        longint length;
+        longint limit;
+        longint own;
+        longint bound;
+        // the port-stall model runs on the same cycle numbers as this watch
+        if (stall_model.window_start[OwnerPage] != owner_rise_at && release_error == "")
+          release_error = $sformatf("cycle %0d: port-stall model opened the owner's slice at %0d, the request rose at %0d",
+                                    now, stall_model.window_start[OwnerPage], owner_rise_at);
+        length = now - owner_rise_at;
+        limit = grant_check.limit_high[OwnerPage];
+        own = stall_model.count[OwnerPage];
+        bound = slice_bound(limit, own);
+        owner_slices_seen++;
+        if (bound - length < worst_release_margin) worst_release_margin = bound - length;
+        if (hold_seen_in_slice) begin
+          held_slice_length = length;
+          held_slice_limit = limit;
+          held_slice_count = own;
+          held_slice_bound = bound;
+        end
+        if (length > bound && !vif.fenced[OwnerPage] && release_error == "")
+          release_error = $sformatf("cycle %0d: owner request high %0d cycles from its rise at %0d, limit %0d with %0d own stall cycles gives %0d",
+                                    now, length, owner_rise_at, limit, own, bound);
+      end
+      owner_req_q = req;
+    endfunction
+
+    // Each update window from its grant. Its batch starts at the later of its grant and
+    // the cycle after the last write of the batch granted before it left the port, and
+    // ends when its own last write leaves. A write of a fenced batch leaves by three cycles
+    // after the fence, which follows a port-stall count past the limit by one cycle, and
+    // for a fence of another cause we take the cycle the fence flag is seen. The request
+    // falls within 4 cycles of the batch end, the figure that Tracking gives for a stopped
+    // batch, which we take for every batch.
+    function void watch_windows();
+      for (int s = 0; s < num_subch; s++) begin
+        bit req;
+        bit ack;
+        req = vif.phyupd_req[s];
+        ack = vif.phyupd_ack[s];
+        if (req && ack && !upd_granted_q[s]) begin
+          upd_granted_q[s] = 1'b1;
+          upd_grant_at[s] = now;
+          upd_writes_seen[s] = 0;
+          upd_left[s] = -1;
+          if (hold_watch) granted_in_hold[s] = 1'b1;
+          for (int p = 0; p < num_subch; p++)
+            upd_earlier[s][p] = p != s && upd_granted_q[p] &&
+                                (upd_grant_at[p] < now || p < s);
+        end
+        if (vif.dly_valid && vif.dly_ready && vif.dly_write.subch == s && req && ack) begin
+          upd_writes_seen[s]++;
+          upd_left[s] = now;
+        end
+        if (upd_granted_q[s] && vif.fenced[s] && !fenced_q[s]) begin
+          longint fence_at;
+          fence_at = (stall_model.passed_at[s] >= upd_grant_at[s]) ? stall_model.passed_at[s] + 1 :
+                                                                      now;
+          if (fence_at + 3 > upd_left[s]) upd_left[s] = fence_at + 3;
+        end
+        if (!req && upd_req_seen_q[s] && upd_granted_q[s] && upd_left[s] >= 0) begin
+          longint start;
+          longint bound;
+          start = upd_grant_at[s];
+          for (int p = 0; p < num_subch; p++)
+            if (upd_earlier[s][p] && upd_left[p] >= upd_grant_at[p] && upd_left[p] + 1 > start)
+              start = upd_left[p] + 1;
+          bound = batch_bound(upd_writes_seen[s], stall_model.count[s], vif.fenced[s]);
+          windows_checked++;
+          if (stall_model.trace)
+            $display("window: subch %0d granted %0d start %0d writes %0d end %0d closed %0d own stalls %0d bound %0d",
+                     s, upd_grant_at[s], start, upd_writes_seen[s], upd_left[s], now,
+                     stall_model.count[s], bound);
+          if (now - upd_grant_at[s] > longest_window_seen)
+            longest_window_seen = now - upd_grant_at[s];
+          if (bound - (upd_left[s] - start) < worst_window_margin)
+            worst_window_margin = bound - (upd_left[s] - start);
+          if (upd_left[s] - start > bound && window_error_seen == "")
+            window_error_seen = $sformatf("cycle %0d: subch %0d update window granted at %0d, batch start %0d, %0d writes, %0d own stall cycles, batch ended after %0d cycles, bound %0d",
+                                          now, s, upd_grant_at[s], start, upd_writes_seen[s],
+                                          stall_model.count[s], upd_left[s] - start, bound);
+          if (!vif.fenced[s] && now - upd_left[s] > 4 && window_error_seen == "")
+            window_error_seen = $sformatf("cycle %0d: subch %0d update request fell %0d cycles after the last write of its batch",
+                                          now, s, now - upd_left[s]);
+          upd_granted_q[s] = 1'b0;
+          check_batch_whole(s);
+        end
+        if (!req) upd_granted_q[s] = 1'b0;
+        upd_req_seen_q[s] = req;
+      end
+    endfunction
+
+    task port_watch();
+      forever begin
+        @(posedge vif.clk);
+        #1;
+        if (!vif.rst_n) begin
+          owner_req_q = 1'b0;
+          owner_rise_at = -1;
+          upd_granted_q = '{default: 1'b0};
+          upd_req_seen_q = '{default: 1'b0};
+          continue;
+        end
+        if (vif.dly_valid && vif.dly_ready && vif.phyupd_req[vif.dly_write.subch] &&
+            vif.phyupd_ack[vif.dly_write.subch])
+          check_tracking_write();
+        if (hold_watch && vif.dly_valid && vif.dly_ready && vif.dly_write.subch < num_subch)
+          hold_writes[vif.dly_write.subch]++;
+        if (vif.dly_valid && vif.dly_ready && vif.dly_write.subch == OwnerPage &&
+            vif.phymstr_req[OwnerPage])
+          owner_last_write = now;
+        watch_windows();
+        if (release_on) watch_release();
+        for (int s = 0; s < num_subch; s++)
+          if (vif.fenced[s] && !fenced_q[s])
+            $display("FENCE subch=%0d cycle=%0d model_count=%0d model_limit=%0d window_start=%0d hold_on=%0d held=%0d",
+                     s, now, stall_model.count[s], stall_model.limit[s],
+                     stall_model.window_start[s], dly_phy.hold_on, dly_phy.held);
+        fenced_q = vif.fenced;
+        if (batch_error != "") tb_fail(batch_error);
+        if (release_error != "") tb_fail(release_error);
+        if (window_error_seen != "") tb_fail(window_error_seen);
+      end
+    endtask
+
+    // A fresh run with every page of `pages` trained on read DQS, the port-stall model
+    // predicting fences at `port_stall`, and the grant model running
+    task stall_start(logic [MaxSubch-1:0] pages, int unsigned port_stall,
+                     int unsigned budget_window = ResetBudgetWindow);
+      choose_addresses();
+      set_backpressure(100, 100);
+      focus = OwnerPage;
+      start_run(0);
+      tick();
+      stall_model.label = now;
+      stall_model.port_stall = port_stall;
+      stall_model.fences = fences;
+      stall_model.predict_on = 1'b1;
+      stall_model.clear_figures();
+      dly_phy.clear();
+      dly_phy.record_on = 1'b0;
+      clear_stall_watch();
+      grant_check_start();
+      apb.write(GlbPortStall, port_stall);
+      apb.write(GlbBudgetWindow, budget_window);
+
+      // the grant model starts once the cleanup window after reset of every page has
+      // closed, before the bring-up submits its jobs
+      fork
+        begin
+          bit all_clean;
+          do begin
+            tick();
+            all_clean = 1'b1;
+            for (int s = 0; s < num_subch; s++)
+              if (pages[s] && (monitor.first_window[s] != 2 || vif.phymstr_req[s]))
+                all_clean = 1'b0;
+          end while (!all_clean);
+          grant_check.active = 1'b1;
+        end
+      join_none
+      track_bring_up(pages);
+      if (!grant_check.active) tb_fail("grant model not started by the end of the bring-up");
+      for (int s = 0; s < num_subch; s++) apb.write(page_addr(s, PageRecoverTime), 32'd64);
+    endtask
+
+    // Tracking on with every nibble aimed far off, intervals staggered so that the
+    // windows of the pages slide past each other
+    task aim_and_track(logic [MaxSubch-1:0] pages);
+      int unsigned index;
+      index = 0;
+      for (int s = 0; s < num_subch; s++) begin
+        if (!pages[s]) continue;
+        plants[s].drift_period = 0;
+        for (int n = 0; n < num_nibbles; n++) begin
+          direction[s][n] = plants[s].rng.percent(50) ? 1 : -1;
+          plants[s].pd_target[n] = plants[s].phy_code(0, n, 0, DLY_RD_DQS) +
+                                   direction[s][n] * int'(TrackAim);
+          for (int r = 0; r < num_ranks; r++) landed[s][r][n] = 0;
+        end
+        set_loop(s, 64, 0, 0, 1, TrackIntervalMin + 16 * index);
+        index++;
+      end
+      step_limit = 1;
+      tracked = pages;
+      tracking_on(pages, 1'b0);
+    endtask
+
+    // The owner's next slice that is live, past its first 64 cycles and with room left
+    // for a hold of `room` cycles
+    function bit owner_has_room(longint room);
+      return vif.phymstr_req[OwnerPage] && vif.phymstr_ack[OwnerPage] && owner_rise_at >= 0 &&
+             now - owner_rise_at >= 64 &&
+             now - owner_rise_at + room < grant_check.limit_high[OwnerPage];
+    endfunction
+
+    function bit offered(int unsigned s);
+      return vif.dly_valid && vif.dly_write.subch == s;
+    endfunction
+
+    // Page registers after a port-stall fence. A slice names its kind and rank, an update
+    // window gives a handshake record.
+    task check_stall_fence(int unsigned s, bit in_slice);
+      logic [31:0] data;
+      logic [17:0] info;
+      read_field(s, PageStatus, data);
+      if (!data[StFenced]) tb_fail($sformatf("subch %0d status 0x%08h without the fence", s, data));
+      read_field(s, PageError, data);
+      if (data[17:0] != 18'(1 << ERR_PORT_STALL))
+        tb_fail($sformatf("subch %0d ERROR 0x%05h, expected the port-stall cause alone", s,
+                          data[17:0]));
+      info = '0;
+      info[3:0] = 4'(ERR_PORT_STALL);
+      if (in_slice) info[6:4] = 3'(KIND_RD_CENTER);
+      read_field(s, PageErrorInfo, data);
+      if (data[17:0] != info)
+        tb_fail($sformatf("subch %0d ERROR_INFO 0x%05h, expected 0x%05h", s, data[17:0], info));
+      read_field(s, PageIrqStatus, data);
+      if (!data[0]) tb_fail($sformatf("subch %0d IRQ_STATUS 0x%08h without the fence", s, data));
+      read_field(s, PageFenceCount, data);
+      if (data[15:0] != 1) tb_fail($sformatf("subch %0d FENCE_COUNT %0d", s, data[15:0]));
+    endtask
+
+    // One run of an isolation case. Both runs are alike up to the trigger, and the faulty
+    // one then holds the writes of one page until its fence.
+    task iso_run(iso_case_e which, bit faulty, run_record rec, output iso_result_t result);
+      logic [MaxSubch-1:0] pages;
+      logic [MaxSubch-1:0] tracking_pages;
+      int unsigned held;
+      int unsigned granted_others;
+      longint start;
+      longint held_from;
+      logic [31:0] data;
+
+      pages = MaxSubch'((1 << OwnerPage) | (1 << HeldPage) | (1 << BehindPage) |
+                        (1 << BystanderPage));
+      tracking_pages = pages & ~(MaxSubch'(1) << OwnerPage);
+      held = (which == ISO_HELD_OWNER) ? OwnerPage : HeldPage;
+      stall_start(pages, IsoPortStall);
+      aim_and_track(tracking_pages);
+      release_on = 1'b1;
+      submit(OwnerPage, MaxRanks'(1));
+      rec.start_cycle = now;
+      read_counts(rec, 1'b0);
+      record = rec;
+
+      // the owner in a slice with room for the hold and its fence, a write of the held
+      // page on offer, and a batch of another page requested but not yet granted
+      start = now;
+      forever begin
+        bit waiting;
+        waiting = 1'b0;
+        for (int s = 0; s < num_subch; s++)
+          if (tracking_pages[s] && s != held && vif.phyupd_req[s] && !vif.phyupd_ack[s])
+            waiting = 1'b1;
+        // Held page a tracking page: a sequencer write of the owner transfers in this
+        // cycle inside the held page's batch, so the next write of its code step follows
+        // behind the held write. Held page the owner: its write is on offer while another
+        // batch waits for its grant.
+        if (which == ISO_HELD_OWNER && owner_has_room(2 * IsoPortStall + 64) &&
+            offered(OwnerPage) && waiting)
+          break;
+        if (which == ISO_HELD_TRACKING && owner_has_room(2 * IsoPortStall + 64) &&
+            owner_last_write == now && vif.phyupd_req[held] && vif.phyupd_ack[held] &&
+            upd_writes_seen[held] > 0 && upd_writes_seen[held] < 2 * num_nibbles * num_ranks - 4)
+          break;
+        tick();
+        if (now - start > IsoTrigger) tb_fail("the owner, the held page and a waiting batch never met");
+      end
+      result.trigger = now - rec.start_cycle;
+      $display("%s run: trigger %0d cycles into the measurement, owner slice %0d cycles old, limit %0d, last owner write %0d cycles before",
+               faulty ? "faulty" : "clean", result.trigger, now - owner_rise_at,
+               grant_check.limit_high[OwnerPage], now - owner_last_write);
+
+      if (faulty) begin
+        batch_skip[held] = 1'b1;
+        if (which == ISO_HELD_OWNER) grant_check.dirty[OwnerPage] = 1'b1;
+        foreach (hold_writes[s]) begin
+          hold_writes[s] = 0;
+          granted_in_hold[s] = 1'b0;
+        end
+        hold_watch = 1'b1;
+        dly_phy.hold(held, 0);
+        held_from = now;
+        while (!vif.fenced[held]) begin
+          tick();
+          if (now - held_from > 4 * IsoPortStall + 200)
+            tb_fail($sformatf("subch %0d not fenced %0d cycles into the hold", held,
+                              now - held_from));
+        end
+        ticks(2);
+        dly_phy.end_hold();
+        hold_watch = 1'b0;
+        $display("HOLD subch=%0d held_cycles=%0d fence_at=%0d model_passed=%0d writes_in_hold=%s granted_in_hold=%s",
+                 held, dly_phy.held, now - held_from, stall_model.passes[held],
+                 count_text(hold_writes), grant_text());
+        check_stall_fence(held, which == ISO_HELD_OWNER);
+        granted_others = 0;
+        for (int s = 0; s < num_subch; s++)
+          if (tracking_pages[s] && s != held && granted_in_hold[s]) granted_others++;
+        if (granted_others == 0)
+          tb_fail("no batch of another page was granted while the write was held");
+      end
+
+      while (now - rec.start_cycle < IsoMeasure) tick();
+      record = null;
+      read_counts(rec, 1'b1);
+
+      // the owner's job ends in both runs with the same centers, unless it was fenced
+      if (which != ISO_HELD_OWNER || !faulty) begin
+        wait_jobs(MaxSubch'(1 << OwnerPage), 2, 400000);
+        for (int r = 0; r < num_ranks; r++)
+          for (int n = 0; n < num_nibbles; n++) begin
+            apb.read(shadow_addr(OwnerPage, r, n, SlotRdDqs), data);
+            result.owner_code[r][n] = data[8:0];
+          end
+      end
+      read_field(OwnerPage, PageJobCount, data);
+      result.owner_jobs = data[15:0];
+      release_on = 1'b0;
+    endtask
+
+    function string count_text(int unsigned counts[MaxSubch]);
+      string text;
+      text = "";
+      for (int s = 0; s < num_subch; s++) text = {text, $sformatf("%s%0d", (s == 0) ? "" : ",", counts[s])};
+      return text;
+    endfunction
+
+    function string grant_text();
+      string text;
+      text = "";
+      for (int s = 0; s < num_subch; s++) text = {text, granted_in_hold[s] ? "1" : "0"};
+      return text;
+    endfunction
+
+    // Cases a and b: one page's writes held past PORT_STALL beside the owner's slice and
+    // other pages' batches. Only that page is fenced, and the others against a clean run.
+    task test_iso_stall(iso_case_e which);
+      run_record clean;
+      run_record faulty;
+      iso_result_t clean_result;
+      iso_result_t faulty_result;
+      int unsigned held;
+      string verdict_text;
+      monitor.cycle_budget = 2 * (BringUpCycles + IsoTrigger + IsoMeasure + 400000);
+      held = (which == ISO_HELD_OWNER) ? OwnerPage : HeldPage;
+      if (num_subch <= BystanderPage || num_ranks < 2)
+        tb_fail("the case needs the default build");
+
+      clean = new();
+      iso_run(which, 1'b0, clean, clean_result);
+      faulty = new();
+      iso_run(which, 1'b1, faulty, faulty_result);
+
+      $display("subch  clean tracking writes  faulty  clean UPDATE_COUNT  faulty  batches whole");
+      for (int s = 0; s < num_subch; s++)
+        if (tracked[s])
+          $display("%5d  %21d  %6d  %18d  %6d  %13d", s, clean.tracking_writes[s],
+                   faulty.tracking_writes[s], clean.update_count[s], faulty.update_count[s],
+                   batches_whole[s]);
+      if (clean_result.trigger != faulty_result.trigger)
+        tb_fail($sformatf("the runs met the trigger at %0d and %0d cycles", clean_result.trigger,
+                          faulty_result.trigger));
+
+      // every other page against the clean run
+      for (int s = 0; s < num_subch; s++) begin
+        if (s == held) continue;
+        if (vif.fenced[s]) tb_fail($sformatf("subch %0d fenced", s));
+        if (stall_model.passes[s] != 0)
+          tb_fail($sformatf("subch %0d counted past the limit by the model", s));
+        if (tracked[s]) begin
+          verdict_text = faulty.compare(clean, s, num_ranks, num_nibbles);
+          if (verdict_text != "") tb_fail(verdict_text);
+          if (batches_whole[s] == 0) tb_fail($sformatf("subch %0d closed no window", s));
+        end
+      end
+      if (which == ISO_HELD_TRACKING) begin
+        if (faulty_result.owner_jobs != clean_result.owner_jobs)
+          tb_fail($sformatf("owner finished %0d jobs, %0d in the clean run",
+                            faulty_result.owner_jobs, clean_result.owner_jobs));
+        for (int r = 0; r < num_ranks; r++)
+          for (int n = 0; n < num_nibbles; n++)
+            if (faulty_result.owner_code[r][n] != clean_result.owner_code[r][n])
+              tb_fail($sformatf("owner rank %0d nibble %0d read DQS 0x%03h, clean run 0x%03h", r,
+                                n, faulty_result.owner_code[r][n],
+                                clean_result.owner_code[r][n]));
+        if (held_slice_length < 0) tb_fail("no owner slice ended across the hold");
+        $display("OWNER_RELEASE request_high=%0d limit=%0d own_stall_cycles=%0d bound=%0d worst_margin=%0d slices=%0d",
+                 held_slice_length, held_slice_limit, held_slice_count, held_slice_bound,
+                 worst_release_margin, owner_slices_seen);
+      end
+      $display("WINDOWS checked=%0d longest=%0d worst_margin=%0d", windows_checked,
+               longest_window_seen, worst_window_margin);
+      grant_check.report("iso");
+      check_observers();
+    endtask
+
+
+    // A hold on the next write of `page` in its own window, kept until the port-stall
+    // model has counted `target` cycles of that window
+    task stall_to(int unsigned page, int unsigned target, longint limit, output longint held);
+      longint start;
+      start = now;
+      forever begin
+        if (page == OwnerPage && owner_has_room(longint'(target) + 64) && offered(page)) break;
+        if (page != OwnerPage && vif.phyupd_req[page] && vif.phyupd_ack[page] && offered(page))
+          break;
+        tick();
+        if (now - start > limit) tb_fail($sformatf("no write of subch %0d on offer in %0d cycles",
+                                                   page, limit));
+      end
+      dly_phy.hold_to_count(page, target);
+      start = now;
+      while (dly_phy.hold_on) begin
+        tick();
+        if (now - start > 8 * longint'(target) + 400)
+          tb_fail($sformatf("hold of subch %0d still on %0d cycles later, model count %0d", page,
+                            now - start, stall_model.count[page]));
+      end
+      held = dly_phy.held;
+    endtask
+
+    // Case c: stalls of exactly PORT_STALL counted cycles, back to back, on the owner's
+    // slices and on the update windows of three pages, with the owner's slices limited
+    // by its budget
+    task test_stall_under();
+      share_settings_t cfg;
+      logic [MaxSubch-1:0] pages;
+      logic [MaxSubch-1:0] tracking_pages;
+      int unsigned order[4];
+      int unsigned stalls[MaxSubch];
+      longint budget;
+      longint reserve;
+      longint held;
+      int unsigned rounds;
+      monitor.cycle_budget = BringUpCycles + 600000;
+      if (num_subch <= BystanderPage || num_ranks < 2) tb_fail("the case needs the default build");
+      pages = MaxSubch'((1 << OwnerPage) | (1 << HeldPage) | (1 << BehindPage) |
+                        (1 << BystanderPage));
+      tracking_pages = pages & ~(MaxSubch'(1) << OwnerPage);
+      stall_start(pages, IsoPortStall, CutWindow);
+      read_settings(cfg);
+      reserve = longint'((cfg.release_timeout[OwnerPage] > cfg.release_allow) ?
+                         cfg.release_timeout[OwnerPage] : cfg.release_allow) + overrun_of(cfg);
+      budget = reserve + cfg.ack_timeout[OwnerPage] + cfg.slice_min + 300;
+      apb.write(page_addr(OwnerPage, PageBudget), 32'(budget));
+      aim_and_track(tracking_pages);
+      release_on = 1'b1;
+      cut_subch = OwnerPage;
+      foreach (cut_used[p]) begin
+        cut_used[p] = 0;
+        cut_window[p] = -1;
+        cut_worst[p] = 0;
+      end
+      cut_longest = 0;
+      cut_over_limit = 0;
+      cut_req_q = vif.phymstr_req[OwnerPage];
+      cut_watch_on = 1'b1;
+      submit(OwnerPage, MaxRanks'((1 << num_ranks) - 1));
+
+      order = '{OwnerPage, HeldPage, BehindPage, BystanderPage};
+      foreach (stalls[s]) stalls[s] = 0;
+      rounds = 16;
+      for (int i = 0; i < rounds; i++) begin
+        int unsigned page;
+        page = order[i % 4];
+        // The hold ends one count short, because the cycle after a refusal still counts
+        // when the other stream's write takes that turn
+        stall_to(page, IsoPortStall - 1, 40000, held);
+        ticks(2);
+        if (stall_model.count[page] + 1 < IsoPortStall || stall_model.count[page] > IsoPortStall)
+          tb_fail($sformatf("subch %0d: hold ended at model count %0d, aimed at %0d or one less",
+                            page, stall_model.count[page], IsoPortStall));
+        stalls[page]++;
+        $display("stall %0d: subch %0d held %0d cycles for %0d counted", i, page, held,
+                 stall_model.count[page]);
+      end
+      ticks(2000);
+      cut_watch_on = 1'b0;
+
+      $display("UNDER port_stall=%0d stalls=%0d worst_counts=%0d,%0d,%0d,%0d passes=%0d fenced=%b",
+               IsoPortStall, rounds, stall_model.worst_count[OwnerPage],
+               stall_model.worst_count[HeldPage], stall_model.worst_count[BehindPage],
+               stall_model.worst_count[BystanderPage],
+               stall_model.passes[OwnerPage] + stall_model.passes[HeldPage] +
+               stall_model.passes[BehindPage] + stall_model.passes[BystanderPage], vif.fenced);
+      $display("OWNER_RELEASE slices=%0d worst_margin=%0d", owner_slices_seen, worst_release_margin);
+      $display("WINDOWS checked=%0d longest=%0d worst_margin=%0d", windows_checked,
+               longest_window_seen, worst_window_margin);
+      $display("BUDGET owner budget=%0d window=%0d worst_window_use=%0d longest_request=%0d",
+               budget, CutWindow, cut_budget_worst(), cut_longest);
+      grant_check.report("under");
+      if (vif.fenced != '0) tb_fail($sformatf("fenced %b", vif.fenced));
+      for (int s = 0; s < num_subch; s++)
+        if (pages[s]) begin
+          check_untouched(s, (s == OwnerPage) ? 1 + (vif.busy[s] ? 0 : 1) : 1);
+          if (stalls[s] != 0 && (stall_model.worst_count[s] + 1 < IsoPortStall ||
+                                 stall_model.worst_count[s] > IsoPortStall))
+            tb_fail($sformatf("subch %0d worst window count %0d", s, stall_model.worst_count[s]));
+          if (tracking_pages[s] && batches_whole[s] < 4)
+            tb_fail($sformatf("subch %0d closed %0d update windows", s, batches_whole[s]));
+        end
+      if (owner_slices_seen < 4) tb_fail($sformatf("%0d owner slices", owner_slices_seen));
+      if (cut_budget_worst() > budget)
+        tb_fail($sformatf("owner used %0d cycles of a budget window, budget %0d",
+                          cut_budget_worst(), budget));
+    endtask
+
+    // Case d: a stall meeting another cause. With `reset` clear, the held page's update
+    // acknowledge first falls while its write waits under the limit, and after recovery
+    // its write is held past the limit while the acknowledge sticks high. With `reset` set,
+    // a reset lands in the middle of a stall.
+    task test_stall_meets(bit reset);
+      logic [MaxSubch-1:0] pages;
+      logic [MaxSubch-1:0] tracking_pages;
+      logic [31:0] data;
+      longint start;
+      longint held;
+      int unsigned taken_before;
+      monitor.cycle_budget = 2 * BringUpCycles + 600000;
+      if (num_subch <= BystanderPage || num_ranks < 2) tb_fail("the case needs the default build");
+      pages = MaxSubch'((1 << OwnerPage) | (1 << HeldPage) | (1 << BehindPage) |
+                        (1 << BystanderPage));
+      tracking_pages = pages & ~(MaxSubch'(1) << OwnerPage);
+      focus = HeldPage;
+      stall_start(pages, IsoPortStall);
+      aim_and_track(tracking_pages);
+      release_on = 1'b1;
+      submit(OwnerPage, MaxRanks'((1 << num_ranks) - 1));
+      ticks(2000);
+
+      // the held write waits half the limit
+      start = now;
+      while (!(vif.phyupd_req[HeldPage] && vif.phyupd_ack[HeldPage] && offered(HeldPage))) begin
+        tick();
+        if (now - start > 20000) tb_fail("no write of the held page on offer");
+      end
+      dly_phy.hold(HeldPage, 0);
+      while (stall_model.count[HeldPage] < IsoPortStall / 2) begin
+        tick();
+        if (now - start > 20000) tb_fail("held write not counted");
+      end
+      taken_before = dly_phy.taken_count[HeldPage];
+      batch_skip[HeldPage] = 1'b1;
+
+      if (!reset) begin
+        // acknowledge falls under the waiting write: fenced for the drop alone
+        fences.predict(HeldPage, ERR_UPD_ACK_DROP, REF_UPD_ACK_DROP, 0);
+        upd_mc[HeldPage].drop_now = 1'b1;
+        start = now;
+        while (!vif.fenced[HeldPage]) begin
+          tick();
+          if (now - start > FenceBound) tb_fail("no fence after the update acknowledge fell");
+        end
+        ticks(IsoPortStall + 16);
+        dly_phy.end_hold();
+        if (dly_phy.taken_count[HeldPage] != taken_before)
+          tb_fail("the held write transferred after its acknowledge fell");
+        read_field(HeldPage, PageError, data);
+        if (data[17:0] != 18'(1 << ERR_UPD_ACK_DROP))
+          tb_fail($sformatf("ERROR 0x%05h after the drop, expected its cause alone", data[17:0]));
+        read_field(HeldPage, PageFenceCount, data);
+        if (data[15:0] != 1) tb_fail($sformatf("FENCE_COUNT %0d after the drop", data[15:0]));
+        $display("MEETS drop: held %0d cycles, model count %0d at the drop, fence %0d cycles after it",
+                 dly_phy.held, IsoPortStall / 2, fences.latency(HeldPage));
+        recover_tracking(HeldPage);
+
+        // then past the limit with the acknowledge stuck high after the request falls
+        start = now;
+        while (!(vif.phyupd_req[HeldPage] && vif.phyupd_ack[HeldPage] && offered(HeldPage))) begin
+          tick();
+          if (now - start > 20000) tb_fail("no write of the held page on offer after recovery");
+        end
+        upd_mc[HeldPage].mode = MC_STICK_HIGH;
+        batch_skip[HeldPage] = 1'b1;
+        dly_phy.hold(HeldPage, 0);
+        while (!vif.fenced[HeldPage]) begin
+          tick();
+          if (now - start > 4 * IsoPortStall + 200) tb_fail("no port-stall fence");
+        end
+        dly_phy.end_hold();
+        ticks(2500);
+        if (!vif.phyupd_ack[HeldPage]) tb_fail("controller model let the acknowledge fall");
+        read_field(HeldPage, PageError, data);
+        if (data[17:0] != 18'((1 << ERR_PORT_STALL) | (1 << ERR_UPD_ACK_DROP)))
+          tb_fail($sformatf("ERROR 0x%05h with the acknowledge stuck, expected the port stall and the earlier drop",
+                            data[17:0]));
+        read_field(HeldPage, PageFenceCount, data);
+        if (data[15:0] != 2) tb_fail($sformatf("FENCE_COUNT %0d, expected 2", data[15:0]));
+
+        // the recovery waits for the acknowledge
+        apb.write(page_addr(HeldPage, PageIrqStatus), 32'h7);
+        apb.write(page_addr(HeldPage, PageError), 32'h3_FFFF);
+        apb.write(page_addr(HeldPage, PageCtrl), 32'h103);
+        ticks(2000);
+        if (!vif.fenced[HeldPage]) tb_fail("fence cleared while the acknowledge was still high");
+        $display("MEETS stuck: fence held %0d cycles with the acknowledge high, model passes %0d",
+                 2000, stall_model.passes[HeldPage]);
+        recover_tracking(HeldPage);
+      end else begin
+        // A reset in the middle of the stall: nothing is fenced and the count starts again.
+        // The grant model has no cleanup windows after a reset, so it and the release
+        // check stop here.
+        grant_check.active = 1'b0;
+        release_on = 1'b0;
+        pulse_reset(urange(4, 12));
+        ticks(3);
+        if (vif.fenced != '0) tb_fail($sformatf("fenced %b after a reset in a stall", vif.fenced));
+        if (dly_phy.taken_count[HeldPage] != taken_before)
+          tb_fail("the held write transferred across the reset");
+        dly_phy.end_hold();
+        stall_model.port_stall = ResetPortStall;
+        check_after_reset("after a reset in a stall");
+        apb.write(GlbPortStall, IsoPortStall);
+        stall_model.port_stall = IsoPortStall;
+        tracked = '0;
+        restart_after_reset(pages, DLY_RD_DQS, 1'b0);
+        for (int s = 0; s < num_subch; s++) if (s != OwnerPage && pages[s]) apb.write(page_addr(s, PageCtrl), 32'h1);
+
+        // the held page retrains with its writes held for the whole limit
+        submit(HeldPage, MaxRanks'((1 << num_ranks) - 1));
+        start = now;
+        while (!(vif.phymstr_req[HeldPage] && vif.phymstr_ack[HeldPage] && offered(HeldPage))) begin
+          tick();
+          if (now - start > 40000) tb_fail("no write of the held page's retrain on offer");
+        end
+        dly_phy.hold_to_count(HeldPage, IsoPortStall - 1);
+        while (dly_phy.hold_on) begin
+          tick();
+          if (now - start > 40000) tb_fail("retrain hold never reached its count");
+        end
+        $display("MEETS reset: held %0d cycles after the reset for %0d counted, fenced %b",
+                 dly_phy.held, stall_model.count[HeldPage], vif.fenced);
+        wait_jobs(MaxSubch'(1 << HeldPage), 1, 200000);
+        batch_skip[HeldPage] = 1'b0;
+        for (int r = 0; r < num_ranks; r++)
+          for (int n = 0; n < num_nibbles; n++) landed[HeldPage][r][n] = 0;
+        tracked[HeldPage] = 1'b1;
+        set_loop(HeldPage, 64, 0, 0, 1, TrackIntervalMin);
+        tracking_on(MaxSubch'(1 << HeldPage), 1'b0);
+        start = now;
+        while (batches_whole[HeldPage] < 4) begin
+          tick();
+          if (now - start > 40000) tb_fail("no tracking of the held page after its retrain");
+        end
+      end
+
+      ticks(4000);
+      for (int s = 0; s < num_subch; s++)
+        if (pages[s] && s != HeldPage && vif.fenced[s]) tb_fail($sformatf("subch %0d fenced", s));
+      for (int s = 0; s < num_subch; s++)
+        if (pages[s] && s != HeldPage) begin
+          read_field(s, PageFenceCount, data);
+          if (data[15:0] != 0) tb_fail($sformatf("subch %0d FENCE_COUNT %0d", s, data[15:0]));
+        end
+      $display("WINDOWS checked=%0d longest=%0d worst_margin=%0d batches whole %0d,%0d,%0d",
+               windows_checked, longest_window_seen, worst_window_margin,
+               batches_whole[HeldPage], batches_whole[BehindPage], batches_whole[BystanderPage]);
+    endtask
+
+    // Recovery of a tracking page: the controller behaves, the fence clears, and the rest
+    // of any move cut by the fence lands on its other ranks in the next windows
+    task recover_tracking(int unsigned page);
+      longint start;
+      int unsigned windows;
+      upd_mc[page].mode = MC_GOOD;
+      mstr_mc[page].mode = MC_GOOD;
+      recover(page, 32'h103);
+      start = now;
+      while (vif.phyupd_req[page] || !vif.tracking[page]) begin
+        tick();
+        if (now - start > 20000) tb_fail($sformatf("subch %0d not tracking after recovery", page));
+      end
+      batch_skip[page] = 1'b0;
+      windows = batches_whole[page];
+      start = now;
+      while (batches_whole[page] < windows + 2) begin
+        tick();
+        if (now - start > 40000) tb_fail($sformatf("subch %0d closed no window after recovery", page));
+      end
+    endtask
+
+    task run(string name);
+      case (name)
+        "stall_iso_tracking", "stall_iso_owner", "stall_under_run", "stall_ack_fault",
+        "stall_reset": begin
+          start_observers();
+          fork
+            port_watch();
+            cut_watch();
+          join_none
+          case (name)
+            "stall_iso_tracking": test_iso_stall(ISO_HELD_TRACKING);
+            "stall_iso_owner": test_iso_stall(ISO_HELD_OWNER);
+            "stall_under_run": test_stall_under();
+            "stall_ack_fault": test_stall_meets(1'b0);
+            default: test_stall_meets(1'b1);
+          endcase
+          check_observers();
+        end
+        default: super.run(name);
+      endcase
+    endtask
+  endclass
+
+endpackage
