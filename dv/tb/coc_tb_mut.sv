@@ -75,11 +75,7 @@ package coc_tb_mut_pkg;
       program_tables(DLY_RD_DQS);
       for (int s = 0; s < num_subch; s++) begin
         if (s == subch) begin
-          apb.write(page_addr(s, PageSliceMax), 32'd1024);
-          apb.write(page_addr(s, PageDataTimeout), 32'd128);
-          apb.write(page_addr(s, PageTrackGain), {16'h0, 8'd0, 8'd16});
-          apb.write(page_addr(s, PageTrackCtrl), {16'(TrackInterval), 8'h00, 4'd1, 4'd0});
-          apb.write(page_addr(s, PageCtrl), 32'h3);
+          program_tracking_page(s, 1024, 128, 16, TrackInterval, 32'h3);
         end else begin
           apb.write(page_addr(s, PageCtrl), 32'h0);
         end

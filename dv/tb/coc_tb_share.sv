@@ -1222,6 +1222,19 @@ package coc_tb_share_pkg;
       end
     endtask
 
+    task cut_watch_begin(int unsigned subch);
+      cut_subch = subch;
+      foreach (cut_used[p]) begin
+        cut_used[p] = 0;
+        cut_window[p] = -1;
+        cut_worst[p] = 0;
+      end
+      cut_longest = 0;
+      cut_over_limit = 0;
+      cut_req_q = vif.phymstr_req[subch];
+      cut_watch_on = 1'b1;
+    endtask
+
     function longint cut_budget_worst();
       longint best;
       best = cut_worst[0];
@@ -1367,16 +1380,7 @@ package coc_tb_share_pkg;
                          cfg.release_timeout[victim] : cfg.release_allow) + overrun_of(cfg);
       budget = reserve + cfg.ack_timeout[victim] + cfg.slice_min + 300;
       apb.write(page_addr(victim, PageBudget), 32'(budget));
-      cut_subch = victim;
-      foreach (cut_used[p]) begin
-        cut_used[p] = 0;
-        cut_window[p] = -1;
-        cut_worst[p] = 0;
-      end
-      cut_longest = 0;
-      cut_over_limit = 0;
-      cut_req_q = vif.phymstr_req[victim];
-      cut_watch_on = 1'b1;
+      cut_watch_begin(victim);
       for (int s = 0; s < num_subch; s++) if (others[s]) submit(s, MaxRanks'(1));
       submit(victim, MaxRanks'(1));
 

@@ -235,6 +235,21 @@ package coc_tb_slices_pkg;
       end
     endtask
 
+    // TRACK_CTRL with the given update interval, a step limit of 1 and no dead band
+    function logic [31:0] track_ctrl(longint interval);
+      return {16'(interval), 8'h00, 4'd1, 4'd0};
+    endfunction
+
+    // One page set up for tracking with a proportional gain alone
+    task program_tracking_page(int unsigned s, int unsigned slice_max, int unsigned data_timeout,
+                               int unsigned kp, int unsigned interval, logic [31:0] ctrl);
+      apb.write(page_addr(s, PageSliceMax), slice_max);
+      apb.write(page_addr(s, PageDataTimeout), data_timeout);
+      apb.write(page_addr(s, PageTrackGain), {16'h0, 8'd0, 8'(kp)});
+      apb.write(page_addr(s, PageTrackCtrl), track_ctrl(interval));
+      apb.write(page_addr(s, PageCtrl), ctrl);
+    endtask
+
     // Expected read DQS center of one nibble, from the plant's eyes and the eye rule
     function int dqs_center(int unsigned subch, int unsigned rank, int unsigned nibble);
       bit pass[];
@@ -309,13 +324,8 @@ package coc_tb_slices_pkg;
       // quantum is past the owner's slice maximum, so that its limit is the slice maximum
       apb.write(GlbQuantum, 32'd400);
       apb.write(GlbSliceMin, 32'd304);
-      for (int s = 0; s < num_subch; s++) begin
-        apb.write(page_addr(s, PageSliceMax), 32'd4096);
-        apb.write(page_addr(s, PageDataTimeout), 32'd48);
-        apb.write(page_addr(s, PageTrackGain), {16'h0, 8'd0, 8'd64});
-        apb.write(page_addr(s, PageTrackCtrl), {16'(TrackIntervalMin), 8'h00, 4'd1, 4'd0});
-        apb.write(page_addr(s, PageCtrl), 32'h3);
-      end
+      for (int s = 0; s < num_subch; s++)
+        program_tracking_page(s, 4096, 48, 64, TrackIntervalMin, 32'h3);
       apb.write(GlbCtrl, 32'h1);
       wait_clean(pages, 60000);
       for (int s = 0; s < num_subch; s++) submit(s, MaxRanks'((1 << num_ranks) - 1));
@@ -343,7 +353,7 @@ package coc_tb_slices_pkg;
       // staggered intervals, so that intervals restarted one APB write apart expire together
       // the enables below are page CTRL writes, which wait for the setting rules, so one of
       // them (the owner's, unchanged) sets the stagger
-      apb.write(page_addr(owner, PageTrackCtrl), {16'(TrackIntervalMin), 8'h00, 4'd1, 4'd0});
+      apb.write(page_addr(owner, PageTrackCtrl), track_ctrl(TrackIntervalMin));
       start = cyc;
       apb.write(page_addr(owner, PageCtrl), 32'h3);
       write_time = cyc - start;
@@ -353,7 +363,7 @@ package coc_tb_slices_pkg;
       for (int s = 0; s < num_subch; s++) begin
         if (s == owner) continue;
         interval[s] = TrackIntervalMin + write_time * (others - 1 - stagger);
-        apb.write(page_addr(s, PageTrackCtrl), {16'(interval[s]), 8'h00, 4'd1, 4'd0});
+        apb.write(page_addr(s, PageTrackCtrl), track_ctrl(interval[s]));
         stagger++;
       end
       $display("APB write takes %0d cycles, intervals from %0d down to %0d", write_time,
@@ -630,16 +640,11 @@ package coc_tb_slices_pkg;
       worst_occupancy = 0;
       worst_window_subch = 0;
       for (longint first = chosen - window; first < record_end; first += window)
-        for (int s = 0; s < users; s++) begin
-          longint lo;
-          longint hi;
-          lo = (first < 0) ? 0 : first;
-          hi = (first + window > record_end) ? record_end : first + window;
-          if (prefix[hi][s] - prefix[lo][s] > worst_occupancy) begin
-            worst_occupancy = prefix[hi][s] - prefix[lo][s];
+        for (int s = 0; s < users; s++)
+          if (charged_in(prefix, record_end, first, window, s) > worst_occupancy) begin
+            worst_occupancy = charged_in(prefix, record_end, first, window, s);
             worst_window_subch = s;
           end
-        end
       straddles = 0;
       budget_limited = 0;
       longest_wait = 0;
@@ -651,8 +656,7 @@ package coc_tb_slices_pkg;
         rise = rise_cycle[i];
         finish = ack_fall_cycle[i];
         window_start = window_first(rise - 1, chosen, window);
-        left = budget - (prefix[rise - 1][rise_subch[i]] -
-                         prefix[(window_start < 0) ? 0 : window_start][rise_subch[i]]);
+        left = budget_left_at(prefix, i, chosen, window, budget);
         if (finish > 0 && window_first(finish - 1, chosen, window) != window_first(rise, chosen, window))
           straddles++;
         if (left - reserve < slice_max) budget_limited++;
@@ -680,6 +684,29 @@ package coc_tb_slices_pkg;
                           longest_wait, grant_bound));
     endtask
 
+    // Cycles of subchannel s charged in the budget window that starts at `first`, within
+    // the record
+    function longint charged_in(ref longint prefix[][MaxSubch], input longint record_end,
+                                input longint first, input longint window, input int s);
+      longint lo;
+      longint hi;
+      lo = (first < 0) ? 0 : first;
+      hi = (first + window > record_end) ? record_end : first + window;
+      return prefix[hi][s] - prefix[lo][s];
+    endfunction
+
+    // Budget left in the cycle before the request rise of slice i
+    function longint budget_left_at(ref longint prefix[][MaxSubch], input int i,
+                                    input longint phase, input longint window,
+                                    input longint budget);
+      longint rise;
+      longint window_start;
+      rise = rise_cycle[i];
+      window_start = window_first(rise - 1, phase, window);
+      return budget - (prefix[rise - 1][rise_subch[i]] -
+                       prefix[(window_start < 0) ? 0 : window_start][rise_subch[i]]);
+    endfunction
+
     function longint window_first(longint t, longint phase, longint window);
       longint k;
       k = (t - phase >= 0) ? (t - phase) / window : -((phase - t + window - 1) / window);
@@ -692,32 +719,23 @@ package coc_tb_slices_pkg;
                                  input longint budget, input longint slice_max,
                                  input longint reserve, input longint needed);
       for (longint first = phase - window; first < record_end; first += window)
-        for (int s = 0; s < num_subch; s++) begin
-          longint lo;
-          longint hi;
-          lo = (first < 0) ? 0 : first;
-          hi = (first + window > record_end) ? record_end : first + window;
-          if (prefix[hi][s] - prefix[lo][s] > budget)
+        for (int s = 0; s < num_subch; s++)
+          if (charged_in(prefix, record_end, first, window, s) > budget)
             return $sformatf("origin %0d: subch %0d charged %0d cycles in the window from %0d, budget %0d",
-                             phase, s, prefix[hi][s] - prefix[lo][s], first, budget);
-        end
+                             phase, s, charged_in(prefix, record_end, first, window, s), first,
+                             budget);
       foreach (rise_cycle[i]) begin
-        longint rise;
-        longint window_start;
         longint left;
         longint limit;
-        rise = rise_cycle[i];
-        if (rise < 1) continue;
-        window_start = window_first(rise - 1, phase, window);
-        left = budget - (prefix[rise - 1][rise_subch[i]] -
-                         prefix[(window_start < 0) ? 0 : window_start][rise_subch[i]]);
+        if (rise_cycle[i] < 1) continue;
+        left = budget_left_at(prefix, i, phase, window, budget);
         if (left < needed)
           return $sformatf("origin %0d: subch %0d request rose at %0d with %0d budget left, eligibility needs %0d",
-                           phase, rise_subch[i], rise, left, needed);
+                           phase, rise_subch[i], rise_cycle[i], left, needed);
         limit = (left - reserve < slice_max) ? left - reserve : slice_max;
         if (high_cycles[i] > limit)
           return $sformatf("origin %0d: subch %0d request rose at %0d and stayed high %0d cycles, limit %0d",
-                           phase, rise_subch[i], rise, high_cycles[i], limit);
+                           phase, rise_subch[i], rise_cycle[i], high_cycles[i], limit);
       end
       return "";
     endfunction
@@ -725,15 +743,13 @@ package coc_tb_slices_pkg;
     task run(string name);
       case (name)
         "r6_last_step", "budget_straddle": begin
+          start_observers();
           fork
-            monitor.run();
-            observer();
             slice_watch();
           join_none
           if (name == "r6_last_step") test_r6_last_step();
           else test_budget_straddle();
-          if (fences.error != "") tb_fail(fences.error);
-          if (observe_error != "") tb_fail(observe_error);
+          check_observers();
         end
         default: super.run(name);
       endcase

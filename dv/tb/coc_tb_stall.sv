@@ -632,16 +632,7 @@ package coc_tb_stall_pkg;
       apb.write(page_addr(OwnerPage, PageBudget), 32'(budget));
       aim_and_track(tracking_pages);
       release_on = 1'b1;
-      cut_subch = OwnerPage;
-      foreach (cut_used[p]) begin
-        cut_used[p] = 0;
-        cut_window[p] = -1;
-        cut_worst[p] = 0;
-      end
-      cut_longest = 0;
-      cut_over_limit = 0;
-      cut_req_q = vif.phymstr_req[OwnerPage];
-      cut_watch_on = 1'b1;
+      cut_watch_begin(OwnerPage);
       submit(OwnerPage, MaxRanks'((1 << num_ranks) - 1));
 
       order = '{OwnerPage, HeldPage, BehindPage, BystanderPage};
