@@ -21,7 +21,7 @@ Environment
      - What it does
    * - top-level testbench
      - ``dv/tb``
-     - drives APB, the DFI acknowledges, read capture and samples, with random command and delay backpressure that meets the port-stall limit (it counts every held-back cycle against each subchannel with a request up and holds both readies high once a window reaches ``PORT_STALL``), and forced stalls for the stall tests
+     - drives APB, the DFI acknowledges, read capture and samples, with random command and delay backpressure that meets the port-stall limit (it counts every held-back cycle against each subchannel with a request up and holds both readies high once a window reaches ``PORT_STALL``), forced stalls for the stall tests, and holds of ``dly_ready_i`` for the writes of one subchannel or for every write, judged on the write on offer in each cycle, with a record of every write the PHY takes
    * - plant model
      - ``dv/tb``
      - PHY delay codes from the delay port, DRAM mode registers from MRW, per-bit read and write eyes, leveling feedback, gate samples, eyes that narrow away from the best Vref, dead bits and nibbles, read latency, MRR data
@@ -30,7 +30,7 @@ Environment
      - acknowledges PHY-master and PHY-update requests with programmable latency
    * - transaction-level model
      - ``dv/tb``
-     - recomputes each code step's pass vector from the returned data, feedback and gate samples and predicts every committed center, leveling edge, gate pair, 2D Vref and the fault record of a failed sweep
+     - recomputes each code step's pass vector from the returned data, feedback and gate samples and predicts every committed center, leveling edge, gate pair, 2D Vref and the fault record of a failed sweep, and counts the port stalls of every window at the pins to predict each port-stall fence
    * - top-port assertions
      - ``dv/tb``
      - ownership, window and stability rules of the interface specification (a valid that falls without a transfer outside an acknowledge fall must be followed by a fence of its subchannel), in every top-level test
@@ -133,6 +133,18 @@ are named in the known-issues list beside it, with their reasons.
      - in regression
    * - ``batch_stop``
      - a candidate's PHY-update window open at the grant of the turn before its own: the window closes, no stand-in after a visit longer than twice the batch-stop bound and release, every read DQS move of a window on every rank of its nibble, the candidate's wait within the grant bound
+     - in regression
+   * - ``stall_held_tracking``
+     - a tracking write of page 3 held past ``PORT_STALL`` (120) while page 0 owns the engine with a sequencer write due and a batch of page 5 or 6 is granted behind page 3's: page 3 alone fenced with ``ERR_PORT_STALL`` and a handshake record, the owner's slice released by its limit plus its own stall cycles, every batch granted in the hold landing whole on every rank with the model's moves, and pages 0, 5 and 6 against a clean run of the same seed (owner centers and job count, tracking writes, codes and queues)
+     - in regression
+   * - ``stall_held_owner``
+     - the owner's sequencer write held past ``PORT_STALL`` with batches of pages 3, 5 and 6 waiting: the owner alone fenced with ``ERR_PORT_STALL`` and a record naming read centering on rank 0, the other pages' batches whole, and their tracking writes within 1% of a clean run with the same codes and queues
+     - in regression
+   * - ``stall_under_back_to_back``
+     - sixteen holds in turn on the owner's slices and the update windows of pages 3, 5 and 6, each ending at ``PORT_STALL`` or one less counted cycles, with the owner's slices limited by its budget in 8,192-cycle windows: nothing fenced, every slice released by its limit plus its own stall cycles, every batch within its bound, the owner's budget per window kept, and no page's error state or job count changed
+     - in regression
+   * - ``stall_meets_ack``, ``stall_meets_reset``
+     - a held tracking write whose update acknowledge falls at half the limit (fenced for the drop alone, the write never taken), then after recovery held past the limit with the acknowledge stuck high (one more fence, for the port stall, and no recovery while the acknowledge stays high). A reset at half the limit: nothing fenced, the write never taken, and after the cleanup windows a retrain whose writes are held for the whole limit again is not fenced
      - in regression
    * - ``setting_rules``
      - engine enable and writes while enabled against the grant, no-progress, table and budget rules (``pslverr`` and nothing changed exactly when a rule breaks), including ``PORT_STALL`` and ``BUDGET`` writes, ``STATUS.fairness_unmet`` against the fairness rule, directed and random writes near the edges
@@ -277,6 +289,54 @@ tracking unit tests, and the test runs that model on it as the unit test
 does. Every read DQS move must be the one the model predicts. The plant of
 ``track_ramp`` and ``track_refused`` gives 4 net late counts per cycle for
 each step of jittered error, within 14 either way.
+
+Port stalls of one subchannel
+-----------------------------
+
+A PHY that holds the delay writes of one subchannel must fence that
+subchannel alone. The PHY model can hold ``dly_ready_i`` low for the writes
+of one subchannel, or for every write, for a number of cycles in which a
+write it covers is on offer, until the test ends it, or until the port-stall
+count of the held window reaches a target. It looks only at the write on
+offer in each cycle, because the delay port may offer a write of the other
+stream in the cycle after a refusal. It also keeps every write it takes with
+its cycle.
+
+The transaction-level model counts each window at the pins by the rule of
+the design specification (Port stalls). A slice counts from its request rise
+to its fall, and a PHY-update window from its acknowledge rise to its
+request fall. A cycle counts for a window when its own command waits with
+``cmd_ready_i`` low, or when the window is live, its own write is refused in
+this cycle or was refused in the cycle before, and none of its writes
+transfers in this cycle or the cycle before. When a count passes the limit
+latched at the start of its window, the model predicts a fence with
+``ERR_PORT_STALL`` for that subchannel within four cycles, and the fence
+checks of every test reject any other fence. The cases use a
+``PORT_STALL`` of 120, so that batches of other pages are granted behind a
+held write before its fence.
+
+The stall cases check these bounds of the design specification at every
+window, not only at the held one:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Window
+     - Bound
+   * - slice
+     - the request falls by its limit (from the grant model) plus its own counted stall cycles after its rise
+   * - PHY-update batch of ``W`` writes
+     - its last write within ``2*W + NumRanks + 5`` plus its own counted stall cycles of its start, or ``2*W + NumRanks + 9 + PORT_STALL`` when it is fenced, and the request down within 4 cycles of that write
+   * - batch start
+     - the later of its grant and the cycle after the batch granted before it left the port (its last write, or three cycles after its fence)
+
+The specification states the 4-cycle fall of the request for a stopped batch
+only, and we hold every batch to it. Every read DQS move must add the step
+limit of 1 toward the phase-detector target to the code the PHY holds, and
+every nibble must have moved equally on every rank when its window closes,
+except on a page whose window was cut by a fence. In ``stall_meets_reset``
+the grant model and the release check stop at the reset, because the grant
+model does not model the cleanup windows after a reset.
 
 Formal proofs
 -------------

@@ -32,9 +32,6 @@ package coc_tb_stall_pkg;
   // step limit of 1
   localparam int unsigned TrackAim = 50;
 
-  // Isolation target of the requirements: under 1% of tracking updates lost
-  localparam int unsigned LossPercent = 1;
-
   typedef enum int {
     ISO_HELD_TRACKING,
     ISO_HELD_OWNER
@@ -85,8 +82,8 @@ package coc_tb_stall_pkg;
     bit hold_watch;
     longint owner_last_write;
     logic [MaxSubch-1:0] fenced_q;
-    int unsigned hold_writes[MaxSubch];
     bit granted_in_hold[MaxSubch];
+    int unsigned whole_before[MaxSubch];
 
     function new(virtual coc_tb_if bus, apb_driver driver, rd_center_model model,
                  int unsigned subchs, int unsigned nibbles, int unsigned ranks,
@@ -121,7 +118,6 @@ package coc_tb_stall_pkg;
         upd_req_seen_q[s] = 1'b0;
         upd_writes_seen[s] = 0;
         upd_left[s] = -1;
-        hold_writes[s] = 0;
         granted_in_hold[s] = 1'b0;
         for (int p = 0; p < MaxSubch; p++) upd_earlier[s][p] = 1'b0;
       end
@@ -289,8 +285,6 @@ package coc_tb_stall_pkg;
         if (vif.dly_valid && vif.dly_ready && vif.phyupd_req[vif.dly_write.subch] &&
             vif.phyupd_ack[vif.dly_write.subch])
           check_tracking_write();
-        if (hold_watch && vif.dly_valid && vif.dly_ready && vif.dly_write.subch < num_subch)
-          hold_writes[vif.dly_write.subch]++;
         if (vif.dly_valid && vif.dly_ready && vif.dly_write.subch == OwnerPage &&
             vif.phymstr_req[OwnerPage])
           owner_last_write = now;
@@ -460,11 +454,11 @@ package coc_tb_stall_pkg;
       if (faulty) begin
         batch_skip[held] = 1'b1;
         if (which == ISO_HELD_OWNER) grant_check.dirty[OwnerPage] = 1'b1;
-        foreach (hold_writes[s]) begin
-          hold_writes[s] = 0;
-          granted_in_hold[s] = 1'b0;
-        end
+        foreach (granted_in_hold[s]) granted_in_hold[s] = 1'b0;
+        foreach (whole_before[s]) whole_before[s] = batches_whole[s];
         hold_watch = 1'b1;
+        dly_phy.taken.delete();
+        dly_phy.record_on = 1'b1;
         dly_phy.hold(held, 0);
         held_from = now;
         while (!vif.fenced[held]) begin
@@ -475,16 +469,27 @@ package coc_tb_stall_pkg;
         end
         ticks(2);
         dly_phy.end_hold();
+        dly_phy.record_on = 1'b0;
         hold_watch = 1'b0;
         $display("HOLD subch=%0d held_cycles=%0d fence_at=%0d model_passed=%0d writes_in_hold=%s granted_in_hold=%s",
-                 held, dly_phy.held, now - held_from, stall_model.passes[held],
-                 count_text(hold_writes), grant_text());
+                 held, dly_phy.held, now - held_from, stall_model.passes[held], taken_text(),
+                 grant_text());
         check_stall_fence(held, which == ISO_HELD_OWNER);
         granted_others = 0;
         for (int s = 0; s < num_subch; s++)
           if (tracking_pages[s] && s != held && granted_in_hold[s]) granted_others++;
         if (granted_others == 0)
           tb_fail("no batch of another page was granted while the write was held");
+
+        // each batch granted while the write was held lands whole after it
+        start = now;
+        for (int s = 0; s < num_subch; s++)
+          while (tracking_pages[s] && s != held && granted_in_hold[s] &&
+                 batches_whole[s] == whole_before[s]) begin
+            tick();
+            if (now - start > 4000)
+              tb_fail($sformatf("subch %0d window granted in the hold never closed", s));
+          end
       end
 
       while (now - rec.start_cycle < IsoMeasure) tick();
@@ -505,10 +510,15 @@ package coc_tb_stall_pkg;
       release_on = 1'b0;
     endtask
 
-    function string count_text(int unsigned counts[MaxSubch]);
+    // Writes the PHY took during the hold, per subchannel
+    function string taken_text();
+      int unsigned counts[MaxSubch];
       string text;
+      foreach (counts[s]) counts[s] = 0;
+      foreach (dly_phy.taken[i]) counts[dly_phy.taken[i].write.subch]++;
       text = "";
-      for (int s = 0; s < num_subch; s++) text = {text, $sformatf("%s%0d", (s == 0) ? "" : ",", counts[s])};
+      for (int s = 0; s < num_subch; s++)
+        text = {text, $sformatf("%s%0d", (s == 0) ? "" : ",", counts[s])};
       return text;
     endfunction
 
@@ -538,12 +548,14 @@ package coc_tb_stall_pkg;
       faulty = new();
       iso_run(which, 1'b1, faulty, faulty_result);
 
-      $display("subch  clean tracking writes  faulty  clean UPDATE_COUNT  faulty  batches whole");
+      $display("subch  clean tracking writes  faulty  clean UPDATE_COUNT  faulty  batches whole  loss");
       for (int s = 0; s < num_subch; s++)
         if (tracked[s])
-          $display("%5d  %21d  %6d  %18d  %6d  %13d", s, clean.tracking_writes[s],
+          $display("%5d  %21d  %6d  %18d  %6d  %13d  %0.2f%%", s, clean.tracking_writes[s],
                    faulty.tracking_writes[s], clean.update_count[s], faulty.update_count[s],
-                   batches_whole[s]);
+                   batches_whole[s], (clean.tracking_writes[s] == 0) ? 0.0 :
+                   100.0 * (real'(clean.tracking_writes[s]) - real'(faulty.tracking_writes[s])) /
+                   real'(clean.tracking_writes[s]));
       if (clean_result.trigger != faulty_result.trigger)
         tb_fail($sformatf("the runs met the trigger at %0d and %0d cycles", clean_result.trigger,
                           faulty_result.trigger));
@@ -859,18 +871,18 @@ package coc_tb_stall_pkg;
 
     task run(string name);
       case (name)
-        "stall_iso_tracking", "stall_iso_owner", "stall_under_run", "stall_ack_fault",
-        "stall_reset": begin
+        "stall_held_tracking", "stall_held_owner", "stall_under_back_to_back", "stall_meets_ack",
+        "stall_meets_reset": begin
           start_observers();
           fork
             port_watch();
             cut_watch();
           join_none
           case (name)
-            "stall_iso_tracking": test_iso_stall(ISO_HELD_TRACKING);
-            "stall_iso_owner": test_iso_stall(ISO_HELD_OWNER);
-            "stall_under_run": test_stall_under();
-            "stall_ack_fault": test_stall_meets(1'b0);
+            "stall_held_tracking": test_iso_stall(ISO_HELD_TRACKING);
+            "stall_held_owner": test_iso_stall(ISO_HELD_OWNER);
+            "stall_under_back_to_back": test_stall_under();
+            "stall_meets_ack": test_stall_meets(1'b0);
             default: test_stall_meets(1'b1);
           endcase
           check_observers();
