@@ -141,7 +141,7 @@ are named in the known-issues list beside it, with their reasons.
      - the owner's sequencer write held past ``PORT_STALL`` with batches of pages 3, 5 and 6 waiting: the owner alone fenced with ``ERR_PORT_STALL`` and a record naming read centering on rank 0, the other pages' batches whole, and their tracking writes within 1% of a clean run with the same codes and queues
      - in regression
    * - ``stall_under_back_to_back``
-     - sixteen holds in turn on the owner's slices and the update windows of pages 3, 5 and 6, each ending at ``PORT_STALL`` or one less counted cycles, with the owner's slices limited by its budget in 8,192-cycle windows: nothing fenced, every slice released by its limit plus its own stall cycles, every batch within its bound, the owner's budget per window kept, and no page's error state or job count changed
+     - sixteen holds in turn on the owner's slices and the update windows of pages 3, 5 and 6, each ending at ``PORT_STALL`` or one less counted cycles, then four holds of the whole port for one cycle less than ``PORT_STALL`` while the owner's slice and a batch both write, with the owner's slices limited by its budget in 8,192-cycle windows: nothing fenced, every slice released by its limit plus its own stall cycles, every batch within its bound, the owner's budget per window kept, and no page's error state or job count changed
      - in regression
    * - ``stall_meets_ack``, ``stall_meets_reset``
      - a held tracking write whose update acknowledge falls at half the limit (fenced for the drop alone, the write never taken), then after recovery held past the limit with the acknowledge stuck high (one more fence, for the port stall, and no recovery while the acknowledge stays high). A reset at half the limit: nothing fenced, the write never taken, and after the cleanup windows a retrain whose writes are held for the whole limit again is not fenced

@@ -49,7 +49,6 @@ package coc_tb_stall_pkg;
     logic [MaxSubch-1:0] batch_skip;
     int direction[MaxSubch][MaxNibbles];
     int landed[MaxSubch][MaxRanks][MaxNibbles];
-    int unsigned batch_writes[MaxSubch];
     int unsigned batches_whole[MaxSubch];
     string batch_error;
 
@@ -112,7 +111,6 @@ package coc_tb_stall_pkg;
       tracked = '0;
       batch_skip = '0;
       for (int s = 0; s < MaxSubch; s++) begin
-        batch_writes[s] = 0;
         batches_whole[s] = 0;
         upd_granted_q[s] = 1'b0;
         upd_req_seen_q[s] = 1'b0;
@@ -156,7 +154,6 @@ package coc_tb_stall_pkg;
                                 now, s, vif.dly_write.rank, vif.dly_write.nibble,
                                 vif.dly_write.code, expected);
       landed[s][vif.dly_write.rank][vif.dly_write.nibble]++;
-      batch_writes[s]++;
     endfunction
 
     // At the end of a window every nibble has the same moves on every rank
@@ -631,6 +628,7 @@ package coc_tb_stall_pkg;
       longint reserve;
       longint held;
       int unsigned rounds;
+      int unsigned port_holds;
       monitor.cycle_budget = BringUpCycles + 600000;
       if (num_subch <= BystanderPage || num_ranks < 2) tb_fail("the case needs the default build");
       pages = MaxSubch'((1 << OwnerPage) | (1 << HeldPage) | (1 << BehindPage) |
@@ -649,6 +647,7 @@ package coc_tb_stall_pkg;
 
       order = '{OwnerPage, HeldPage, BehindPage, BystanderPage};
       foreach (stalls[s]) stalls[s] = 0;
+      port_holds = 0;
       rounds = 16;
       for (int i = 0; i < rounds; i++) begin
         int unsigned page;
@@ -664,11 +663,33 @@ package coc_tb_stall_pkg;
         $display("stall %0d: subch %0d held %0d cycles for %0d counted", i, page, held,
                  stall_model.count[page]);
       end
+      // then the whole port, held while the owner's slice and a batch both have writes at
+      // it. Every window counts at most the held cycles and the one after, so a hold of
+      // one less than the limit fences nothing.
+      for (int i = 0; i < 4; i++) begin
+        longint start;
+        bit batch_open;
+        start = now;
+        do begin
+          tick();
+          batch_open = 1'b0;
+          for (int s = 0; s < num_subch; s++)
+            if (tracking_pages[s] && vif.phyupd_req[s] && vif.phyupd_ack[s]) batch_open = 1'b1;
+          if (now - start > 40000) tb_fail("the owner's slice and a batch never met at the port");
+        end while (!(owner_has_room(IsoPortStall + 64) && batch_open && vif.dly_valid));
+        dly_phy.hold_port(IsoPortStall - 1);
+        while (dly_phy.hold_on) begin
+          tick();
+          if (now - start > 80000) tb_fail("whole-port hold never ended");
+        end
+        port_holds++;
+        $display("port hold %0d: %0d cycles with a write held", i, dly_phy.held);
+      end
       ticks(2000);
       cut_watch_on = 1'b0;
 
-      $display("UNDER port_stall=%0d stalls=%0d worst_counts=%0d,%0d,%0d,%0d passes=%0d fenced=%b",
-               IsoPortStall, rounds, stall_model.worst_count[OwnerPage],
+      $display("UNDER port_stall=%0d stalls=%0d port_holds=%0d worst_counts=%0d,%0d,%0d,%0d passes=%0d fenced=%b",
+               IsoPortStall, rounds, port_holds, stall_model.worst_count[OwnerPage],
                stall_model.worst_count[HeldPage], stall_model.worst_count[BehindPage],
                stall_model.worst_count[BystanderPage],
                stall_model.passes[OwnerPage] + stall_model.passes[HeldPage] +
