@@ -310,7 +310,8 @@ request fall. A cycle counts for a window when its own command waits with
 this cycle or was refused in the cycle before, and none of its writes
 transfers in this cycle or the cycle before. When a count passes the limit
 latched at the start of its window, the model predicts a fence with
-``ERR_PORT_STALL`` for that subchannel within four cycles, and the fence
+``ERR_PORT_STALL`` for that subchannel in the next cycle (its flag up to two
+cycles later, as for every fence), and the fence
 checks of every test reject any other fence. The cases use a
 ``PORT_STALL`` of 120, so that batches of other pages are granted behind a
 held write before its fence.
@@ -326,17 +327,24 @@ window, not only at the held one:
    * - slice
      - the request falls by its limit (from the grant model) plus its own counted stall cycles after its rise
    * - PHY-update batch of ``W`` writes
-     - its last write within ``2*W + NumRanks + 5`` plus its own counted stall cycles of its start, or ``2*W + NumRanks + 9 + PORT_STALL`` when it is fenced, and the request down within 4 cycles of that write
+     - its last write within ``2*W + NumRanks + 5`` cycles of its start, plus its own counted stall cycles (``PORT_STALL + 4`` when it is fenced) and two for each shadow readback whose APB access overlaps the batch, and the request down within 4 cycles of that write
    * - batch start
      - the later of its grant and the cycle after the batch granted before it left the port (its last write, or three cycles after its fence)
 
 The specification states the 4-cycle fall of the request for a stopped batch
-only, and we hold every batch to it. Every read DQS move must add the step
-limit of 1 toward the phase-detector target to the code the PHY holds, and
-every nibble must have moved equally on every rank when its window closes,
-except on a page whose window was cut by a fence. In ``stall_meets_reset``
-the grant model and the release check stop at the reset, because the grant
-model does not model the cleanup windows after a reset.
+only, and we hold every batch to it. It adds two cycles for a readback that
+takes a tracking turn at the shadow read port, which the pins do not show, so
+every readback that overlaps a batch is allowed for.
+
+The phase-detector target of each tracked nibble starts 50 codes away and
+moves 32 codes further whenever the code comes within 16 codes of it, so
+every interval gives a move of the step limit in one direction. Every read
+DQS move must add that step of 1 toward the target to the code the PHY
+holds, and every nibble must have moved equally on every rank when its
+window closes, except on a page whose window was cut by a fence. In
+``stall_meets_reset`` the grant model and the release check stop at the
+reset, because the grant model does not model the cleanup windows after a
+reset.
 
 Formal proofs
 -------------

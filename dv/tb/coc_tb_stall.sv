@@ -77,6 +77,10 @@ package coc_tb_stall_pkg;
     longint longest_window_seen;
     string window_error_seen;
 
+    // shadow readbacks on APB, from setup to completion
+    longint readback_from[$];
+    longint readback_to[$];
+
     // writes during a hold
     bit hold_watch;
     longint owner_last_write;
@@ -106,6 +110,8 @@ package coc_tb_stall_pkg;
       worst_window_margin = 1 << 30;
       longest_window_seen = 0;
       windows_checked = 0;
+      readback_from.delete();
+      readback_to.delete();
       hold_seen_in_slice = 1'b0;
       held_slice_length = -1;
       tracked = '0;
@@ -122,16 +128,41 @@ package coc_tb_stall_pkg;
     endfunction
 
     // Bounds of Port stalls and Tracking. A slice releases by its limit plus its own
-    // counted stall cycles. A batch ends within 2*W + NumRanks + 5 cycles of its start
-    // plus the counted stall cycles of its own window, and a fenced one within
-    // 2*W + NumRanks + 9 + PORT_STALL.
+    // counted stall cycles. A batch ends within 2*W + NumRanks + 5 cycles of its start,
+    // plus the counted stall cycles of its own window (PORT_STALL + 4 when it is fenced)
+    // and two for each shadow readback that may take a tracking turn.
     function longint slice_bound(longint limit, longint own_stalls);
       return limit + own_stalls;
     endfunction
 
-    function longint batch_bound(longint writes, longint own_stalls, bit fenced);
-      if (fenced) return 2 * writes + longint'(num_ranks) + 9 + longint'(stall_model.port_stall);
-      return 2 * writes + longint'(num_ranks) + 5 + own_stalls;
+    function longint batch_bound(longint writes, longint own_stalls, bit fenced,
+                                 int unsigned readbacks);
+      longint stalls;
+      stalls = fenced ? longint'(stall_model.port_stall) + 4 : own_stalls;
+      return 2 * writes + longint'(num_ranks) + 5 + stalls + 2 * longint'(readbacks);
+    endfunction
+
+    // Shadow readbacks whose access overlaps the cycles from `first` to `last`
+    function int unsigned readbacks_between(longint first, longint last);
+      int unsigned count;
+      count = 0;
+      foreach (readback_from[i])
+        if (readback_from[i] <= last && (readback_to[i] < 0 || readback_to[i] >= first)) count++;
+      return count;
+    endfunction
+
+    function void watch_readbacks();
+      if (apb.vif.psel && !apb.vif.penable && !apb.vif.pwrite && apb.vif.paddr[15]) begin
+        readback_from.push_back(now);
+        readback_to.push_back(-1);
+        if (readback_from.size() > 256) begin
+          void'(readback_from.pop_front());
+          void'(readback_to.pop_front());
+        end
+      end
+      if (apb.vif.psel && apb.vif.penable && apb.vif.pready && readback_to.size() != 0 &&
+          readback_to[readback_to.size() - 1] < 0)
+        readback_to[readback_to.size() - 1] = now;
     endfunction
 
     // A tracking write of a page lands the move the model expects: the step limit of 1
@@ -243,7 +274,8 @@ package coc_tb_stall_pkg;
           for (int p = 0; p < num_subch; p++)
             if (upd_earlier[s][p] && upd_left[p] >= upd_grant_at[p] && upd_left[p] + 1 > start)
               start = upd_left[p] + 1;
-          bound = batch_bound(upd_writes_seen[s], stall_model.count[s], vif.fenced[s]);
+          bound = batch_bound(upd_writes_seen[s], stall_model.count[s], vif.fenced[s],
+                              readbacks_between(start, upd_left[s]));
           windows_checked++;
           if (stall_model.trace)
             $display("window: subch %0d granted %0d start %0d writes %0d end %0d closed %0d own stalls %0d bound %0d",
@@ -268,6 +300,16 @@ package coc_tb_stall_pkg;
       end
     endfunction
 
+    // A target the loop has nearly reached moves on, so that the moves keep coming in the
+    // same direction
+    function void keep_aim();
+      for (int s = 0; s < num_subch; s++)
+        if (tracked[s])
+          for (int n = 0; n < num_nibbles; n++)
+            if (direction[s][n] * plants[s].dqs_error(n) < 16)
+              plants[s].pd_target[n] += direction[s][n] * 32;
+    endfunction
+
     task port_watch();
       forever begin
         @(posedge vif.clk);
@@ -285,7 +327,9 @@ package coc_tb_stall_pkg;
         if (vif.dly_valid && vif.dly_ready && vif.dly_write.subch == OwnerPage &&
             vif.phymstr_req[OwnerPage])
           owner_last_write = now;
+        watch_readbacks();
         watch_windows();
+        keep_aim();
         if (release_on) watch_release();
         for (int s = 0; s < num_subch; s++)
           if (vif.fenced[s] && !fenced_q[s])
@@ -316,9 +360,17 @@ package coc_tb_stall_pkg;
       dly_phy.clear();
       dly_phy.record_on = 1'b0;
       clear_stall_watch();
-      grant_check_start();
+      // one grant model a test, started again at each run's reset
+      if (grant_check == null) begin
+        grant_check_start();
+      end else begin
+        grant_check.active = 1'b0;
+        grant_check.on_reset(run_origin);
+      end
       apb.write(GlbPortStall, port_stall);
       apb.write(GlbBudgetWindow, budget_window);
+      // the grant model takes job ends from the job-done interrupt
+      for (int s = 0; s < num_subch; s++) apb.write(page_addr(s, PageIrqEnable), 32'h2);
 
       // the grant model starts once the cleanup window after reset of every page has
       // closed, before the bring-up submits its jobs
@@ -337,6 +389,7 @@ package coc_tb_stall_pkg;
       join_none
       track_bring_up(pages);
       if (!grant_check.active) tb_fail("grant model not started by the end of the bring-up");
+      for (int s = 0; s < num_subch; s++) apb.write(page_addr(s, PageIrqStatus), 32'h2);
       for (int s = 0; s < num_subch; s++) apb.write(page_addr(s, PageRecoverTime), 32'd64);
     endtask
 
@@ -591,14 +644,25 @@ package coc_tb_stall_pkg;
     endtask
 
 
+    // Open windows that have counted a stall cycle
+    function int unsigned counted_windows();
+      int unsigned open;
+      open = 0;
+      for (int s = 0; s < num_subch; s++)
+        if (stall_model.window_start[s] >= 0 && stall_model.count[s] != 0) open++;
+      return open;
+    endfunction
+
     // A hold on the next write of `page` in its own window, kept until the port-stall
     // model has counted `target` cycles of that window
     task stall_to(int unsigned page, int unsigned target, longint limit, output longint held);
       longint start;
+      // a window that has counted nothing yet, since counts of two holds in one window add
       start = now;
       forever begin
-        if (page == OwnerPage && owner_has_room(longint'(target) + 64) && offered(page)) break;
-        if (page != OwnerPage && vif.phyupd_req[page] && vif.phyupd_ack[page] && offered(page))
+        if (stall_model.count[page] == 0 && offered(page) &&
+            ((page == OwnerPage && owner_has_room(longint'(target) + 64)) ||
+             (page != OwnerPage && vif.phyupd_req[page] && vif.phyupd_ack[page])))
           break;
         tick();
         if (now - start > limit) tb_fail($sformatf("no write of subch %0d on offer in %0d cycles",
@@ -676,7 +740,8 @@ package coc_tb_stall_pkg;
           for (int s = 0; s < num_subch; s++)
             if (tracking_pages[s] && vif.phyupd_req[s] && vif.phyupd_ack[s]) batch_open = 1'b1;
           if (now - start > 40000) tb_fail("the owner's slice and a batch never met at the port");
-        end while (!(owner_has_room(IsoPortStall + 64) && batch_open && vif.dly_valid));
+        end while (!(owner_has_room(IsoPortStall + 64) && batch_open && vif.dly_valid &&
+                     counted_windows() == 0));
         dly_phy.hold_port(IsoPortStall - 1);
         while (dly_phy.hold_on) begin
           tick();

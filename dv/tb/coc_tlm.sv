@@ -1069,7 +1069,8 @@ package coc_tlm_pkg;
   // subchannel transfers in this cycle or the cycle before. A write of another window
   // never counts for it. When a count passes the limit latched at the window's start,
   // the model predicts the port-stall fence of that subchannel alone.
-  localparam int unsigned StallFenceAllowance = 4;
+  // The fence follows a count past the limit in the next cycle
+  localparam int unsigned StallFenceAllowance = 1;
 
   class port_stall_model;
     int unsigned num_subch;
