@@ -311,10 +311,9 @@ this cycle or was refused in the cycle before, and none of its writes
 transfers in this cycle or the cycle before. When a count passes the limit
 latched at the start of its window, the model predicts a fence with
 ``ERR_PORT_STALL`` for that subchannel in the next cycle (its flag up to two
-cycles later, as for every fence), and the fence
-checks of every test reject any other fence. The cases use a
-``PORT_STALL`` of 120, so that batches of other pages are granted behind a
-held write before its fence.
+cycles later, as for every fence), and the fence checks of every test reject
+any other fence. The cases use a ``PORT_STALL`` of 120, so that batches of
+other pages are granted behind a held write before its fence.
 
 The stall cases check these bounds of the design specification at every
 window, not only at the held one:
@@ -345,6 +344,28 @@ window closes, except on a page whose window was cut by a fence. In
 ``stall_meets_reset`` the grant model and the release check stop at the
 reset, because the grant model does not model the cleanup windows after a
 reset.
+
+Measured with the regression seeds on the default build (seed 1, and seed 2
+where the list has it, given as the worse of the two):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Figure
+   * - ``stall_held_tracking``
+     - page 3 fenced 125 cycles into the hold at a model count of 121 (flag seen at 122), no other fence, the owner's held slice high 473 cycles against a bound of 644 with no own stall cycle, 30 owner writes taken during the hold, pages 5 and 6 with exactly the clean run's tracking writes (840 and 820 at seed 1)
+   * - ``stall_held_owner``
+     - the owner fenced 126 cycles into the hold, no other fence, pages 3, 5 and 6 with 0% to -2.4% loss of tracking writes against the clean run (more writes, not fewer)
+   * - ``stall_under_back_to_back``
+     - worst window counts 119 and 120 against a limit of 120, no fence, worst slice margin 269 cycles, about 575 batches checked a run with a worst margin of 3 cycles, the owner's worst budget window 659 of 1,008
+   * - ``stall_meets_ack``, ``stall_meets_reset``
+     - the drop fenced one cycle after the acknowledge fell at a count of 60, the stuck acknowledge holding the fence for 2,000 cycles with one port-stall pass, and after the reset a retrain held for 119 counted cycles with no fence
+
+On the design before the port slots, every case but ``stall_meets_reset``
+fails: a held write of one page also counts for writes queued behind it, so
+the owner is fenced with page 3, or a batch waits behind the owner's held
+write past its bound.
 
 Formal proofs
 -------------
