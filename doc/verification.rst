@@ -143,6 +143,9 @@ are named in the known-issues list beside it, with their reasons.
    * - ``stall_under_back_to_back``
      - sixteen holds in turn on the owner's slices and the update windows of pages 3, 5 and 6, each ending at ``PORT_STALL`` or one less counted cycles, then four holds of the whole port for one cycle less than ``PORT_STALL`` while the owner's slice and a batch both write, with the owner's slices limited by its budget in 8,192-cycle windows: nothing fenced, every slice released by its limit plus its own stall cycles, every batch within its bound, the owner's budget per window kept, and no page's error state or job count changed
      - in regression
+   * - ``stall_under_readback``
+     - ``stall_under_back_to_back`` with firmware reading shadow words back without a break, so that every batch bound carries its readback term
+     - in regression, known issue (a readback waits past its bound while both streams alternate, with no stall)
    * - ``stall_meets_ack``, ``stall_meets_reset``
      - a held tracking write whose update acknowledge falls at half the limit (fenced for the drop alone, the write never taken), then after recovery held past the limit with the acknowledge stuck high (one more fence, for the port stall, and no recovery while the acknowledge stays high). A reset at half the limit: nothing fenced, the write never taken, and after the cleanup windows a retrain whose writes are held for the whole limit again is not fenced
      - in regression
@@ -361,6 +364,14 @@ where the list has it, given as the worse of the two):
      - worst window counts 119 and 120 against a limit of 120, no fence, worst slice margin 269 cycles, about 575 batches checked a run with a worst margin of 3 cycles, the owner's worst budget window 659 of 1,008
    * - ``stall_meets_ack``, ``stall_meets_reset``
      - the drop fenced one cycle after the acknowledge fell at a count of 60, the stuck acknowledge holding the fence for 2,000 cycles with one port-stall pass, and after the reset a retrain held for 119 counted cycles with no fence
+
+``stall_under_readback`` stops at cycle 57,758 of seed 1 on the assertion
+``shadow_wait_bound_a`` of ``coc_regs``. A shadow readback set up at cycle
+57,739 is still waiting at 57,757 while the port offers sequencer writes of
+page 0 and tracking writes of page 5 in alternate cycles, every one taken and
+no stall counted. At seeds 2 and 3 the assertion ``trk_alternation_a`` of
+``coc_dly`` fails in the same situation, each time with a readback waiting for
+18 cycles.
 
 On the design before the port slots, every case but ``stall_meets_reset``
 fails: a held write of one page also counts for writes queued behind it, so

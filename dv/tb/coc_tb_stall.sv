@@ -78,8 +78,11 @@ package coc_tb_stall_pkg;
     string window_error_seen;
 
     // shadow readbacks on APB, from setup to completion
+    bit readback_poll;
     longint readback_from[$];
     longint readback_to[$];
+    int unsigned readbacks_seen;
+    longint longest_readback;
 
     // writes during a hold
     bit hold_watch;
@@ -112,6 +115,9 @@ package coc_tb_stall_pkg;
       windows_checked = 0;
       readback_from.delete();
       readback_to.delete();
+      readbacks_seen = 0;
+      longest_readback = 0;
+      readback_poll = 1'b0;
       hold_seen_in_slice = 1'b0;
       held_slice_length = -1;
       tracked = '0;
@@ -155,14 +161,22 @@ package coc_tb_stall_pkg;
       if (apb.vif.psel && !apb.vif.penable && !apb.vif.pwrite && apb.vif.paddr[15]) begin
         readback_from.push_back(now);
         readback_to.push_back(-1);
+        readbacks_seen++;
         if (readback_from.size() > 256) begin
           void'(readback_from.pop_front());
           void'(readback_to.pop_front());
         end
       end
       if (apb.vif.psel && apb.vif.penable && apb.vif.pready && readback_to.size() != 0 &&
-          readback_to[readback_to.size() - 1] < 0)
+          readback_to[readback_to.size() - 1] < 0) begin
         readback_to[readback_to.size() - 1] = now;
+        if (now - readback_from[readback_from.size() - 1] > longest_readback)
+          longest_readback = now - readback_from[readback_from.size() - 1];
+      end
+      if (stall_model.trace && readback_to.size() != 0 && readback_to[readback_to.size() - 1] < 0 &&
+          now - readback_from[readback_from.size() - 1] > 12)
+        $display("readback from %0d still waiting at %0d", readback_from[readback_from.size() - 1],
+                 now);
     endfunction
 
     // A tracking write of a page lands the move the model expects: the step limit of 1
@@ -270,12 +284,16 @@ package coc_tb_stall_pkg;
         if (!req && upd_req_seen_q[s] && upd_granted_q[s] && upd_left[s] >= 0) begin
           longint start;
           longint bound;
+          int unsigned readbacks;
           start = upd_grant_at[s];
           for (int p = 0; p < num_subch; p++)
             if (upd_earlier[s][p] && upd_left[p] >= upd_grant_at[p] && upd_left[p] + 1 > start)
               start = upd_left[p] + 1;
-          bound = batch_bound(upd_writes_seen[s], stall_model.count[s], vif.fenced[s],
-                              readbacks_between(start, upd_left[s]));
+          // a readback takes a tracking turn at most once in any 16 cycles
+          readbacks = readbacks_between(start, upd_left[s]);
+          if (longint'(readbacks) > (upd_left[s] - start + 15) / 16)
+            readbacks = int'((upd_left[s] - start + 15) / 16);
+          bound = batch_bound(upd_writes_seen[s], stall_model.count[s], vif.fenced[s], readbacks);
           windows_checked++;
           if (stall_model.trace)
             $display("window: subch %0d granted %0d start %0d writes %0d end %0d closed %0d own stalls %0d bound %0d",
@@ -682,7 +700,7 @@ package coc_tb_stall_pkg;
     // Case c: stalls of exactly PORT_STALL counted cycles, back to back, on the owner's
     // slices and on the update windows of three pages, with the owner's slices limited
     // by its budget
-    task test_stall_under();
+    task test_stall_under(bit readbacks);
       share_settings_t cfg;
       logic [MaxSubch-1:0] pages;
       logic [MaxSubch-1:0] tracking_pages;
@@ -708,6 +726,16 @@ package coc_tb_stall_pkg;
       release_on = 1'b1;
       cut_watch_begin(OwnerPage);
       submit(OwnerPage, MaxRanks'((1 << num_ranks) - 1));
+
+      // with `readbacks` set, firmware reads the shadow back all through the holds
+      readback_poll = readbacks;
+      fork
+        while (readback_poll) begin
+          logic [31:0] word;
+          apb.read(shadow_addr(urange(0, num_subch - 1), urange(0, num_ranks - 1),
+                               urange(0, num_nibbles - 1), SlotRdDqs), word);
+        end
+      join_none
 
       order = '{OwnerPage, HeldPage, BehindPage, BystanderPage};
       foreach (stalls[s]) stalls[s] = 0;
@@ -752,6 +780,8 @@ package coc_tb_stall_pkg;
       end
       ticks(2000);
       cut_watch_on = 1'b0;
+      readback_poll = 1'b0;
+      ticks(64);
 
       $display("UNDER port_stall=%0d stalls=%0d port_holds=%0d worst_counts=%0d,%0d,%0d,%0d passes=%0d fenced=%b",
                IsoPortStall, rounds, port_holds, stall_model.worst_count[OwnerPage],
@@ -760,8 +790,9 @@ package coc_tb_stall_pkg;
                stall_model.passes[OwnerPage] + stall_model.passes[HeldPage] +
                stall_model.passes[BehindPage] + stall_model.passes[BystanderPage], vif.fenced);
       $display("OWNER_RELEASE slices=%0d worst_margin=%0d", owner_slices_seen, worst_release_margin);
-      $display("WINDOWS checked=%0d longest=%0d worst_margin=%0d", windows_checked,
-               longest_window_seen, worst_window_margin);
+      $display("WINDOWS checked=%0d longest=%0d worst_margin=%0d readbacks=%0d longest_readback=%0d",
+               windows_checked, longest_window_seen, worst_window_margin, readbacks_seen,
+               longest_readback);
       $display("BUDGET owner budget=%0d window=%0d worst_window_use=%0d longest_request=%0d",
                budget, CutWindow, cut_budget_worst(), cut_longest);
       grant_check.report("under");
@@ -957,8 +988,8 @@ package coc_tb_stall_pkg;
 
     task run(string name);
       case (name)
-        "stall_held_tracking", "stall_held_owner", "stall_under_back_to_back", "stall_meets_ack",
-        "stall_meets_reset": begin
+        "stall_held_tracking", "stall_held_owner", "stall_under_back_to_back",
+        "stall_under_readback", "stall_meets_ack", "stall_meets_reset": begin
           start_observers();
           fork
             port_watch();
@@ -967,7 +998,8 @@ package coc_tb_stall_pkg;
           case (name)
             "stall_held_tracking": test_iso_stall(ISO_HELD_TRACKING);
             "stall_held_owner": test_iso_stall(ISO_HELD_OWNER);
-            "stall_under_back_to_back": test_stall_under();
+            "stall_under_back_to_back": test_stall_under(1'b0);
+            "stall_under_readback": test_stall_under(1'b1);
             "stall_meets_ack": test_stall_meets(1'b0);
             default: test_stall_meets(1'b1);
           endcase
