@@ -90,7 +90,7 @@ module coc_dly
   localparam int unsigned SlotWrDqs = SlotRdDqs + 3;
   localparam int unsigned SlotHostVref = SlotRdDqs + 4;
 
-  // An APB read is granted after at most this many cycles of waiting
+  // An APB read that has waited this many cycles reserves the read port
   localparam int unsigned ApbWaitMax = 15;
   localparam int unsigned ApbWaitWidth = $clog2(ApbWaitMax + 1);
 
@@ -597,27 +597,45 @@ module coc_dly
   `COC_ASSERT(accept_range_a, accept |-> a_in_range)
   `COC_ASSERT(one_read_a, $onehot0({accept, seq_gnt, apb_gnt}))
 
-  // Alternation: a source passed over once is taken at its next chance
+  // Alternation: a source passed over once is taken at its next chance. An APB
+  // reserve cycle is a tracking turn here as in the arbiter, so it passes over
+  // a waiting sequencer and uses up the turn of a waiting tracking request.
   logic seq_passed_q;
   logic trk_passed_q;
+  logic trk_held;
+  logic trk_waited_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       seq_passed_q <= 1'b0;
       trk_passed_q <= 1'b0;
-    end else if (accept) begin
-      seq_passed_q <= want[SRC_SEQ] & pick_trk;
-      trk_passed_q <= want[SRC_TRK] & ~pick_trk;
+    end else if (accept || apb_take) begin
+      seq_passed_q <= want[SRC_SEQ] & ~take[SRC_SEQ];
+      trk_passed_q <= want[SRC_TRK] & ~pick_trk & ~apb_take;
+    end
+  end
+
+  assign trk_held = want[SRC_TRK] & ~trk_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trk_waited_q <= 1'b0;
+    end else begin
+      trk_waited_q <= trk_held;
     end
   end
 
   `COC_ASSERT(seq_alternation_a, seq_passed_q && want[SRC_SEQ] |-> seq_ready_o)
   `COC_ASSERT(trk_alternation_a, trk_passed_q && want[SRC_TRK] && !apb_take |-> trk_ready_o)
 
+  // Tracking waits two cycles in a row only around a reserve cycle, which
+  // costs it at most two cycles of its share
+  `COC_ASSERT(trk_share_a, trk_waited_q && trk_held |-> apb_take || $past(apb_take))
+
   // The sequencer waits at most one cycle at stage A, whatever APB does
   `COC_ASSERT(seq_share_a, want[SRC_SEQ] && !seq_ready_o |=> !want[SRC_SEQ] || seq_ready_o)
 
-  // APB reads wait at most ApbWaitMax cycles and one more
+  // An APB read is granted at the latest in the 17th cycle of its request
   `COC_ASSERT(apb_bound_a, apb_rd_req_i && apb_reserve && !apb_rd_gnt_o |=> apb_rd_gnt_o)
   `COC_ASSERT(apb_hold_a, apb_rd_req_i && !apb_rd_gnt_o |=> apb_rd_req_i)
   `COC_ASSERT(apb_addr_a, apb_rd_req_i && !apb_rd_gnt_o |=> $stable(apb_rd_addr_i))

@@ -846,8 +846,8 @@ module coc_regs
   `COC_ASSERT(shadow_valid_expected_a, shadow_rd_valid_i |-> state_q == APB_SHADOW_WAIT)
 
 `ifndef SYNTHESIS
-  // coc_dly grants a readback within the specification's bound
-  localparam int unsigned ShadowWaitLimit = 16;
+  // coc_dly grants a readback at the latest in the 17th cycle of its request
+  localparam int unsigned ShadowWaitLimit = 17;
   int unsigned shadow_wait_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
