@@ -327,4 +327,55 @@ module coc_formal_dly
     end
   end
 
+  // Shares at stage A. An APB read is held until granted, as coc_regs holds
+  // it, and is granted at the latest in the 17th cycle of its request. The
+  // sequencer never waits two cycles in a row, and tracking does only around
+  // a reserve cycle.
+  logic apb_waiting_q;
+  logic [4:0] apb_age_q;
+  logic seq_waited_q;
+  logic trk_waited_q;
+  logic apb_take_q;
+  logic seq_held;
+  logic trk_held;
+
+  assign seq_held = u_dly.want[0] && !u_dly.seq_ready_o;
+  assign trk_held = u_dly.want[1] && !u_dly.trk_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      apb_waiting_q <= 1'b0;
+      apb_age_q <= '0;
+      seq_waited_q <= 1'b0;
+      trk_waited_q <= 1'b0;
+      apb_take_q <= 1'b0;
+    end else begin
+      apb_waiting_q <= apb_rd_req_i && !apb_rd_gnt;
+      if (init_done && apb_rd_req_i && !apb_rd_gnt) begin
+        if (apb_age_q != 5'd31) begin
+          apb_age_q <= apb_age_q + 1'b1;
+        end
+      end else begin
+        apb_age_q <= '0;
+      end
+      seq_waited_q <= seq_held;
+      trk_waited_q <= trk_held;
+      apb_take_q <= u_dly.apb_take;
+    end
+  end
+
+  always_comb begin
+    if (rst_ni && apb_waiting_q) begin
+      assume (apb_rd_req_i);
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      assert (apb_age_q <= 5'd16);
+      assert (!(seq_waited_q && seq_held));
+      assert (!(trk_waited_q && trk_held) || u_dly.apb_take || apb_take_q);
+    end
+  end
+
 endmodule
