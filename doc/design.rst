@@ -1562,20 +1562,32 @@ DQS moves by nibble and then write DQS moves. With the port always ready and
 tracking served every other cycle, a batch of ``W`` writes ends within
 ``2*W + NumRanks + 5`` cycles of its start, which is the later of its grant
 and the moment the last write of the batch granted before it leaves the delay
-port. Each counted stall cycle of its window (Port stalls) adds one, and each
-shadow readback that takes a tracking turn at the read port adds two (Delay
-port and shadow). Stalls of sequencer writes add nothing, because they never
-hold a tracking write beyond its turn. A window counts at most ``port_stall``
-cycles. One that passes it is fenced in the next cycle, and its writes still
-in the delay port drop within three cycles of the fence, so stalls add at
-most ``port_stall + 4`` cycles to a batch either way, and a later batch waits
-no longer for it. Readbacks take a turn at most once in any 16 cycles, so a
+port. A batch ends when its last write leaves the port, and the PHY-update
+request falls within 4 cycles of that end, whether the batch wrote all its
+moves or was stopped. Each counted stall cycle of its window (Port stalls)
+adds one, and each shadow readback that takes a tracking turn at the read
+port adds two (Delay port and shadow). Stalls of sequencer writes add
+nothing, because they never hold a tracking write beyond its turn. A window
+counts at most ``port_stall`` cycles. One that passes it is fenced in the
+next cycle, and its writes still in the delay port drop within three cycles
+of the fence, so stalls add at most ``port_stall + 4`` cycles to a batch
+either way, and a later batch waits no longer for it. Readbacks take a turn at most once in any 16 cycles, so a
 stretch of ``T`` cycles holds at most ``ceil(T/16)`` of them. With every
 window granted in one cycle the last batch therefore ends within
 ``floor(8*(B + 2)/7)`` cycles, where
 ``B = NumSubch*(4*NumNibbles*NumRanks + NumRanks + 9 + L) + 1`` is the bound
 without readbacks. That is 981 cycles at the default build and 1,731 at the
-maximum, both at ``L`` 16. The PHY-update type must cover this bound.
+maximum, both at ``L`` 16.
+
+The memory controller holds traffic from the acknowledge rise until the
+request falls, so the PHY-update type must cover the window to the request
+fall, not to the last write. With every window granted in one cycle the last
+request falls within ``floor(8*(B + 2)/7) + 4`` cycles of that grant, which
+is 985 cycles at the default build and 1,735 at the maximum, both at ``L``
+16. A single window of ``W`` writes that starts at its grant is open for at
+most ``2*W + NumRanks + 9`` cycles plus its stall and readback cycles. For
+example, a window with one write at the default build writes within 9 cycles
+of its grant and drops its request within 13.
 
 A batch stops early when its subchannel is announced as the scheduler's next
 candidate, because the candidate's PHY-master request cannot rise while its
@@ -1601,14 +1613,13 @@ and its write DQS moves wait for the next window.
 A stopped batch writes at most ``NumNibbles*(NumRanks - 1) + 1`` writes after
 the announcement, so with the port always ready its last write lands within
 ``2*(NumNibbles*(NumRanks - 1) + 1) + NumRanks + 5`` cycles of the
-announcement (29 at the default build, 71 at the maximum), and the request
-falls within 4 cycles of that landing. Stall cycles of the window add at most
-``L`` and readbacks two each, as above, so with
+announcement (29 at the default build, 71 at the maximum). Stall cycles of
+the window add at most ``L`` and readbacks two each, as above, so with
 ``S = 2*(NumNibbles*(NumRanks - 1) + 1) + NumRanks + 5 + L`` the last write
 lands within ``floor(8*(S + 2)/7)`` cycles of the announcement (53 at the
-default build and 101 at the maximum, both at ``L`` 16). The window then
-closes when the memory controller drops its acknowledge, within
-``release_timeout``.
+default build and 101 at the maximum, both at ``L`` 16). The request then
+falls as for any batch, and the window closes when the memory controller
+drops its acknowledge, within ``release_timeout``.
 
 A batch can also be cut by a disable or a fence, and neither may leave the
 ranks of a nibble apart. A read DQS move is started once its first write has
@@ -1751,13 +1762,22 @@ waiting write then drops before it could transfer, so it never writes a stale
 word.
 
 The read port serves the pipeline first, then sequencer reads, then APB
-readback. An APB read that has waited 15 cycles takes the read port in the
-next cycle in which stage A would take a tracking request, nothing, or a
-sequencer request right after another one, and so it waits at most 17 cycles.
-The sequencer never loses a turn to it, because a sequencer turn that follows
-a cycle without one is never taken. Tracking loses at most two cycles of its
-share for each such readback, and there is at most one in any 16 cycles,
-because the next read starts its wait afresh.
+readback. An APB read that has waited 15 cycles reserves the read port. It
+takes the port in the first cycle in which stage A would take a tracking
+request, nothing, or a sequencer request right after another one. A sequencer
+turn that follows a cycle without one is never taken, so the sequencer keeps
+its write every two cycles. Such a turn is taken by the sequencer, which
+leaves the next cycle to the read, so a reserve waits at most one cycle. An
+APB read is therefore granted at the latest in the 17th cycle of its request,
+counting the cycle in which the request is raised as the first.
+
+The reserve cycle counts as a tracking turn, so when both sources wait the
+sequencer goes next. For example, with both sources waiting in every cycle,
+tracking taken in cycle 10 and a reserve reached in cycle 11, the sequencer is
+taken in 11, the read in 12, the sequencer again in 13 and tracking in 14.
+Tracking thus loses at most two cycles of its share for each readback that
+takes a reserve. There is at most one reserve in any 16 cycles, because the
+next read starts its wait afresh.
 
 The unit also counts the port stalls of each window for Handshakes and
 fencing (Port stalls).

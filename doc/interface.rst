@@ -620,8 +620,8 @@ bits 0 to 3, and slots 8 to 12 are read DQS, gate coarse, gate fine, write DQS
 and host Vref. Other slots, and subchannels, ranks and nibbles beyond the
 build, are unmapped. The window is read-only, so a write to it returns
 ``pslverr``. A readback waits behind the delay pipeline and sequencer reads
-for at most 17 cycles. Which delay writes it sees is given under accesses
-that meet.
+for a grant delay of 0 to 16 cycles, so it completes with 3 to 19 wait
+states. Which delay writes it sees is given under accesses that meet.
 
 Accesses that meet
 ~~~~~~~~~~~~~~~~~~
