@@ -144,8 +144,8 @@ are named in the known-issues list beside it, with their reasons.
      - sixteen holds in turn on the owner's slices and the update windows of pages 3, 5 and 6, each ending at ``PORT_STALL`` or one less counted cycles, then four holds of the whole port for one cycle less than ``PORT_STALL`` while the owner's slice and a batch both write, with the owner's slices limited by its budget in 8,192-cycle windows: nothing fenced, every slice released by its limit plus its own stall cycles, every batch within its bound, the owner's budget per window kept, and no page's error state or job count changed
      - in regression
    * - ``stall_under_readback``
-     - ``stall_under_back_to_back`` with firmware reading shadow words back without a break, so that every batch bound carries its readback term
-     - in regression, known issue (a readback waits past its bound while both streams alternate, with no stall)
+     - ``stall_under_back_to_back`` with firmware reading shadow words back without a break, so that every batch bound carries its readback term, and every readback complete within 20 cycles of its setup (19 wait states)
+     - in regression, seeds 1 to 3
    * - ``stall_meets_ack``, ``stall_meets_reset``
      - a held tracking write whose update acknowledge falls at half the limit (fenced for the drop alone, the write never taken), then after recovery held past the limit with the acknowledge stuck high (one more fence, for the port stall, and no recovery while the acknowledge stays high). A reset at half the limit: nothing fenced, the write never taken, and after the cleanup windows a retrain whose writes are held for the whole limit again is not fenced
      - in regression
@@ -333,10 +333,9 @@ window, not only at the held one:
    * - batch start
      - the later of its grant and the cycle after the batch granted before it left the port (its last write, or three cycles after its fence)
 
-The specification states the 4-cycle fall of the request for a stopped batch
-only, and we hold every batch to it. It adds two cycles for a readback that
-takes a tracking turn at the shadow read port, which the pins do not show, so
-every readback that overlaps a batch is allowed for.
+The specification adds two cycles for a readback that takes a tracking turn
+at the shadow read port, which the pins do not show, so every readback that
+overlaps a batch is allowed for.
 
 The phase-detector target of each tracked nibble starts 50 codes away and
 moves 32 codes further whenever the code comes within 16 codes of it, so
@@ -365,13 +364,14 @@ where the list has it, given as the worse of the two):
    * - ``stall_meets_ack``, ``stall_meets_reset``
      - the drop fenced one cycle after the acknowledge fell at a count of 60, the stuck acknowledge holding the fence for 2,000 cycles with one port-stall pass, and after the reset a retrain held for 119 counted cycles with no fence
 
-``stall_under_readback`` stops at cycle 57,758 of seed 1 on the assertion
-``shadow_wait_bound_a`` of ``coc_regs``. A shadow readback set up at cycle
-57,739 is still waiting at 57,757 while the port offers sequencer writes of
-page 0 and tracking writes of page 5 in alternate cycles, every one taken and
-no stall counted. At seeds 2 and 3 the assertion ``trk_alternation_a`` of
-``coc_dly`` fails in the same situation, each time with a readback waiting for
-18 cycles.
+In ``stall_under_readback`` both streams often wait at stage A in every
+cycle when a readback reserves the read port. A reserve that falls on a
+sequencer turn takes the cycle after it, so the read is granted in the 17th
+cycle of its request, and one that falls on a tracking turn leaves the next
+turn to the sequencer. At
+seeds 1 to 3 about 11,250 readbacks complete, the longest in 20 cycles from
+setup against a limit of 20, with about 575 batches checked at a worst margin
+of 9 to 17 cycles and nothing fenced.
 
 On the design before the port slots, every case but ``stall_meets_reset``
 fails: a held write of one page also counts for writes queued behind it, so
@@ -402,6 +402,10 @@ assertions, never assumed.
      - k = 4, unbounded on the units
    * - each window's delay-port stall count by the rule seen at the ports, a refused write on offer again within two cycles unless its window is gone or it is dropped at a fence, and each port slot offered at least every other cycle
      - ``coc_dfi`` with ``coc_dly``, in cycles in which no subchannel has both windows live (the wrapper's free slice starts allow that, the scheduler never does)
+     - abc pdr
+     - unbounded
+   * - an APB shadow read held until granted is granted at the latest in the 17th cycle of its request, the sequencer never waits two cycles in a row at stage A, and tracking does so only in or after a reserve cycle
+     - ``coc_dfi`` with ``coc_dly``, as above
      - abc pdr
      - unbounded
    * - every tracking move within the page's step limit
@@ -436,7 +440,9 @@ window of 32, which meets the budget rule with the reserve of
 ``max(2, 3) + 16``, and the memory controller releases within the release
 timeout. With the reserve cut back to the release allowance on a copy of
 the RTL, the proof fails in its base case at step 5, on the helper that
-bounds the slice limits. The unbounded
+bounds the slice limits. With the readback bound tightened to the 16th
+cycle in a copy of the wrapper, the delay unit proof fails at step 21, so
+the 17th cycle is exact. The unbounded
 proof of the grant bound is not claimed: abc pdr ran 25 minutes without a
 result, and k-induction still failed on unreachable states, at k = 90 with
 the window helper and at k = 40 with further helpers on the stand-in. Isolation beyond the handshake

@@ -32,6 +32,9 @@ package coc_tb_stall_pkg;
   // step limit of 1
   localparam int unsigned TrackAim = 50;
 
+  // A shadow readback completes with at most 19 wait states, so within 20 cycles of setup
+  localparam int unsigned ReadbackLimit = 20;
+
   typedef enum int {
     ISO_HELD_TRACKING,
     ISO_HELD_OWNER
@@ -810,6 +813,10 @@ package coc_tb_stall_pkg;
       if (cut_budget_worst() > budget)
         tb_fail($sformatf("owner used %0d cycles of a budget window, budget %0d",
                           cut_budget_worst(), budget));
+      if (readbacks && readbacks_seen == 0) tb_fail("no shadow readback seen");
+      if (longest_readback > ReadbackLimit)
+        tb_fail($sformatf("a shadow readback took %0d cycles from setup, limit %0d",
+                          longest_readback, ReadbackLimit));
     endtask
 
     // Case d: a stall meeting another cause. With `reset` clear, the held page's update
