@@ -256,8 +256,7 @@ package coc_tb_stall_pkg;
     // ends when its own last write leaves. A write of a fenced batch leaves by three cycles
     // after the fence, which follows a port-stall count past the limit by one cycle, and
     // for a fence of another cause we take the cycle the fence flag is seen. The request
-    // falls within 4 cycles of the batch end, the figure that Tracking gives for a stopped
-    // batch, which we take for every batch.
+    // falls within 4 cycles of the batch end.
     function void watch_windows();
       for (int s = 0; s < num_subch; s++) begin
         bit req;
