@@ -21,7 +21,7 @@ Environment
      - What it does
    * - top-level testbench
      - ``dv/tb``
-     - drives APB, the DFI acknowledges, read capture and samples, with random command and delay backpressure that meets the port-stall limit (it counts every held-back cycle against each subchannel with a request up and holds both readies high once a window reaches ``PORT_STALL``), and forced stalls for the stall tests
+     - drives APB, the DFI acknowledges, read capture and samples, with random command and delay backpressure that meets the port-stall limit (it counts every held-back cycle against each subchannel with a request up and holds both readies high once a window reaches ``PORT_STALL``), forced stalls for the stall tests, and holds of ``dly_ready_i`` for the writes of one subchannel or for every write, judged on the write on offer in each cycle, with a record of every write the PHY takes
    * - plant model
      - ``dv/tb``
      - PHY delay codes from the delay port, DRAM mode registers from MRW, per-bit read and write eyes, leveling feedback, gate samples, eyes that narrow away from the best Vref, dead bits and nibbles, read latency, MRR data
@@ -30,7 +30,7 @@ Environment
      - acknowledges PHY-master and PHY-update requests with programmable latency
    * - transaction-level model
      - ``dv/tb``
-     - recomputes each code step's pass vector from the returned data, feedback and gate samples and predicts every committed center, leveling edge, gate pair, 2D Vref and the fault record of a failed sweep. Its grant part predicts each grant, slice limit and deficit, and after a job end inside a slice whether the head job of the queues starts in the same slice, from the cycles left against the pass start and the first prologue with its exit
+     - recomputes each code step's pass vector from the returned data, feedback and gate samples and predicts every committed center, leveling edge, gate pair, 2D Vref and the fault record of a failed sweep, and counts the port stalls of every window at the pins to predict each port-stall fence. Its grant part predicts each grant, slice limit and deficit, and after a job end inside a slice whether the head job of the queues starts in the same slice, from the cycles left against the pass start and the first prologue with its exit
    * - top-port assertions
      - ``dv/tb``
      - ownership, window and stability rules of the interface specification (a command valid that falls without a transfer outside an acknowledge fall must be followed by a fence of its subchannel, and a refused delay write must be on offer again within two cycles, giving way in between only to a write of another subchannel, unless its acknowledge falls or its subchannel is fenced), in every top-level test
@@ -139,6 +139,21 @@ are named in the known-issues list beside it, with their reasons.
      - in regression
    * - ``batch_stop``
      - a candidate's PHY-update window open at the grant of the turn before its own: the window closes, no stand-in after a visit longer than twice the batch-stop bound and release, every read DQS move of a window on every rank of its nibble, the candidate's wait within the grant bound
+     - in regression
+   * - ``stall_held_tracking``
+     - a tracking write of page 3 held past ``PORT_STALL`` (120) while page 0 owns the engine with a sequencer write due and a batch of page 5 or 6 is granted behind page 3's: page 3 alone fenced with ``ERR_PORT_STALL`` and a handshake record, the owner's slice released by its limit plus its own stall cycles, every batch granted in the hold landing whole on every rank with the model's moves, and pages 0, 5 and 6 against a clean run of the same seed (owner centers and job count, tracking writes, codes and queues)
+     - in regression
+   * - ``stall_held_owner``
+     - the owner's sequencer write held past ``PORT_STALL`` with batches of pages 3, 5 and 6 waiting: the owner alone fenced with ``ERR_PORT_STALL`` and a record naming read centering on rank 0, the other pages' batches whole, and their tracking writes within 1% of a clean run with the same codes and queues
+     - in regression
+   * - ``stall_under_back_to_back``
+     - sixteen holds in turn on the owner's slices and the update windows of pages 3, 5 and 6, each ending at ``PORT_STALL`` or one less counted cycles, then four holds of the whole port for one cycle less than ``PORT_STALL`` while the owner's slice and a batch both write, with the owner's slices limited by its budget in 8,192-cycle windows: nothing fenced, every slice released by its limit plus its own stall cycles, every batch within its bound, the owner's budget per window kept, and no page's error state or job count changed
+     - in regression
+   * - ``stall_under_readback``
+     - ``stall_under_back_to_back`` with firmware reading shadow words back without a break, so that every batch bound carries its readback term, and every readback complete within 20 cycles of its setup (19 wait states)
+     - in regression, seeds 1 to 3
+   * - ``stall_meets_ack``, ``stall_meets_reset``
+     - a held tracking write whose update acknowledge falls at half the limit (fenced for the drop alone, the write never taken), then after recovery held past the limit with the acknowledge stuck high (one more fence, for the port stall, and no recovery while the acknowledge stays high). A reset at half the limit: nothing fenced, the write never taken, and after the cleanup windows a retrain whose writes are held for the whole limit again is not fenced
      - in regression
    * - ``setting_rules``
      - engine enable and writes while enabled against the grant, no-progress, table and budget rules (``pslverr`` and nothing changed exactly when a rule breaks), including ``PORT_STALL`` and ``BUDGET`` writes, ``STATUS.fairness_unmet`` against the fairness rule, directed and random writes near the edges
@@ -284,6 +299,91 @@ does. Every read DQS move must be the one the model predicts. The plant of
 ``track_ramp`` and ``track_refused`` gives 4 net late counts per cycle for
 each step of jittered error, within 14 either way.
 
+Port stalls of one subchannel
+-----------------------------
+
+A PHY that holds the delay writes of one subchannel must fence that
+subchannel alone. The PHY model can hold ``dly_ready_i`` low for the writes
+of one subchannel, or for every write, for a number of cycles in which a
+write it covers is on offer, until the test ends it, or until the port-stall
+count of the held window reaches a target. It looks only at the write on
+offer in each cycle, because the delay port may offer a write of the other
+stream in the cycle after a refusal. It also keeps every write it takes with
+its cycle.
+
+The transaction-level model counts each window at the pins by the rule of
+the design specification (Port stalls). A slice counts from its request rise
+to its fall, and a PHY-update window from its acknowledge rise to its
+request fall. A cycle counts for a window when its own command waits with
+``cmd_ready_i`` low, or when the window is live, its own write is refused in
+this cycle or was refused in the cycle before, and none of its writes
+transfers in this cycle or the cycle before. When a count passes the limit
+latched at the start of its window, the model predicts a fence with
+``ERR_PORT_STALL`` for that subchannel in the next cycle (its flag up to two
+cycles later, as for every fence), and the fence checks of every test reject
+any other fence. The cases use a ``PORT_STALL`` of 120, so that batches of
+other pages are granted behind a held write before its fence.
+
+The stall cases check these bounds of the design specification at every
+window, not only at the held one:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Window
+     - Bound
+   * - slice
+     - the request falls by its limit (from the grant model) plus its own counted stall cycles after its rise
+   * - PHY-update batch of ``W`` writes
+     - its last write within ``2*W + NumRanks + 5`` cycles of its start, plus its own counted stall cycles (``PORT_STALL + 4`` when it is fenced) and two for each shadow readback whose APB access overlaps the batch, and the request down within 4 cycles of that write
+   * - batch start
+     - the later of its grant and the cycle after the batch granted before it left the port (its last write, or three cycles after its fence)
+
+The specification adds two cycles for a readback that takes a tracking turn
+at the shadow read port, which the pins do not show, so every readback that
+overlaps a batch is allowed for.
+
+The phase-detector target of each tracked nibble starts 50 codes away and
+moves 32 codes further whenever the code comes within 16 codes of it, so
+every interval gives a move of the step limit in one direction. Every read
+DQS move must add that step of 1 toward the target to the code the PHY
+holds, and every nibble must have moved equally on every rank when its
+window closes, except on a page whose window was cut by a fence. In
+``stall_meets_reset`` the grant model and the release check stop at the
+reset, because the grant model does not model the cleanup windows after a
+reset.
+
+Measured with the regression seeds on the default build (seed 1, and seed 2
+where the list has it, given as the worse of the two):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Figure
+   * - ``stall_held_tracking``
+     - page 3 fenced 125 cycles into the hold at a model count of 121 (flag seen at 122), no other fence, the owner's held slice high 473 cycles against a bound of 644 with no own stall cycle, 30 owner writes taken during the hold, pages 5 and 6 with exactly the clean run's tracking writes (840 and 820 at seed 1)
+   * - ``stall_held_owner``
+     - the owner fenced 126 cycles into the hold, no other fence, pages 3, 5 and 6 with 0% to -2.4% loss of tracking writes against the clean run (more writes, not fewer)
+   * - ``stall_under_back_to_back``
+     - worst window counts 119 and 120 against a limit of 120, no fence, worst slice margin 269 cycles, about 575 batches checked a run with a worst margin of 3 cycles, the owner's worst budget window 659 of 1,008
+   * - ``stall_meets_ack``, ``stall_meets_reset``
+     - the drop fenced one cycle after the acknowledge fell at a count of 60, the stuck acknowledge holding the fence for 2,000 cycles with one port-stall pass, and after the reset a retrain held for 119 counted cycles with no fence
+
+In ``stall_under_readback`` both streams often wait at stage A in every
+cycle when a readback reserves the read port. A reserve that falls on a
+sequencer turn takes the cycle after it, so the read is granted in the 17th
+cycle of its request, and one that falls on a tracking turn leaves the next
+turn to the sequencer. At
+seeds 1 to 3 about 11,250 readbacks complete, the longest in 20 cycles from
+setup against a limit of 20, with about 575 batches checked at a worst margin
+of 9 to 17 cycles and nothing fenced.
+
+On the design before the port slots, every case but ``stall_meets_reset``
+fails: a held write of one page also counts for writes queued behind it, so
+the owner is fenced with page 3, or a batch waits behind the owner's held
+write past its bound.
+
 Formal proofs
 -------------
 
@@ -308,6 +408,10 @@ assertions, never assumed.
      - k = 4, unbounded on the units
    * - each window's delay-port stall count by the rule seen at the ports, a refused write on offer again within two cycles unless its window is gone or it is dropped at a fence, and each port slot offered at least every other cycle
      - ``coc_dfi`` with ``coc_dly``, in cycles in which no subchannel has both windows live (the wrapper's free slice starts allow that, the scheduler never does)
+     - abc pdr
+     - unbounded
+   * - an APB shadow read held until granted is granted at the latest in the 17th cycle of its request, the sequencer never waits two cycles in a row at stage A, and tracking does so only in or after a reserve cycle
+     - ``coc_dfi`` with ``coc_dly``, as above
      - abc pdr
      - unbounded
    * - every tracking move within the page's step limit
@@ -342,7 +446,9 @@ window of 32, which meets the budget rule with the reserve of
 ``max(2, 3) + 16``, and the memory controller releases within the release
 timeout. With the reserve cut back to the release allowance on a copy of
 the RTL, the proof fails in its base case at step 5, on the helper that
-bounds the slice limits. The unbounded
+bounds the slice limits. With the readback bound tightened to the 16th
+cycle in a copy of the wrapper, the delay unit proof fails at step 21, so
+the 17th cycle is exact. The unbounded
 proof of the grant bound is not claimed: abc pdr ran 25 minutes without a
 result, and k-induction still failed on unreachable states, at k = 90 with
 the window helper and at k = 40 with further helpers on the stand-in. Isolation beyond the handshake
