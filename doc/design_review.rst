@@ -352,6 +352,30 @@ to are in the design specification.
        against. The specification and both models now say so.
      - tracking unit test ``retrain_wins`` (subchannel 3), passes
 
+   * - C-S5
+     - A slice ended at its job's end and the deficit was capped at
+       ``q + e``. At the defaults a page whose jobs are write-drift jobs of
+       about 250 charged cycles got one job per visit, about 7% of the engine
+       against 12.5%, whatever its weight.
+     - high
+     - A slice whose job ends with limit left goes on with the head job of
+       the queues in class order while its pass start and first prologue fit
+       (Job ends inside a slice). The deficit carries what the slice leaves.
+     - scheduler unit ``sched_short_*`` and top-level ``share_short_equal``,
+       ``share_short_weighted``, ``share_short_spread``, pass. They fail on
+       the previous RTL (short-job pages far below their share)
+   * - C-S6
+     - A PHY that held page 3's tracking write 40 cycles fenced page 3 and
+       also page 0, the engine owner, whose sequencer write waited behind it.
+     - high
+     - Each stream has its own merge stage and port slot, offered in
+       alternate cycles, and a stall cycle counts only for the window whose
+       own write the PHY refused (Port stalls).
+     - top-level ``stall_held_tracking``, ``stall_held_owner``,
+       ``stall_under_back_to_back``, ``stall_meets_ack``,
+       ``stall_meets_reset``, pass. ``window_unit`` proves the count rule at
+       the pins, the re-offer within two cycles and the turn of each slot
+
 Third review
 ------------
 
@@ -856,16 +880,15 @@ DDR5 waits of its own for the step tables.
        at a 200-cycle acknowledge timeout no ``slice_min`` above 328 (at
        ``L`` 16) keeps the bound within 5%.
      - high
-     - the pass start stays in the window, because taking it out is a
-       sequencer change of its own. The defaults were chosen so that the
-       refused rules hold with every example table (``DATA_TIMEOUT`` 32,
-       ``PORT_STALL`` 16, acknowledge timeout 64, ``SLICE_MIN`` 444,
-       ``QUANTUM`` 135). The fairness rule's bound there is 5.94%, so pages
-       show ``fairness_unmet`` at eight equal weights. Listed as a missed
-       target
-     - ``wait_default_*`` (waits at the defaults with every example
-       table), ``share_*`` (measured shares). The rule's bound at the
-       defaults is a listed missed target
+     - The fairness rule was derived again (Fairness). It counts each page's
+       own swing once and the others' swings weighted by its share, and the
+       charged cycles of a window from below, so at the defaults
+       (``SLICE_MIN`` 444, ``QUANTUM`` 135) its bound is 4.45% with every
+       example table and no page shows ``fairness_unmet``
+     - scheduler unit ``sched_fair_adversary`` (1,330.9 cycles against the
+       bound of 1,333.5 at the defaults), setting-rule bench ``fairness``,
+       top-level ``share_default_wr_vref`` and ``share_default_mix`` (every
+       register at reset, worst share error 1.44% and 1.62%), pass
    * - Q2
      - The first draft added the pass start, the prologue and the exit
        around the cleanup piece too, which already holds them, so it asked
@@ -947,8 +970,11 @@ DDR5 waits of its own for the step tables.
        (up to ``L``) and then stalls itself (up to ``L``), 16 cycles past the
        stated close bound.
      - low
-     - the bound adds ``2*L``
-     - ``grant_upd_held`` (the candidate fenced within the limit); the close bound itself is stated, not measured
+     - the bound added ``2*L``. Since each stream has its own port slot, the
+       candidate never waits behind another stream's stalled write, and the
+       close bound of Grant bound and job wait counts its own stalls and the
+       readback cycles (89 cycles at the defaults)
+     - ``grant_upd_held`` (the candidate fenced within the limit), ``batch_stop``; the close bound itself is stated, not measured
    * - Q12
      - An exit MRR issued after an abandoned code step's RD can take that
        read's burst as its oscillator count.
@@ -962,3 +988,98 @@ DDR5 waits of its own for the step tables.
      - low
      - text corrected, tests rewritten with stalls at and past ``L``
      - ``slice_cut_cmd``, ``slice_cut_dly``
+
+Sixth review
+------------
+
+A sixth round worked cases through three drafted changes: a slice that goes
+on with the next job, the fairness rule derived again, and a port slot per
+stream at the delay port with stalls counted per window. It read the
+requirements, the specifications and the drafts only. The job hand-off and
+the delay-port slots were built after it. The fairness rule was built
+alongside it, and its two findings below were checked against the built rule.
+V6 and V7 were found later by the stall tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run, status
+   * - V1
+     - The draft tried the next job only when its ranks were among those the
+       slice's request announced. A page whose write-drift jobs alternate
+       ranks 0 and 1 ended every slice after one job of about 235 cycles,
+       its deficit sat at about 797 between visits, and it got 5.9% of the
+       engine against 12.5% with ``fairness_unmet`` clear.
+     - high
+     - Every PHY-master request announces every rank of the build, and the
+       next job is tried with no rank condition. A cleanup slice still ends
+       with its cleanup, and such visits are outside the fairness target
+       (Dirty record and cleanup).
+     - every top-level training test checks the announced ranks
+       (``run_rd_job``), pass. No test yet runs short jobs of alternating
+       ranks (known issues)
+   * - V2
+     - The drafted rule left out ``q_s + e_s <= slice_max'_s`` and measured
+       shares against clamped quanta. Page 0 at weight 5 with ``SLICE_MAX``
+       556 met every refused rule, no page was flagged, and page 0 got about
+       12.8% against its target of 15.2%.
+     - medium
+     - The condition is part of the rule, and while any enabled page misses
+       it every enabled page is flagged
+     - setting-rule bench ``fairness`` (a clamped quantum flagging every
+       page, and one page alone), pass
+   * - V3
+     - The new rule needs six products a page, but the specifications still
+       gave the flag latency of the old walk, ``10*NumSubch + 4`` cycles.
+     - low
+     - The flag follows a write within ``14*NumSubch + 7`` cycles (119 at
+       the default build), stated in Fairness and in the interface
+       specification
+     - setting-rule bench ``fairness`` measures 119 cycles, pass
+   * - V4
+     - With both streams waiting and firmware polling shadow readback, the
+       APB reserve cycle of the shared read stage delayed both streams
+       without a counted stall. A 40-write code step ended 6 cycles past its
+       cost with a count of 0.
+     - medium
+     - The reserve never takes a sequencer turn that follows a cycle without
+       one. A readback is granted at the latest in the 17th cycle of its
+       request, and tracking loses at most two cycles per readback, which
+       the batch bounds count
+     - ``window_unit`` proves the readback grant and both stage A shares
+       (``seq_share_a``, ``trk_share_a``), top-level
+       ``stall_under_readback`` seeds 1 to 3, pass
+   * - V5
+     - After a failed try the draft said the tried job starts at the next
+       grant, but a job of an earlier class submitted during the try becomes
+       the head first.
+     - low
+     - The next grant carries the head of the queues in class order at the
+       slice end, stated in the specification with a row in the accesses
+       that meet
+     - the transaction-level grant model returns a job whose start fails to
+       its queue. No test submits an earlier class during a try (known
+       issues)
+   * - V6
+     - The PHY-update type was sized to a batch's last write, but the
+       controller holds traffic until the request falls. A one-write window
+       was open 11 cycles against a bound of 9.
+     - medium
+     - The request falls within 4 cycles of every batch's last write, and
+       the type must cover the acknowledge rise to the request fall, 985
+       cycles at the default build and 1,735 at the maximum at ``L`` 16
+     - the window watch of the stall tests, pass
+   * - V7
+     - ``shadow_wait_bound_a`` and ``trk_alternation_a`` still held the
+       readback and the tracking turn to the rule from before the port slots,
+       and fired in ``stall_under_readback`` although the design met the
+       stated bounds.
+     - low
+     - both assertions follow the specification, and ``trk_share_a`` was
+       added
+     - ``stall_under_readback`` seeds 1 to 3, ``window_unit``, pass

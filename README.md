@@ -43,19 +43,28 @@ the others. One clock, the 333 MHz DFI clock.
   fencing, crossed grants and recovery, the table-driven sequencer, the
   640-bit compare, the streaming eye search with wrap handling, the tracking
   loop with write drift, and the delay port with its shadow RAM.
-- A port-stall limit (`PORT_STALL`): the block counts the cycles in which the
-  PHY holds the command port or the delay port back beyond the costed rate,
-  per window, and fences the subchannel whose count passes the limit with its
-  own cause (`ERR_PORT_STALL`). A slice ends by its limit plus its counted
-  stall cycles, and the budget, deficit, grant and fairness rules count the
-  limit (`slice_cut_cmd`, `slice_cut_dly`, `stall_*`, `dly_half_rate`,
-  `rd_center_stall`). The data timeout of a code step counts from the
-  transfer of its last command.
+- A port-stall limit (`PORT_STALL`): the block counts, per window, the cycles
+  in which the PHY holds back that window's own command or delay write beyond
+  the costed rate, and fences the subchannel whose count passes the limit with
+  its own cause (`ERR_PORT_STALL`). The sequencer and tracking each have a
+  port slot of their own at the delay port, offered in alternate cycles, so a
+  write that the PHY holds never counts for another subchannel and never holds
+  the other stream beyond its turn (`stall_held_tracking`, `stall_held_owner`,
+  `stall_under_back_to_back`, `stall_meets_ack`, `stall_meets_reset`). A slice
+  ends by its limit plus its own counted stall cycles, and the budget,
+  deficit, grant and fairness rules count the limit (`slice_cut_cmd`,
+  `slice_cut_dly`, `stall_*`, `dly_half_rate`, `rd_center_stall`). The data
+  timeout of a code step counts from the transfer of its last command.
+- A slice does not end with its job. When a job completes with limit left,
+  the slice goes on with the subchannel's next queued job while its first
+  piece fits, so a subchannel whose jobs are shorter than its quantum still
+  gets its weight's share (`sched_short_*`, `share_short_*`).
 - The setting rules use one cost with the sequencer's fit check: the table
   rule asks `SLICE_MIN` to cover the costliest first piece of every programmed
   step table, which the block reads at each engine enable, and the register
-  defaults meet the refused rules with every example step table of the
-  interface specification (`wait_default_*`, `table_rule`).
+  defaults meet every rule, the flagged fairness rule included, with every
+  example step table of the interface specification (`wait_default_*`,
+  `table_rule`, `share_default_*`).
 - Read per-bit deskew and centering end to end through every unit over many
   slices, checked against a transaction-level model and a plant model.
 - Fencing of a subchannel whose acknowledge sticks, recovery with its cleanup
@@ -71,8 +80,8 @@ the others. One clock, the 333 MHz DFI clock.
   one group that a cleanup rolls forward after a lost window (`vref_group_rd`,
   `vref_group_wr`), and a page default host Vref (`HOST_VREF`) stands in for
   a host Vref never committed (`vref_default_host`). Under a DQS drift ramp
-  (`r1_vref_drift`) the one-step bound on the committed read DQS is not met
-  (known issues).
+  (`r1_vref_drift`) the committed read DQS now lies within one step on every
+  nibble, but the specification does not bound it (known issues).
 - Closed-loop read DQS tracking under a drift ramp with jitter, held to a
   NumPy model of the loop at the top level, and write drift from oscillator
   counts.
@@ -96,18 +105,18 @@ See the known issues below for what is not built or not yet shown by a test.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | trained read and write centers within one step of the plant's true center | 99% | 100% in `train_accuracy` (640 read and 640 write centers over eight subchannels and two ranks in each of two default-build runs, 640 and 640 on the first and last of four ranks at the maximum build, 20 and 20 at the minimum build); 100% in `rd_center` (80 centers per default run, 91 wrapped eyes in `rd_center_wrap`) and in `wr_center` and `wr_center_wrap` (80 centers per default run) | `make test` |
-| worst share error over sliding 262,144-cycle windows, eight subchannels, relative to each weight's share, counted over PHY-master request cycles | 5% | top level, with `SLICE_MIN` 336 (the read-centering table's cost at a data timeout of 24) and the weights and quantum unit at the edge of the rules found by search: 1.6% at equal weights and the longest round, quantum unit 132 (`share_equal`), 1.1% at weights 16,14,15,14,16,14,15,14 with quantum unit 31 (`share_unequal`), 2.3% at the widest spread, 53 and seven times 36 with quantum unit 12 (`share_spread`). The `share_*` tests keep a second job queued on every page. 1.5% at equal weights (`fairness_top`), 2.6% at weights 2,1,1,1,1,1,1,1 (`fairness_weighted`, seeds 1 and 2); 2.6% in the scheduler unit tests at equal and unequal weights, 1.3% with every slice overrunning its limit (`overrun`) | `make test` |
+| worst share error over sliding 262,144-cycle windows, eight subchannels, relative to each weight's share, counted over PHY-master request cycles | 5% | top level at the register defaults with every register at its reset value: 1.44% with the write Vref 2D example table on every page (`share_default_wr_vref`) and 1.62% with a mix of every example table (`share_default_mix`), the rule's bound 4.45% and no page flagged. With short jobs (write drift) on even pages and read centering on odd pages: 1.68% and 1.69% at the defaults (`share_short_equal`), 1.97% with the short-job page at the heaviest weight (`share_short_weighted`), 1.62% at the widest spread the rule accepts (`share_short_spread`). At the edge of the rules found by search: 2.70% at equal weights with quantum unit 253 (`share_equal`), 2.15% at weights 4,2,3,2,4,2,3,2 with quantum unit 289 (`share_unequal`), 1.86% and 1.89% at weights 203 and seven times 36 with quantum unit 12 (`share_spread`). 1.45% at equal weights (`fairness_top`), 2.57% and 2.59% at weights 2,1,1,1,1,1,1,1 (`fairness_weighted`). Scheduler unit tests: 2.34% to 2.62% with jobs shorter than a slice beside jobs of many slices (`short_equal`, `short_weighted`), and 1,330.9 cycles against the rule's own bound of 1,333.5 with slice ends chosen to push one page's error up (4.29% against a bound of 4.45%, `fair_adversary`) | `make test` |
 | largest wait of an active job for the engine | 40,000 cycles | counted to the job's next slice that sends a read, a write or a mode-register read, with every acknowledge and release one cycle before its timeout: 3,309 at the register defaults with the example step tables of the interface specification, worst over the seven kinds, each kind's jobs on four pages and write-drift jobs on the other four (`wait_default_wl`, `_gate`, `_rd`, `_wr`, `_rd_vref`, `_wr_vref`, `_drift`: 3,089, 3,129, 3,217, 3,237, 3,029, 3,309 and 1,493); 34,577 at the worst settings the rules accept (slice maximum 3,626, both PHY-master timeouts 2,000) with the read Vref 2D example table (`wait_worst`); 3,890 in `fairness_top`; 29,603 at most in the scheduler unit tests (`overrun_wait`, slices stopping 10 cycles short at quantum 4,096) | `make test` |
 | DFI occupancy of a page per budget window | the page's budget | 860 at most against a budget of 1,040 on eight pages at a release allowance of 64 and a release timeout of 300, every release at 299 cycles and every slice limited by its budget (`budget_release`); 642 to 660 against 904 with port stalls at, over and far over `PORT_STALL` on either port (`slice_cut_cmd`, `slice_cut_dly`, `stall_*`) | `make test` |
 | fence after a stuck acknowledge | 2,048 cycles | 2,000 (the programmed timeout) on every handshake | `make test` |
-| tracking updates lost by the other seven subchannels | under 1% | none lost in the isolation tests | `make test` |
+| tracking updates lost by the other seven subchannels | under 1% | none lost in the isolation tests. With one page's delay writes held past `PORT_STALL`, only that page is fenced and the others take at least as many tracking writes as in a run without the hold (`stall_held_tracking`, `stall_held_owner`, seeds 1 and 2) | `make test` |
 | tracked read DQS distance from the true phase after lock | 2 steps | 2 steps at the top level (`track_ramp`, seeds 1 and 2, eight subchannels, default loop registers, a detector of 4 net counts per cycle and step, lock within 12,580 cycles); 1.25 and 1.22 steps in the tracking unit test (`pi_numpy`, lock within 30,319 cycles) | `make test` |
 | mutants: 30 one-line RTL faults, each killed by its test or proved equivalent | every row, at most two waived | 25 killed by their catching tests, 5 proved equivalent by complete SymbiYosys miters (M08, M17, M21, M22, M26, with two invariants of `coc_regs` proved for M08 and M26), none waived. M24 left the table when its line was rewritten, and M34 was drawn in its place | `make mutants-ci` |
 | the four invariants at the proof build | proved | window and ownership proved by induction, step limit proved unbounded, budget per window proved by k-induction (k = 33), grant bound checked to 88 cycles only, with the tracking batch drain left free | `make formal` |
 | RTL line and branch coverage, default build, first seed of every default-build test that is not a known issue (115 tests), and the plan's cover points (32 covers) | 90%, every cover point hit | 98.0% of line points (901 of 919), 97.3% of branch points (1,261 of 1,296), 32 of 32 cover points hit, 34 points excluded by 16 rules, each with its reason in `dv/coverage/exclusions.txt` | `make coverage` |
 | setup slack at 333 MHz, slow corner, after synthesis | 0 ps or more | +519.8 ps, no failing endpoint, worst hold slack +1.6 ps at the fast corner with ideal clocks (210,731 cells, 33,445 um2 with 19 RAM macros) | `make synth` |
 | layout at 333 MHz, slow and fast corners: worst setup and hold slack, unrouted nets, router violations | 0 ps or more, none, none | met by the six units of the minimum build that finished (the tracking unit, the compare unit, the delay unit, the scheduler, the handshake unit and the reset synchronizer, up to 11,800 cells after layout): worst +405.5 ps setup and +7.6 ps hold, no unrouted net, no router violation (table below). The eye unit, the sequencer and the register block did not finish (known issues) | `make pnr` |
-| gate-level test of the synthesized minimum build from X: control outputs known after reset, reset values, one read centering job against a plant | passes | passes on the minimum build of the design before the port-stall and setting-rule changes (75,773 cells and one RAM macro, 9,294 checked cycles, a read centering job of 5,719 cycles in 12 windows with all 20 centers as expected, 4 of them on eyes that wrap past code zero). On the current RTL in Verilator (`COC_GL_RTL`) the bench passes (8,852 checked cycles, 20 centers, 0 misses); the current netlist has not been run (known issues) | `make pnr` |
+| gate-level test of the synthesized minimum build from X: control outputs known after reset, reset values, one read centering job against a plant | passes | passes on the minimum build of the design before the job hand-off, fairness-rule and delay-port changes (81,773 cells and one RAM macro, 8,852 checked cycles, a read centering job of 5,104 cycles in 5 windows with all 20 centers as expected, 4 of them on eyes that wrap past code zero). The netlist of the current design has not been run (known issues) | `make pnr` |
 
 `make synth` runs the OpenROAD flow's synthesis step on the default build and
 times the netlist with OpenSTA at the slow corner for setup and the fast corner
@@ -227,33 +236,19 @@ The CI test command is `make lint test elab formal mutants-ci coverage`, run by 
 Each line is a missing feature, a failing test kept in the regression, a
 missed target or a weakness found by a probe, a proof or by reasoning.
 
-- Missed target of the R1 drift test: `top_r1_vref_drift` asks for a
-  committed read DQS within one step of the true center, but under a drift
-  ramp the committed code moves by the change in the tracking error between
-  the row that set the center and the commit, and tracking is held only to
-  two steps. The test fails by two steps on one nibble.
-- Missed target at the register defaults: the fairness rule's bound is 5.94%
-  at eight equal pages, above 5%, so every enabled page shows
-  `STATUS.fairness_unmet` at the reset values. `SLICE_MIN` must be 444 for
-  the write Vref 2D example table (the table rule), and no `SLICE_MIN` above
-  356 meets 5% at the default timeouts, because the pass start, the prologue
-  and the exit all sit in `SLICE_MIN` and its swing enters the bound about 21
-  times. Firmware that runs only write leveling, read gate, write centering
-  and write drift can lower `SLICE_MIN` to 356 and the quantum unit to 113
-  and meet every rule (bound 4.99%, from the formula). The measured shares
-  stay within 5% (`share_*`). Taking the pass start out of the window, which
-  the review proposed, is not built. This is the second attempt at the
-  defaults.
+- The committed read DQS of a read Vref 2D job under a drift ramp has no
+  bound in the specification. It moves by the change in the tracking error
+  between the row that set the center and the commit, and tracking is held
+  only to two steps. `top_r1_vref_drift` asks for one step. It failed by two
+  steps on one nibble until the job hand-off and delay-port changes moved
+  its timing, and now passes at its seed with every nibble within one step,
+  so it has left the list of failing tests, but the weakness stands.
 - The block's table cost is an upper bound of the rule's `work_max`. It is
   exact for four example tables and higher for write leveling (362 against
   330), read gate (336 against 304) and read Vref 2D (444 against 384), so
   the table rule refuses some settings that the exact cost would accept. The
   testbench's cost model computes the exact cost, so its engine-enable task
   raises `SLICE_MIN` by a quarter and tries again when the design refuses.
-- A PHY that stalls the shared delay port past `PORT_STALL` fences every
-  subchannel whose write waited through the stall, not only the one whose
-  write was on offer (design specification, Port stalls). A PHY that meets the
-  limit fences nobody.
 - The port-stall tests that stay inside the limit end their slices 150 to
   170 cycles before the limit, so they alone would not notice an exit that
   leaves the stall cycles out of the slice-end bound. The assertion
@@ -279,11 +274,26 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   top-level bench and the mutant proofs are its longest parts.
 - The grant bound is checked only by bounded model checking (88 cycles at
   small register values). Its unbounded proof is undecided.
-- The fairness rule does not count job ends. Each job end within a slice can
-  forfeit up to `q - e` cycles of credit, and a page with no job queued when
-  its job ends loses the whole credit left, so at the widest spreads the
-  target rests on measurement with the next job queued (`share_spread`), not
-  on the rule.
+- A cleanup slice ends with its cleanup and never goes on with a job, so a
+  page can lose part of its credit once per recovery or reset. Such visits
+  are outside the fairness rule (design specification, Dirty record and
+  cleanup). No test measures the share across a recovery.
+- Two cases of the job hand-off are covered by the specification and the
+  grant model but by no test: short jobs whose ranks alternate (the case that
+  made every request announce every rank), and a job of an earlier class
+  submitted while the next job is being tried. The grant model's prediction
+  that a slice must end after a job end has not been shown to catch a start
+  that should not happen. The extra cycle of every job end is inside the
+  16-cycle fit margin by the `release_by_limit_a` assertion in every test,
+  not by a derivation.
+- Three testbench checks still count delay-port stalls by the rule from
+  before the port slots (the grant model's pin count, `stall_watch` of the
+  sharing layer and the update-window check of the slice layer). Their tests
+  run with the port ready or within the limit, so the checks are looser than
+  the specification, not wrong for those tests. The drop of a fenced window's
+  writes within three cycles, the `port_stall + 4` wait of each earlier
+  batch and the limit of one readback reserve in 16 cycles are derived in the
+  specification and not asserted.
 
 - `make pnr` does not lay out the whole design. The minimum build is
   75,773 cells after synthesis, so only units are laid out, each with the
@@ -314,7 +324,8 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   jitter, and no other training kind, no tracking and no fault. The fakeram
   models are our own, written from the macros' pin lists and the RAM
   wrappers, not from a vendor model.
-- The testbench is folded into shared tasks in the register, training,
-  tracking, fencing and mutant layers. The sharing and slice layers still
-  repeat some set-up of their own (`duplicates` lists them), such as the page
-  programming of their runs.
+- The testbench is folded into shared tasks in every layer, the sharing and
+  slice layers included. `duplicates` still lists 55 pairs of places in
+  `dv/tb`, most of them step-table programming of the same shape for
+  different kinds and the end of each layer's test dispatch, which we have
+  left as they are.
