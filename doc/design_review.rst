@@ -35,8 +35,10 @@ First review
        change since the job began, read from the shadow at each slice start,
        and a DQS commit adds that change. Pending moves of a committed field
        are dropped and the integrator is kept.
-     - top-level ``r1_vref_drift``. Fails at seed 1 with one nibble's read
-       DQS two steps from the true center, listed in the known issues
+     - top-level ``r1_vref_drift``, passes at seed 1 with every nibble
+       within one step. It failed by two steps on one nibble before the
+       job hand-off and delay-port changes, and the committed read DQS has
+       no bound in the specification (README, known issues)
    * - R2
      - A read deskew retrain sweeps DQ with back-to-back reads, and the phase
        detector counts those training reads, so the loop walks live read DQS

@@ -220,7 +220,7 @@ are named in the known-issues list beside it, with their reasons.
      - in regression
    * - ``r1_vref_drift``
      - a read DQS drift ramp at the tracking target's rate through a read Vref 2D job spread over many budget windows, live read DQS within two steps of the truth, the committed read DQS within one step of the truth at its commit, every Vref row swept (R1)
-     - in regression, known issue (missed target, README)
+     - in regression, passes at seed 1. The bound it checks is not one the specification guarantees (README, known issues)
    * - ``fold_tie_rd``, ``fold_tie_wr``
      - both Vref 2D kinds on a diamond region whose best Vref lies between two rows and on a region of equal rows, where several stacks reach the largest side: the model's row is the middle row the tie rule gives, and the committed Vref and timing codes equal the model (N3)
      - in regression
