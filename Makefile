@@ -20,8 +20,8 @@ SHIPPED := min default max
 vl_params = $(foreach p,$(join NumSubch= NumNibbles= NumRanks= CodeWidth=,$(PARAMS_$(1))),-G$(p))
 sl_params = $(foreach p,$(join NumSubch= NumNibbles= NumRanks= CodeWidth=,$(PARAMS_$(1))),-G $(p))
 
-VL_SIM_FLAGS := --binary --timing --assert -O2 -Wno-fatal --x-assign unique --x-initial unique \
-  --build-jobs $(JOBS) -CFLAGS -O1
+VL_FLAGS := --binary --timing --assert -O2 -Wno-fatal --x-assign unique --x-initial unique -CFLAGS -O1
+VL_SIM_FLAGS := $(VL_FLAGS) --build-jobs $(JOBS)
 
 # The default benches fill a compiler cache that the mutant builds of
 # make mutants start from, so their unmutated builds are cache hits. This
@@ -34,10 +34,17 @@ export CCACHE_NOHASHDIR := 1
 export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime,locale
 endif
 VL_BENCH := COC_ROOT=. $(VERILATOR)
-VL_GROUPS_default := --output-groups 0
 
-.PHONY: all lint lint-verilator lint-slang test benches elab formal synth model mutants mutants-ci format clean
-.PHONY: coverage
+# The default benches are built once, with line and user coverage, and serve
+# the regression, the coverage report and the mutants alike. Coverage changes
+# nothing that a test checks, and the assertions stay on. The mutant builds
+# must use the same flags, or they miss the cache.
+VL_COVERAGE := --coverage-line --coverage-user
+VL_OPTIONS_default := --output-groups 0 $(VL_COVERAGE)
+export VL_MUTANT_FLAGS := $(VL_FLAGS) $(VL_COVERAGE)
+
+.PHONY: all lint lint-verilator lint-slang test regression benches elab formal synth model mutants mutants-ci
+.PHONY: coverage format clean
 .PHONY: lint-verilator-% lint-slang-% elab-%
 
 all: lint test elab
@@ -67,34 +74,34 @@ lint-slang-%:
 TOP_BENCHES := top_default top_min top_max
 UNIT_BENCHES := eye_default eye_cw6 eye_cw8 cmp_default cmp_min sched_default sched_n2 sched_n1 track_default sched_check
 
-$(BUILD)/top_%/Vcoc_tb_top: $(wildcard rtl/*.sv rtl/*.svh dv/tb/*.sv dv/tb/*.svh dv/tb/*.c sw/*.h) | $(BUILD)
-	$(VL_BENCH) $(VL_SIM_FLAGS) $(VL_GROUPS_$*) -f rtl/coc.f -f dv/tb/tb.f --top-module coc_tb_top \
+$(BUILD)/top_%/Vcoc_tb_top: $(wildcard rtl/*.sv rtl/*.svh dv/tb/*.sv dv/tb/*.svh dv/tb/*.c sw/*.h) Makefile | $(BUILD)
+	$(VL_BENCH) $(VL_SIM_FLAGS) $(VL_OPTIONS_$*) -f rtl/coc.f -f dv/tb/tb.f --top-module coc_tb_top \
 	  $(call vl_params,$*) -Mdir $(BUILD)/top_$* -o Vcoc_tb_top > $(BUILD)/top_$*.build.log 2>&1 \
 	  || { tail -40 $(BUILD)/top_$*.build.log; exit 1; }
 
-$(BUILD)/eye_%/Vcoc_eye_tb: $(wildcard rtl/*.sv rtl/*.svh dv/unit/*.sv) | $(BUILD)
-	$(VL_BENCH) $(VL_SIM_FLAGS) $(VL_GROUPS_$*) -f dv/unit/eye_tb.f --top-module coc_eye_tb \
+$(BUILD)/eye_%/Vcoc_eye_tb: $(wildcard rtl/*.sv rtl/*.svh dv/unit/*.sv) Makefile | $(BUILD)
+	$(VL_BENCH) $(VL_SIM_FLAGS) $(VL_OPTIONS_$*) -f dv/unit/eye_tb.f --top-module coc_eye_tb \
 	  $(EYE_PARAMS_$*) -Mdir $(BUILD)/eye_$* -o Vcoc_eye_tb > $(BUILD)/eye_$*.build.log 2>&1 \
 	  || { tail -40 $(BUILD)/eye_$*.build.log; exit 1; }
 
-$(BUILD)/cmp_%/Vcoc_cmp_tb: $(wildcard rtl/*.sv rtl/*.svh dv/unit/*.sv) | $(BUILD)
-	$(VL_BENCH) $(VL_SIM_FLAGS) $(VL_GROUPS_$*) -f dv/unit/cmp_tb.f --top-module coc_cmp_tb \
+$(BUILD)/cmp_%/Vcoc_cmp_tb: $(wildcard rtl/*.sv rtl/*.svh dv/unit/*.sv) Makefile | $(BUILD)
+	$(VL_BENCH) $(VL_SIM_FLAGS) $(VL_OPTIONS_$*) -f dv/unit/cmp_tb.f --top-module coc_cmp_tb \
 	  $(CMP_PARAMS_$*) -Mdir $(BUILD)/cmp_$* -o Vcoc_cmp_tb > $(BUILD)/cmp_$*.build.log 2>&1 \
 	  || { tail -40 $(BUILD)/cmp_$*.build.log; exit 1; }
 
-$(BUILD)/sched_%/Vcoc_sched_tb: $(wildcard rtl/*.sv rtl/*.svh dv/unit/*.sv) | $(BUILD)
-	$(VL_BENCH) $(VL_SIM_FLAGS) $(VL_GROUPS_$*) -f dv/unit/sched_tb.f --top-module coc_sched_tb \
+$(BUILD)/sched_%/Vcoc_sched_tb: $(wildcard rtl/*.sv rtl/*.svh dv/unit/*.sv) Makefile | $(BUILD)
+	$(VL_BENCH) $(VL_SIM_FLAGS) $(VL_OPTIONS_$*) -f dv/unit/sched_tb.f --top-module coc_sched_tb \
 	  $(SCHED_PARAMS_$*) -Mdir $(BUILD)/sched_$* -o Vcoc_sched_tb > $(BUILD)/sched_$*.build.log 2>&1 \
 	  || { tail -40 $(BUILD)/sched_$*.build.log; exit 1; }
 
 # The setting-rule bench runs with the scheduler benches, under their binary name
-$(BUILD)/sched_check/Vcoc_sched_tb: $(wildcard rtl/*.sv rtl/*.svh dv/unit/*.sv) | $(BUILD)
-	$(VL_BENCH) $(VL_SIM_FLAGS) $(VL_GROUPS_$*) -f dv/unit/regs_check_tb.f --top-module coc_regs_check_tb \
+$(BUILD)/sched_check/Vcoc_sched_tb: $(wildcard rtl/*.sv rtl/*.svh dv/unit/*.sv) Makefile | $(BUILD)
+	$(VL_BENCH) $(VL_SIM_FLAGS) $(VL_OPTIONS_$*) -f dv/unit/regs_check_tb.f --top-module coc_regs_check_tb \
 	  -Mdir $(BUILD)/sched_check -o Vcoc_sched_tb > $(BUILD)/sched_check.build.log 2>&1 \
 	  || { tail -40 $(BUILD)/sched_check.build.log; exit 1; }
 
-$(BUILD)/track_%/Vcoc_track_tb: $(wildcard rtl/*.sv rtl/*.svh dv/unit/*.sv) | $(BUILD)
-	$(VL_BENCH) $(VL_SIM_FLAGS) $(VL_GROUPS_$*) -f dv/unit/track_tb.f --top-module coc_track_tb \
+$(BUILD)/track_%/Vcoc_track_tb: $(wildcard rtl/*.sv rtl/*.svh dv/unit/*.sv) Makefile | $(BUILD)
+	$(VL_BENCH) $(VL_SIM_FLAGS) $(VL_OPTIONS_$*) -f dv/unit/track_tb.f --top-module coc_track_tb \
 	  $(TRACK_PARAMS_$*) -Mdir $(BUILD)/track_$* -o Vcoc_track_tb > $(BUILD)/track_$*.build.log 2>&1 \
 	  || { tail -40 $(BUILD)/track_$*.build.log; exit 1; }
 
@@ -120,8 +127,13 @@ $(BUILD):
 benches: | $(BUILD)
 	$(MAKE) -j$(JOBS) $(BENCH_BINS)
 
-test: benches
-	dv/run_tests.sh $(BUILD) dv/tests/regression.list dv/tests/known_issues.list
+# The regression runs once for make test and make coverage together. It
+# fails only when a test could not be run, and make test counts the results.
+regression: benches
+	dv/run_tests.sh run $(BUILD) dv/tests/regression.list
+
+test: regression
+	dv/run_tests.sh count $(BUILD) dv/tests/regression.list dv/tests/known_issues.list
 
 # Elaboration: latches, loops, undriven and multiply driven nets
 
@@ -154,20 +166,22 @@ formal: | $(BUILD)
 	dv/formal/run.sh $(BUILD)/formal
 
 # Mutants: every row of the table, or only those marked for CI, and the
-# equivalence proofs of the proved rows
+# equivalence proofs of the proved rows. They wait for the benches, whose
+# builds fill the compiler cache that every mutant build starts from.
 
-mutants: | $(BUILD)
+mutants: benches
 	python3 dv/mutants/run.py --build $(BUILD)/mutants --jobs $(JOBS)
 	python3 dv/mutants/equiv.py --build $(BUILD)/equiv --parallel 2
 
-mutants-ci: | $(BUILD)
+mutants-ci: benches
 	python3 dv/mutants/run.py --ci --build $(BUILD)/mutants --jobs $(JOBS)
 	python3 dv/mutants/equiv.py --build $(BUILD)/equiv --parallel 2
 
-# Line, branch and plan cover-point coverage over dv/coverage/coverage.list
+# Line, branch and plan cover-point coverage of the regression runs named in
+# dv/coverage/coverage.list
 
-coverage: | $(BUILD)
-	VL_FLAGS="$(VL_SIM_FLAGS)" JOBS=$(JOBS) dv/coverage/run.sh $(BUILD)/coverage
+coverage: regression
+	dv/coverage/run.sh $(BUILD)/logs $(BUILD)/coverage
 
 # Verible formatting of the RTL, in place
 

@@ -19,8 +19,12 @@ BENCHES = {
     "track": ("dv/unit/track_tb.f", "coc_track_tb", False),
 }
 
-SIM_FLAGS = ["--binary", "--timing", "--assert", "-O2", "-Wno-fatal", "--x-assign", "unique",
-             "--x-initial", "unique", "-CFLAGS", "-O1"]
+# The Makefile passes the flags of its default benches, which carry coverage,
+# so that a mutant build starts from their compiler cache
+SIM_FLAGS = os.environ.get(
+    "VL_MUTANT_FLAGS",
+    "--binary --timing --assert -O2 -Wno-fatal --x-assign unique --x-initial unique -CFLAGS -O1 "
+    "--coverage-line --coverage-user").split()
 
 
 def read_table(path):
@@ -121,7 +125,8 @@ def run(row, build_dir, env, jobs):
         return row, "does not build", time.time() - start
     try:
         with open(work / "test.log", "w") as log:
-            result = subprocess.run([str(work / "obj" / "sim"), *args, f"+log_dir={work}"],
+            result = subprocess.run([str(work / "obj" / "sim"), *args, f"+log_dir={work}",
+                                     f"+verilator+coverage+file+{work / 'coverage.dat'}"],
                                     cwd=work, stdout=log, stderr=subprocess.STDOUT, timeout=900)
         output = (work / "test.log").read_text(errors="replace")
     except subprocess.TimeoutExpired:
