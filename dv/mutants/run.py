@@ -175,7 +175,10 @@ def main():
     jobs = max(1, options.jobs)
 
     # One unmutated build of each bench fills the compiler cache with every
-    # job, then the mutants build one job each, side by side
+    # job, then the mutants build side by side. Each mutant build gets two
+    # jobs, because a row whose line changes the generated header misses the
+    # cache in every file and would otherwise leave a core idle when it is
+    # the last one left.
     benches = sorted({row["test"].split()[0] for row in rows})
     if "OBJCACHE" not in env:
         print("ccache not found, every mutant compiles in full")
@@ -189,7 +192,7 @@ def main():
 
     failures = 0
     with concurrent.futures.ThreadPoolExecutor(jobs) as pool:
-        for row, verdict, seconds in pool.map(lambda r: run(r, build_dir, env, 1), rows):
+        for row, verdict, seconds in pool.map(lambda r: run(r, build_dir, env, min(2, jobs)), rows):
             print(f"{row['id']}\t{row['file']}:{row['line']}\t{verdict}\t{seconds:.0f} s",
                   flush=True)
             if verdict != "killed":
