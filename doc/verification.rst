@@ -345,17 +345,20 @@ fails at step 21 with the page's step lowered while a move waits.
 Coverage
 --------
 
-``make coverage`` builds the top-level bench and the eye, compare, scheduler
-and tracking unit benches of the default build with Verilator line coverage,
-each in its own build folder, runs the first seed of every default-build test
-of the regression list (``dv/coverage/coverage.list``), merges
-the data with ``verilator_coverage`` and reports the RTL's line and branch
-coverage per file and in total against 90%. Verilator counts a line point per
-statement block and a branch point per arm of an ``if`` or a conditional
-operator. A failing test stops before it writes its data, so tests on the
-known-issues list are left out and named in the output. The benches build
-side by side and the tests run ``JOBS`` at a time. The target fails when a
-build, a test's data, the merge or a report section is missing, when a
+The top-level bench and the eye, compare, scheduler and tracking unit
+benches of the default build are built once, with Verilator line and user
+coverage and with their assertions on, and every regression run on them
+writes its coverage data next to its log. ``make coverage`` takes the data of
+the runs named in ``dv/coverage/coverage.list`` (the first seed of every
+default-build test of the regression list), merges it with
+``verilator_coverage`` and reports the RTL's line and branch coverage per
+file and in total against 90%. It depends on the regression, so ``make test
+coverage`` runs every test once. Verilator counts a line point per statement
+block and a branch point per arm of an ``if`` or a conditional operator. A
+failing test stops before it writes its data, so tests on the known-issues
+list are left out and named in the output. The target fails when a test of
+the coverage list is not in the regression list with the same bench and
+arguments, when its data, the merge or a report section is missing, when a
 figure is below 90%, when a cover point of the plan below is missing from
 the data or never hit, and when an exclusion matches no point.
 
@@ -514,15 +517,17 @@ the table this way when the pages stopped computing their own quantum, and
 M34 (a datapath row in ``coc_seq``, caught by ``gate_off_cycle``) was drawn
 in its place.
 
-Each mutant builds only the bench of its catching test. The default bench
-builds of ``make test`` fill a ccache folder in the build folder, and
-``run.py`` first builds each bench it uses unmutated, which after
-``make test`` is all cache hits. The mutants then build with one job each,
-side by side, up to ``JOBS`` at a time. These builds keep one C++ file per
-generated file and name the sources relative to the root of the copy, so
-that the generated code of a mutant differs from the unmutated build only
-where its line does. Only those files are compiled again, and the testbench
-classes and the Verilator runtime come from the cache.
+Each mutant builds only the bench of its catching test, with the flags of
+the default benches, coverage included. The bench builds of ``make test``
+fill a ccache folder in the build folder, and ``make mutants-ci`` waits for
+them. ``run.py`` first builds each bench it uses unmutated, which is then all
+cache hits, and the mutants build side by side, ``JOBS`` at a time with two
+compile jobs each. These builds keep one C++ file per generated file and name
+the sources relative to the root of the copy, so that the generated code of
+a mutant differs from the unmutated build only where its line does. Only
+those files are compiled again, and the testbench classes and the Verilator
+runtime come from the cache. A row whose line changes the generated header
+(M15 today) misses the cache in every file.
 
 Three survivors of the top-level tests needed tests of their own. A reset
 must leave every PHY code where it was, so a delay valid left high by reset
@@ -617,72 +622,125 @@ eight proofs take between 10 s and 2 minutes each on a loaded machine.
 Continuous integration
 ----------------------
 
-``.ci/run`` runs ``make lint test elab formal mutants-ci`` on a clean clone
-with an empty home folder. It first looks for every tool that these targets
-call and fails with the tool's name when one is missing and no Debian or
-PyPI package installs it. Lint and elaboration run single threaded beside
-the other targets. The requirement aims at half an hour with coverage in the
-command.
+``.ci/run`` runs the CI command, ``make -k -j2 lint test elab formal
+mutants-ci coverage``, on a clean clone with an empty home folder. It first
+looks for every tool that these targets call and fails with the tool's name
+when one is missing and no Debian or PyPI package installs it. Make runs two
+targets at a time. Lint, elaboration and the proofs are single threaded, so
+they fill the cores beside the bench builds, and the regression then runs
+beside the mutants. The benches, the regression and the mutants each start
+``JOBS`` processes (one per core by default). The run must end within 120
+minutes on a two-core machine, and the requirement aims at half an hour.
 
-We could not time ``.ci/run`` as a whole, because the machine was shared
-with seven other builds (load average about 20 on 8 cores) and our runs were
-held to two jobs. The parts we timed there are below, and each figure is a
-time under that load, so CI on an idle machine with every core will be
-shorter.
+Nothing is built or run twice. The five default benches are built once,
+with coverage, and serve the regression, ``make coverage`` and the mutants.
+The regression runs every test of its list once, ``make test`` counts its
+results and ``make coverage`` merges the data of the runs on the coverage
+list. Before, ``make coverage`` built the five benches a second time, with
+the C++ files grouped by build job, and ran its 115 tests again. The mutants
+wait for the bench builds and start from their compiler cache (see Mutants).
+Each mutant build gets two compile jobs, so the one row that misses the
+cache in every file no longer compiles on one core while the other waits.
+
+The CI command was timed on a fresh clone under ``taskset -c 6,7``, with
+every other process of our eight-core machine moved to the other six cores,
+so that it had two cores of its own. It passed in 2,272 s (38 minutes) and
+used 4,468 s of processor time, so both cores were busy for nearly the whole
+run. The table gives the span of each part, sampled every 5 s, counted from
+the start of the make command.
 
 .. list-table::
    :header-rows: 1
 
    * - part
-     - time
-     - how it was run
-   * - Verilator lint, one build
-     - 23 s (default), 24 s (maximum)
-     - one job
-   * - slang lint, one build
-     - 1 s
-     - one job
-   * - Yosys elaboration
-     - 44 s (default), 72 s (maximum), 9 s (proof)
-     - one job
-   * - top-level bench build of ``make test``, grouped C++ files
-     - 8 min
-     - two jobs
-   * - default top-level, tracking, scheduler and compare benches of
-       ``make test``, one C++ file per generated file
-     - 240 s for the four, at a lower load than the row above
-     - two jobs
-   * - ``make formal``, eight proofs
-     - 792 s of proof time, the longest 455 s (budget)
-     - two proofs at a time
-   * - unmutated builds that fill an empty compiler cache
-     - 651 s (top level), 542 s (tracking)
-     - two jobs
-   * - the same after the default bench builds of ``make test``
-     - 20 s (top level), 11 s (tracking), 4 s (compare, scheduler)
-     - two jobs
-   * - one mutant, build and test, with the cache filled
-     - 9 s to 80 s for 21 rows. M16, M29 and M31 change the generated
-       header, so every file misses the cache, and took 365 s to 381 s
-     - one job each, two at a time
-   * - ``make mutants-ci``, 24 rows and the eight proofs
-     - 1,066 s, with the top-level and tracking caches already filled
-     - two jobs
-   * - ``make coverage``
-     - 2,908 s, of it 27 min of bench builds
-     - two jobs
+     - from
+     - to
+   * - lint, three builds each in Verilator and slang
+     - 0 s
+     - about 5 s
+   * - elaboration, four builds
+     - 5 s
+     - 41 s
+   * - ``make formal``, eight proofs one at a time
+     - 46 s
+     - 443 s
+   * - bench builds, thirteen benches (the default top level 0 s to 747 s,
+       the tracking unit 598 s to 887 s)
+     - 0 s
+     - 887 s
+   * - regression, 286 tests
+     - 892 s
+     - 2,147 s
+   * - mutant builds and runs, 25 rows (M15 alone 1,067 s)
+     - 892 s
+     - 2,188 s
+   * - coverage merge and report
+     - 2,152 s
+     - 2,157 s
+   * - equivalence proofs, five rows and two invariants
+     - 2,193 s
+     - 2,259 s
 
-Before the compiler cache every mutant compiled its bench in full, which
-for a top-level row costs as much as the unmutated build above, and the
-default benches were built twice, once for ``make test`` and once in each
-mutant. Now most mutant builds cost a twelfth of a full build or less, and
-the 24 killed rows take about three full rebuilds and one Verilator run per
-row. The default benches of ``make test`` compile one C++ file per
-generated file to fill the cache, which costs more compiler time than the
-grouped files Verilator writes otherwise. We have no clean comparison of the
-two, because the load on the machine varied between the runs above. The
-critical path of ``make coverage`` is one grouped C++ file of the top-level
-coverage bench, which took 20 minutes to compile alone.
+The processor time of each part is below, before and after the changes.
+Each part was run alone with two jobs while the machine was shared with
+other builds (load average 10 to 20 on eight cores), so the figures carry
+that load and compare only roughly. The regression after the change is the
+total of the timed run less its other parts. We did not time the whole CI
+command before the change on two cores. Its processor time alone is 46
+minutes on two busy cores, and it had phases that kept one core idle (the
+proofs one at a time after the tests, and the mutant rows that rebuild in
+full on one job), so we estimate 50 to 55 minutes there.
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - before
+     - after
+   * - Verilator and slang lint, three builds
+     - 11 s
+     - 11 s
+   * - Yosys elaboration, four builds
+     - 25 s
+     - 25 s
+   * - bench builds of ``make test``, thirteen benches
+     - 1,047 s
+     - 1,396 s (the five default benches with coverage)
+   * - regression, 286 tests
+     - 883 s
+     - about 1,356 s (the 215 default-bench runs with coverage)
+   * - ``make formal``, eight proofs
+     - 248 s
+     - 248 s
+   * - ``make mutants-ci``, 25 rows and seven proofs
+     - 1,355 s
+     - 1,426 s
+   * - ``make coverage``
+     - 1,944 s (five bench builds and 115 runs)
+     - 6 s (merge and report)
+   * - total
+     - 5,513 s
+     - 4,468 s (the timed run)
+
+Coverage doubles the compile time of the top-level bench (541 s against
+257 s) and makes a run 1.6 to 1.8 times slower, so the bench builds and the
+regression cost about 830 s more than before. That is less than the
+1,944 s that ``make coverage`` took on its own. The mutants use the coverage
+flags too, because filling their cache with plain builds of the default
+benches would cost about 650 s, while coverage adds about 70 s to the
+mutant builds. Coverage also moves the full rebuild to another row.
+Without it M16, M29 and M31 change the generated header, and with it only
+M15 does.
+
+The longest runs of the regression are top-level tests, and the time of
+every run (wall clock, beside the mutants) is kept in
+``build/logs/results.txt``. The four isolation tests and
+``upd_refused_long`` took 74 s to 99 s each in the timed run, 421 s of the
+2,490 s that all the runs took together. Each of them runs a
+fault-free reference of 400,000 cycles before its faulty run, and at seed 1
+the five references pick the same victim and give the same counts. A shared
+reference would save about 40% of their time. We leave the test bodies as
+they are.
 
 Layout and gate-level test
 --------------------------
