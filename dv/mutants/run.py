@@ -19,8 +19,12 @@ BENCHES = {
     "track": ("dv/unit/track_tb.f", "coc_track_tb", False),
 }
 
-SIM_FLAGS = ["--binary", "--timing", "--assert", "-O2", "-Wno-fatal", "--x-assign", "unique",
-             "--x-initial", "unique", "-CFLAGS", "-O1"]
+# The Makefile passes the flags of its default benches, which carry coverage,
+# so that a mutant build starts from their compiler cache
+SIM_FLAGS = os.environ.get(
+    "VL_MUTANT_FLAGS",
+    "--binary --timing --assert -O2 -Wno-fatal --x-assign unique --x-initial unique -CFLAGS -O1 "
+    "--coverage-line --coverage-user").split()
 
 
 def read_table(path):
@@ -121,7 +125,8 @@ def run(row, build_dir, env, jobs):
         return row, "does not build", time.time() - start
     try:
         with open(work / "test.log", "w") as log:
-            result = subprocess.run([str(work / "obj" / "sim"), *args, f"+log_dir={work}"],
+            result = subprocess.run([str(work / "obj" / "sim"), *args, f"+log_dir={work}",
+                                     f"+verilator+coverage+file+{work / 'coverage.dat'}"],
                                     cwd=work, stdout=log, stderr=subprocess.STDOUT, timeout=900)
         output = (work / "test.log").read_text(errors="replace")
     except subprocess.TimeoutExpired:
@@ -170,7 +175,10 @@ def main():
     jobs = max(1, options.jobs)
 
     # One unmutated build of each bench fills the compiler cache with every
-    # job, then the mutants build one job each, side by side
+    # job, then the mutants build side by side. Each mutant build gets two
+    # jobs, because a row whose line changes the generated header misses the
+    # cache in every file and would otherwise leave a core idle when it is
+    # the last one left.
     benches = sorted({row["test"].split()[0] for row in rows})
     if "OBJCACHE" not in env:
         print("ccache not found, every mutant compiles in full")
@@ -184,7 +192,7 @@ def main():
 
     failures = 0
     with concurrent.futures.ThreadPoolExecutor(jobs) as pool:
-        for row, verdict, seconds in pool.map(lambda r: run(r, build_dir, env, 1), rows):
+        for row, verdict, seconds in pool.map(lambda r: run(r, build_dir, env, min(2, jobs)), rows):
             print(f"{row['id']}\t{row['file']}:{row['line']}\t{verdict}\t{seconds:.0f} s",
                   flush=True)
             if verdict != "killed":
