@@ -218,8 +218,8 @@ make coverage # line, branch and plan cover-point coverage over a stated subset 
 make pnr      # ASAP7 layout of every unit of the minimum build and the gate-level test (needs FLOW_HOME)
 ```
 
-The CI test command is `make lint test elab formal mutants-ci coverage`, run by `.ci/run`.
-`.ci/run` first looks for every tool these targets call (Verilator with `verilator_coverage`, slang, Yosys with ABC and `yosys-smtbmc`, sby with yices, bitwuzla, boolector and z3, GCC, make, ccache and Python with NumPy). It installs a missing one from Debian or PyPI where a package has it, and otherwise fails with the name of the tool. Lint and elaboration run beside the other targets. Each mutant builds only the bench of its catching test, from a ccache folder that the default bench builds of `make test` fill, so a mutant recompiles only the C++ files that its line changes.
+The CI test command is `make -k -j2 lint test elab formal mutants-ci coverage`, run by `.ci/run`.
+`.ci/run` first looks for every tool these targets call (Verilator with `verilator_coverage`, slang, Yosys with ABC and `yosys-smtbmc`, sby with yices, bitwuzla, boolector and z3, GCC, make, ccache and Python with NumPy). It installs a missing one from Debian or PyPI where a package has it, and otherwise fails with the name of the tool. Make runs two targets at a time, so lint, elaboration and the proofs run beside the bench builds. The default benches are built once, with coverage and assertions on, and the regression runs once: `make test` counts its results and `make coverage` merges the data of the runs on its list. Each mutant builds only the bench of its catching test, from the compiler cache that the bench builds fill, so a mutant recompiles only the C++ files that its line changes.
 
 ## Layout
 
@@ -269,9 +269,15 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   ranks in the PHY up to one move apart until read DQS is committed again on
   every rank, because the block keeps no pending move or shadow code across a
   reset. Found by reasoning. No test checks the ranks after such a reset.
-- `.ci/run` with coverage took 34 minutes (2,044 s) on a clean clone on our
-  eight-core machine, over the half-hour aim. The coverage build of the
-  top-level bench and the mutant proofs are its longest parts.
+- `.ci/run` is over the half-hour aim. On a clean clone restricted to two
+  cores (cores 6 and 7 of our eight-core machine, with every other process
+  moved to the other six) it passed in 38 minutes (2,272 s), well inside the
+  120-minute limit. That run was of the CI changes alone, before the job
+  hand-off, fairness and delay-port changes and their 33 new tests joined.
+  The bench builds take 15 minutes of it, and mutant M15, whose line changes
+  a generated header, rebuilds the top-level bench in 18 minutes beside the
+  regression. The four `iso_*` tests and `upd_refused_long` each repeat the
+  same fault-free reference run of 400,000 cycles.
 - The grant bound is checked only by bounded model checking (88 cycles at
   small register values). Its unbounded proof is undecided.
 - A cleanup slice ends with its cleanup and never goes on with a job, so a
