@@ -273,7 +273,7 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   cores (cores 6 and 7 of our eight-core machine, with every other process
   moved to the other six) it passed in 38 minutes (2,272 s), well inside the
   120-minute limit. That run was of the CI changes alone, before the job
-  hand-off, fairness and delay-port changes and their 33 new tests joined.
+  hand-off, fairness and delay-port changes and their 29 new tests joined.
   The bench builds take 15 minutes of it, and mutant M15, whose line changes
   a generated header, rebuilds the top-level bench in 18 minutes beside the
   regression. The four `iso_*` tests and `upd_refused_long` each repeat the
