@@ -114,36 +114,37 @@ See the known issues below for what is not built or not yet shown by a test.
 | mutants: 30 one-line RTL faults, each killed by its test or proved equivalent | every row, at most two waived | 25 killed by their catching tests, 5 proved equivalent by complete SymbiYosys miters (M08, M17, M21, M22, M26, with two invariants of `coc_regs` proved for M08 and M26), none waived. M24 left the table when its line was rewritten, and M34 was drawn in its place | `make mutants-ci` |
 | the four invariants at the proof build | proved | window and ownership proved by induction, step limit proved unbounded, budget per window proved by k-induction (k = 33), grant bound checked to 88 cycles only, with the tracking batch drain left free | `make formal` |
 | RTL line and branch coverage, default build, first seed of every default-build test that is not a known issue (115 tests), and the plan's cover points (32 covers) | 90%, every cover point hit | 98.0% of line points (901 of 919), 97.3% of branch points (1,261 of 1,296), 32 of 32 cover points hit, 34 points excluded by 16 rules, each with its reason in `dv/coverage/exclusions.txt` | `make coverage` |
-| setup slack at 333 MHz, slow corner, after synthesis | 0 ps or more | +519.8 ps, no failing endpoint, worst hold slack +1.6 ps at the fast corner with ideal clocks (210,731 cells, 33,445 um2 with 19 RAM macros) | `make synth` |
+| setup slack at 333 MHz, slow corner, after synthesis | 0 ps or more | +424.9 ps, no failing endpoint, worst hold slack +1.7 ps at the fast corner with ideal clocks (216,828 cells, 34,165.1 um2 with 19 RAM macros) | `make synth` |
 | layout at 333 MHz, slow and fast corners: worst setup and hold slack, unrouted nets, router violations | 0 ps or more, none, none | met by the six units of the minimum build that finished (the tracking unit, the compare unit, the delay unit, the scheduler, the handshake unit and the reset synchronizer, up to 11,800 cells after layout): worst +405.5 ps setup and +7.6 ps hold, no unrouted net, no router violation (table below). The eye unit, the sequencer and the register block did not finish (known issues) | `make pnr` |
 | gate-level test of the synthesized minimum build from X: control outputs known after reset, reset values, one read centering job against a plant | passes | passes on the minimum build of the design before the job hand-off, fairness-rule and delay-port changes (81,773 cells and one RAM macro, 8,852 checked cycles, a read centering job of 5,104 cycles in 5 windows with all 20 centers as expected, 4 of them on eyes that wrap past code zero). The netlist of the current design has not been run (known issues) | `make pnr` |
 
 `make synth` runs the OpenROAD flow's synthesis step on the default build and
 times the netlist with OpenSTA at the slow corner for setup and the fast corner
 for hold. This is before placement, with ideal clocks and no wire delay. The
-figures are from the design as it stands, with the port-stall limit and the
-new setting checker. No path fails, so no timing exception or pipelining
-change was needed. The worst path runs from a PHY-master acknowledge input
-into a scheduler deficit (+519.8 ps), and the worst path to an output has
-+704.9 ps. Before this change the ten worst paths lay in the setting checker
-(+600.4 ps). A second synthesis in the same run keeps each unit as a module,
-which gives the breakdown below.
+figures are from the design as it stands, with the job hand-off inside a
+slice, the fairness checker's own unit and a port slot per stream at the
+delay port. No path fails, so no timing exception or pipelining change was
+needed. The worst path runs from a PHY-master acknowledge input through the
+delay unit's window check into a merged word of its port slots (+424.9 ps),
+and the worst path to an output, from the same input to `dly_valid_o`, has
++635.2 ps. The worst internal path runs from the sequencer's owner into a
+scheduler deficit (+520.7 ps). A second synthesis in the same run keeps each
+unit as a module, which gives the breakdown below.
 
 | Unit, default build | Cells | Area (um2) | RAM macros |
 |---|---|---|---|
-| tracking (`track`) | 64,722 | 9,179.0 | 5 `fakeregfile_32x46` (write-drift state) |
-| sequencer (`seq`) | 42,057 | 5,662.9 | none |
-| register block (`regs`) | 34,060 | 5,269.8 | 1 `fakeram_256x64` (step tables) |
-| eye (`eye`) | 27,888 | 6,484.5 | 9 `fakeregfile_128x64` (edge-search state and Vref row history) |
-| scheduler (`sched`) | 22,216 | 3,019.0 | none |
+| tracking (`track`) | 65,132 | 9,194.7 | 5 `fakeregfile_32x46` (write-drift state) |
+| sequencer (`seq`) | 42,545 | 5,709.1 | none |
+| register block (`regs`) | 36,027 | 5,534.5 | 1 `fakeram_256x64` (step tables) |
+| eye (`eye`) | 28,147 | 6,503.5 | 9 `fakeregfile_128x64` (edge-search state and Vref row history) |
+| scheduler (`sched`) | 22,392 | 3,024.6 | none |
 | compare (`cmp`) | 21,433 | 2,604.8 | none |
-| handshake (`dfi`) | 8,354 | 1,047.9 | none |
-| delay unit (`dly`) | 3,267 | 1,521.7 | 4 `fakeregfile_128x64` (shadow) |
+| handshake (`dfi`) | 8,344 | 1,047.1 | none |
+| delay unit (`dly`) | 5,661 | 1,827.3 | 4 `fakeregfile_128x64` (shadow) |
 | reset synchronizer (`rst_sync`) | 5 | 0.9 | none |
 
-The register block was 46,638 cells in the synthesis before this change, most
-of it the setting checker, which now works one page a cycle through one
-multiplier.
+The delay unit grew by its second merge stage and port slot, and the register
+block by the fairness checker's wider products.
 
 `make pnr` lays out on ASAP7 with the OpenROAD flow, from the same
 `syn/config.mk` and SDC as `make synth` plus the floorplan settings of
