@@ -150,7 +150,7 @@ block by the fairness checker's wider products.
 `syn/config.mk` and SDC as `make synth` plus the floorplan settings of
 `syn/pnr.mk` (40% core utilization and placement density 0.6, and a fixed
 16.2 um die for the reset synchronizer, which is too small for the power
-straps otherwise). The minimum build synthesizes to 75,773 cells and one RAM
+straps otherwise). The minimum build synthesizes to 81,773 cells and one RAM
 macro (the step table of the register block, `fakeram_256x64`), past the
 40,000 cells that we can lay out on our machines, so `make pnr` lays out
 every unit of it as its own top, with the SDC's clock and port budgets on
@@ -170,26 +170,24 @@ small enough for flops, so no unit but the register block has a macro.
 | compare (`cmp`) | 7,465 after layout | 1,026.7 um2, 45.2% | +1,140.1 / +1,649.1 ps | +10.5 / +22.2 ps | 0, 0 | 76 min |
 | handshake (`dfi`) | 991 after layout | 112.6 um2, 43.8% | +777.6 / +1,007.4 ps | +14.3 / +33.1 ps | 0, 0 | 16 min |
 | eye | 26,663 after synthesis | not finished | +1,242.5 ps after global routing | +29.9 ps after global routing | stopped in detailed routing, 6,073 violations after its first pass | 103 min to detailed routing |
-| sequencer (`seq`) | not started | | | | | |
-| register block (`regs`) | not started | | | | | |
+| sequencer (`seq`) | 20,571 after layout | 2,532.3 um2, 44.2% | +512.3 / +887.4 ps | +31.2 / +25.9 ps | 0, 0 | 46 min |
+| register block (`regs`) | 21,158 after layout, one `fakeram_256x64` | 3,266.5 um2, 43.2% | +646.0 / +1,678.4 ps | +56.4 / +13.9 ps | 0, 0 | 54 min |
 | tracking (`track`) | 11,800 after layout | 1,568.5 um2, 41.6% | +687.9 / +1,092.7 ps | +25.1 / +24.6 ps | 0, 0 | 41 min |
 
-The units were run through the same flow targets and checks as `make pnr`,
-from this configuration, two at a time with a third for part of the time, on
-a machine shared with other builds whose load stayed between 16 and 29 on
-eight cores for most of the run and fell to about 8 near its end. That is
-why the wall times are long for the cell counts, and why the tracking unit
-(started last) finished faster than smaller units. The
-scheduler and the delay unit were laid out from a copy of the main branch
-before the report script and the reset synchronizer's floorplan were added,
-which changes nothing for them. A full `make pnr`
-over every unit was not run end to end, and the register block and the
-sequencer were not started in the time we had. The slack of an unfinished
-unit is the flow's own figure at the last stage it completed, with
-estimated parasitics. The gate-level test was run on a netlist of the design
-in which every register write still took four wait states, so its bench was
-compiled with `PlainWriteWaits=4` for that run.
-It took 8.7 minutes of CPU time (49 minutes on the loaded machine).
+The scheduler, the delay unit, the compare unit, the handshake unit, the
+reset synchronizer and the tracking unit were laid out earlier, two at a time
+on a machine whose load stayed between 16 and 29 on eight cores for most of
+the run, which is why their wall times are long for their cell counts. They
+are of the design before the port-stall limit and the setting checker. The
+register block, the sequencer and the eye unit were laid out later, one at a
+time with the flow on six threads, from the design before the job hand-off,
+the fairness checker's own unit and the delay-port slots. That run also
+synthesized the whole minimum build of that design (81,773 cells) and passed
+the gate-level test on it. The scheduler, the sequencer, the register block
+and the delay unit have changed since their layouts and have not been laid
+out again. A full `make pnr` over every unit was not run end to end. The
+slack of an unfinished unit is the flow's own figure at the last stage it
+completed, with estimated parasitics.
 
 An earlier attempt at the four large units stopped in the router's pin
 access after 105 minutes on one core each, so we looked for congestion
