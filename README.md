@@ -113,10 +113,10 @@ See the known issues below for what is not built or not yet shown by a test.
 | tracked read DQS distance from the true phase after lock | 2 steps | 2 steps at the top level (`track_ramp`, seeds 1 and 2, eight subchannels, default loop registers, a detector of 4 net counts per cycle and step, lock within 12,580 cycles); 1.25 and 1.22 steps in the tracking unit test (`pi_numpy`, lock within 30,319 cycles) | `make test` |
 | mutants: 30 one-line RTL faults, each killed by its test or proved equivalent | every row, at most two waived | 25 killed by their catching tests, 5 proved equivalent by complete SymbiYosys miters (M08, M17, M21, M22, M26, with two invariants of `coc_regs` proved for M08 and M26), none waived. M24 left the table when its line was rewritten, and M34 was drawn in its place | `make mutants-ci` |
 | the four invariants at the proof build | proved | window and ownership proved by induction, step limit proved unbounded, budget per window proved by k-induction (k = 33), grant bound checked to 88 cycles only, with the tracking batch drain left free | `make formal` |
-| RTL line and branch coverage, default build, first seed of every default-build test that is not a known issue (115 tests), and the plan's cover points (32 covers) | 90%, every cover point hit | 98.0% of line points (901 of 919), 97.3% of branch points (1,261 of 1,296), 32 of 32 cover points hit, 34 points excluded by 16 rules, each with its reason in `dv/coverage/exclusions.txt` | `make coverage` |
+| RTL line and branch coverage, default build, the runs of the regression named in `dv/coverage/coverage.list` (121 runs), and the plan's cover points (32 covers) | 90%, every cover point hit | 98.2% of line points (941 of 958), 97.3% of branch points (1,290 of 1,326), 32 of 32 cover points hit, with the exclusions and their reasons in `dv/coverage/exclusions.txt` | `make coverage` |
 | setup slack at 333 MHz, slow corner, after synthesis | 0 ps or more | +424.9 ps, no failing endpoint, worst hold slack +1.7 ps at the fast corner with ideal clocks (216,828 cells, 34,165.1 um2 with 19 RAM macros) | `make synth` |
 | layout at 333 MHz, slow and fast corners: worst setup and hold slack, unrouted nets, router violations | 0 ps or more, none, none | met by the six units of the minimum build that finished (the tracking unit, the compare unit, the delay unit, the scheduler, the handshake unit and the reset synchronizer, up to 11,800 cells after layout): worst +405.5 ps setup and +7.6 ps hold, no unrouted net, no router violation (table below). The eye unit, the sequencer and the register block did not finish (known issues) | `make pnr` |
-| gate-level test of the synthesized minimum build from X: control outputs known after reset, reset values, one read centering job against a plant | passes | passes on the minimum build of the design before the job hand-off, fairness-rule and delay-port changes (81,773 cells and one RAM macro, 8,852 checked cycles, a read centering job of 5,104 cycles in 5 windows with all 20 centers as expected, 4 of them on eyes that wrap past code zero). The netlist of the current design has not been run (known issues) | `make pnr` |
+| gate-level test of the synthesized minimum build from X: control outputs known after reset, reset values, one read centering job against a plant | passes | passes on the minimum build of the design as it stands (87,104 cells and one RAM macro, 8,852 checked cycles, a read centering job of 5,104 cycles in 5 windows with all 20 centers as expected, 4 of them on eyes that wrap past code zero), and on that of the design before the job hand-off, fairness-rule and delay-port changes (81,773 cells) | `make pnr` |
 
 `make synth` runs the OpenROAD flow's synthesis step on the default build and
 times the netlist with OpenSTA at the slow corner for setup and the fast corner
@@ -320,15 +320,11 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   routing congestion, so the miss is one of run time on a shared machine.
   The units that passed were laid out from the design before the port-stall
   and setting-rule changes, and have not been laid out again since.
-- The gate-level test in Icarus ran on the synthesized minimum build of the
-  design before the port-stall and setting-rule changes. The bench has since
-  been set to the new reset values and rules and passes on the RTL in
-  Verilator (`COC_GL_RTL`), but the synthesized netlist of the current design
-  has not been run through it. It runs one read centering job of one
-  subchannel and rank on a plant written for Icarus, with eyes free of
-  jitter, and no other training kind, no tracking and no fault. The fakeram
-  models are our own, written from the macros' pin lists and the RAM
-  wrappers, not from a vendor model.
+- The gate-level test runs one read centering job of one subchannel and rank
+  on a plant written for Icarus, with eyes free of jitter, and no other
+  training kind, no tracking and no fault. The fakeram models are our own,
+  written from the macros' pin lists and the RAM wrappers, not from a vendor
+  model.
 - The testbench is folded into shared tasks in every layer, the sharing and
   slice layers included. `duplicates` still lists 55 pairs of places in
   `dv/tb`, most of them step-table programming of the same shape for
