@@ -115,7 +115,7 @@ See the known issues below for what is not built or not yet shown by a test.
 | the four invariants at the proof build | proved | window and ownership proved by induction, step limit proved unbounded, budget per window proved by k-induction (k = 33), grant bound checked to 88 cycles only, with the tracking batch drain left free | `make formal` |
 | RTL line and branch coverage, default build, the runs of the regression named in `dv/coverage/coverage.list` (121 runs), and the plan's cover points (32 covers) | 90%, every cover point hit | 98.2% of line points (941 of 958), 97.3% of branch points (1,290 of 1,326), 32 of 32 cover points hit, with the exclusions and their reasons in `dv/coverage/exclusions.txt` | `make coverage` |
 | setup slack at 333 MHz, slow corner, after synthesis | 0 ps or more | +424.9 ps, no failing endpoint, worst hold slack +1.7 ps at the fast corner with ideal clocks (216,828 cells, 34,165.1 um2 with 19 RAM macros) | `make synth` |
-| layout at 333 MHz, slow and fast corners: worst setup and hold slack, unrouted nets, router violations | 0 ps or more, none, none | met by the six units of the minimum build that finished (the tracking unit, the compare unit, the delay unit, the scheduler, the handshake unit and the reset synchronizer, up to 11,800 cells after layout): worst +405.5 ps setup and +7.6 ps hold, no unrouted net, no router violation (table below). The eye unit, the sequencer and the register block did not finish (known issues) | `make pnr` |
+| layout at 333 MHz, slow and fast corners: worst setup and hold slack, unrouted nets, router violations | 0 ps or more, none, none | met by every unit of the minimum build, each laid out as its own top (up to 25,778 cells after layout): worst +405.5 ps setup and +7.6 ps hold, no unrouted net, no router violation (table below). The layouts are of earlier designs, and the scheduler, the sequencer, the register block and the delay unit have changed since (known issues) | `make pnr` |
 | gate-level test of the synthesized minimum build from X: control outputs known after reset, reset values, one read centering job against a plant | passes | passes on the minimum build of the design as it stands (87,104 cells and one RAM macro, 8,852 checked cycles, a read centering job of 5,104 cycles in 5 windows with all 20 centers as expected, 4 of them on eyes that wrap past code zero), and on that of the design before the job hand-off, fairness-rule and delay-port changes (81,773 cells) | `make pnr` |
 
 `make synth` runs the OpenROAD flow's synthesis step on the default build and
@@ -169,7 +169,7 @@ small enough for flops, so no unit but the register block has a macro.
 | reset synchronizer (`rst_sync`) | 12 after layout | 1.5 um2 in a 141.1 um2 core | +1,885.4 / +1,999.2 ps | +75.1 / +34.5 ps | 0, 0 | 12 min |
 | compare (`cmp`) | 7,465 after layout | 1,026.7 um2, 45.2% | +1,140.1 / +1,649.1 ps | +10.5 / +22.2 ps | 0, 0 | 76 min |
 | handshake (`dfi`) | 991 after layout | 112.6 um2, 43.8% | +777.6 / +1,007.4 ps | +14.3 / +33.1 ps | 0, 0 | 16 min |
-| eye | 26,663 after synthesis | not finished | +1,242.5 ps after global routing | +29.9 ps after global routing | stopped in detailed routing, 6,073 violations after its first pass | 103 min to detailed routing |
+| eye | 25,778 after layout | 3,683.1 um2, 40.9% | +1,258.9 / +1,724.1 ps | +68.2 / +31.4 ps | 0, 0 | 55 min |
 | sequencer (`seq`) | 20,571 after layout | 2,532.3 um2, 44.2% | +512.3 / +887.4 ps | +31.2 / +25.9 ps | 0, 0 | 46 min |
 | register block (`regs`) | 21,158 after layout, one `fakeram_256x64` | 3,266.5 um2, 43.2% | +646.0 / +1,678.4 ps | +56.4 / +13.9 ps | 0, 0 | 54 min |
 | tracking (`track`) | 11,800 after layout | 1,568.5 um2, 41.6% | +687.9 / +1,092.7 ps | +25.1 / +24.6 ps | 0, 0 | 41 min |
@@ -306,20 +306,15 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   between the units and the register block's RAM macro in a floorplan with
   the other units are therefore not timed after layout, and the routed
   netlist of the whole build gets no gate-level test.
-- `make pnr` fails today, because not every unit has finished layout. The
-  tracking unit, the scheduler, the delay unit, the compare unit, the
-  handshake unit and the reset synchronizer pass with no unrouted net, no
-  router violation and no negative slack. The eye unit (26,663 cells) missed
-  in two attempts. The earlier one stopped in pin access, and the later one
-  reached detailed routing with +1,242.5 ps setup and +29.9 ps hold after
-  global routing and was stopped there. The register block and the
-  sequencer have only the earlier attempt, on an older design. It stopped
-  the register block in detailed routing with +1,128 ps setup and +7.1 ps
-  hold after global routing, and the sequencer in global routing with
-  +866 ps setup and +0.02 ps hold after clock tree synthesis. No unit showed
-  routing congestion, so the miss is one of run time on a shared machine.
-  The units that passed were laid out from the design before the port-stall
-  and setting-rule changes, and have not been laid out again since.
+- Every unit of the minimum build has passed layout, but not from one
+  design. The tracking, compare, handshake and reset synchronizer units
+  have not changed since. The scheduler and the delay unit were laid out
+  from the design before the port-stall limit, and the register block and
+  the sequencer from the design before the job hand-off, the fairness
+  checker's own unit and the delay-port slots. Those four have changed since
+  and have not been laid out again, so `make pnr` has not been run on the
+  design as it stands. The eye unit passed at its third attempt, once it had
+  the machine to itself. No unit showed routing congestion.
 - The gate-level test runs one read centering job of one subchannel and rank
   on a plant written for Icarus, with eyes free of jitter, and no other
   training kind, no tracking and no fault. The fakeram models are our own,
