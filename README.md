@@ -181,11 +181,10 @@ the run, which is why their wall times are long for their cell counts. They
 are of the design before the port-stall limit and the setting checker. The
 register block, the sequencer and the eye unit were laid out later, one at a
 time with the flow on six threads, from the design before the job hand-off,
-the fairness checker's own unit and the delay-port slots. That run also
-synthesized the whole minimum build of that design (81,773 cells) and passed
-the gate-level test on it. The scheduler, the sequencer, the register block
-and the delay unit have changed since their layouts and have not been laid
-out again. A full `make pnr` over every unit was not run end to end. The
+the fairness checker's own unit and the delay-port slots, which leaves the
+eye unit unchanged. That run also synthesized the whole minimum build of
+that design (81,773 cells) and passed the gate-level test on it. Which units
+have changed since their layouts is in the known issues. A full `make pnr` over every unit was not run end to end. The
 slack of an unfinished unit is the flow's own figure at the last stage it
 completed, with estimated parasitics.
 
@@ -307,14 +306,15 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   the other units are therefore not timed after layout, and the routed
   netlist of the whole build gets no gate-level test.
 - Every unit of the minimum build has passed layout, but not from one
-  design. The tracking, compare, handshake and reset synchronizer units
-  have not changed since. The scheduler and the delay unit were laid out
-  from the design before the port-stall limit, and the register block and
-  the sequencer from the design before the job hand-off, the fairness
-  checker's own unit and the delay-port slots. Those four have changed since
-  and have not been laid out again, so `make pnr` has not been run on the
-  design as it stands. The eye unit passed at its third attempt, once it had
-  the machine to itself. No unit showed routing congestion.
+  design. The eye unit was laid out from the design as it stands, at its
+  third attempt and with the machine to itself. The register block and the
+  sequencer were laid out from the design before the job hand-off, the
+  fairness checker's own unit and the delay-port slots, and the other units
+  from the design before the port-stall limit and the setting checker. The
+  register block, the sequencer, the scheduler, the delay unit, the
+  handshake unit and the compare unit have changed since their layouts and
+  have not been laid out again, so `make pnr` has not been run on the design
+  as it stands. No unit showed routing congestion.
 - The gate-level test runs one read centering job of one subchannel and rank
   on a plant written for Icarus, with eyes free of jitter, and no other
   training kind, no tracking and no fault. The fakeram models are our own,
