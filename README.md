@@ -115,7 +115,7 @@ See the known issues below for what is not built or not yet shown by a test.
 | the four invariants at the proof build | proved | window and ownership proved by induction, step limit proved unbounded, budget per window proved by k-induction (k = 33), grant bound checked to 88 cycles only, with the tracking batch drain left free | `make formal` |
 | RTL line and branch coverage, default build, the runs of the regression named in `dv/coverage/coverage.list` (121 runs), and the plan's cover points (32 covers) | 90%, every cover point hit | 98.2% of line points (941 of 958), 97.3% of branch points (1,290 of 1,326), 32 of 32 cover points hit, with the exclusions and their reasons in `dv/coverage/exclusions.txt` | `make coverage` |
 | setup slack at 333 MHz, slow corner, after synthesis | 0 ps or more | +424.9 ps, no failing endpoint, worst hold slack +1.7 ps at the fast corner with ideal clocks (216,828 cells, 34,165.1 um2 with 19 RAM macros) | `make synth` |
-| layout at 333 MHz, slow and fast corners: worst setup and hold slack, unrouted nets, router violations | 0 ps or more, none, none | met by every unit of the minimum build, each laid out as its own top (up to 25,778 cells after layout): worst +405.5 ps setup and +7.6 ps hold, no unrouted net, no router violation (table below). Only the eye unit's layout is of the design as it stands, and six units have changed since theirs (known issues) | `make pnr` |
+| layout at 333 MHz, slow and fast corners: worst setup and hold slack, unrouted nets, router violations | 0 ps or more, none, none | met by every unit of the minimum build, each laid out as its own top (up to 25,778 cells after layout): worst +405.5 ps setup and +7.6 ps hold, no unrouted net, no router violation (table below). Only the eye unit's layout is known to be of the design as it stands, and six units have changed since theirs (known issues) | `make pnr` |
 | gate-level test of the synthesized minimum build from X: control outputs known after reset, reset values, one read centering job against a plant | passes | passes on the minimum build of the design as it stands (87,104 cells and one RAM macro, 8,852 checked cycles, a read centering job of 5,104 cycles in 5 windows with all 20 centers as expected, 4 of them on eyes that wrap past code zero), and on that of the design before the job hand-off, fairness-rule and delay-port changes (81,773 cells) | `make pnr` |
 
 `make synth` runs the OpenROAD flow's synthesis step on the default build and
@@ -313,8 +313,9 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   from the design before the port-stall limit and the setting checker. The
   register block, the sequencer, the scheduler, the delay unit, the
   handshake unit and the compare unit have changed since their layouts and
-  have not been laid out again, so `make pnr` has not been run on the design
-  as it stands. No unit showed routing congestion.
+  have not been laid out again, and we cannot tell from the record whether
+  the tracking unit's layout came before or after its last change, so
+  `make pnr` has not been run on the design as it stands. No unit showed routing congestion.
 - The gate-level test runs one read centering job of one subchannel and rank
   on a plant written for Icarus, with eyes free of jitter, and no other
   training kind, no tracking and no fault. The fakeram models are our own,
