@@ -106,7 +106,7 @@ See the known issues below for what is not built or not yet shown by a test.
 |---|---|---|---|
 | trained read and write centers within one step of the plant's true center | 99% | 100% in `train_accuracy` (640 read and 640 write centers over eight subchannels and two ranks in each of two default-build runs, 640 and 640 on the first and last of four ranks at the maximum build, 20 and 20 at the minimum build); 100% in `rd_center` (80 centers per default run, 91 wrapped eyes in `rd_center_wrap`) and in `wr_center` and `wr_center_wrap` (80 centers per default run) | `make test` |
 | worst share error over sliding 262,144-cycle windows, eight subchannels, relative to each weight's share, counted over PHY-master request cycles | 5% | top level at the register defaults with every register at its reset value: 1.44% with the write Vref 2D example table on every page (`share_default_wr_vref`) and 1.62% with a mix of every example table (`share_default_mix`), the rule's bound 4.45% and no page flagged. With short jobs (write drift) on even pages and read centering on odd pages: 1.68% and 1.69% at the defaults (`share_short_equal`), 1.97% with the short-job page at the heaviest weight (`share_short_weighted`), 1.62% at the widest spread the rule accepts (`share_short_spread`). At the edge of the rules found by search: 2.70% at equal weights with quantum unit 253 (`share_equal`), 2.15% at weights 4,2,3,2,4,2,3,2 with quantum unit 289 (`share_unequal`), 1.86% and 1.89% at weights 203 and seven times 36 with quantum unit 12 (`share_spread`). 1.45% at equal weights (`fairness_top`), 2.57% and 2.59% at weights 2,1,1,1,1,1,1,1 (`fairness_weighted`). Scheduler unit tests: 2.34% to 2.62% with jobs shorter than a slice beside jobs of many slices (`short_equal`, `short_weighted`), and 1,330.9 cycles against the rule's own bound of 1,333.5 with slice ends chosen to push one page's error up (4.29% against a bound of 4.45%, `fair_adversary`) | `make test` |
-| largest wait of an active job for the engine | 40,000 cycles | counted to the job's next slice that sends a read, a write or a mode-register read, with every acknowledge and release one cycle before its timeout: 3,309 at the register defaults with the example step tables of the interface specification, worst over the seven kinds, each kind's jobs on four pages and write-drift jobs on the other four (`wait_default_wl`, `_gate`, `_rd`, `_wr`, `_rd_vref`, `_wr_vref`, `_drift`: 3,089, 3,129, 3,217, 3,237, 3,029, 3,309 and 1,493); 34,577 at the worst settings the rules accept (slice maximum 3,626, both PHY-master timeouts 2,000) with the read Vref 2D example table (`wait_worst`); 3,890 in `fairness_top`; 29,603 at most in the scheduler unit tests (`overrun_wait`, slices stopping 10 cycles short at quantum 4,096) | `make test` |
+| largest wait of an active job for the engine | 40,000 cycles | counted to the job's next slice that sends a read, a write or a mode-register read, with every acknowledge and release one cycle before its timeout: 3,312 at the register defaults with the example step tables of the interface specification, worst over the seven kinds, each kind's jobs on four pages and write-drift jobs on the other four (`wait_default_wl`, `_gate`, `_rd`, `_wr`, `_rd_vref`, `_wr_vref`, `_drift`: 3,092, 3,132, 3,220, 3,240, 3,032, 3,312 and 1,500); 34,580 at the worst settings the rules accept (slice maximum 3,626, both PHY-master timeouts 2,000) with the read Vref 2D example table (`wait_worst`); 3,890 in `fairness_top`; 4,999 to 5,749 in the scheduler unit tests with short jobs (`short_equal`, `short_weighted`), 29,603 at most with slices stopping 10 cycles short at quantum 4,096 (`overrun_wait`) | `make test` |
 | DFI occupancy of a page per budget window | the page's budget | 860 at most against a budget of 1,040 on eight pages at a release allowance of 64 and a release timeout of 300, every release at 299 cycles and every slice limited by its budget (`budget_release`); 642 to 660 against 904 with port stalls at, over and far over `PORT_STALL` on either port (`slice_cut_cmd`, `slice_cut_dly`, `stall_*`) | `make test` |
 | fence after a stuck acknowledge | 2,048 cycles | 2,000 (the programmed timeout) on every handshake | `make test` |
 | tracking updates lost by the other seven subchannels | under 1% | none lost in the isolation tests. With one page's delay writes held past `PORT_STALL`, only that page is fenced and the others take at least as many tracking writes as in a run without the hold (`stall_held_tracking`, `stall_held_owner`, seeds 1 and 2) | `make test` |
