@@ -760,10 +760,14 @@ cache in every file no longer compiles on one core while the other waits.
 
 The CI command was timed on a fresh clone under ``taskset -c 6,7``, with
 every other process of our eight-core machine moved to the other six cores,
-so that it had two cores of its own. It passed in 2,272 s (38 minutes) and
-used 4,468 s of processor time, so both cores were busy for nearly the whole
-run. The table gives the span of each part, sampled every 5 s, counted from
-the start of the make command.
+so that it had two cores of its own. On the tree before the job hand-off,
+fairness and delay-port changes it passed in 2,272 s (38 minutes) and used
+4,468 s of processor time, so both cores were busy for nearly the whole run.
+The table gives the span of each part of that run, sampled every 5 s,
+counted from the start of the make command. The same timing on the tree with
+those changes and their 29 new tests passed in 2,761 s (46 minutes, 5,494 s
+of processor time), and the command on all eight cores, shared with that run
+and a layout, in 2,360 s.
 
 .. list-table::
    :header-rows: 1

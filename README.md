@@ -267,15 +267,15 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   ranks in the PHY up to one move apart until read DQS is committed again on
   every rank, because the block keeps no pending move or shadow code across a
   reset. Found by reasoning. No test checks the ranks after such a reset.
-- `.ci/run` is over the half-hour aim. On a clean clone restricted to two
-  cores (cores 6 and 7 of our eight-core machine, with every other process
-  moved to the other six) it passed in 38 minutes (2,272 s), well inside the
-  120-minute limit. That run was of the CI changes alone, before the job
-  hand-off, fairness and delay-port changes and their 29 new tests joined.
-  The bench builds take 15 minutes of it, and mutant M15, whose line changes
-  a generated header, rebuilds the top-level bench in 18 minutes beside the
-  regression. The four `iso_*` tests and `upd_refused_long` each repeat the
-  same fault-free reference run of 400,000 cycles.
+- `.ci/run` is over the half-hour aim. On a clean clone of the design as it
+  stands, restricted to two cores (cores 6 and 7 of our eight-core machine,
+  with every other process moved to the other six), it passed in 46 minutes
+  (2,761 s, 5,494 s of processor time), well inside the 120-minute limit.
+  The same command on all eight cores, shared with that run and a layout,
+  passed in 39 minutes (2,360 s). Mutant M15, whose line changes a generated
+  header, rebuilds the top-level bench beside the regression, and the four
+  `iso_*` tests and `upd_refused_long` each repeat the same fault-free
+  reference run of 400,000 cycles.
 - The grant bound is checked only by bounded model checking (88 cycles at
   small register values). Its unbounded proof is undecided.
 - A cleanup slice ends with its cleanup and never goes on with a job, so a
