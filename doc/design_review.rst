@@ -932,10 +932,11 @@ DDR5 waits of its own for the step tables.
      - Page 5's tracking write stalls 17 cycles at ``L`` 16 while page 2's
        restore writes wait behind it. Both counts pass ``L``.
      - medium
-     - stated: the delay port is shared, so a PHY that stalls it past ``L``
-       fences every subchannel whose work waited through the stall. A PHY
-       that meets ``L`` fences nobody
-     - ``grant_upd_held``, ``stall_dly_over``
+     - first stated as a limit: a PHY that stalls the shared port past
+       ``L`` fenced every subchannel whose work waited through the stall.
+       Since each stream has its own port slot and a stall counts only for
+       the window whose own write was refused, only page 5 is fenced (C-S6)
+     - ``grant_upd_held``, ``stall_dly_over``, ``stall_held_tracking``
    * - Q7
      - At a port-stall fence the command on offer stays valid while the
        acknowledge may stay high for the release timeout, and can transfer

@@ -300,7 +300,7 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   specification and not asserted.
 
 - `make pnr` does not lay out the whole design. The minimum build is
-  75,773 cells after synthesis, so only units are laid out, each with the
+  87,104 cells after synthesis, so only units are laid out, each with the
   reset as an input port. Recovery and removal of the reset tree, the wiring
   between the units and the register block's RAM macro in a floorplan with
   the other units are therefore not timed after layout, and the routed
