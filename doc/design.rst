@@ -748,8 +748,9 @@ and the test above is made again for the job after it.
 
 When no job is queued, or the tests fail, the slice ends with the job that
 completed. Only the head is tried, so a job of a later class never goes ahead
-of it, and the job tried is fixed in the cycle of the test. A job submitted
-after that cycle waits behind it, or for the next grant. A slice therefore
+of it, and the job tried is fixed in the cycle of the test. A job whose
+submit reaches the queues in that cycle or later waits behind it, or for the
+next grant. A slice therefore
 ends with limit left only when its next piece of work does not fit or when
 nothing is queued, and the deficit carries what it leaves (Scheduling). For
 example, a page at the defaults that runs the example write-drift table back
