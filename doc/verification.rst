@@ -869,13 +869,14 @@ Layout and gate-level test
 same ``syn/config.mk`` and ``syn/coc_top.sdc`` as ``make synth``, with the
 floorplan settings and the build parameters added in ``syn/pnr.mk``. The
 build is chosen with ``PNR_BUILD`` (a build name of the Makefile) and the
-units with ``PNR_UNITS``. Even the minimum build synthesizes to about 72,000
-cells, too many to lay out whole on our machines, so by default every unit
-of the minimum build is laid out as its own top with the unit's own build
-parameters: the eye unit, the sequencer, the register block, the tracking
-unit, the compare unit, the delay unit with its RAM macro, the scheduler,
-the handshake unit and the reset synchronizer. Two units run at a time
-(``PNR_PARALLEL``), each flow on four threads. The unit named ``top`` lays
+units with ``PNR_UNITS``. Even the minimum build synthesizes to too many
+cells to lay out whole on our machines (the figures are given below), so by
+default every unit of the minimum build is laid out as its own top with the
+unit's own build parameters: the eye unit, the sequencer, the register block
+with its RAM macro (the step tables), the tracking unit, the compare unit,
+the delay unit, the scheduler, the handshake unit and the reset
+synchronizer. Two units run at a time (``PNR_PARALLEL``), each flow on four
+threads. The unit named ``top`` lays
 out the whole build. The SDC gives every data input and output its own
 minimum and maximum delay against the 3.0 ns clock, and only the reset
 input is a false path, because its release is retimed by the synchronizer.
@@ -933,42 +934,9 @@ cycle, and requests, valids and the fenced, busy and tracking flags must
 stay low while the engine is idle.
 
 To check the bench itself, we ran it on the RTL of the minimum build in
-Verilator with ``COC_GL_RTL`` defined, where it passes (the job takes 5,719
-cycles and 12 windows). ``make pnr`` does not run that form. On the
-synthesized netlist of the minimum build it passes with the same job
-figures. That run was made on a design in which every register write took
-four wait states, with ``PlainWriteWaits`` set to match. The layout figures
-of each unit, and the units that did not finish, are given in the README.
-
-Three of the five tracking survivors have tests of their own in the
-tracking unit testbench, with expected values from its loop model.
-``drift_one_subch`` commits write DQS on subchannel 0 only while drift
-counts arrive on subchannels 0 and 1, so a commit matched to the wrong
-subchannel moves the uncommitted one and leaves the committed one still
-(M01). ``drift_read_commit`` commits read DQ and read DQS after a write
-drift correction has landed and checks that the same counts move nothing
-(M30). ``integ_half_step`` feeds exactly 8,192 net late counts at kp 1.0,
-ki 0 and a dead band of 0 in the interval after an expiry, which is exactly
-half a step and must round away from zero to one step, so an accumulator
-restarted at -1 instead of 0 moves nothing (M28).
-
-M08 and M22 change reset values that, by our reading, nothing reads before
-they are rewritten. M22 resets the tracking stream's nibble index, which is
-read only while the stream is active and is set to zero when a stream
-starts. M08 lets one bogus result through the write-drift pipeline after
-reset. It can only write the pending move of one word, and that value is
-read only under the word's pending flag, which the result clears because no
-word is committed after reset, or after a landing, which always follows an
-issue that rewrites the move. Both rows are waived with these reasons.
-
-``dv/mutants/equiv.py`` repeats the equivalence attempt for a row. It builds
-a SymbiYosys miter of the original module and a renamed mutated copy at the
-proof build (two subchannels, two nibbles, one rank, 4-bit codes), with
-every register starting at zero, every input shared, reset included, and
-every output compared in every cycle, and runs abc pdr on it. M08 is
-compared at ``coc_track``, because the write-drift module shows its pending
-moves at its ports. None of the six rows was proved. M08 and M22 ran out
-of 900 s, and M17, M21 and M24 out of 600 s. The miter of M26 fails at
-``coc_sched_subch`` alone, because there a grant or a credit can come in the
-first cycle after reset, which the scheduler above it does not do, so M26
-needs a miter with that environment.
+Verilator with ``COC_GL_RTL`` defined, where it passes. ``make pnr`` does
+not run that form. The README gives the results of the test on the
+synthesized minimum build of the design as it stands (87,104 cells) and of
+the design before the job hand-off, the fairness checker's own unit and the
+delay-port slots (81,773 cells), and the layout figures of each unit with
+the design each rests on.

@@ -150,8 +150,9 @@ block by the fairness checker's wider products.
 `syn/config.mk` and SDC as `make synth` plus the floorplan settings of
 `syn/pnr.mk` (40% core utilization and placement density 0.6, and a fixed
 16.2 um die for the reset synchronizer, which is too small for the power
-straps otherwise). The minimum build synthesizes to 81,773 cells and one RAM
-macro (the step table of the register block, `fakeram_256x64`), past the
+straps otherwise). The minimum build of the design as it stands synthesizes
+to 87,104 cells and one RAM macro (the step table of the register block,
+`fakeram_256x64`), past the
 40,000 cells that we can lay out on our machines, so `make pnr` lays out
 every unit of it as its own top, with the SDC's clock and port budgets on
 the unit's own ports. Two units run at a time (`PNR_PARALLEL`), each flow
@@ -178,7 +179,8 @@ The scheduler, the delay unit, the compare unit, the handshake unit, the
 reset synchronizer and the tracking unit were laid out earlier, two at a time
 on a machine whose load stayed between 16 and 29 on eight cores for most of
 the run, which is why their wall times are long for their cell counts. They
-are of the design before the port-stall limit and the setting checker. The
+are of the design before the port-stall limit and the setting checker, and
+no cell count of the whole minimum build is known to be of that design. The
 register block, the sequencer and the eye unit were laid out later, one at a
 time with the flow on six threads, from the design before the job hand-off,
 the fairness checker's own unit and the delay-port slots, which leaves the
@@ -299,8 +301,9 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   batch and the limit of one readback reserve in 16 cycles are derived in the
   specification and not asserted.
 
-- `make pnr` does not lay out the whole design. The minimum build is
-  87,104 cells after synthesis, so only units are laid out, each with the
+- `make pnr` does not lay out the whole design. The minimum build of the
+  design as it stands is 87,104 cells after synthesis, so only units are
+  laid out, each with the
   reset as an input port. Recovery and removal of the reset tree, the wiring
   between the units and the register block's RAM macro in a floorplan with
   the other units are therefore not timed after layout, and the routed
