@@ -1012,8 +1012,11 @@ its last step, and a nibble with no edge is a dead lane.
 2. The coarse stage commits nothing. The sequencer keeps ``c1`` of every
    nibble in the subchannel's job context until the fine stage ends, because
    the fine stage can start many slices later. Its commit group only checks
-   for dead lanes, but it is still costed as a gate commit group. Live traffic
-   between slices runs on the old pair, which the write-back restores. A
+   for dead lanes, but it is still costed as a gate commit group. A dead lane
+   found by the coarse stage ends the job after that stage's commit group, so
+   the fine stage does not run and no nibble of the rank is committed. Live
+   traffic between slices runs on the old pair, which the write-back
+   restores. A
    committed interim pair such as (``c1``, ``N/2``) would lie anywhere from 0
    to ``N - 1`` codes past the edge, up to a cycle late, for the whole fine
    stage.
