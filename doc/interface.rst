@@ -601,7 +601,7 @@ Subchannel page
      - ``DROPPED_COUNT``
      - RO
      - 0
-     - [15:0] jobs flushed by fences
+     - [15:0] the queued jobs and the active job that a fence ends unfinished. A job that fails by itself (empty eye, dead lane, data timeout) is not counted
 
 Counters saturate at their maximum.
 
