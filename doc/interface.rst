@@ -586,7 +586,7 @@ Subchannel page
      - ``UPDATE_COUNT``
      - RO
      - 0
-     - [15:0] tracking updates applied
+     - [15:0] PHY-update windows whose tracking batch drained while the window was open
    * - ``0x6C``
      - ``JOB_COUNT``
      - RO
