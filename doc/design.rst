@@ -1937,8 +1937,10 @@ write in its port slot is dropped, whether or not it is on offer in that
 cycle, and reported to its source as dropped. Without this, a command stalled
 at the fence could reach the DRAM after the request fell, while the
 acknowledge still waits out its release. For a slice the fence is a lost
-window: the request falls at once, because the restore would need the stalled
-port itself, and the dirty record stays for the cleanup after recovery. Its
+window, because the restore would need the stalled port itself.
+``fenced_o`` rises and the slice's PHY-master request falls in the cycle
+after the fence cycle, and the dirty record stays for the cleanup after
+recovery. Its
 ``ERROR_INFO`` record names the slice's kind and rank. For a PHY-update
 window it is an update-window fault. Moves that transferred are in the PHY
 and the shadow together, and the Tracking section says what becomes of a move
