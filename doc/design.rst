@@ -1092,7 +1092,9 @@ Table layout
 A Vref table holds, in this order, a prologue, one ``OP_VREF`` entry, the row
 sweep (the ``OP_SWEEP`` entry right after ``OP_VREF``), for read Vref 2D an
 optional final deskew (a second ``OP_SWEEP``), then ``OP_EPILOGUE``, the
-epilogue and ``OP_END``. A read Vref 2D table could read:
+epilogue and ``OP_END``. The entry right after the first ``OP_VREF`` must be
+its row sweep. A table with a second ``OP_VREF`` there is not allowed. A read
+Vref 2D table could read:
 
 .. list-table::
    :header-rows: 1
