@@ -1878,9 +1878,12 @@ must release by the cycle ``rise + limit - 1 + s``, with ``s`` the slice's
 counted stall cycles (Port stalls below), and a release in the cycle the
 watchdog expires counts as a release. A sequencer fence (empty eye, dead lane,
 data timeout) takes effect in the cycle after the acknowledge falls. An update
-acknowledge first seen within ``response_window`` cycles after a withdrawal is
-a crossed grant, and the backoff lasts at least the response window whatever
-``upd_backoff`` says. A withdrawn request counts at most one refusal. When both
+acknowledge first seen in cycle ``W + k``, where ``W`` is the first cycle in
+which the withdrawn request is low, is a crossed grant for ``k`` below
+``response_window``, so a window of 0 has none. The backoff lasts at least the
+response window whatever ``upd_backoff`` says. A withdrawn request counts at
+most one refusal, and a request withdrawn because its subchannel became the
+next candidate counts a refusal only when a crossed grant follows it. When both
 handshakes of a subchannel fault in the same cycle, the PHY-master cause is
 reported. Type and rank fields are latched at the request rise and are zero
 while the request is low.
