@@ -1418,8 +1418,9 @@ counts dropped, when a move of it lands and when one of its jobs ends. When the
 interval expires, its nibbles go through the shared PI datapath, one nibble a
 cycle. The output passes the dead band, is limited to the programmed step and
 becomes a pending read DQS move. The integrator holds while a move is pending.
-A read DQS move applies to the nibble in every rank, in ascending rank order,
-and is written as the shadow value plus the move (a delta write). Tracking
+A read DQS move applies to the nibble on every rank on which read DQS has
+been committed since reset, in ascending rank order, and is written as the
+shadow value plus the move (a delta write). Tracking
 moves no field that has not been committed since reset.
 
 A commit of a tracked field restarts the subchannel's interval and drops its
