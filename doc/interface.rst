@@ -719,7 +719,10 @@ is written as two 32-bit words, low word first. Reserved fields must be zero.
      - none, the entries after it form the epilogue
 
 Wait fields count cycles after the command transfers and before the next
-entry starts. MRW and MRR go to the rank being trained.
+entry starts. MRW and MRR go to the rank being trained. A write-first
+``OP_SWEEP`` step has at most 64 bursts, because its columns (16 a burst from
+column 0) wrap at 1,024 and burst 64 would overwrite burst 0 before the
+reads.
 
 Example step tables
 -------------------
