@@ -451,6 +451,10 @@ Global page
      - 16
      - [9:0] port-stall limit in cycles (design specification, Handshakes and fencing)
 
+``STATUS.engine_idle`` (bit 1) is clear from the cycle in which a slice's
+PHY-master request rises, and set again in the last cycle of the request
+after a release, or once a lost window's slice has been abandoned.
+
 Subchannel page
 ~~~~~~~~~~~~~~~
 
