@@ -1501,7 +1501,9 @@ the baseline and zeroes the rank's applied corrections and pending moves. A
 measured count gives ``wanted = round(gain * (count - baseline) / 256)``,
 clamped to 511, and the move is ``wanted - applied`` through the same dead
 band and step limit. It is added to the applied correction when it lands.
-Counts read before the rank's first baseline are ignored.
+Here ``round()`` rounds a half up, toward plus infinity (at a gain of 0.5,
+differences of +1, +3, -1 and -3 give a wanted correction of +1, +2, 0 and
+-1). Counts read before the rank's first baseline are ignored.
 
 The baseline and applied correction live in a 1R1W RAM, one word per
 subchannel, rank and nibble, which each count streams through one nibble a
