@@ -179,7 +179,10 @@ because a slow memory controller would otherwise cost the subchannel its next
 turn. The budget is charged one cycle for every cycle from the request rising
 to the acknowledge falling (the DFI occupancy), and each cycle is charged to
 the budget window in which it falls. Budget windows are a free-running count of ``budget_window`` cycles,
-common to all subchannels and counted from the release of reset.
+common to all subchannels and counted from the release of reset. A
+``BUDGET_WINDOW`` write applies to the window in progress. Its count goes on,
+and the window ends once the count reaches the new value, or in the next
+cycle when the count has already passed it.
 
 The next candidate is chosen while the current slice runs, so a handoff costs
 only the DFI handshake. The candidate is the first subchannel at or after the

@@ -654,6 +654,8 @@ APB, so no unit update meets them.
      - the read returns the value before the event, and the next read sees it
    * - job submit and a job start taking the head of the same queue in the same cycle
      - the start frees its place first, so a submit to a full queue is taken when a job leaves the queue in that cycle
+   * - ``BUDGET_WINDOW`` write and the budget window in progress
+     - the write applies to the window in progress. Its count goes on, and the window ends once the count reaches the new value, or in the next cycle (the cycle in which ``pready_o`` is high) when the count has already passed it
    * - ``JOB_PERIODIC`` write and the periodic timer firing in the same cycle
      - the written job enters the periodic queue first, then the timer's job. When only one place is free the timer's job is counted as missed (``ERROR.periodic_missed``, ``MISSED_COUNT``)
    * - job submit and a job start inside a slice
