@@ -659,7 +659,7 @@ APB, so no unit update meets them.
    * - ``JOB_PERIODIC`` write and the periodic timer firing in the same cycle
      - the written job enters the periodic queue first, then the timer's job. When only one place is free the timer's job is counted as missed (``ERROR.periodic_missed``, ``MISSED_COUNT``)
    * - job submit and a job start inside a slice
-     - the job tried is the head of the first non-empty queue two cycles before its predecessor's completion sets ``IRQ_STATUS.job_done`` (the first cycle in which a read returns the bit set, and in which ``irq_o`` rises for it when the bit is enabled), which takes every submit whose ``pready_o`` came at least three cycles before that. A job submitted later, of any class, waits behind it. When the tried job's prologue does not fit, it stays queued, and the next grant carries the head in class order at the slice end, which can be the later submit
+     - the job tried is the head of the first non-empty queue two cycles before its predecessor's completion sets ``IRQ_STATUS.job_done`` (the cycle from which reads of ``IRQ_STATUS`` and ``JOB_COUNT`` show that completion, and in which ``irq_o`` follows it), which takes every submit whose ``pready_o`` came at least three cycles before that. A job submitted later, of any class, waits behind it. When the tried job's prologue does not fit, it stays queued, and the next grant carries the head in class order at the slice end, which can be the later submit
    * - fence of the owner while the slice tries its next job
      - the window is lost before the job leaves its queue, and the fence flushes it with the queue (``DROPPED_COUNT``). The job that completed before it stays counted in ``JOB_COUNT``
    * - page or engine enable cleared during a slice
