@@ -910,11 +910,11 @@ bursts of the step are still missing. The count starts in the cycle in which
 the step's last burst command transfers at the command port (its last RD, or
 its last WR in write leveling), and it restarts at every counted burst after
 that. A burst that comes exactly ``data_timeout`` cycles after the last
-restart still counts. A ``DATA_TIMEOUT`` of 0 acts as 1, for read data and
-for MRR data alike. Before that transfer no data timeout is raised, however
+restart still counts. Before that transfer no data timeout is raised, however
 long the PHY holds ``cmd_ready_i`` low, because read data cannot be late
 before its command has gone out. ``data_timeout`` therefore covers only the
-read latency and the gaps between returning bursts. For example, with a
+read latency and the gaps between returning bursts. A ``DATA_TIMEOUT`` of 0
+acts as 1, for read data and for MRR data alike. For example, with a
 ``data_timeout`` of 64 and a read latency of 24 cycles, a code step whose RDs
 wait 400 cycles at the command port still completes. A data timeout restores
 the codes and runs the epilogue while the window holds, then fences. The
