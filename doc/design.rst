@@ -179,7 +179,10 @@ because a slow memory controller would otherwise cost the subchannel its next
 turn. The budget is charged one cycle for every cycle from the request rising
 to the acknowledge falling (the DFI occupancy), and each cycle is charged to
 the budget window in which it falls. Budget windows are a free-running count of ``budget_window`` cycles,
-common to all subchannels and counted from the release of reset.
+common to all subchannels and counted from the release of reset. A
+``BUDGET_WINDOW`` write applies to the window in progress. Its count goes on,
+and the window ends once the count reaches the new value, or in the next
+cycle when the count has already passed it.
 
 The next candidate is chosen while the current slice runs, so a handoff costs
 only the DFI handshake. The candidate is the first subchannel at or after the
@@ -748,8 +751,9 @@ and the test above is made again for the job after it.
 
 When no job is queued, or the tests fail, the slice ends with the job that
 completed. Only the head is tried, so a job of a later class never goes ahead
-of it, and the job tried is fixed in the cycle of the test. A job submitted
-after that cycle waits behind it, or for the next grant. A slice therefore
+of it, and the job tried is fixed in the cycle of the test. A job whose
+submit reaches the queues in that cycle or later waits behind it, or for the
+next grant. A slice therefore
 ends with limit left only when its next piece of work does not fit or when
 nothing is queued, and the deficit carries what it leaves (Scheduling). For
 example, a page at the defaults that runs the example write-drift table back
@@ -909,7 +913,8 @@ that. A burst that comes exactly ``data_timeout`` cycles after the last
 restart still counts. Before that transfer no data timeout is raised, however
 long the PHY holds ``cmd_ready_i`` low, because read data cannot be late
 before its command has gone out. ``data_timeout`` therefore covers only the
-read latency and the gaps between returning bursts. For example, with a
+read latency and the gaps between returning bursts. A ``DATA_TIMEOUT`` of 0
+acts as 1, for read data and for MRR data alike. For example, with a
 ``data_timeout`` of 64 and a read latency of 24 cycles, a code step whose RDs
 wait 400 cycles at the command port still completes. A data timeout restores
 the codes and runs the epilogue while the window holds, then fences. The
@@ -1011,8 +1016,11 @@ its last step, and a nibble with no edge is a dead lane.
 2. The coarse stage commits nothing. The sequencer keeps ``c1`` of every
    nibble in the subchannel's job context until the fine stage ends, because
    the fine stage can start many slices later. Its commit group only checks
-   for dead lanes, but it is still costed as a gate commit group. Live traffic
-   between slices runs on the old pair, which the write-back restores. A
+   for dead lanes, but it is still costed as a gate commit group. A dead lane
+   found by the coarse stage ends the job after that stage's commit group, so
+   the fine stage does not run and no nibble of the rank is committed. Live
+   traffic between slices runs on the old pair, which the write-back
+   restores. A
    committed interim pair such as (``c1``, ``N/2``) would lie anywhere from 0
    to ``N - 1`` codes past the edge, up to a cycle late, for the whole fine
    stage.
@@ -1087,7 +1095,9 @@ Table layout
 A Vref table holds, in this order, a prologue, one ``OP_VREF`` entry, the row
 sweep (the ``OP_SWEEP`` entry right after ``OP_VREF``), for read Vref 2D an
 optional final deskew (a second ``OP_SWEEP``), then ``OP_EPILOGUE``, the
-epilogue and ``OP_END``. A read Vref 2D table could read:
+epilogue and ``OP_END``. The entry right after the first ``OP_VREF`` must be
+its row sweep. A table with a second ``OP_VREF`` there is not allowed. A read
+Vref 2D table could read:
 
 .. list-table::
    :header-rows: 1
@@ -1411,8 +1421,9 @@ counts dropped, when a move of it lands and when one of its jobs ends. When the
 interval expires, its nibbles go through the shared PI datapath, one nibble a
 cycle. The output passes the dead band, is limited to the programmed step and
 becomes a pending read DQS move. The integrator holds while a move is pending.
-A read DQS move applies to the nibble in every rank, in ascending rank order,
-and is written as the shadow value plus the move (a delta write). Tracking
+A read DQS move applies to the nibble on every rank on which read DQS has
+been committed since reset, in ascending rank order, and is written as the
+shadow value plus the move (a delta write). Tracking
 moves no field that has not been committed since reset.
 
 A commit of a tracked field restarts the subchannel's interval and drops its
@@ -1493,7 +1504,9 @@ the baseline and zeroes the rank's applied corrections and pending moves. A
 measured count gives ``wanted = round(gain * (count - baseline) / 256)``,
 clamped to 511, and the move is ``wanted - applied`` through the same dead
 band and step limit. It is added to the applied correction when it lands.
-Counts read before the rank's first baseline are ignored.
+Here ``round()`` rounds a half up, toward plus infinity (at a gain of 0.5,
+differences of +1, +3, -1 and -3 give a wanted correction of +1, +2, 0 and
+-1). Counts read before the rank's first baseline are ignored.
 
 The baseline and applied correction live in a 1R1W RAM, one word per
 subchannel, rank and nibble, which each count streams through one nibble a
@@ -1871,9 +1884,12 @@ must release by the cycle ``rise + limit - 1 + s``, with ``s`` the slice's
 counted stall cycles (Port stalls below), and a release in the cycle the
 watchdog expires counts as a release. A sequencer fence (empty eye, dead lane,
 data timeout) takes effect in the cycle after the acknowledge falls. An update
-acknowledge first seen within ``response_window`` cycles after a withdrawal is
-a crossed grant, and the backoff lasts at least the response window whatever
-``upd_backoff`` says. A withdrawn request counts at most one refusal. When both
+acknowledge first seen in cycle ``W + k``, where ``W`` is the first cycle in
+which the withdrawn request is low, is a crossed grant for ``k`` below
+``response_window``, so a window of 0 has none. The backoff lasts at least the
+response window whatever ``upd_backoff`` says. A withdrawn request counts at
+most one refusal, and a request withdrawn because its subchannel became the
+next candidate counts a refusal only when a crossed grant follows it. When both
 handshakes of a subchannel fault in the same cycle, the PHY-master cause is
 reported. Type and rank fields are latched at the request rise and are zero
 while the request is low.
@@ -1933,8 +1949,10 @@ write in its port slot is dropped, whether or not it is on offer in that
 cycle, and reported to its source as dropped. Without this, a command stalled
 at the fence could reach the DRAM after the request fell, while the
 acknowledge still waits out its release. For a slice the fence is a lost
-window: the request falls at once, because the restore would need the stalled
-port itself, and the dirty record stays for the cleanup after recovery. Its
+window, because the restore would need the stalled port itself.
+``fenced_o`` rises and the slice's PHY-master request falls in the cycle
+after the fence cycle, and the dirty record stays for the cleanup after
+recovery. Its
 ``ERROR_INFO`` record names the slice's kind and rank. For a PHY-update
 window it is an update-window fault. Moves that transferred are in the PHY
 and the shadow together, and the Tracking section says what becomes of a move

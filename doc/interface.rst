@@ -451,6 +451,10 @@ Global page
      - 16
      - [9:0] port-stall limit in cycles (design specification, Handshakes and fencing)
 
+``STATUS.engine_idle`` (bit 1) is clear from the cycle in which a slice's
+PHY-master request rises, and set again in the last cycle of the request
+after a release, or once a lost window's slice has been abandoned.
+
 Subchannel page
 ~~~~~~~~~~~~~~~
 
@@ -586,7 +590,7 @@ Subchannel page
      - ``UPDATE_COUNT``
      - RO
      - 0
-     - [15:0] tracking updates applied
+     - [15:0] PHY-update windows whose tracking batch drained while the window was open
    * - ``0x6C``
      - ``JOB_COUNT``
      - RO
@@ -601,7 +605,7 @@ Subchannel page
      - ``DROPPED_COUNT``
      - RO
      - 0
-     - [15:0] jobs flushed by fences
+     - [15:0] the queued jobs and the active job that a fence ends unfinished. A job that fails by itself (empty eye, dead lane, data timeout) is not counted
 
 Counters saturate at their maximum.
 
@@ -650,10 +654,12 @@ APB, so no unit update meets them.
      - the read returns the value before the event, and the next read sees it
    * - job submit and a job start taking the head of the same queue in the same cycle
      - the start frees its place first, so a submit to a full queue is taken when a job leaves the queue in that cycle
+   * - ``BUDGET_WINDOW`` write and the budget window in progress
+     - the write applies to the window in progress. Its count goes on, and the window ends once the count reaches the new value, or in the next cycle (the cycle in which ``pready_o`` is high) when the count has already passed it
    * - ``JOB_PERIODIC`` write and the periodic timer firing in the same cycle
      - the written job enters the periodic queue first, then the timer's job. When only one place is free the timer's job is counted as missed (``ERROR.periodic_missed``, ``MISSED_COUNT``)
    * - job submit and a job start inside a slice
-     - the job tried is the head of the first non-empty queue in the cycle its predecessor completed. A job submitted later, of any class, waits behind it. When the tried job's prologue does not fit, it stays queued, and the next grant carries the head in class order at the slice end, which can be the later submit
+     - the job tried is the head of the first non-empty queue two cycles before its predecessor's completion sets ``IRQ_STATUS.job_done`` (the cycle from which reads of ``IRQ_STATUS`` and ``JOB_COUNT`` show that completion, and in which ``irq_o`` follows it), which takes every submit whose ``pready_o`` came at least three cycles before that. A job submitted later, of any class, waits behind it. When the tried job's prologue does not fit, it stays queued, and the next grant carries the head in class order at the slice end, which can be the later submit
    * - fence of the owner while the slice tries its next job
      - the window is lost before the job leaves its queue, and the fence flushes it with the queue (``DROPPED_COUNT``). The job that completed before it stays counted in ``JOB_COUNT``
    * - page or engine enable cleared during a slice
@@ -719,7 +725,10 @@ is written as two 32-bit words, low word first. Reserved fields must be zero.
      - none, the entries after it form the epilogue
 
 Wait fields count cycles after the command transfers and before the next
-entry starts. MRW and MRR go to the rank being trained.
+entry starts. MRW and MRR go to the rank being trained. A write-first
+``OP_SWEEP`` step has at most 64 bursts, because its columns (16 a burst from
+column 0) wrap at 1,024 and burst 64 would overwrite burst 0 before the
+reads.
 
 Example step tables
 -------------------
