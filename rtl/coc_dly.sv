@@ -75,20 +75,8 @@ module coc_dly
   // Shadow RAM, one word per subchannel, rank and nibble
   localparam int unsigned Depth = NumSubch * NumRanks * NumNibbles;
   localparam int unsigned AddrWidth = $clog2(Depth);
-  localparam int unsigned NibbleFields = 5;
-  localparam int unsigned NumSlots = 2 * BitsPerNibble + NibbleFields;
-  localparam int unsigned SlotSel = $clog2(NumSlots);
-  localparam int unsigned WordWidth = NumFields + NumSlots * CodeWidth;
+  localparam int unsigned WordWidth = NumShadowSlots * (1 + CodeWidth);
   localparam int unsigned SubchSel = (NumSubch > 1) ? $clog2(NumSubch) : 1;
-
-  // Slots in the order of the shadow readback window
-  localparam int unsigned SlotRdDq = 0;
-  localparam int unsigned SlotWrDq = BitsPerNibble;
-  localparam int unsigned SlotRdDqs = 2 * BitsPerNibble;
-  localparam int unsigned SlotGateCoarse = SlotRdDqs + 1;
-  localparam int unsigned SlotGateFine = SlotRdDqs + 2;
-  localparam int unsigned SlotWrDqs = SlotRdDqs + 3;
-  localparam int unsigned SlotHostVref = SlotRdDqs + 4;
 
   // An APB read that has waited this many cycles reserves the read port
   localparam int unsigned ApbWaitMax = 15;
@@ -98,8 +86,8 @@ module coc_dly
   typedef logic [CodeWidth-1:0] short_code_t;
 
   typedef struct packed {
-    logic [NumFields-1:0] committed;
-    short_code_t [NumSlots-1:0] codes;
+    logic [NumShadowSlots-1:0] committed;
+    short_code_t [NumShadowSlots-1:0] codes;
   } stored_t;
 
   typedef enum logic {
@@ -114,32 +102,19 @@ module coc_dly
     return addr_t'((32'(subch) * NumRanks + 32'(rank)) * NumNibbles + 32'(nibble));
   endfunction
 
-  function automatic logic [SlotSel-1:0] slot_of(input dly_field_e field, input bit_id_t bit_sel);
-    case (field)
-      DLY_RD_DQ: return SlotSel'(SlotRdDq) + SlotSel'(bit_sel);
-      DLY_WR_DQ: return SlotSel'(SlotWrDq) + SlotSel'(bit_sel);
-      DLY_RD_DQS: return SlotSel'(SlotRdDqs);
-      DLY_GATE_COARSE: return SlotSel'(SlotGateCoarse);
-      DLY_GATE_FINE: return SlotSel'(SlotGateFine);
-      DLY_WR_DQS: return SlotSel'(SlotWrDqs);
-      DLY_HOST_VREF: return SlotSel'(SlotHostVref);
-      default: return SlotSel'(SlotRdDq);
-    endcase
-  endfunction
-
   function automatic shadow_word_t expand(input stored_t word);
     shadow_word_t wide;
     wide = '0;
     wide.committed = word.committed;
     for (int unsigned b = 0; b < BitsPerNibble; b++) begin
-      wide.rd_dq[b] = code_t'(word.codes[SlotRdDq+b]);
-      wide.wr_dq[b] = code_t'(word.codes[SlotWrDq+b]);
+      wide.rd_dq[b] = code_t'(word.codes[shadow_slot(DLY_RD_DQ, bit_id_t'(b))]);
+      wide.wr_dq[b] = code_t'(word.codes[shadow_slot(DLY_WR_DQ, bit_id_t'(b))]);
     end
-    wide.rd_dqs = code_t'(word.codes[SlotRdDqs]);
-    wide.gate_coarse = code_t'(word.codes[SlotGateCoarse]);
-    wide.gate_fine = code_t'(word.codes[SlotGateFine]);
-    wide.wr_dqs = code_t'(word.codes[SlotWrDqs]);
-    wide.host_vref = code_t'(word.codes[SlotHostVref]);
+    wide.rd_dqs = code_t'(word.codes[ShadowSlotRdDqs]);
+    wide.gate_coarse = code_t'(word.codes[ShadowSlotGateCoarse]);
+    wide.gate_fine = code_t'(word.codes[ShadowSlotGateFine]);
+    wide.wr_dqs = code_t'(word.codes[ShadowSlotWrDqs]);
+    wide.host_vref = code_t'(word.codes[ShadowSlotHostVref]);
     return wide;
   endfunction
 
@@ -381,14 +356,14 @@ module coc_dly
 
   always_comb begin
     for (int unsigned i = 0; i < NumSources; i++) begin
-      logic [SlotSel-1:0] slot;
-      short_code_t current;
-      short_code_t code;
+      shadow_slot_t slot;
+      short_code_t  current;
+      short_code_t  code;
 
       // Every write that lands on the word while it waits here
       b_word[i] = b_use_hold_q[i] ? b_hold_q[i] : ram_rdata;
       b_base[i] = (landing && landing_addr == b_addr_q[i]) ? landing_data : b_word[i];
-      slot = slot_of(b_req_q[i].write.field, b_req_q[i].write.bit_sel);
+      slot = shadow_slot(b_req_q[i].write.field, b_req_q[i].write.bit_sel);
       current = b_base[i].codes[slot];
 
       case (b_req_q[i].op)
@@ -402,7 +377,7 @@ module coc_dly
       b_merged[i] = b_base[i];
       b_merged[i].codes[slot] = code;
       if (b_req_q[i].op == DLY_OP_COMMIT) begin
-        b_merged[i].committed[b_req_q[i].write.field] = 1'b1;
+        b_merged[i].committed[slot] = 1'b1;
       end
 
       b_write[i] = b_req_q[i].write;
@@ -553,7 +528,7 @@ module coc_dly
   assign event_o = event_q;
 
   // Assertions
-  `COC_ASSERT_INIT(word_width_a, WordWidth <= NumFields + NumSlots * MaxCodeWidth)
+  `COC_ASSERT_INIT(word_width_a, WordWidth <= $bits(shadow_word_t))
 
   // Port handshake and window
   `COC_ASSERT(port_live_a, dly_valid_o |-> c_live[sel])

@@ -120,9 +120,38 @@ package coc_pkg;
     dly_op_e op;
   } dly_event_t;
 
-  // Shadow word, one per subchannel, rank and nibble
+  // Shadow slots in the order of the shadow readback window. Read DQ and
+  // write DQ have a slot per bit, the other fields one per nibble.
+  localparam int unsigned NumShadowSlots = 2 * BitsPerNibble + 5;
+  localparam int unsigned ShadowSlotWidth = $clog2(NumShadowSlots);
+
+  typedef logic [ShadowSlotWidth-1:0] shadow_slot_t;
+
+  localparam shadow_slot_t ShadowSlotRdDq = shadow_slot_t'(0);
+  localparam shadow_slot_t ShadowSlotWrDq = shadow_slot_t'(BitsPerNibble);
+  localparam shadow_slot_t ShadowSlotRdDqs = shadow_slot_t'(2 * BitsPerNibble);
+  localparam shadow_slot_t ShadowSlotGateCoarse = shadow_slot_t'(2 * BitsPerNibble + 1);
+  localparam shadow_slot_t ShadowSlotGateFine = shadow_slot_t'(2 * BitsPerNibble + 2);
+  localparam shadow_slot_t ShadowSlotWrDqs = shadow_slot_t'(2 * BitsPerNibble + 3);
+  localparam shadow_slot_t ShadowSlotHostVref = shadow_slot_t'(2 * BitsPerNibble + 4);
+
+  function automatic shadow_slot_t shadow_slot(input dly_field_e field, input bit_id_t bit_sel);
+    case (field)
+      DLY_RD_DQ: return ShadowSlotRdDq + shadow_slot_t'(bit_sel);
+      DLY_WR_DQ: return ShadowSlotWrDq + shadow_slot_t'(bit_sel);
+      DLY_RD_DQS: return ShadowSlotRdDqs;
+      DLY_GATE_COARSE: return ShadowSlotGateCoarse;
+      DLY_GATE_FINE: return ShadowSlotGateFine;
+      DLY_WR_DQS: return ShadowSlotWrDqs;
+      DLY_HOST_VREF: return ShadowSlotHostVref;
+      default: return ShadowSlotRdDq;
+    endcase
+  endfunction
+
+  // Shadow word, one per subchannel, rank and nibble, with a committed flag
+  // per slot
   typedef struct packed {
-    logic [NumFields-1:0] committed;
+    logic [NumShadowSlots-1:0] committed;
     code_t host_vref;
     code_t wr_dqs;
     code_t gate_fine;

@@ -776,31 +776,31 @@ module coc_regs
     unique case (slot)
       SLOT_RD_DQ_0, SLOT_RD_DQ_1, SLOT_RD_DQ_2, SLOT_RD_DQ_3: begin
         shadow_code = shadow_rd_data_i.rd_dq[slot[1:0]];
-        shadow_committed = shadow_rd_data_i.committed[DLY_RD_DQ];
+        shadow_committed = shadow_rd_data_i.committed[shadow_slot(DLY_RD_DQ, slot[1:0])];
       end
       SLOT_WR_DQ_0, SLOT_WR_DQ_1, SLOT_WR_DQ_2, SLOT_WR_DQ_3: begin
         shadow_code = shadow_rd_data_i.wr_dq[slot[1:0]];
-        shadow_committed = shadow_rd_data_i.committed[DLY_WR_DQ];
+        shadow_committed = shadow_rd_data_i.committed[shadow_slot(DLY_WR_DQ, slot[1:0])];
       end
       SLOT_RD_DQS: begin
         shadow_code = shadow_rd_data_i.rd_dqs;
-        shadow_committed = shadow_rd_data_i.committed[DLY_RD_DQS];
+        shadow_committed = shadow_rd_data_i.committed[ShadowSlotRdDqs];
       end
       SLOT_GATE_COARSE: begin
         shadow_code = shadow_rd_data_i.gate_coarse;
-        shadow_committed = shadow_rd_data_i.committed[DLY_GATE_COARSE];
+        shadow_committed = shadow_rd_data_i.committed[ShadowSlotGateCoarse];
       end
       SLOT_GATE_FINE: begin
         shadow_code = shadow_rd_data_i.gate_fine;
-        shadow_committed = shadow_rd_data_i.committed[DLY_GATE_FINE];
+        shadow_committed = shadow_rd_data_i.committed[ShadowSlotGateFine];
       end
       SLOT_WR_DQS: begin
         shadow_code = shadow_rd_data_i.wr_dqs;
-        shadow_committed = shadow_rd_data_i.committed[DLY_WR_DQS];
+        shadow_committed = shadow_rd_data_i.committed[ShadowSlotWrDqs];
       end
       SLOT_HOST_VREF: begin
         shadow_code = shadow_rd_data_i.host_vref;
-        shadow_committed = shadow_rd_data_i.committed[DLY_HOST_VREF];
+        shadow_committed = shadow_rd_data_i.committed[ShadowSlotHostVref];
       end
       default: ;
     endcase

@@ -120,7 +120,7 @@ module coc_seq_dly
   nibble_index_t shadow_next_q;
   nibble_index_t shadow_granted_q;
   logic [ShadowCountWidth-1:0] shadow_count_q;
-  logic [NumNibbles-1:0][NumFields-1:0] committed_q;
+  logic [NumNibbles-1:0][NumShadowSlots-1:0] committed_q;
   code_short_t [NumNibbles-1:0] offset_rd_q;
   code_short_t [NumNibbles-1:0] offset_wr_q;
   logic base_write_q;
@@ -129,7 +129,7 @@ module coc_seq_dly
   code_short_t base_wr_dqs_q;
   code_short_t [NumNibbles-1:0] wr_dqs_q;
   code_short_t [NumNibbles-1:0][BitsPerNibble-1:0] wr_dq_q;
-  logic [NumNibbles-1:0] follow_ok_q;
+  logic [NumNibbles-1:0][BitsPerNibble-1:0] follow_ok_q;
 
   // Eye results
   logic [NumNibbles-1:0] got_q;
@@ -157,6 +157,7 @@ module coc_seq_dly
   nibble_index_t empty_nibble_q;
   nibble_index_t result_nibble;
   nibble_index_t commit_nibble;
+  shadow_slot_t commit_slot;
   bit_id_t empty_bit_q;
 
   logic xfer;
@@ -184,9 +185,12 @@ module coc_seq_dly
   code_short_t [PairLanes-1:0] lane_code;
   code_short_t offset_code;
   logic [PairLanes-1:0] lane_live;
+  logic [NumShadowSlots-1:0] walk_committed;
 
   assign result_nibble = nibble_index_t'(result_i.nibble);
   assign commit_nibble = nibble_index_t'(out_req_q.write.nibble);
+  assign commit_slot = shadow_slot(out_req_q.write.field, out_req_q.write.bit_sel);
+  assign walk_committed = committed_q[walk_nibble_q];
 
   // Shadow reads, one nibble per grant with data the cycle after
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -239,8 +243,9 @@ module coc_seq_dly
       base_write_q <= 1'b0;
       if (shadow_rd_valid_i && shadow_busy_q) begin
         committed_q[shadow_granted_q] <= shadow_rd_data_i.committed;
-        follow_ok_q[shadow_granted_q] <= shadow_rd_data_i.committed[DLY_WR_DQS] &&
-                                         shadow_rd_data_i.committed[DLY_WR_DQ];
+        follow_ok_q[shadow_granted_q] <=
+            shadow_rd_data_i.committed[ShadowSlotWrDq+:BitsPerNibble] &
+            {BitsPerNibble{shadow_rd_data_i.committed[ShadowSlotWrDqs]}};
         wr_dqs_q[shadow_granted_q] <= code_short_t'(shadow_rd_data_i.wr_dqs);
         for (int b = 0; b < BitsPerNibble; b++) begin
           wr_dq_q[shadow_granted_q][b] <= code_short_t'(shadow_rd_data_i.wr_dq[b]);
@@ -260,7 +265,7 @@ module coc_seq_dly
         end
       end
       if (out_valid_q && xfer && out_req_q.op == DLY_OP_COMMIT) begin
-        committed_q[commit_nibble][out_req_q.write.field] <= 1'b1;
+        committed_q[commit_nibble][commit_slot] <= 1'b1;
       end
     end
   end
@@ -349,7 +354,7 @@ module coc_seq_dly
       lane_code[b+1] = wr_dq_q[walk_nibble_q][b] + nibble_center + offset_wr_q[walk_nibble_q] -
                        wr_dqs_q[walk_nibble_q];
     end
-    lane_live = {{BitsPerNibble{follow_ok_q[walk_nibble_q]}}, 1'b1};
+    lane_live = {follow_ok_q[walk_nibble_q], 1'b1};
     if (walk_pair_q) begin
       lane_code = '0;
       lane_code[0] = (walk_field_q == DLY_GATE_COARSE) ? gate_coarse : gate_fine;
@@ -364,7 +369,7 @@ module coc_seq_dly
     lane_field = walk_field_q;
     lane_op = walk_op_q;
     // A host Vref never committed is restored to the page default
-    if (walk_vref_q && walk_op_q == DLY_OP_RESTORE && !committed_q[walk_nibble_q][walk_field_q]) begin
+    if (walk_vref_q && walk_op_q == DLY_OP_RESTORE && !walk_committed[ShadowSlotHostVref]) begin
       lane_op = DLY_OP_SCRATCH;
     end
     if (walk_lane_q != '0) begin
@@ -391,7 +396,7 @@ module coc_seq_dly
             walk_skip = empty_q[walk_nibble_q][lane];
           end
         end
-        DLY_OP_RESTORE: walk_skip = !committed_q[walk_nibble_q][lane_field];
+        DLY_OP_RESTORE: walk_skip = !walk_committed[shadow_slot(lane_field, lane)];
         default: walk_skip = 1'b0;
       endcase
     end
