@@ -981,10 +981,11 @@ Write leveling issues its ``bursts`` samples as WR commands with no RD,
 whatever ``write_first`` says, and each WR returns one per-nibble sample on
 ``wl_fb_i``. A nibble passes a code when a strict majority of its samples are
 one. The committed write DQS is the edge plus the tracking change. When a
-nibble's write DQS and write DQ were both committed before, each write DQ code
-of the nibble is then committed as its shadow code plus the write DQS move,
-right after that nibble's write DQS commit and as one pair with it (see Dirty
-record and cleanup).
+nibble's write DQS was committed before, each write DQ bit of the nibble that
+was committed before is then committed as its shadow code plus the write DQS
+move, right after that nibble's write DQS commit and as one pair with it (see
+Dirty record and cleanup). A write DQ bit that was never committed gets no
+follow-up write and keeps its code.
 
 A read-gate table holds two ``OP_SWEEP`` entries, ``DLY_GATE_COARSE`` first
 and then ``DLY_GATE_FINE``. Each step of either stage writes both gate fields
@@ -1356,6 +1357,12 @@ value. For the DRAM Vref the restore is
 one MRW of the rank's trained DRAM Vref, or of the data of entry ``mr_index``
 when the rank has none, issued before the first epilogue entry and followed
 by ``wait_cycles``.
+
+The write-back of the swept field restores only the codes whose committed
+flag is set (Delay port and shadow). A read DQS nibble or write DQ bit that was
+never committed, for example a write DQ bit whose region was empty in an
+earlier job, therefore keeps the scratch code of the last code step, and only
+the host Vref falls back to a default.
 
 The dirty record has a Vref bit. It is set before the first Vref write of a
 slice and cleared by the slice end's Vref restore, or once the commit group
@@ -1761,6 +1768,26 @@ waiting in a slot only after the waiting write's window has gone, and the
 waiting write then drops before it could transfer, so it never writes a stale
 word.
 
+A shadow word holds the 13 codes of its nibble in the slots of the shadow
+readback (read DQ of bits 0 to 3, write DQ of bits 0 to 3, read DQS, gate
+coarse, gate fine, write DQS and host Vref) and a committed flag for each
+slot. Read DQ and write DQ therefore carry a flag per bit, and the other
+fields one per nibble. A commit sets the flag of its own slot and no other,
+and only the initialization sweep clears a flag. The sequencer keeps the flags
+of the rank it works on, read from the shadow at the start of a pass and set
+by the pass's own commits. A slice-end write-back, a cleanup restore or the
+write DQ follow-up of a write DQS commit writes a slot only when its flag is
+set. A bit or nibble that was never committed keeps whatever code the PHY
+holds, and the host Vref alone is written with the page default instead
+(Slices, restore and cleanup).
+
+For example, take the first read centering of a rank after reset, with bit 2
+of nibble 1 failing at every code. The commit group commits bits 0, 1 and 3
+and skips bit 2, so the write-back restores those three bits and writes
+nothing to bit 2. Bit 2 keeps the last scratch code (``N-1``) in the PHY, and
+its readback slot returns code 0 with the committed flag clear. Had bit 2 been
+committed by an earlier job, it would keep that code and its flag.
+
 The read port serves the pipeline first, then sequencer reads, then APB
 readback. An APB read that has waited 15 cycles reserves the read port. It
 takes the port in the first cycle in which stage A would take a tracking
@@ -1830,7 +1857,7 @@ cycle the acknowledge falls. Such a valid may fall without a transfer.
      - the window's write dropped from its port slot, request dropped, fenced
    * - empty eye or dead lane
      - ``coc_eye``
-     - good bits committed, failing bit keeps its code, restore and epilogue, job stopped, fenced
+     - good bits committed, failing bit keeps its code and its committed flag, restore and epilogue, job stopped, fenced
 
 The two state machines of a subchannel follow these rules, which the
 handshake model of the protocol models document checks.
@@ -1978,7 +2005,7 @@ RAMs
    * - shadow
      - 1R1W
      - ``NumSubch*NumRanks*NumNibbles``
-     - every committed code and its committed flags
+     - 13 codes and a committed flag per code, ``13*(CodeWidth+1)`` bits a word
    * - eye state
      - 1R1W
      - ``NumSubch*NumNibbles``
@@ -2058,7 +2085,7 @@ specification, and every piece of control state is reset with it.
 
 Each RAM owner sweeps its RAM one word a cycle, starting in the first cycle
 after reset. The step table is written to zero (every entry ``OP_END``), every
-shadow code to zero with its committed flag clear, and the eye state to
+shadow code to zero and every committed flag clear, and the eye state to
 zero. The longest sweep has ``max(256, NumSubch*NumRanks*NumNibbles)`` words
 (320 at the maximum build), and the global ``STATUS.init_done`` bit rises at
 most three cycles after it ends.
@@ -2134,8 +2161,8 @@ interrupted sweep.
 
 At the ports the split pair stays as it is until the nibble is trained again.
 The cleanup windows after the reset write no gate, write DQS or write DQ
-code, because they restore only committed fields. The next read-gate
-job writes both gate fields at every step of both stages and commits a whole
+code, because they restore only codes whose committed flag is set. The next
+read-gate job writes both gate fields at every step of both stages and commits a whole
 pair for every nibble with an edge, whatever the PHY held. Write leveling
 after a reset commits write DQS alone, because write DQ has not been
 committed since the reset, so the write DQ codes stay apart from it until

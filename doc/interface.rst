@@ -623,6 +623,12 @@ build, are unmapped. The window is read-only, so a write to it returns
 for a grant delay of 0 to 16 cycles, so it completes with 3 to 19 wait
 states. Which delay writes it sees is given under accesses that meet.
 
+Every slot has its own committed flag, which only a commit of that slot sets,
+so the flags of read DQ and write DQ are per bit. For example, a read DQ bit
+that has had no passing code in every read centering since reset reads
+``0x000`` even when the other bits of its nibble read as committed, and the
+PHY then holds a code that the shadow does not.
+
 Accesses that meet
 ~~~~~~~~~~~~~~~~~~
 
