@@ -655,7 +655,13 @@ The extra prologue and epilogue cycles pay for the table RAM cycle that the
 sequencer leaves free for APB after eight reads in a row. A single entry
 can lose that cycle too, and the 16-cycle margin covers it. A scan of a
 whole table loses at most four, which the 24 spare cycles of a new kind or
-rank cover.
+rank cover. The check of a prologue adds 8 cycles for the work between the
+prologue and the next check that no entry cost holds: the latency of the
+prologue's fetch, the fetch and decode of the first body entry (an
+``OP_VREF`` entry and then the sweep entry for a Vref kind) and the costing
+of the sweep. For example, the prologue of the example read centering table
+costs 35 cycles and its epilogue 17, so its check needs
+``35 + 17 + 16 + 8 = 76`` cycles.
 
 The costs assume that the command port takes a command every cycle and the
 delay port a sequencer write every two cycles. A cycle of delay beyond those
@@ -812,6 +818,14 @@ retraining without a break, does not cover the cleanup visits. After reset
 every record is dirty, so the first windows of each subchannel run the exit entries
 of every kind on every rank, and tracking moves no field until it has been
 committed since reset.
+
+The swept field enters the record with the first writes of its sweep in a
+slice (the scratch codes of a code step or the commits of the group), which
+are issued only after their fit check has paid for the write-back. The
+training mode enters it when a prologue passes its check. A sweep whose first
+code step does not fit leaves nothing to write back, so the slice end after a
+pass start inside a slice (the next rank, the next kind, or a job started
+after the one before it) runs only what the prologue check paid for.
 
 A cleanup is split into pieces of one kind and one rank. A lost window leaves
 one piece, the recorded kind and rank. The cleanup after reset has a piece for

@@ -548,6 +548,7 @@ module coc_seq
     .walk_idle_i       (walk_idle),
     .shadow_busy_i     (shadow_busy),
     .fit_ok_i          (fit_ok),
+    .walk_start_i      (walk_start),
     .pro_end_i         (pro_end),
     .entry_valid_i     (entry_valid),
     .entry_i           (pass_entry),

@@ -24,6 +24,7 @@ module coc_seq_job
   input  logic walk_idle_i,
   input  logic shadow_busy_i,
   input  logic fit_ok_i,
+  input  logic walk_start_i,
   input  logic [IndexWidth-1:0] pro_end_i,
   input  logic entry_valid_i,
   input  step_entry_t entry_i,
@@ -235,7 +236,6 @@ module coc_seq_job
             step_q <= step_q + 1'b1;
           end
           if (entry_valid_i && entry_i.op == OP_SWEEP) begin
-            rec_swept_q <= 1'b1;
             rec_field_q <= entry_sweep.field;
             if (!sweep_q) begin
               code_q <= '0;
@@ -243,8 +243,15 @@ module coc_seq_job
             sweep_q <= 1'b1;
           end
         end
+        // The swept field turns dirty with the first walk of the sweep, which
+        // has passed its fit check, and not at the decode. A sweep that
+        // yields before its first code step then leaves no write-back for
+        // the slice end, which its pass start did not pay for.
         ST_SWEEP: begin
           code_q <= sweep_code_i;
+          if (walk_start_i) begin
+            rec_swept_q <= 1'b1;
+          end
           if (sweep_done_i) begin
             step_q <= step_q + 1'b1;
             code_q <= '0;

@@ -156,6 +156,12 @@ module coc_seq_slice
   localparam int unsigned PassStartCost = StepsPerKind + 2 * NumNibbles + 8 + EndMargin;
   // A next job first passes the job-end and hand-off states
   localparam int unsigned ChainStartCost = PassStartCost + 2;
+  // A prologue check also pays for the cycles up to the next check, which no
+  // entry cost holds: the fetch latency of the prologue, and the fetch and
+  // decode of the first body entry (two for a Vref kind) with the sweep's
+  // cost stages. Without them a first code step that does not fit leaves an
+  // exit that ends past the limit.
+  localparam int unsigned BodyStartCost = 8;
   localparam int unsigned SubchIndexWidth = (NumSubch > 1) ? $clog2(NumSubch) : 1;
   localparam logic [IndexWidth-1:0] TableEnd = IndexWidth'(StepsPerKind);
   localparam logic [CostWidth-1:0] PerBitWrites = CostWidth'(NumBits);
@@ -646,7 +652,8 @@ module coc_seq_slice
               (CostWidth + 1)'(vref_clean_need_i ? vref_cost_i : '0);
         end
         ST_PASS_SCAN: begin
-          need_q <= (CostWidth + 1)'(pro_cost_i) + (CostWidth + 1)'(epi_cost_i + EndMargin);
+          need_q <= (CostWidth + 1)'(pro_cost_i) + (CostWidth + 1)'(epi_cost_i) +
+                    (CostWidth + 1)'(EndMargin + BodyStartCost);
         end
         ST_BODY_DECODE: begin
           need_q <= (CostWidth + 1)'(entry_cost) + (CostWidth + 1)'(epi_cost_i) +
