@@ -825,7 +825,11 @@ are issued only after their fit check has paid for the write-back. The
 training mode enters it when a prologue passes its check. A sweep whose first
 code step does not fit leaves nothing to write back, so the slice end after a
 pass start inside a slice (the next rank, the next kind, or a job started
-after the one before it) runs only what the prologue check paid for.
+after the one before it) runs only what the prologue check paid for. When a
+window is lost, the slice stops at once, and the shadow reads of a pass start
+or a cleanup piece stop with it. A read that ``coc_dly`` has already granted
+returns its word in the next cycle and is dropped, so no shadow read is left
+once the sequencer is idle.
 
 A cleanup is split into pieces of one kind and one rank. A lost window leaves
 one piece, the recorded kind and rank. The cleanup after reset has a piece for

@@ -188,7 +188,9 @@ module coc_seq_dly
   assign result_nibble = nibble_index_t'(result_i.nibble);
   assign commit_nibble = nibble_index_t'(out_req_q.write.nibble);
 
-  // Shadow reads, one nibble per grant with data the cycle after
+  // Shadow reads, one nibble per grant with data the cycle after. A lost
+  // window ends them with the slice. A read granted in the flush cycle still
+  // returns its word in the next cycle, and the cleared busy flag drops it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       shadow_req_q <= 1'b0;
@@ -201,6 +203,9 @@ module coc_seq_dly
       shadow_busy_q  <= 1'b1;
       shadow_next_q  <= '0;
       shadow_count_q <= '0;
+    end else if (flush_i) begin
+      shadow_req_q  <= 1'b0;
+      shadow_busy_q <= 1'b0;
     end else begin
       if (shadow_req_q && shadow_rd_gnt_i) begin
         shadow_granted_q <= shadow_next_q;
@@ -546,8 +551,10 @@ module coc_seq_dly
   `COC_ASSERT(drop_with_done_a, dly_drop_i |-> dly_done_i)
   `COC_ASSERT(outstanding_no_underflow_a, outstanding_q >= OutstandingWidth'(dly_done_i))
   `COC_ASSERT(walk_start_idle_a, walk_start_i |-> !walk_active_q && !out_valid_q)
-  `COC_ASSERT(shadow_req_held_a, shadow_rd_req_o && !shadow_rd_gnt_i |=> shadow_rd_req_o && $stable
-                                 (shadow_rd_addr_o))
+  `COC_ASSERT(shadow_req_held_a,
+              shadow_rd_req_o && !shadow_rd_gnt_i && !flush_i |=> shadow_rd_req_o && $stable
+              (shadow_rd_addr_o))
+  `COC_ASSERT(shadow_flushed_a, flush_i && !shadow_start_i |=> !shadow_rd_req_o && !shadow_busy_o)
   `COC_ASSERT(result_once_a, result_valid_i |-> !got_q[result_nibble])
   `COC_ASSERT(result_in_range_a, result_valid_i |-> int'(result_i.nibble) < NumNibbles)
   `COC_ASSERT(follow_commit_a, walk_start_i && walk_follow_i |-> walk_op_i == DLY_OP_COMMIT)
