@@ -937,7 +937,8 @@ slice's fit checks were made with the old value.
 
 An MRR has its own data timeout, counted in the same way from the cycle in
 which the MRR transfers, so its data burst may come up to ``data_timeout``
-cycles after that cycle.
+cycles after that cycle. A ``data_timeout`` of 0 acts as 1 for read data and
+MRR data alike.
 
 An MRR result is the first valid read burst of the owner after the MRR is
 issued. The device of nibble ``n`` returns its 8-bit value on DQ ``4n``, bit

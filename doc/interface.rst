@@ -516,7 +516,7 @@ Subchannel page
      - ``DATA_TIMEOUT``
      - RW
      - 32
-     - [15:0] data timeout in cycles
+     - [15:0] data timeout in cycles, for read data and MRR data alike (0 acts as 1)
    * - ``0x2C``
      - ``PERIODIC_TIMER``
      - RW

@@ -147,6 +147,7 @@ module coc_seq
   logic new_job;
   logic clean;
   logic [CycleCountWidth-1:0] data_timeout;
+  logic [CycleCountWidth-1:0] data_wait;
   logic slice_busy;
   logic lost;
   logic port_stall;
@@ -371,7 +372,11 @@ module coc_seq
   assign owner_live = mstr_live_i[owner_index] && !stall_fault;
   assign stall_fault_o = stall_fault ? (NumSubch'(1) << owner_index) : '0;
   assign stall_kill_o = stall_fault;
-  assign cmp_timeout_limit_o = data_timeout;
+  assign cmp_timeout_limit_o = data_wait;
+
+  // Read data and MRR data wait alike, and a data timeout of 0 acts as 1. The
+  // fit checks cost the timeout as latched.
+  assign data_wait = (data_timeout == '0) ? CycleCountWidth'(1) : data_timeout;
 
   always_comb begin
     stall_err = '0;
@@ -741,7 +746,7 @@ module coc_seq
     .rank_i        (cur_rank),
     .live_i        (owner_live),
     .baseline_i    (cur_info.osc_baseline),
-    .data_timeout_i(data_timeout),
+    .data_timeout_i(data_wait),
     .flush_i       (cmd_flush),
     .mr_table_i    (mr_table_i),
     .req_valid_i   (cmd_req_valid),
