@@ -658,7 +658,13 @@ The extra prologue and epilogue cycles pay for the table RAM cycle that the
 sequencer leaves free for APB after eight reads in a row. A single entry
 can lose that cycle too, and the 16-cycle margin covers it. A scan of a
 whole table loses at most four, which the 24 spare cycles of a new kind or
-rank cover.
+rank cover. The check of a prologue adds 8 cycles for the work between the
+prologue and the next check that no entry cost holds: the latency of the
+prologue's fetch, the fetch and decode of the first body entry (an
+``OP_VREF`` entry and then the sweep entry for a Vref kind) and the costing
+of the sweep. For example, the prologue of the example read centering table
+costs 35 cycles and its epilogue 17, so its check needs
+``35 + 17 + 16 + 8 = 76`` cycles.
 
 The costs assume that the command port takes a command every cycle and the
 delay port a sequencer write every two cycles. A cycle of delay beyond those
@@ -817,6 +823,18 @@ every record is dirty, so the first windows of each subchannel run the exit entr
 of every kind on every rank, and tracking moves no field until it has been
 committed since reset.
 
+The swept field enters the record with the first writes of its sweep in a
+slice (the scratch codes of a code step or the commits of the group), which
+are issued only after their fit check has paid for the write-back. The
+training mode enters it when a prologue passes its check. A sweep whose first
+code step does not fit leaves nothing to write back, so the slice end after a
+pass start inside a slice (the next rank, the next kind, or a job started
+after the one before it) runs only what the prologue check paid for. When a
+window is lost, the slice stops at once, and the shadow reads of a pass start
+or a cleanup piece stop with it. A read that ``coc_dly`` has already granted
+returns its word in the next cycle and is dropped, so no shadow read is left
+once the sequencer is idle.
+
 A cleanup is split into pieces of one kind and one rank. A lost window leaves
 one piece, the recorded kind and rank. The cleanup after reset has a piece for
 every kind and every rank of the build (7 kinds on 4 ranks give 28), run in
@@ -924,7 +942,8 @@ slice's fit checks were made with the old value.
 
 An MRR has its own data timeout, counted in the same way from the cycle in
 which the MRR transfers, so its data burst may come up to ``data_timeout``
-cycles after that cycle.
+cycles after that cycle. A ``data_timeout`` of 0 acts as 1 for read data and
+MRR data alike.
 
 An MRR result is the first valid read burst of the owner after the MRR is
 issued. The device of nibble ``n`` returns its 8-bit value on DQ ``4n``, bit
