@@ -251,21 +251,22 @@ module coc_dly
     end
   end
 
-  // Port-stall counts. A cycle counts for the window of a slot's write when
-  // that write is live, was on offer in this cycle or the one before, and no
-  // write of the window transferred in either. The costs pay two cycles a
-  // write, so the first refused cycle after a transfer is free, and the cycle
-  // after a refusal counts even when the other slot is on offer, because the
-  // refused write loses that cycle too.
-  logic [NumSources-1:0] refused_q;
-  logic [NumSources-1:0] xfer_q;
-  logic [NumSources-1:0][SubchSel-1:0] xfer_subch_q;
+  // Port-stall counts. A slot's write waits from its first cycle on offer
+  // until it leaves, and each cycle of the wait counts while its window is
+  // live. The one exception is a first cycle on offer that follows a cycle
+  // without the other slot on offer, which the two costed cycles of the write
+  // cover. The cycle after a transfer of the same slot is always such a
+  // cycle. A first offer right after the other slot's turn counts, because
+  // the write has lost that turn already.
+  logic [NumSources-1:0] offered_q;
+  logic [NumSources-1:0] offer_q;
+  logic [NumSources-1:0] waiting;
   logic [NumSources-1:0] stall;
 
   always_comb begin
     for (int unsigned i = 0; i < NumSources; i++) begin
-      stall[i] = c_valid_q[i] & c_live[i] & ~xfer[i] &
-                 ~(xfer_q[i] & (xfer_subch_q[i] == c_subch[i])) & (offer[i] | refused_q[i]);
+      waiting[i] = c_valid_q[i] & ~c_leave[i] & (offer[i] | offered_q[i]);
+      stall[i]   = waiting[i] & c_live[i] & (offered_q[i] | offer_q[NumSources-1-i]);
     end
   end
 
@@ -279,17 +280,11 @@ module coc_dly
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      refused_q <= '0;
-      xfer_q <= '0;
-      xfer_subch_q <= '0;
+      offered_q <= '0;
+      offer_q   <= '0;
     end else begin
-      for (int unsigned i = 0; i < NumSources; i++) begin
-        refused_q[i] <= offer[i] & ~xfer[i];
-        xfer_q[i] <= xfer[i];
-        if (xfer[i]) begin
-          xfer_subch_q[i] <= c_subch[i];
-        end
-      end
+      offered_q <= waiting;
+      offer_q   <= offer;
     end
   end
 
@@ -561,6 +556,20 @@ module coc_dly
   `COC_COVER(kill_c, c_valid_q[SRC_SEQ] && c_kill[SRC_SEQ] || c_valid_q[SRC_TRK] && c_kill[SRC_TRK])
   `COC_COVER(replaced_c, offer[SRC_SEQ] && !dly_ready_i ##1 offer[SRC_TRK])
 
+  // Waiting cycles of a slot's write in a live window that did not count
+  logic [NumSources-1:0] free;
+  logic [NumSources-1:0] free_used_q;
+
+  assign free = waiting & c_live & ~stall;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_used_q <= '0;
+    end else begin
+      free_used_q <= c_valid_q & ~c_leave & (free_used_q | free);
+    end
+  end
+
   for (genvar i = 0; i < NumSources; i++) begin : gen_slot_checks
     // A refused write keeps its slot and comes back within two cycles
     `COC_ASSERT(slot_stable_a, offer[i] && !dly_ready_i |=> c_valid_q[i] && $stable(c_write_q[i]))
@@ -571,6 +580,11 @@ module coc_dly
     // A count needs a refusal of the slot's own write in this cycle or the last
     `COC_ASSERT(stall_own_refusal_a,
                 stall[i] |-> (offer[i] && !dly_ready_i) || $past(offer[i] && !dly_ready_i))
+
+    // The cycle after a transfer of the source never counts, and a write has
+    // at most one waiting cycle that does not count, which its costs cover
+    `COC_ASSERT(stall_after_xfer_a, xfer[i] |=> !stall[i])
+    `COC_ASSERT(stall_one_free_a, free[i] |-> !free_used_q[i])
   end
 
   // The other source never lands on the word of a live write in a slot
@@ -679,38 +693,56 @@ module coc_dly
     `COC_ASSERT(source_order_a, c_leave[i] |-> c_tag_q[i] == leave_tag_q[i])
   end
 
-  // The counts follow the rule seen at the ports: for every subchannel and
-  // window kind, a live window whose write was refused in this cycle or the
-  // last counts, unless one of its writes transferred in either cycle.
+  // The counts follow the rule seen at the ports. For every window kind and
+  // subchannel, a write of the window waits from its first cycle on offer
+  // until it transfers, its window is gone or a fence drops it. Each cycle of
+  // the wait counts while the window is live, except a first cycle on offer
+  // when the other kind had no write on offer in the cycle before, and the
+  // cycle right after a transfer of the same kind.
   logic [1:0][NumSubch-1:0] pin_offer;
   logic [1:0][NumSubch-1:0] pin_xfer;
   logic [1:0][NumSubch-1:0] pin_live;
+  logic [1:0][NumSubch-1:0] pin_kill;
+  logic [1:0][NumSubch-1:0] pin_gone;
+  logic [1:0][NumSubch-1:0] pin_wait;
+  logic [1:0][NumSubch-1:0] pin_first;
   logic [1:0][NumSubch-1:0] pin_count;
-  logic [1:0][NumSubch-1:0] pin_refused_q;
-  logic [1:0][NumSubch-1:0] pin_xfer_q;
+  logic [1:0][NumSubch-1:0] pin_live_q;
+  logic [1:0][NumSubch-1:0] pin_waited_q;
+  logic [1:0] pin_offer_q;
+  logic [1:0] pin_xfer_q;
 
   assign pin_live[SRC_SEQ] = mstr_live_i;
   assign pin_live[SRC_TRK] = upd_live_i;
+  assign pin_kill[SRC_SEQ] = {NumSubch{seq_kill_i}};
+  assign pin_kill[SRC_TRK] = trk_kill_i;
 
   always_comb begin
     for (int unsigned k = 0; k < 2; k++) begin
       for (int unsigned s = 0; s < NumSubch; s++) begin
         pin_offer[k][s] = dly_valid_o && 32'(dly_write_o.subch) == s && pin_live[k][s];
         pin_xfer[k][s] = pin_offer[k][s] && dly_ready_i;
-        pin_count[k][s] = pin_live[k][s] && !pin_xfer[k][s] && !pin_xfer_q[k][s] &&
-                          (pin_offer[k][s] || pin_refused_q[k][s]);
+        pin_gone[k][s] = pin_kill[k][s] || (!pin_live[k][s] && !pin_live_q[k][s]);
+        pin_wait[k][s] = !pin_xfer[k][s] && !pin_gone[k][s] &&
+                         (pin_offer[k][s] || pin_waited_q[k][s]);
+        pin_first[k][s] = pin_offer[k][s] && !pin_waited_q[k][s] && !pin_offer_q[1-k];
+        pin_count[k][s] = pin_live[k][s] && pin_wait[k][s] && !pin_first[k][s] && !pin_xfer_q[k];
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pin_refused_q <= '0;
-      pin_xfer_q <= '0;
+      pin_live_q   <= '0;
+      pin_waited_q <= '0;
+      pin_offer_q  <= '0;
+      pin_xfer_q   <= '0;
     end else begin
+      pin_live_q   <= pin_live;
+      pin_waited_q <= pin_wait;
       for (int unsigned k = 0; k < 2; k++) begin
-        pin_refused_q[k] <= pin_offer[k] & ~pin_xfer[k];
-        pin_xfer_q[k] <= pin_xfer[k];
+        pin_offer_q[k] <= |pin_offer[k];
+        pin_xfer_q[k]  <= |pin_xfer[k];
       end
     end
   end

@@ -191,61 +191,82 @@ module coc_formal_dly
     assert (!dly_valid || ((target & granted) != '0));
   end
 
-  // Stall counts against the rule seen at the ports: a live window whose
-  // write is on offer, or was refused in the cycle before, counts unless one
-  // of its writes transfers in this cycle or the one before
+  // Stall counts against the rule seen at the ports. A write of a window waits
+  // from its first cycle on offer until it transfers, its window is gone or a
+  // fence drops it, and each cycle of the wait counts while the window is
+  // live, except a first cycle on offer when the other kind had no write on
+  // offer in the cycle before, and the cycle right after a transfer of the
+  // same kind.
   logic [NumSubch-1:0] mstr_offer;
   logic [NumSubch-1:0] upd_offer;
+  logic [NumSubch-1:0] mstr_gone;
+  logic [NumSubch-1:0] upd_gone;
+  logic [NumSubch-1:0] mstr_wait;
+  logic [NumSubch-1:0] upd_wait;
   logic [NumSubch-1:0] mstr_count;
   logic [NumSubch-1:0] upd_count;
-  logic [NumSubch-1:0] mstr_refused_q;
-  logic [NumSubch-1:0] upd_refused_q;
-  logic [NumSubch-1:0] mstr_xfer_q;
-  logic [NumSubch-1:0] upd_xfer_q;
+  logic [NumSubch-1:0] mstr_live_q;
+  logic [NumSubch-1:0] upd_live_q;
+  logic [NumSubch-1:0] mstr_waited_q;
+  logic [NumSubch-1:0] upd_waited_q;
+  logic mstr_offer_q;
+  logic upd_offer_q;
+  logic mstr_xfer_q;
+  logic upd_xfer_q;
 
   assign mstr_offer = dly_valid ? (target & mstr_live) : '0;
   assign upd_offer = dly_valid ? (target & upd_live) : '0;
 
   always_comb begin
     for (int s = 0; s < NumSubch; s++) begin
-      mstr_count[s] = mstr_live[s] && !(mstr_offer[s] && dly_ready_i) && !mstr_xfer_q[s] &&
-                      (mstr_offer[s] || mstr_refused_q[s]);
-      upd_count[s] = upd_live[s] && !(upd_offer[s] && dly_ready_i) && !upd_xfer_q[s] &&
-                     (upd_offer[s] || upd_refused_q[s]);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mstr_refused_q <= '0;
-      upd_refused_q <= '0;
-      mstr_xfer_q <= '0;
-      upd_xfer_q <= '0;
-    end else begin
-      mstr_refused_q <= dly_ready_i ? '0 : mstr_offer;
-      upd_refused_q <= dly_ready_i ? '0 : upd_offer;
-      mstr_xfer_q <= dly_ready_i ? mstr_offer : '0;
-      upd_xfer_q <= dly_ready_i ? upd_offer : '0;
+      mstr_gone[s] = (|seq_stall_fault_i) || (!mstr_live[s] && !mstr_live_q[s]);
+      upd_gone[s] = upd_stall_fault[s] || (!upd_live[s] && !upd_live_q[s]);
+      mstr_wait[s] = !(mstr_offer[s] && dly_ready_i) && !mstr_gone[s] &&
+                     (mstr_offer[s] || mstr_waited_q[s]);
+      upd_wait[s] = !(upd_offer[s] && dly_ready_i) && !upd_gone[s] &&
+                    (upd_offer[s] || upd_waited_q[s]);
+      mstr_count[s] = mstr_live[s] && mstr_wait[s] && !mstr_xfer_q &&
+                      !(mstr_offer[s] && !mstr_waited_q[s] && !upd_offer_q);
+      upd_count[s] = upd_live[s] && upd_wait[s] && !upd_xfer_q &&
+                     !(upd_offer[s] && !upd_waited_q[s] && !mstr_offer_q);
     end
   end
 
   // Free slice starts can open both windows of a subchannel here, which the
-  // scheduler never does, and then the ports cannot tell the two streams apart
+  // scheduler never does, and then the ports cannot tell the two streams
+  // apart. The model forgets its waits then, and the check rests until both
+  // port slots have emptied.
   logic both_live;
-  logic both_live_q;
+  logic blind_q;
 
   assign both_live = (mstr_live & upd_live) != '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      both_live_q <= 1'b0;
+      mstr_live_q <= '0;
+      upd_live_q <= '0;
+      mstr_waited_q <= '0;
+      upd_waited_q <= '0;
+      mstr_offer_q <= 1'b0;
+      upd_offer_q <= 1'b0;
+      mstr_xfer_q <= 1'b0;
+      upd_xfer_q <= 1'b0;
+      blind_q <= 1'b0;
     end else begin
-      both_live_q <= both_live;
+      mstr_live_q <= mstr_live;
+      upd_live_q <= upd_live;
+      mstr_waited_q <= (both_live || blind_q) ? '0 : mstr_wait;
+      upd_waited_q <= (both_live || blind_q) ? '0 : upd_wait;
+      mstr_offer_q <= |mstr_offer;
+      upd_offer_q <= |upd_offer;
+      mstr_xfer_q <= dly_ready_i && (|mstr_offer);
+      upd_xfer_q <= dly_ready_i && (|upd_offer);
+      blind_q <= both_live || (blind_q && (u_dly.c_valid_q != '0));
     end
   end
 
   always_comb begin
-    if (rst_ni && !both_live && !both_live_q) begin
+    if (rst_ni && !both_live && !blind_q) begin
       assert (seq_stall == (|mstr_count));
       assert (trk_stall == upd_count);
     end
