@@ -1902,29 +1902,39 @@ only its own commands and writes count for it.
 
 * A command counts in every cycle in which it is on offer with
   ``cmd_ready_i`` low.
-* A delay write counts for its window in a cycle in which the window is live,
-  a write of the window is on offer in this cycle or was on offer in the
-  cycle before, and no write of the window transfers in this cycle or the
-  cycle before.
+* A delay write waits in every cycle from the first in which it is on offer
+  up to the cycle before it transfers or is dropped. While the two sources
+  alternate, a refused write goes on waiting in the cycles in which the other
+  source's write is on offer. A cycle in which a write of the window waits
+  counts for the window while the window is live, except the write's first
+  cycle on offer when the other source's write was not on offer in the cycle
+  before, and the cycle right after a transfer of a write of the same source.
 * A slice counts from its grant to the fall of its PHY-master request, and a
   cycle in which both its command and its write count counts once.
 * A PHY-update window counts from the acknowledge rise to the request fall.
 * ``port_stall`` is latched at the grant of a slice and at the acknowledge
   rise of a PHY-update window, and a new value applies from the next window.
 
-The costs pay two cycles a write, so the first refused cycle after a transfer
-of the window is free, and a port that takes one write every two cycles from
-a source alone never counts. The cycle after a refusal counts even when the
-other source's write is on offer in it, because the refused write has lost
-that cycle too. For example, a sequencer write that finds ``dly_ready_i`` low
-for three cycles after a transfer of its slice counts two. A sequencer write
-that alternates with tracking writes and is refused once in its turn also
-counts two, that cycle and the tracking write's cycle after it, because its
-next turn comes two cycles later. A count needs a write of the window itself
-on offer, so a write that the PHY refuses never counts for another window,
-and every counted cycle delays its source by at most one cycle against one
-write every two cycles. A slice with ``s`` counted cycles therefore releases
-by ``rise + limit - 1 + s`` (Slices and the sequencer).
+The costs pay two cycles a write, so a port that takes one write every two
+cycles from a source alone never counts. The first refused cycle of a write
+offered after a gap is exempt by the first exception, and the refused cycle
+after a transfer by the second. For example, a sequencer write that finds
+``dly_ready_i`` low for three cycles right after a transfer of its slice
+counts two, because only the first of them is exempt. A sequencer write that
+alternates with tracking writes and is refused once in its turn also counts
+two, that cycle and the tracking write's cycle after it, because its next
+turn comes two cycles later. Its refused cycle is not exempt, because the
+tracking write was on offer in the cycle before and no sequencer write
+transferred then. Every write has at most one refused cycle that does not
+count, so every counted cycle delays its source by at most one cycle against
+one write every two cycles. A slice with ``s`` counted cycles therefore
+releases by ``rise + limit - 1 + s`` (Slices and the sequencer).
+
+The rule errs only toward counting. A write that is first on offer right
+after the other source's write and is refused counts from that first cycle,
+even when it has only just entered its slot. A count needs a waiting write
+of the window itself, so a write that the PHY refuses never counts for
+another window.
 
 When a count passes ``port_stall`` in a cycle, the window's subchannel is
 fenced with ``ERR_PORT_STALL`` in the next cycle. In that fence cycle a

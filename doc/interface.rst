@@ -187,9 +187,10 @@ Writes of one stream transfer in the order they were issued. The order
 between sequencer and tracking writes is free, because they never target one
 subchannel at the same time. A write waiting at the port is offered at least
 every other cycle, so a PHY that is always ready takes at least one write
-every two cycles from each stream that keeps writes waiting. Only a cycle in
-which the PHY refuses a write of a window, or the cycle right after, counts
-as a stall cycle of that window (design specification, Port stalls).
+every two cycles from each stream that keeps writes waiting. A stall cycle of
+a window needs a write of that window refused in that cycle or the cycle
+before, and the design specification (Port stalls) says which of these
+cycles count.
 
 .. list-table::
    :header-rows: 1
