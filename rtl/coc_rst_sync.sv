@@ -1,4 +1,4 @@
-// Reset synchronizer, asynchronous assert and synchronous release
+// Reset synchronizer, assert and release both at a rising edge of clk_i
 
 `include "coc_assert.svh"
 
@@ -10,23 +10,23 @@ module coc_rst_sync (
 
   localparam int unsigned Stages = 2;
 
-  // The released reset also disables assertions, which Verilator counts as a
-  // synchronous use of the flop; every real load is an asynchronous reset.
+  // The stages sample rst_ni with no clear of their own, so the block's reset
+  // asserts and releases only just after a rising edge. The memory controller
+  // and the PHY are not reset and sample our outputs at every edge. The last
+  // stage drives the clears of the block, while the first stage and the
+  // assertions' disable conditions read the same vector synchronously.
   /* verilator lint_off SYNCASYNCNET */
   logic [Stages-1:0] sync_q;
   /* verilator lint_on SYNCASYNCNET */
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sync_q <= '0;
-    end else begin
-      sync_q <= {sync_q[Stages-2:0], 1'b1};
-    end
+  always_ff @(posedge clk_i) begin
+    sync_q <= {sync_q[Stages-2:0], rst_ni};
   end
 
   assign rst_no = sync_q[Stages-1];
 
-  // The output never releases ahead of the first stage
-  `COC_ASSERT(release_order_a, rst_no |-> sync_q[0], clk_i, 1'b1)
+  // Stage order
+  `COC_ASSERT(assert_order_a, !sync_q[0] |=> !sync_q[1], clk_i, 1'b1)
+  `COC_ASSERT(release_order_a, sync_q[0] |=> sync_q[1], clk_i, 1'b1)
 
 endmodule

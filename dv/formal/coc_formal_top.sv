@@ -107,7 +107,9 @@ module coc_formal_top
     .irq_o                 (irq)
   );
 
-  // Reset in the first cycle, free afterwards
+  // Reset in the first cycle, free afterwards. The synchronizer stages have
+  // no clear, so the first cycle also starts with them low, as after a reset
+  // held for two edges at power-on.
   logic first_q = 1'b1;
 
   always_ff @(posedge clk_i) begin
@@ -117,6 +119,7 @@ module coc_formal_top
   always_comb begin
     if (first_q) begin
       assume (!rst_ni);
+      assume (u_dut.u_rst_sync.sync_q == '0);
     end
   end
 
