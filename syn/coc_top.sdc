@@ -20,6 +20,13 @@ set_output_delay -clock clk -min $output_min [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 4.0 [all_outputs]
 
-# Reset assertion is asynchronous and its release is retimed by the two-flop
-# synchronizer, so the reset port has no timed path into the design.
-set_false_path -from [get_ports rst_ni]
+# Reset
+# Where the synchronizer is part of the design (the whole block, or
+# coc_rst_sync laid out alone), rst_ni may change at any time and reaches
+# only the data pin of the first stage, which samples it as an asynchronous
+# signal. That path alone is false. Every other unit laid out alone takes the
+# synchronized reset as rst_ni, a signal of clk_i, so it keeps the input
+# delays above and is checked for recovery and removal at the clears.
+if {[llength [get_ports -quiet rst_no]] > 0 || [llength [get_cells -quiet u_rst_sync*]] > 0} {
+  set_false_path -from [get_ports rst_ni] -to [all_registers -data_pins]
+}
