@@ -10,10 +10,11 @@ corrections inside PHY-update windows. A subchannel that misbehaves is fenced
 without touching anything of the others.
 
 The block runs on one clock, the DFI clock at 333 MHz (3.0 ns), at 1:8 to the
-DRAM clock. There is one asynchronous active-low reset, released synchronously
-by ``coc_rst_sync``. Ports, registers and tables are specified in the interface
-specification (Cochin-PHY interface specification). This document gives the
-behaviour and every number that verification needs.
+DRAM clock. There is one active-low reset, which ``coc_rst_sync`` samples so
+that the block enters and leaves reset just after a rising edge of the clock.
+Ports, registers and tables are specified in the interface specification
+(Cochin-PHY interface specification). This document gives the behaviour and
+every number that verification needs.
 
 Parameters
 ----------
@@ -2002,15 +2003,43 @@ is done.
 Reset
 -----
 
-The block has one clock and one reset domain. ``rst_ni`` is asserted
-asynchronously and released through ``coc_rst_sync``, so every flop of the
-block enters reset as soon as ``rst_ni`` falls and leaves it at the second
-rising edge of ``clk_i`` after ``rst_ni`` rises. The first rising edge at which
-the block (apart from the synchronizer) samples its inputs and changes state
-is the third. Below, "the
-first cycle after reset" is the cycle that ends at that edge.
+The block has one clock and one reset domain. ``coc_rst_sync`` samples
+``rst_ni`` at every rising edge of ``clk_i`` through two flops that have no
+asynchronous clear, and its output is the reset of every other flop. That
+reset therefore asserts and releases only just after a rising edge, and it
+reaches the clears as a timed signal of ``clk_i`` (recovery and removal are
+checked at every flop). ``rst_ni`` itself may change at any time. The memory
+controller and the PHY are not reset with the block and sample its outputs at
+every edge, so the outputs change only after a rising edge, also when the
+block enters or leaves reset.
 
-While the reset is asserted, the outputs are as follows.
+We count edges from the first rising edge at which ``rst_ni`` is low (edge 1).
+When ``rst_ni`` changes inside the setup and hold window of an edge, either
+that edge or the next one is edge 1. The block runs normally in the cycles that end at edges 1 and 2, so it samples
+its inputs and transfers can complete there. It enters reset just after
+edge 2, and from the cycle that begins at edge 2 its outputs hold the values
+below. For example, a command with ``cmd_valid_o`` and ``cmd_ready_i`` high in
+the cycle that ends at edge 2 has transferred, and ``cmd_valid_o`` is low in
+the next cycle. Leaving reset is counted the same way. From the first rising
+edge at which ``rst_ni`` is high (edge 1 again), the block leaves reset just
+after edge 2 and first samples its inputs and changes state at edge 3. Below,
+"the first cycle after reset" is the cycle that ends at that edge.
+
+A low pulse on ``rst_ni`` is taken for certain when it is at least two periods
+of ``clk_i`` long (6.0 ns), because it then spans a rising edge at which the
+first flop samples it cleanly. The block then stays in reset for at least one
+cycle, which clears every flop. A shorter pulse is either taken in the same
+way or missed as a whole. The first flop may go metastable on it and has a
+full cycle to settle before the second samples it. The clock must run while
+``rst_ni`` is low.
+
+At power-on the flops start at unknown values, and so do the outputs, until
+the block takes its reset at edge 2. ``rst_ni`` must therefore be held low
+with ``clk_i`` running, and the memory controller and the PHY must not act on
+the block's outputs before that edge. From there on every control output is
+known.
+
+While the block is in reset, the outputs are as follows.
 
 .. list-table::
    :header-rows: 1
@@ -2053,7 +2082,7 @@ specification, and every piece of control state is reset with it.
      - integrators, accumulators and pending moves zero, and no field is
        counted as committed
    * - step-table, shadow and eye-state RAMs
-     - undefined while the reset is asserted, then cleared by the
+     - undefined while the block is in reset, then cleared by the
        initialization sweep
 
 Each RAM owner sweeps its RAM one word a cycle, starting in the first cycle
@@ -2071,32 +2100,39 @@ granted, and tracking writes nothing until a field has been committed since
 reset. Read capture, training samples and phase-detector counts are ignored in
 reset. Afterwards phase-detector counts are not accumulated while a dirty
 record is set, so each subchannel accumulates only from its first cleanup on.
+Up to edge 2 after ``rst_ni`` falls the logic behind every port still runs,
+so a transfer there is an ordinary transfer of the port. Whatever it changed
+inside the block is then reset with everything else.
 
-A transfer in flight when the reset asserts is handled as follows.
+A transfer in flight when the block enters reset (just after edge 2) is
+handled as follows.
 
 .. list-table::
    :header-rows: 1
 
    * - Transfer
-     - When the reset asserts
+     - When the block enters reset
      - In the first cycle after reset
    * - APB
-     - ``pready_o`` stays low. A transfer in its access phase is dropped by
-       the block, and a write that was already applied is lost with the
-       register's reset
+     - a transfer with ``pready_o`` high in the cycle that ends at edge 2
+       has completed. Otherwise ``pready_o`` stays low, a transfer in its
+       access phase is dropped by the block, and a write that was already
+       applied is lost with the register's reset
      - a transfer still held by the requester (``psel_i`` high) is taken as a
        new transfer and served once the initialization sweep is done, so a
        write is applied once, after the reset. A new setup phase is accepted
        and stretched the same way
    * - DFI PHY-master or PHY-update handshake
-     - the request falls at once. A slice or update batch in progress ends
-       with no release sequence, and the codes it wrote stay in the PHY
+     - the request falls after edge 2. A slice or update batch in progress
+       ends with no release sequence, and the codes it wrote stay in the PHY
      - an acknowledge that is still high is taken as the release of the
        window that the reset cut short. The handshake raises no request
        until it is low, and it fences only when it stays high for the
        release timeout
    * - command or delay write
-     - the valid falls at once without a transfer, whatever ``cmd_ready_i``
+     - a transfer with valid and ready high in the cycle that ends at edge 2
+       has completed. The valid is low from the next cycle, and a valid that
+       was still waiting falls without a transfer, whatever ``cmd_ready_i``
        or ``dly_ready_i`` does
      - no valid is high, and ``cmd_ready_i`` and ``dly_ready_i`` are ignored
 

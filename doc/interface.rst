@@ -24,7 +24,7 @@ Top-level ports
    * - ``rst_ni``
      - in
      - 1
-     - asynchronous assert, released through a two-flop synchronizer
+     - may change at any time. The block enters reset at the second rising edge at which it is low, and every port works and can complete transfers until then. It leaves reset at the second rising edge at which ``rst_ni`` is high. A low pulse of two clock periods is always taken, and the clock must run while it lasts (design specification, Reset)
    * - ``psel_i``, ``penable_i``, ``pwrite_i``
      - in
      - 1

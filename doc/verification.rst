@@ -269,6 +269,9 @@ are named in the known-issues list beside it, with their reasons.
    * - ``reset_alone``, ``reset_mid_slice``, ``reset_mid_batch``, ``reset_mid_apb``
      - outputs low in reset, state after reset, an APB access set up in the reset and in the first cycle after it, a reset inside the initialization sweep, a reset cutting a slice (R9, the first window runs only exit entries and the retrain leaves the PHY on committed codes), a tracking batch and APB transfers, tracking idle until a commit since reset
      - in regression
+   * - ``reset_between_edges``
+     - ``rst_ni`` asserted and released between clock edges while a slice offers commands and delay writes, another subchannel's PHY-update request is up and a shadow readback is in its access phase. Every output changes only at a rising edge of ``clk_i``, and the outputs are low in every cycle the block spends in reset
+     - in regression
    * - ``reset_mstr_ack``, ``reset_upd_ack``, ``reset_mstr_ack_rise``, ``reset_upd_ack_rise``
      - an acknowledge held across the reset, or rising in the first cycle after it, fences its subchannel only, and the recover bit brings it back through a cleanup window
      - in regression
@@ -877,10 +880,11 @@ unit, the compare unit, the delay unit with its RAM macro, the scheduler,
 the handshake unit and the reset synchronizer. Two units run at a time
 (``PNR_PARALLEL``), each flow on four threads. The unit named ``top`` lays
 out the whole build. The SDC gives every data input and output its own
-minimum and maximum delay against the 3.0 ns clock, and only the reset
-input is a false path, because its release is retimed by the synchronizer.
-In a unit layout the reset is an input port, so recovery and removal of the
-reset tree are timed only when the whole build is laid out.
+minimum and maximum delay against the 3.0 ns clock. The one false path is
+``rst_ni`` into the first stage of the reset synchronizer, in the whole
+build and in the synchronizer's own layout. In every other unit layout the
+reset port stands for the synchronized reset, so it keeps its input delays
+and is checked for recovery and removal at the flops.
 
 After each flow, ``syn/pnr_check.tcl`` reads the final database with the
 extracted parasitics and propagated clocks and writes the unit's summary.
