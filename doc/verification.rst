@@ -931,9 +931,9 @@ flag) against the expected center, which must also lie within one step of
 the plant's true center. Throughout the job, a command or delay write valid
 outside a granted PHY-master window, a command to another subchannel or
 rank, a RD to a closed bank or within the settle time of a read DQ write,
-and a PHY-update request are errors. From the second reset cycle on, every
-request, valid, interrupt, status and APB output must be known in every
-cycle, and requests, valids and the fenced, busy and tracking flags must
+and a PHY-update request are errors. From the second rising edge with reset
+low on, where the block takes its reset, every request, valid, interrupt,
+status and APB output must be known in every cycle, and requests, valids and the fenced, busy and tracking flags must
 stay low while the engine is idle.
 
 To check the bench itself, we ran it on the RTL of the minimum build in

@@ -737,7 +737,8 @@ module coc_gl_tb;
 
     // Reset from X
     // Every flop and RAM word starts unknown. The inputs are quiet from the
-    // start, and the checks begin once the asynchronous reset has acted.
+    // start, and the checks begin after the second rising edge with rst_n
+    // low, at which the block takes its reset.
     repeat (2) @(negedge clk);
     checking_outputs = 1'b1;
     expect_quiet = 1'b1;

@@ -6,6 +6,7 @@ interface coc_tb_if (
   import coc_pkg::*;
 
   logic rst_n;
+  logic block_rst_n;
   logic [MaxSubch-1:0] phymstr_req;
   logic [MaxSubch-1:0] phymstr_ack;
   logic [MaxSubch-1:0][MaxRanks-1:0] phymstr_cs_state;
@@ -205,7 +206,7 @@ package coc_tb_env_pkg;
     function void sample();
       cycle++;
       if (cycle > cycle_budget) tb_fail($sformatf("watchdog at cycle %0d", cycle));
-      if (!vif.rst_n) begin
+      if (!vif.block_rst_n) begin
         for (int s = 0; s < MaxSubch; s++) begin
           first_window[s] = 0;
           first_window_cmds[s].delete();

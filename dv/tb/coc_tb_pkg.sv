@@ -34,6 +34,12 @@ package coc_tb_pkg;
     verdict::fail(reason);
   endfunction
 
+  // Output changes between rising edges of the clock, seen by the bench top
+  bit edge_watch_on = 1'b0;
+  int unsigned edge_faults = 0;
+  longint unsigned edge_changes = 0;
+  string edge_fault_text = "";
+
   localparam int unsigned MaxDataWidth = BeatsPerBurst * MaxBits;
   typedef logic [MaxDataWidth-1:0] burst_t;
 

@@ -556,7 +556,7 @@ package coc_tb_share_pkg;
       forever begin
         @(posedge vif.clk);
         #2;
-        if (share_watch_on && vif.rst_n) share_sample();
+        if (share_watch_on && vif.block_rst_n) share_sample();
       end
     endtask
 
@@ -1378,7 +1378,7 @@ package coc_tb_share_pkg;
       forever begin
         @(posedge vif.clk);
         #2;
-        if (!(cut_watch_on && vif.rst_n)) continue;
+        if (!(cut_watch_on && vif.block_rst_n)) continue;
         if (vif.phymstr_req[cut_subch] || vif.phymstr_ack[cut_subch]) begin
           for (int p = 0; p < BudgetPhases; p++) begin
             longint w;
@@ -1455,7 +1455,7 @@ package coc_tb_share_pkg;
         bit transfer;
         @(posedge vif.clk);
         #2;
-        if (!vif.rst_n) continue;
+        if (!vif.block_rst_n) continue;
         transfer = vif.dly_valid && vif.dly_ready && vif.dly_write.subch == cut_subch;
         if (stall_on && vif.phymstr_req[cut_subch]) begin
           if ((!stall_delay_port && vif.cmd_valid && !vif.cmd_ready &&
@@ -1947,7 +1947,7 @@ package coc_tb_share_pkg;
       forever begin
         @(posedge vif.clk);
         #2;
-        if (!(budget_watch_on && vif.rst_n)) continue;
+        if (!(budget_watch_on && vif.block_rst_n)) continue;
         for (int s = 0; s < num_subch; s++)
           if (vif.phymstr_req[s] || vif.phymstr_ack[s])
             for (int p = 0; p < BudgetPhases; p++) begin
@@ -2116,7 +2116,7 @@ package coc_tb_share_pkg;
       forever begin
         @(posedge vif.clk);
         #2;
-        if (!(stop_watch_on && vif.rst_n)) continue;
+        if (!(stop_watch_on && vif.block_rst_n)) continue;
         for (int s = 0; s < num_subch; s++) begin
           if (vif.phymstr_req[s] && !req_q[s]) begin
             // a stand-in in place of the victim after a visit that outlasted its batch stop

@@ -223,7 +223,7 @@ package coc_tb_slices_pkg;
         @(posedge vif.clk);
         #1;
         cyc++;
-        if (!vif.rst_n) continue;
+        if (!vif.block_rst_n) continue;
         if (owner_watch) begin
           watch_owner();
           watch_updates();

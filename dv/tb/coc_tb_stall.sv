@@ -334,7 +334,7 @@ package coc_tb_stall_pkg;
       forever begin
         @(posedge vif.clk);
         #1;
-        if (!vif.rst_n) begin
+        if (!vif.block_rst_n) begin
           owner_req_q = 1'b0;
           owner_rise_at = -1;
           upd_granted_q = '{default: 1'b0};

@@ -290,7 +290,7 @@ package coc_tb_tests_pkg;
 
     function void observe();
       now++;
-      if (!vif.rst_n) return;
+      if (!vif.block_rst_n) return;
       fences.sample(now, vif.phymstr_req, vif.phymstr_ack, vif.phyupd_req, vif.phyupd_ack,
                     vif.fenced);
       if (vif.dly_valid && vif.dly_ready) observe_write();
@@ -308,7 +308,7 @@ package coc_tb_tests_pkg;
       if (grant_check != null) begin
         grant_check.note_ports(vif.cmd_valid, vif.cmd_ready, vif.cmd.subch, vif.dly_valid,
                                vif.dly_ready, vif.dly_write.subch);
-        grant_check.sample(now, vif.rst_n, vif.phymstr_req, vif.phymstr_ack, vif.phyupd_req,
+        grant_check.sample(now, vif.block_rst_n, vif.phymstr_req, vif.phymstr_ack, vif.phyupd_req,
                            vif.phyupd_ack, vif.fenced, vif.irq);
         if (grant_check.error != "") tb_fail(grant_check.error);
       end

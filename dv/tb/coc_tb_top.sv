@@ -25,6 +25,7 @@ module coc_tb_top
 
   logic clk;
   logic rst_n;
+  logic block_rst_n;
 
   initial begin
     clk = 1'b0;
@@ -35,6 +36,16 @@ module coc_tb_top
   coc_tb_if tb_bus (.clk(clk));
 
   assign rst_n = tb_bus.rst_n;
+
+  // The block takes rst_ni at the second rising edge at which it is low and
+  // leaves reset at the second at which it is high. The models and checks
+  // follow that reset, because transfers still complete before it.
+  logic [1:0] rst_taken_q = 2'b00;
+
+  always @(posedge clk) rst_taken_q <= {rst_taken_q[0], rst_n};
+
+  assign block_rst_n = rst_taken_q[1];
+  assign tb_bus.block_rst_n = block_rst_n;
 
   // DFI
   logic [NumSubch-1:0] phymstr_req;
@@ -176,7 +187,7 @@ module coc_tb_top
     bit dly_random;
     stall_budget_spent = 1'b0;
     for (int s = 0; s < NumSubch; s++) begin
-      if (!rst_n || !(phymstr_req[s] || phyupd_req[s])) begin
+      if (!block_rst_n || !(phymstr_req[s] || phyupd_req[s])) begin
         window_stalls[s] = 0;
       end else begin
         if ((cmd_valid && !cmd_ready && int'(cmd.subch) == s) || (dly_valid && !dly_ready))
@@ -201,9 +212,9 @@ module coc_tb_top
 
   always @(posedge clk) begin
     if (stall_model != null)
-      stall_model.sample(rst_n, phymstr_req, phymstr_ack, phyupd_req, phyupd_ack, cmd_valid,
+      stall_model.sample(block_rst_n, phymstr_req, phymstr_ack, phyupd_req, phyupd_ack, cmd_valid,
                          cmd_ready, cmd.subch, dly_valid, dly_ready, dly_write.subch);
-    dly_phy.sample(rst_n, dly_valid, dly_ready, dly_write);
+    dly_phy.sample(block_rst_n, dly_valid, dly_ready, dly_write);
     if (dly_phy.hold_on && stall_model != null && dly_phy.count_target != 0 &&
         stall_model.count[dly_phy.hold_subch] >= longint'(dly_phy.count_target))
       dly_phy.end_hold();
@@ -218,7 +229,7 @@ module coc_tb_top
     .CodeWidth(CodeWidth)
   ) u_tlm (
     .clk_i(clk),
-    .rst_ni(rst_n),
+    .rst_ni(block_rst_n),
     .cmd_valid_i(cmd_valid),
     .cmd_ready_i(cmd_ready),
     .cmd_i(cmd),
@@ -240,7 +251,7 @@ module coc_tb_top
     .CodeWidth(CodeWidth)
   ) u_sva (
     .clk_i(clk),
-    .rst_ni(rst_n),
+    .rst_ni(block_rst_n),
     .dfi_phymstr_req_i(phymstr_req),
     .dfi_phymstr_ack_i(phymstr_ack),
     .dfi_phyupd_req_i(phyupd_req),
@@ -290,6 +301,28 @@ module coc_tb_top
     end
   end
 
+  // Output changes away from a rising edge of clk
+  time last_rise = 0;
+
+  always @(posedge clk) last_rise = $time;
+
+  function automatic void edge_note(string port);
+    if (!edge_watch_on) return;
+    edge_changes++;
+    if ($time == last_rise) return;
+    edge_faults++;
+    if (edge_fault_text == "")
+      edge_fault_text = $sformatf("%s output changed at %0t, %0t after the last rising edge",
+                                  port, $time, $time - last_rise);
+  endfunction
+
+  always @(phymstr_req or phymstr_type or phymstr_cs_state) edge_note("PHY-master request");
+  always @(phyupd_req or phyupd_type or phyupd_cs_state) edge_note("PHY-update request");
+  always @(cmd_valid or cmd or cmd_wdata) edge_note("command");
+  always @(dly_valid or dly_write) edge_note("delay write");
+  always @(apb_bus.prdata or apb_bus.pready or apb_bus.pslverr) edge_note("APB");
+  always @(fenced or busy or trained or tracking or irq) edge_note("status");
+
   assign tb_bus.cmd_valid = cmd_valid;
   assign tb_bus.cmd_ready = cmd_ready;
   assign tb_bus.cmd = cmd;
@@ -322,9 +355,17 @@ module coc_tb_top
     apb.idle();
     env = new(tb_bus, apb, tlm_model, NumSubch, NumNibbles, NumRanks, CodeWidth);
 
-    // reset is asserted with an edge so the asynchronous reset takes
+    // The flops start random and the block takes its reset only at the second
+    // rising edge, so assertions wait until that edge has passed.
+    $assertoff;
     tb_bus.rst_n = 1'b1;
     #1 tb_bus.rst_n = 1'b0;
+    fork
+      begin
+        repeat (3) @(posedge clk);
+        #1 $asserton;
+      end
+    join_none
     @(posedge clk);
 
     env.run(name);

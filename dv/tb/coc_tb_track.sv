@@ -243,13 +243,13 @@ package coc_tb_track_pkg;
                                 vif.fenced, vif.busy, vif.trained, vif.tracking, vif.irq);
     endfunction
 
-    // Reset held for some cycles. The block leaves it at the second rising edge after the
-    // release and samples its inputs first at the third, the first cycle after reset.
+    // Reset held for some cycles. The block enters it at the second rising edge at which
+    // rst_n is low and leaves it at the second at which it is high, and samples its inputs
+    // first at the third, the first cycle after reset. The watch checks the outputs in
+    // every cycle of the block's own reset.
     task pulse_reset(int unsigned cycles);
       reset_cycles_seen = 0;
       vif.rst_n <= 1'b0;
-      #1;
-      reset_sample();
       ticks(cycles);
       vif.rst_n <= 1'b1;
       for (int s = 0; s < MaxSubch; s++) jobs_expected[s] = 0;
@@ -261,8 +261,9 @@ package coc_tb_track_pkg;
         @(posedge vif.clk);
         #1;
         loop_cycle++;
-        if (!vif.rst_n) begin
+        if (!vif.block_rst_n) begin
           reset_sample();
+          if (reset_error != "") tb_fail(reset_error);
           continue;
         end
         for (int s = 0; s < num_subch; s++) begin
@@ -853,29 +854,53 @@ package coc_tb_track_pkg;
     endtask
 
 
-    // APB transfer driven pin by pin, so that a reset can cut it: before the access phase
-    // (cut_cycles negative) or that many cycles into it. A reset_len of zero cuts nothing.
-    // The access is held until pready, and the cycles from the release are counted.
+    // Reset held for some more cycles, then released
+    task release_after(int unsigned cycles);
+      ticks(cycles);
+      vif.rst_n <= 1'b1;
+      for (int s = 0; s < MaxSubch; s++) jobs_expected[s] = 0;
+    endtask
+
+    // APB transfer driven pin by pin, so that a reset can cut it: with its setup phase
+    // inside the reset (cut_cycles negative) or that many cycles into the access phase.
+    // A reset_len of zero cuts nothing. The access is held until pready, and the cycles
+    // from the release are counted.
     task raw_access(bit write, logic [15:0] addr, logic [31:0] wdata, int cut_cycles,
                     int unsigned reset_len, output logic [31:0] rdata, output bit error,
                     output int unsigned after_release);
       int unsigned waited;
+      bit cut;
+
+      // The block takes a reset at the second edge after rst_n falls, so rst_n falls two
+      // cycles ahead of the cycle in which the access is to meet the reset
+      cut = reset_len != 0;
+      if (cut && cut_cycles <= 0) begin
+        reset_cycles_seen = 0;
+        vif.rst_n <= 1'b0;
+        ticks(cut_cycles < 0 ? 2 : 1);
+      end
       apb.vif.psel <= 1'b1;
       apb.vif.penable <= 1'b0;
       apb.vif.pwrite <= write;
       apb.vif.paddr <= addr;
       apb.vif.pwdata <= wdata;
       apb.vif.pstrb <= write ? 4'hF : 4'h0;
-      if (reset_len != 0 && cut_cycles < 0) pulse_reset(reset_len);
+      if (cut && cut_cycles < 0) release_after(reset_len);
+      if (cut && cut_cycles == 1) begin
+        reset_cycles_seen = 0;
+        vif.rst_n <= 1'b0;
+      end
       tick();
       apb.vif.penable <= 1'b1;
       if (apb.vif.pready)
         tb_fail($sformatf("APB access to 0x%04h ready in its first access cycle", addr));
-      if (reset_len != 0 && cut_cycles >= 0) begin
-        ticks(cut_cycles);
+      if (cut && cut_cycles >= 2) begin
+        ticks(cut_cycles - 2);
         if (apb.vif.pready) tb_fail("access completed before the reset could cut it");
-        pulse_reset(reset_len);
+        reset_cycles_seen = 0;
+        vif.rst_n <= 1'b0;
       end
+      if (cut && cut_cycles >= 0) release_after(reset_len);
       after_release = 0;
       waited = 0;
       while (!apb.vif.pready) begin
@@ -883,6 +908,7 @@ package coc_tb_track_pkg;
         after_release++;
         if (++waited > 20000) tb_fail($sformatf("APB access to 0x%04h never completed", addr));
       end
+      if (cut && after_release == 0) tb_fail("access completed before the reset could cut it");
       rdata = apb.vif.prdata;
       error = apb.vif.pslverr;
       tick();
@@ -1137,7 +1163,8 @@ package coc_tb_track_pkg;
       controller = update ? upd_mc[victim] : mstr_mc[victim];
       if (rising) begin
         controller.mode = MC_LATE;
-        controller.late_delay = AckResetCycles + 2;
+        // the request falls when the block takes the reset, two edges into it
+        controller.late_delay = AckResetCycles;
         controller.late_hold = 4;
       end
       if (update) begin
@@ -1239,6 +1266,97 @@ package coc_tb_track_pkg;
       if (vif.fenced != '0) tb_fail($sformatf("fenced %b after the APB resets", vif.fenced));
     endtask
 
+
+    // A reset asserted between clock edges in mid-traffic, with a slice offering commands
+    // and delay writes, a PHY-update request of another subchannel up and a shadow
+    // readback in its access phase. Every output of the block changes only at a rising
+    // edge of clk, while the block enters reset, in it and when it leaves.
+    task test_reset_between_edges();
+      logic [MaxSubch-1:0] pages;
+      int unsigned victim;
+      int unsigned tracker;
+      int unsigned offset;
+      int unsigned tries;
+      int unsigned waited;
+      longint start;
+      bit busy_ports;
+      monitor.cycle_budget = BringUpCycles + 600000;
+      begin_victim_run(60, 60, victim);
+      tracker = (victim + 1) % num_subch;
+      pages = MaxSubch'(1 << victim) | MaxSubch'(1 << tracker);
+      track_bring_up(pages);
+      sweep_read_dq();
+      apb.write(page_addr(victim, PageSliceMax), 32'd1024);
+
+      // the tracker's controller leaves its update requests waiting
+      if (tracker != victim) begin
+        set_loop(tracker, 255, 0, 0, 1, TrackIntervalMin);
+        step_limit = 1;
+        tracking_on(MaxSubch'(1 << tracker), 1'b0);
+        plants[tracker].pd_force = PD_LATE;
+        upd_mc[tracker].mode = MC_DELAY;
+        upd_mc[tracker].delay_cycles = 100000;
+      end
+      submit(victim, MaxRanks'(1));
+
+      // Traffic on every port, then a shadow readback set up and in its access phase.
+      // A try whose traffic has ended by then finishes the readback and waits again.
+      edge_faults = 0;
+      edge_changes = 0;
+      edge_fault_text = "";
+      edge_watch_on = 1'b1;
+      start = loop_cycle;
+      tries = 0;
+      forever begin
+        tick();
+        if (loop_cycle - start > 200000) tb_fail("no cycle with traffic on every port");
+        if (!(vif.phymstr_ack[victim] && (vif.cmd_valid || vif.dly_valid) &&
+              (tracker == victim || vif.phyupd_req[tracker])))
+          continue;
+        tries++;
+        apb.vif.psel <= 1'b1;
+        apb.vif.penable <= 1'b0;
+        apb.vif.pwrite <= 1'b0;
+        apb.vif.paddr <= shadow_addr(tracker, 0, 0, 8);
+        apb.vif.pstrb <= 4'h0;
+        tick();
+        apb.vif.penable <= 1'b1;
+        tick();
+        busy_ports = vif.phymstr_ack[victim] && (vif.cmd_valid || vif.dly_valid) &&
+                     (tracker == victim || vif.phyupd_req[tracker]) && !apb.vif.pready;
+        if (busy_ports) break;
+        while (!apb.vif.pready) tick();
+        tick();
+        apb.idle();
+      end
+
+      // asserted and released at a random point between two edges
+      offset = urange(1, 7);
+      #(offset);
+      $display("reset between edges: asserted %0d after a rising edge, try %0d, valids %b %b, update request %b",
+               offset + 2, tries, vif.cmd_valid, vif.dly_valid, vif.phyupd_req[tracker]);
+      reset_cycles_seen = 0;
+      vif.rst_n <= 1'b0;
+      ticks(210);
+      #(urange(1, 5));
+      vif.rst_n <= 1'b1;
+      for (int s = 0; s < MaxSubch; s++) jobs_expected[s] = 0;
+      waited = 0;
+      while (!apb.vif.pready) begin
+        tick();
+        if (++waited > init_bound() + 8) tb_fail("readback held across the reset never completed");
+      end
+      tick();
+      apb.idle();
+      ticks(2000);
+      edge_watch_on = 1'b0;
+      $display("reset between edges: %0d output changes watched, %0d between edges", edge_changes,
+               edge_faults);
+      if (edge_faults != 0) tb_fail(edge_fault_text);
+      if (edge_changes == 0) tb_fail("no output change watched");
+      check_after_reset("after a reset between edges");
+      if (vif.fenced != '0) tb_fail($sformatf("fenced %b after a reset between edges", vif.fenced));
+    endtask
 
     // R3: a fixed write drift of DriftSteps converges in as many updates and stays. A write
     // retrain that reads a fresh baseline leaves later drift jobs nothing to move. The plant
@@ -1588,9 +1706,8 @@ package coc_tb_track_pkg;
       end
       pair_armed = 1'b0;
       reset_cycles_seen = 0;
-      #1;
-      reset_sample();
       ticks(210);
+      dly_ready_force = 0;
       vif.rst_n <= 1'b1;
       for (int s = 0; s < MaxSubch; s++) jobs_expected[s] = 0;
       if (reset_error != "") tb_fail(reset_error);
@@ -1796,7 +1913,7 @@ package coc_tb_track_pkg;
         "track_fence", "reset_alone", "reset_mid_slice", "reset_mid_batch", "reset_mid_apb",
         "reset_mstr_ack", "reset_upd_ack", "reset_mstr_ack_rise", "reset_upd_ack_rise",
         "track_write_drift", "track_retrain_drift", "reset_pair_split", "vref_reset_dram",
-        "track_disable_batch", "track_fence_batch", "track_upd_drop": begin
+        "track_disable_batch", "track_fence_batch", "track_upd_drop", "reset_between_edges": begin
           start_observers();
           fork
             loop_watch();
@@ -1814,6 +1931,7 @@ package coc_tb_track_pkg;
             "reset_mid_slice": test_reset_mid_slice();
             "reset_mid_batch": test_reset_mid_batch();
             "reset_mid_apb": test_reset_mid_apb();
+            "reset_between_edges": test_reset_between_edges();
             "reset_pair_split": test_reset_pair_split();
             "vref_reset_dram": test_vref_reset_dram();
             "track_disable_batch": test_track_batch_cut(1'b0);

@@ -113,7 +113,7 @@ package coc_tb_train_pkg;
         @(posedge vif.clk);
         #1;
         train_cycle++;
-        if (vif.rst_n) begin
+        if (vif.block_rst_n) begin
           if (vif.phymstr_req[focus] && !train_req_q) train_windows++;
           train_req_q = vif.phymstr_req[focus];
           if (train_watch_on && vif.dly_valid && vif.dly_ready && vif.dly_write.subch == focus &&
@@ -1139,7 +1139,11 @@ package coc_tb_train_pkg;
             if (!pair_reset) begin
               mstr_mc[focus].drop_now = 1'b1;
             end else begin
-              // the write transfers at the next edge, and the reset follows it
+              // The write transfers at the next edge. The block takes the reset only at the
+              // edge after that, so the PHY refuses writes from the next edge on to keep the
+              // other half of the pair out.
+              vif.rst_n <= 1'b0;
+              dly_ready_force = 1;
               pair_phy_before[0] = plants[focus].phy_code(want.rank, want.nibble, 0,
                                                           DLY_GATE_COARSE);
               pair_phy_before[1] = plants[focus].phy_code(want.rank, want.nibble, 0,
@@ -1148,9 +1152,6 @@ package coc_tb_train_pkg;
               for (int b = 0; b < BitsPerNibble; b++)
                 pair_phy_before[3 + b] = plants[focus].phy_code(want.rank, want.nibble, b,
                                                                 DLY_WR_DQ);
-              @(posedge vif.clk);
-              #1;
-              vif.rst_n <= 1'b0;
             end
           end
         end
@@ -1815,7 +1816,7 @@ package coc_tb_train_pkg;
       forever begin
         @(posedge vif.clk);
         #1;
-        if (!vif.rst_n) continue;
+        if (!vif.block_rst_n) continue;
         if (vif.cmd_valid && vif.cmd_ready && vif.cmd.subch == focus && vif.cmd.kind == CMD_MRW &&
             vif.cmd.mr_addr == vref_address) begin
           vref_mrw_count++;

@@ -211,12 +211,10 @@ module coc_top_sva
                  fenced_i, busy_i, trained_i, tracking_i, irq_i}))
     else coc_tb_pkg::tb_fail("assertion outputs_known");
 
-  // Outputs low in reset, from the second edge on
-  int unsigned reset_edges;
-
+  // Outputs low in every cycle the block spends in reset. rst_ni here is the
+  // block's own reset, which follows the port by two rising edges.
   always @(posedge clk_i) begin
-    reset_edges = rst_ni ? 0 : reset_edges + 1;
-    if (reset_edges >= 2) begin
+    if (!rst_ni) begin
       reset_outputs_low: assert (!cmd_valid_i && !dly_valid_i && dfi_phymstr_req_i == '0 &&
                                  dfi_phyupd_req_i == '0 && !pready_i && !pslverr_i &&
                                  fenced_i == '0 && busy_i == '0 && trained_i == '0 &&
@@ -224,7 +222,5 @@ module coc_top_sva
         else coc_tb_pkg::tb_fail("assertion reset_outputs_low");
     end
   end
-
-  initial reset_edges = 0;
 
 endmodule
