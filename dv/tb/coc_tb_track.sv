@@ -1330,15 +1330,16 @@ package coc_tb_track_pkg;
         apb.idle();
       end
 
-      // asserted and released at a random point between two edges
-      offset = urange(1, 7);
+      // Asserted and released between two edges, while clk is high at odd seeds and
+      // low at even ones. A tick ends two units after the edge and clk falls at five.
+      offset = (test_seed % 2 == 1) ? urange(1, 2) : urange(4, 7);
       #(offset);
       $display("reset between edges: asserted %0d after a rising edge, try %0d, valids %b %b, update request %b",
                offset + 2, tries, vif.cmd_valid, vif.dly_valid, vif.phyupd_req[tracker]);
       reset_cycles_seen = 0;
       vif.rst_n <= 1'b0;
       ticks(210);
-      #(urange(1, 5));
+      #((test_seed % 2 == 1) ? urange(4, 7) : urange(1, 2));
       vif.rst_n <= 1'b1;
       for (int s = 0; s < MaxSubch; s++) jobs_expected[s] = 0;
       waited = 0;
