@@ -84,6 +84,27 @@ foreach corner {WC BC} {
     puts $summary [format "%s_%s_tns_ps %.1f" $kind $label $total]
   }
 }
+
+# Reset entry at the outputs
+# The block enters reset just after a clock edge, and its outputs follow
+# through the clears of their flops, which the figures above leave out. The
+# clear arcs are turned on for the paths to the outputs alone, because an
+# internal path through a clear ends at a flop that is still in reset when it
+# samples.
+set ::sta_preset_clear_arcs_enabled 1
+foreach corner {WC BC} {
+  foreach {check kind} {max setup min hold} {
+    set paths [find_timing_paths -path_delay $check -scenes $corner -to [all_outputs] \
+      -group_path_count 1 -endpoint_path_count 1]
+    if {[llength $paths] == 0} {
+      puts stderr "pnr_check.tcl: no path to an output at $corner"
+      exit 1
+    }
+    set label [string tolower $corner]
+    puts $summary [format "output_%s_%s_slack_ps %.1f" $kind $label \
+      [get_property [lindex $paths 0] slack]]
+  }
+}
 close $summary
 
 # Worst paths for the log

@@ -7,7 +7,8 @@ build=$1
 shift
 
 keys=(cells macros area_um2 utilization_percent unrouted_nets route_drc_errors
-  setup_wc_slack_ps hold_wc_slack_ps setup_bc_slack_ps hold_bc_slack_ps)
+  setup_wc_slack_ps hold_wc_slack_ps setup_bc_slack_ps hold_bc_slack_ps
+  output_setup_wc_slack_ps output_hold_wc_slack_ps output_setup_bc_slack_ps output_hold_bc_slack_ps)
 problems=()
 
 printf '%-14s' variant
