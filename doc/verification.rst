@@ -315,9 +315,14 @@ The transaction-level model counts each window at the pins by the rule of
 the design specification (Port stalls). A slice counts from its request rise
 to its fall, and a PHY-update window from its acknowledge rise to its
 request fall. A cycle counts for a window when its own command waits with
-``cmd_ready_i`` low, or when the window is live, its own write is refused in
-this cycle or was refused in the cycle before, and none of its writes
-transfers in this cycle or the cycle before. When a count passes the limit
+``cmd_ready_i`` low, or when a write of the window waits without
+transferring. A write waits from its first cycle on offer until it
+transfers, also in cycles in which the other source's write is on offer. Its
+first cycle on offer is not counted when the other source's write was not on
+offer in the cycle before, and neither is the cycle right after a transfer
+of its own source. The grant model, ``stall_watch`` of the sharing cases and
+the update-window check of the slice cases count delay writes by the same
+rule. When a count passes the limit
 latched at the start of its window, the model predicts a fence with
 ``ERR_PORT_STALL`` for that subchannel in the next cycle (its flag up to two
 cycles later, as for every fence), and the fence checks of every test reject

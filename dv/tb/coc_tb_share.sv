@@ -1433,9 +1433,8 @@ package coc_tb_share_pkg;
 
     // Stall cycles of the victim's slice counted at the pins, and the force on the port
     // released once the count reaches its target. A command counts in every cycle it is
-    // on offer with cmd_ready_i low. A delay write counts only past the costed rate of
-    // one write every two cycles: a cycle with the sequencer's write on offer counts when
-    // none of its writes transfers in that cycle and the one before. The count starts the fence model's clock when it passes the
+    // on offer with cmd_ready_i low, and a delay write by the delay-write rule of the
+    // port-stall model. The count starts the fence model's clock when it passes the
     // port-stall limit. From the fence to the victim's next request nothing of the
     // victim may transfer, because the valid on offer falls with the fence.
     bit stall_on;
@@ -1444,31 +1443,34 @@ package coc_tb_share_pkg;
     int unsigned stall_limit;
     longint stall_count;
     longint stall_passed_at;
-    bit idle_before;
+    dly_stall_rule stall_rule;
     int unsigned stall_late_transfers;
 
     task stall_watch();
       bit fenced_window;
       fenced_window = 1'b0;
-      idle_before = 1'b0;
+      stall_rule = new();
       forever begin
         bit transfer;
         @(posedge vif.clk);
         #2;
-        if (!vif.rst_n) continue;
+        if (!vif.rst_n) begin
+          stall_rule.clear();
+          continue;
+        end
+        stall_rule.sample(vif.phymstr_req, vif.phymstr_ack, vif.phyupd_req, vif.phyupd_ack,
+                          vif.dly_valid, vif.dly_ready, vif.dly_write.subch);
         transfer = vif.dly_valid && vif.dly_ready && vif.dly_write.subch == cut_subch;
         if (stall_on && vif.phymstr_req[cut_subch]) begin
           if ((!stall_delay_port && vif.cmd_valid && !vif.cmd_ready &&
                vif.cmd.subch == cut_subch) ||
-              (stall_delay_port && vif.dly_valid && !vif.dly_ready &&
-               vif.dly_write.subch == cut_subch && idle_before))
+              (stall_delay_port && stall_rule.counts[cut_subch]))
             stall_count++;
           if (stall_count == stall_limit + 1 && stall_passed_at < 0) begin
             stall_passed_at = now;
             fences.reference_seen(cut_subch, now);
           end
         end
-        idle_before = !transfer;
         if (stall_on && stall_target != 0 && stall_count >= stall_target) begin
           if (stall_delay_port) dly_ready_force = 0;
           else cmd_ready_force = 0;

@@ -43,9 +43,9 @@ package coc_tb_slices_pkg;
     longint upd_rise[MaxSubch];
     int unsigned upd_writes[MaxSubch];
     longint last_track_write[MaxSubch];
-    longint lows_at_grant[MaxSubch];
+    longint upd_stalls[MaxSubch];
     bit earlier_open[MaxSubch][MaxSubch];
-    longint ready_lows;
+    dly_stall_rule window_rule;
     int unsigned longest_window;
     int unsigned update_windows;
     string window_error;
@@ -70,7 +70,7 @@ package coc_tb_slices_pkg;
       cyc = 0;
       owner_watch = 1'b0;
       budget_on = 1'b0;
-      ready_lows = 0;
+      window_rule = new();
     endfunction
 
     function void clear_windows();
@@ -131,9 +131,9 @@ package coc_tb_slices_pkg;
       owner_req_q = req;
     endfunction
 
-    // Each update window against the batch drain bound, in grant order
+    // Each update window against the batch drain bound, in grant order, with its own
+    // stall cycles counted by the delay-write rule of the port-stall model
     function void watch_updates();
-      if (!vif.dly_ready) ready_lows++;
       for (int s = 0; s < num_subch; s++) begin
         bit req;
         bit ack;
@@ -147,7 +147,7 @@ package coc_tb_slices_pkg;
         if (req && ack && !upd_granted[s]) begin
           upd_granted[s] = 1'b1;
           upd_grant[s] = cyc;
-          lows_at_grant[s] = ready_lows;
+          upd_stalls[s] = 0;
           for (int p = 0; p < num_subch; p++)
             earlier_open[s][p] = p != s && upd_granted[p] && upd_grant[p] <= cyc &&
                                  (upd_grant[p] < cyc || p < s);
@@ -156,17 +156,16 @@ package coc_tb_slices_pkg;
           upd_writes[s]++;
           last_track_write[s] = cyc;
         end
+        if (upd_granted[s] && req && window_rule.counts[s]) upd_stalls[s]++;
         if (!req && upd_req_seen[s] && upd_granted[s]) begin
           longint start;
           longint bound;
-          longint lows;
           start = upd_grant[s];
           for (int p = 0; p < num_subch; p++)
             if (earlier_open[s][p] && last_track_write[p] >= upd_grant[p] &&
                 last_track_write[p] + 1 > start)
               start = last_track_write[p] + 1;
-          lows = ready_lows - lows_at_grant[s];
-          bound = 2 * longint'(upd_writes[s]) + num_ranks + 5 + lows;
+          bound = 2 * longint'(upd_writes[s]) + num_ranks + 5 + upd_stalls[s];
           update_windows++;
           if (cyc - upd_grant[s] > longest_window) longest_window = cyc - upd_grant[s];
           if (cyc - start > bound && window_error == "")
@@ -223,7 +222,12 @@ package coc_tb_slices_pkg;
         @(posedge vif.clk);
         #1;
         cyc++;
-        if (!vif.rst_n) continue;
+        if (!vif.rst_n) begin
+          window_rule.clear();
+          continue;
+        end
+        window_rule.sample(vif.phymstr_req, vif.phymstr_ack, vif.phyupd_req, vif.phyupd_ack,
+                           vif.dly_valid, vif.dly_ready, vif.dly_write.subch);
         if (owner_watch) begin
           watch_owner();
           watch_updates();

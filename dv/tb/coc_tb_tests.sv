@@ -306,7 +306,8 @@ package coc_tb_tests_pkg;
       if (vif.phymstr_ack[focus] || vif.phyupd_ack[focus]) last_ack_high = now;
       if (fair_on) observe_sharing();
       if (grant_check != null) begin
-        grant_check.note_ports(vif.cmd_valid, vif.cmd_ready, vif.cmd.subch, vif.dly_valid,
+        grant_check.note_ports(vif.phymstr_req, vif.phymstr_ack, vif.phyupd_req, vif.phyupd_ack,
+                               vif.cmd_valid, vif.cmd_ready, vif.cmd.subch, vif.dly_valid,
                                vif.dly_ready, vif.dly_write.subch);
         grant_check.sample(now, vif.rst_n, vif.phymstr_req, vif.phymstr_ack, vif.phyupd_req,
                            vif.phyupd_ack, vif.fenced, vif.irq);

@@ -1061,14 +1061,82 @@ package coc_tlm_pkg;
     endfunction
   endclass
 
+  // Delay-write stall cycles by the rule of Port stalls, seen at the pins. The sequencer
+  // and tracking each have one slot at the port, and a write of a subchannel comes from
+  // the sequencer while its PHY-master handshake is up. A write waits from its first
+  // cycle on offer until it transfers, also in cycles in which the other source's write
+  // is on offer, and each cycle it waits counts for its own window, except its first
+  // cycle on offer when the other source was not on offer in the cycle before, and the
+  // cycle right after a transfer of its own source. A refused write whose window is no
+  // longer live is taken as dropped.
+  localparam int SourceSeq = 0;
+  localparam int SourceTrack = 1;
+
+  class dly_stall_rule;
+    bit waiting[2];
+    int unsigned waiting_subch[2];
+    bit transfer_before[2];
+    int offered_before;
+
+    // windows that count in the cycle last sampled, by subchannel
+    bit counts[MaxSubch];
+
+    function new();
+      clear();
+    endfunction
+
+    function void clear();
+      for (int x = 0; x < 2; x++) begin
+        waiting[x] = 1'b0;
+        waiting_subch[x] = 0;
+        transfer_before[x] = 1'b0;
+      end
+      offered_before = -1;
+      foreach (counts[s]) counts[s] = 1'b0;
+    endfunction
+
+    // One cycle of the port, sampled at the edge that ends it
+    function void sample(logic [MaxSubch-1:0] mstr_req, logic [MaxSubch-1:0] mstr_ack,
+                         logic [MaxSubch-1:0] upd_req, logic [MaxSubch-1:0] upd_ack,
+                         logic dly_valid, logic dly_ready, int unsigned dly_subch);
+      int offered;
+      foreach (counts[s]) counts[s] = 1'b0;
+      offered = -1;
+      if (dly_valid && dly_subch < MaxSubch)
+        offered = (mstr_req[dly_subch] || mstr_ack[dly_subch]) ? SourceSeq : SourceTrack;
+      for (int x = 0; x < 2; x++) begin
+        bit on_offer;
+        bit live;
+        bit waits;
+        bit first;
+        int unsigned subch;
+        on_offer = offered == x;
+        subch = on_offer ? dly_subch : waiting_subch[x];
+        live = (x == SourceSeq) ? mstr_req[subch] && mstr_ack[subch] :
+                                  upd_req[subch] && upd_ack[subch];
+        waits = on_offer ? !dly_ready : waiting[x] && live;
+        first = on_offer && (!waiting[x] || waiting_subch[x] != dly_subch);
+        if (waits && !transfer_before[x] && !(first && offered_before != 1 - x))
+          counts[subch] = 1'b1;
+        transfer_before[x] = on_offer && dly_ready;
+        if (on_offer) begin
+          waiting[x] = !dly_ready;
+          waiting_subch[x] = dly_subch;
+        end else if (!live) begin
+          waiting[x] = 1'b0;
+        end
+      end
+      offered_before = offered;
+    endfunction
+  endclass
+
   // Port stalls counted at the pins by the rule of Port stalls, one count per window: a
   // slice from its request rise to its fall, a PHY-update window from its acknowledge
   // rise to its request fall. A cycle counts for a window when its command is on offer
-  // with cmd_ready_i low, or when the window is live, a write of its subchannel is on
-  // offer with dly_ready_i low or was refused in the cycle before, and no write of its
-  // subchannel transfers in this cycle or the cycle before. A write of another window
-  // never counts for it. When a count passes the limit latched at the window's start,
-  // the model predicts the port-stall fence of that subchannel alone.
+  // with cmd_ready_i low, or when a write of the window waits by the delay-write rule
+  // above. A write of another window never counts for it. When a count passes the
+  // limit latched at the window's start, the model predicts the port-stall fence of
+  // that subchannel alone.
   // The fence follows a count past the limit in the next cycle
   localparam int unsigned StallFenceAllowance = 1;
 
@@ -1083,8 +1151,7 @@ package coc_tlm_pkg;
     bit slice_open[MaxSubch];
     bit upd_open[MaxSubch];
     bit upd_ack_q[MaxSubch];
-    bit transfer_before[MaxSubch];
-    bit refused_before[MaxSubch];
+    dly_stall_rule dly_rule;
     longint count[MaxSubch];
     longint limit[MaxSubch];
     longint window_start[MaxSubch];
@@ -1103,17 +1170,17 @@ package coc_tlm_pkg;
       trace = $test$plusargs("stall_trace");
       fences = null;
       label = 0;
+      dly_rule = new();
       on_reset();
       clear_figures();
     endfunction
 
     function void on_reset();
+      dly_rule.clear();
       for (int s = 0; s < MaxSubch; s++) begin
         slice_open[s] = 1'b0;
         upd_open[s] = 1'b0;
         upd_ack_q[s] = 1'b0;
-        transfer_before[s] = 1'b0;
-        refused_before[s] = 1'b0;
         count[s] = 0;
         limit[s] = port_stall;
         window_start[s] = -1;
@@ -1158,9 +1225,8 @@ package coc_tlm_pkg;
         label++;
         return;
       end
+      dly_rule.sample(mstr_req, mstr_ack, upd_req, upd_ack, dly_valid, dly_ready, dly_subch);
       for (int s = 0; s < num_subch; s++) begin
-        bit offered;
-        bit live;
         bit counts;
 
         // windows
@@ -1178,11 +1244,7 @@ package coc_tlm_pkg;
         upd_ack_q[s] = upd_ack[s];
 
         // stall cycles of the window
-        offered = dly_valid && dly_subch == s;
-        live = (slice_open[s] && mstr_ack[s]) || (upd_open[s] && upd_ack[s]);
-        counts = ((offered && !dly_ready) || (refused_before[s] && live && !offered)) &&
-                 !transfer_before[s];
-        counts |= slice_open[s] && cmd_valid && !cmd_ready && cmd_subch == s;
+        counts = dly_rule.counts[s] || (slice_open[s] && cmd_valid && !cmd_ready && cmd_subch == s);
         if ((slice_open[s] || upd_open[s]) && counts) begin
           count[s]++;
           if (trace)
@@ -1197,8 +1259,6 @@ package coc_tlm_pkg;
             end
           end
         end
-        transfer_before[s] = offered && dly_ready;
-        refused_before[s] = offered && !dly_ready;
       end
       label++;
     endfunction
@@ -1310,10 +1370,8 @@ package coc_tlm_pkg;
   //  - A dirty record after a lost window makes a subchannel eligible without a job. The
   //    test that loses the window sets dirty and clears it when the cleanup has run.
   //  - Stall cycles of a slice are counted at the pins, from the request rise to its fall:
-  //    a cycle with a command of the owner on offer and cmd_ready_i low, or with any write
-  //    on offer and no write of the owner transferring in that cycle and the one before.
-  //    A write of the owner queued behind another source's cannot be seen, so any
-  //    stalled write counts, and the count can be over the design's, never short.
+  //    a cycle with a command of the owner on offer and cmd_ready_i low, or with a write
+  //    of the owner waiting by the delay-write rule of the port-stall model.
   //  - A job end inside a slice (Job ends inside a slice) is seen as the rise of the
   //    job-done interrupt, a few cycles after the sequencer's test, so the cycles left
   //    at the test are known within ChainSlack. The next job starts in the slice when
@@ -1413,7 +1471,7 @@ package coc_tlm_pkg;
     longint limit_high[MaxSubch];
     longint stall_cycles[MaxSubch];
     longint worst_stall[MaxSubch];
-    bit idle_before[MaxSubch];
+    dly_stall_rule dly_rule;
     bit req_q[MaxSubch];
     bit ack_q[MaxSubch];
     bit window_for_job[MaxSubch];
@@ -1495,6 +1553,8 @@ package coc_tlm_pkg;
     endfunction
 
     function void start();
+      if (dly_rule == null) dly_rule = new();
+      dly_rule.clear();
       for (int s = 0; s < MaxSubch; s++) begin
         outstanding[s] = 0;
         dirty[s] = 1'b0;
@@ -1503,7 +1563,6 @@ package coc_tlm_pkg;
         limit_high[s] = 0;
         stall_cycles[s] = 0;
         worst_stall[s] = 0;
-        idle_before[s] = 1'b0;
         slices_of[s] = 0;
         for (int p = 0; p < BudgetPhases; p++) begin
           used[s][p] = 0;
@@ -2030,19 +2089,17 @@ package coc_tlm_pkg;
 
     // Port stalls of the owner seen at the pins, before the sample of the same cycle,
     // and the owner's commands after a job end inside its slice
-    function void note_ports(logic cmd_valid, logic cmd_ready, int unsigned cmd_subch,
+    function void note_ports(logic [MaxSubch-1:0] mstr_req, logic [MaxSubch-1:0] mstr_ack,
+                             logic [MaxSubch-1:0] upd_req, logic [MaxSubch-1:0] upd_ack,
+                             logic cmd_valid, logic cmd_ready, int unsigned cmd_subch,
                              logic dly_valid, logic dly_ready, int unsigned dly_subch);
       if (cmd_valid && cmd_ready && cmd_subch < num_subch && req_q[cmd_subch] &&
           chain_expect[cmd_subch] != CHAIN_NONE)
         chain_seen[cmd_subch] = 1'b1;
-      for (int s = 0; s < num_subch; s++) begin
-        bit transfer;
-        transfer = dly_valid && dly_ready && dly_subch == s;
-        if (req_q[s] && ((cmd_valid && !cmd_ready && cmd_subch == s) ||
-                         (dly_valid && !dly_ready && idle_before[s])))
+      dly_rule.sample(mstr_req, mstr_ack, upd_req, upd_ack, dly_valid, dly_ready, dly_subch);
+      for (int s = 0; s < num_subch; s++)
+        if (req_q[s] && ((cmd_valid && !cmd_ready && cmd_subch == s) || dly_rule.counts[s]))
           stall_cycles[s]++;
-        idle_before[s] = !transfer;
-      end
     endfunction
 
     function void report(string what);

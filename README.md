@@ -290,14 +290,9 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   that should not happen. The extra cycle of every job end is inside the
   16-cycle fit margin by the `release_by_limit_a` assertion in every test,
   not by a derivation.
-- Three testbench checks still count delay-port stalls by the rule from
-  before the port slots (the grant model's pin count, `stall_watch` of the
-  sharing layer and the update-window check of the slice layer). Their tests
-  run with the port ready or within the limit, so the checks are looser than
-  the specification, not wrong for those tests. The drop of a fenced window's
-  writes within three cycles, the `port_stall + 4` wait of each earlier
-  batch and the limit of one readback reserve in 16 cycles are derived in the
-  specification and not asserted.
+- The drop of a fenced window's writes within three cycles, the
+  `port_stall + 4` wait of each earlier batch and the limit of one readback
+  reserve in 16 cycles are derived in the specification and not asserted.
 
 - `make pnr` does not lay out the whole design. The minimum build is
   87,104 cells after synthesis, so only units are laid out, each with the
