@@ -1459,7 +1459,8 @@ package coc_tb_share_pkg;
           continue;
         end
         stall_rule.sample(vif.phymstr_req, vif.phymstr_ack, vif.phyupd_req, vif.phyupd_ack,
-                          vif.dly_valid, vif.dly_ready, vif.dly_write.subch);
+                          vif.dly_valid, vif.dly_ready, vif.dly_write.subch,
+                          MaxSubch'(stall_passed_at >= 0 && stall_passed_at == now - 1) << cut_subch);
         transfer = vif.dly_valid && vif.dly_ready && vif.dly_write.subch == cut_subch;
         if (stall_on && vif.phymstr_req[cut_subch]) begin
           if ((!stall_delay_port && vif.cmd_valid && !vif.cmd_ready &&

@@ -227,7 +227,8 @@ package coc_tb_slices_pkg;
           continue;
         end
         window_rule.sample(vif.phymstr_req, vif.phymstr_ack, vif.phyupd_req, vif.phyupd_ack,
-                           vif.dly_valid, vif.dly_ready, vif.dly_write.subch);
+                           vif.dly_valid, vif.dly_ready, vif.dly_write.subch,
+                           stall_model.dropping_now());
         if (owner_watch) begin
           watch_owner();
           watch_updates();

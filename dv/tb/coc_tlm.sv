@@ -1067,8 +1067,9 @@ package coc_tlm_pkg;
   // cycle on offer until it transfers, also in cycles in which the other source's write
   // is on offer, and each cycle it waits counts for its own window, except its first
   // cycle on offer when the other source was not on offer in the cycle before, and the
-  // cycle right after a transfer of its own source. A refused write whose window is no
-  // longer live is taken as dropped.
+  // cycle right after a transfer of its own source. A write stops waiting when it is
+  // dropped: in the fence cycle after its window's count passed the limit (`dropping`),
+  // or once its window is no longer live.
   localparam int SourceSeq = 0;
   localparam int SourceTrack = 1;
 
@@ -1098,7 +1099,8 @@ package coc_tlm_pkg;
     // One cycle of the port, sampled at the edge that ends it
     function void sample(logic [MaxSubch-1:0] mstr_req, logic [MaxSubch-1:0] mstr_ack,
                          logic [MaxSubch-1:0] upd_req, logic [MaxSubch-1:0] upd_ack,
-                         logic dly_valid, logic dly_ready, int unsigned dly_subch);
+                         logic dly_valid, logic dly_ready, int unsigned dly_subch,
+                         logic [MaxSubch-1:0] dropping);
       int offered;
       foreach (counts[s]) counts[s] = 1'b0;
       offered = -1;
@@ -1112,8 +1114,8 @@ package coc_tlm_pkg;
         int unsigned subch;
         on_offer = offered == x;
         subch = on_offer ? dly_subch : waiting_subch[x];
-        live = (x == SourceSeq) ? mstr_req[subch] && mstr_ack[subch] :
-                                  upd_req[subch] && upd_ack[subch];
+        live = ((x == SourceSeq) ? mstr_req[subch] && mstr_ack[subch] :
+                                   upd_req[subch] && upd_ack[subch]) && !dropping[subch];
         waits = on_offer ? !dly_ready : waiting[x] && live;
         first = on_offer && (!waiting[x] || waiting_subch[x] != dly_subch);
         if (waits && !transfer_before[x] && !(first && offered_before != 1 - x))
@@ -1214,6 +1216,14 @@ package coc_tlm_pkg;
       passed_at[s] = -1;
     endfunction
 
+    // Windows fenced for a port stall in the cycle of `label`, which drop their write
+    function logic [MaxSubch-1:0] dropping_now();
+      logic [MaxSubch-1:0] mask;
+      mask = '0;
+      for (int s = 0; s < num_subch; s++) mask[s] = passed_at[s] >= 0 && passed_at[s] == label - 1;
+      return mask;
+    endfunction
+
     // One cycle of the ports, sampled at the edge that ends it
     function void sample(logic rst_n, logic [MaxSubch-1:0] mstr_req,
                          logic [MaxSubch-1:0] mstr_ack, logic [MaxSubch-1:0] upd_req,
@@ -1225,7 +1235,8 @@ package coc_tlm_pkg;
         label++;
         return;
       end
-      dly_rule.sample(mstr_req, mstr_ack, upd_req, upd_ack, dly_valid, dly_ready, dly_subch);
+      dly_rule.sample(mstr_req, mstr_ack, upd_req, upd_ack, dly_valid, dly_ready, dly_subch,
+                      dropping_now());
       for (int s = 0; s < num_subch; s++) begin
         bit counts;
 
@@ -2096,7 +2107,8 @@ package coc_tlm_pkg;
       if (cmd_valid && cmd_ready && cmd_subch < num_subch && req_q[cmd_subch] &&
           chain_expect[cmd_subch] != CHAIN_NONE)
         chain_seen[cmd_subch] = 1'b1;
-      dly_rule.sample(mstr_req, mstr_ack, upd_req, upd_ack, dly_valid, dly_ready, dly_subch);
+      dly_rule.sample(mstr_req, mstr_ack, upd_req, upd_ack, dly_valid, dly_ready, dly_subch,
+                      (stall_model == null) ? '0 : stall_model.dropping_now());
       for (int s = 0; s < num_subch; s++)
         if (req_q[s] && ((cmd_valid && !cmd_ready && cmd_subch == s) || dly_rule.counts[s]))
           stall_cycles[s]++;
