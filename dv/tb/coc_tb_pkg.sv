@@ -170,6 +170,8 @@ package coc_tb_pkg;
     int unsigned hold_subch;
     int unsigned hold_cycles;
     int unsigned count_target;
+    bit turn_only;
+    bit other_before;
     int unsigned held;
     longint hold_first;
     longint hold_last;
@@ -188,6 +190,8 @@ package coc_tb_pkg;
     function void clear();
       hold_on = 1'b0;
       hold_all = 1'b0;
+      turn_only = 1'b0;
+      other_before = 1'b0;
       held = 0;
       hold_first = -1;
       hold_last = -1;
@@ -202,6 +206,7 @@ package coc_tb_pkg;
       hold_subch = subch;
       hold_cycles = cycles;
       count_target = 0;
+      turn_only = 1'b0;
       held = 0;
       hold_first = -1;
       hold_last = -1;
@@ -211,6 +216,13 @@ package coc_tb_pkg;
     function void hold_to_count(int unsigned subch, int unsigned target);
       hold(subch, 0);
       count_target = target;
+    endfunction
+
+    // One refusal of a write of `subch`, made only in a cycle that follows a cycle with a
+    // write of another subchannel on offer, so in its turn while the two sources alternate
+    function void refuse_in_turn(int unsigned subch);
+      hold(subch, 1);
+      turn_only = 1'b1;
     endfunction
 
     function void hold_port(int unsigned cycles);
@@ -223,7 +235,7 @@ package coc_tb_pkg;
     endfunction
 
     function bit covers(int unsigned subch);
-      return hold_on && (hold_all || subch == hold_subch);
+      return hold_on && (hold_all || subch == hold_subch) && (!turn_only || other_before);
     endfunction
 
     // Called at each clock edge with the port as it was in the cycle that ends
@@ -240,6 +252,7 @@ package coc_tb_pkg;
         if (write.subch < MaxSubch) taken_count[write.subch]++;
         if (record_on) taken.push_back('{cycle, write});
       end
+      other_before = valid && write.subch != hold_subch;
     endfunction
   endclass
 

@@ -854,6 +854,59 @@ package coc_tb_regs_pkg;
       $display("the two reports met in one cycle %0d times, the sequencer's record kept", meetings);
     endtask
 
+    // DATA_TIMEOUT 0 acts as 1 for an MRR as for a read. The PHY returns every burst one
+    // cycle after its command transfers: a read centering job with one burst a step and
+    // then a write-drift job both complete, with nothing fenced.
+    task test_mrr_timeout_zero();
+      logic [31:0] data;
+      int unsigned victim;
+      longint start;
+      monitor.cycle_budget = 400000;
+      choose_addresses();
+      setup.bursts = 1;
+      tlm.set_sweep(setup.pattern, setup.threshold, setup.bursts, setup.hyst);
+      set_backpressure(100, 100);
+      victim = pick_victim();
+      focus = victim;
+      start_run(0);
+      // a latency of 0 returns the burst in the cycle after the command transfers
+      plants[victim].read_latency = 0;
+      make_plain_eyes(victim);
+      program_tables(DLY_RD_DQ);
+      program_drift_table();
+      apb.write(page_addr(victim, PageIrqEnable), 32'h2);
+      enable_one_page(victim, 4096, 0, 16);
+      apb.check(page_addr(victim, PageDataTimeout), 32'h0000_FFFF, 32'h0, "DATA_TIMEOUT");
+
+      tlm.job_begin(victim);
+      submit(victim, MaxRanks'((1 << num_ranks) - 1));
+      wait_job_count(victim, 1, "read centering");
+      for (int r = 0; r < num_ranks; r++) check_commits(victim, r, '0);
+      submit_kinds(victim, NumKinds'(1 << KIND_WR_DRIFT), MaxRanks'((1 << num_ranks) - 1));
+      wait_job_count(victim, 2, "write drift");
+      read_field(victim, PageError, data);
+      if (data[17:0] != 0) tb_fail($sformatf("ERROR 0x%05h after the jobs", data[17:0]));
+      read_field(victim, PageStatus, data);
+      if (data[StFenced] || data[StDirty] || data[StBusy] || !data[StTrained])
+        tb_fail($sformatf("STATUS 0x%08h after the jobs", data));
+      report_misses("read centering at DATA_TIMEOUT 0");
+    endtask
+
+    task wait_job_count(int unsigned subch, int unsigned count, string what);
+      logic [31:0] data;
+      longint start;
+      start = now;
+      do begin
+        ticks(64);
+        read_field(subch, PageJobCount, data);
+        if (vif.fenced[subch]) begin
+          read_field(subch, PageError, data);
+          tb_fail($sformatf("%s job: page fenced, ERROR 0x%05h", what, data[17:0]));
+        end
+        if (now - start > 200000) tb_fail($sformatf("%s job not done in 200000 cycles", what));
+      end while (data[15:0] < count);
+    endtask
+
     // A command stalled by the PHY when the acknowledge falls is withdrawn without a
     // transfer, and a fresh job after recovery trains as usual
     task test_cmd_withdrawn();
@@ -931,7 +984,7 @@ package coc_tb_regs_pkg;
           join_none
           test_regs_header();
         end
-        "queue_full", "error_info_both", "cmd_withdrawn": begin
+        "queue_full", "error_info_both", "cmd_withdrawn", "mrr_timeout_zero": begin
           meet_on = 1'b0;
           start_observers();
           fork
@@ -940,6 +993,7 @@ package coc_tb_regs_pkg;
           case (name)
             "queue_full": test_queue_full();
             "error_info_both": test_error_info_both();
+            "mrr_timeout_zero": test_mrr_timeout_zero();
             default: test_cmd_withdrawn();
           endcase
           check_observers();

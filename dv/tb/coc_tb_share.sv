@@ -2039,6 +2039,133 @@ package coc_tb_share_pkg;
                           grant_check.deferred, grant_check.first_deferred));
     endtask
 
+    // Slices of one page against their release bound at the pins: the request falls by
+    // rise + limit - 1 + s, with the limit from the grant model and s the slice's count
+    // in the port-stall model
+    bit bound_watch_on;
+    int unsigned bound_page;
+    int unsigned bound_slices;
+    longint bound_worst_margin;
+    string bound_error;
+
+    task bound_watch();
+      bit req_q;
+      longint rise;
+      longint limit;
+      req_q = 1'b0;
+      rise = -1;
+      limit = 0;
+      forever begin
+        bit req;
+        @(posedge vif.clk);
+        #2;
+        if (!vif.rst_n || !bound_watch_on) begin
+          req_q = 1'b0;
+          rise = -1;
+          continue;
+        end
+        req = vif.phymstr_req[bound_page];
+        if (req && !req_q) begin
+          rise = now;
+          limit = grant_check.limit_high[bound_page];
+        end
+        if (!req && req_q && rise >= 0) begin
+          longint margin;
+          margin = limit + stall_model.count[bound_page] - (now - rise);
+          bound_slices++;
+          if (margin < bound_worst_margin) bound_worst_margin = margin;
+          if (margin < 0 && bound_error == "")
+            bound_error = $sformatf("cycle %0d: request rose at %0d and fell after %0d cycles, limit %0d and %0d stall cycles allow %0d",
+                                    now, rise, now - rise, limit, stall_model.count[bound_page],
+                                    limit + stall_model.count[bound_page]);
+          rise = -1;
+        end
+        req_q = req;
+        if (bound_error != "") tb_fail(bound_error);
+      end
+    endtask
+
+    // Short jobs kept queued on one page, write drift on every rank and one job in four
+    // drawn as read centering on every rank, so that jobs start inside slices with
+    // little of the limit left. Both ports are always ready and the controller acknowledges and
+    // releases after three cycles. QUANTUM is drawn from 135 to 254, or with `longest`
+    // set it is 1,020 at PORT_STALL 0, a quantum of slice_max'. Every slice must release
+    // by its bound.
+    task test_pass_start_limit(bit longest);
+      share_settings_t cfg;
+      logic [MaxSubch-1:0] pages;
+      logic [31:0] data;
+      int unsigned page;
+      int unsigned quantum_unit;
+      int unsigned submitted;
+      int unsigned centering_jobs;
+      longint start;
+      monitor.cycle_budget = 400000;
+      example_setup(EYES_ALL, 1'b0, page);
+      pages = MaxSubch'(1) << page;
+      quantum_unit = longest ? 1020 : urange(135, 254);
+      if (longest) apb.write(GlbPortStall, 32'd0);
+      apb.write(GlbQuantum, quantum_unit);
+      for (int s = 0; s < num_subch; s++) begin
+        mstr_mc[s].mode = MC_DELAY;
+        mstr_mc[s].delay_cycles = 3;
+        mstr_mc[s].release_min = 3;
+        mstr_mc[s].release_max = 3;
+        upd_mc[s].mode = MC_DELAY;
+        upd_mc[s].delay_cycles = 3;
+        upd_mc[s].release_min = 3;
+        upd_mc[s].release_max = 3;
+      end
+      enable_pages(pages);
+      read_settings(cfg);
+      check_rules(cfg, "settings outside the rules");
+      stall_model.label = now;
+      stall_model.port_stall = cfg.port_stall;
+      stall_model.fences = fences;
+      stall_model.predict_on = 1'b1;
+      stall_model.clear_figures();
+      engine_on("engine enable for short jobs");
+      wait_clean(pages, 100000);
+      grant_check.active = 1'b1;
+      bound_page = page;
+      bound_slices = 0;
+      bound_worst_margin = 1 << 30;
+      bound_error = "";
+      bound_watch_on = 1'b1;
+      $display("PASS_START quantum_unit=%0d port_stall=%0d slice_limit=%0d", quantum_unit,
+               cfg.port_stall, quantum_unit * cfg.weight[page]);
+
+      // one job active and the next queued behind it
+      submitted = 0;
+      centering_jobs = 0;
+      start = now;
+      while (now - start < 250000) begin
+        apb.read(GlbIrqSummary, data);
+        if (data[page]) apb.write(page_addr(page, PageIrqStatus), 32'h2);
+        read_field(page, PageJobCount, data);
+        while (submitted - data[15:0] < 2) begin
+          if (urange(0, 3) == 0) begin
+            submit_kind(page, KIND_RD_CENTER, MaxRanks'((1 << num_ranks) - 1));
+            centering_jobs++;
+          end else begin
+            submit_kind(page, KIND_WR_DRIFT, MaxRanks'((1 << num_ranks) - 1));
+          end
+          submitted++;
+        end
+        if (vif.fenced[page]) tb_fail("page fenced under short jobs");
+        ticks(16);
+      end
+      bound_watch_on = 1'b0;
+      read_field(page, PageJobCount, data);
+      $display("PASS_START jobs_submitted=%0d done=%0d centering=%0d slices=%0d worst_margin=%0d",
+               submitted, data[15:0], centering_jobs, bound_slices, bound_worst_margin);
+      grant_check.report("pass start");
+      if (bound_slices < 20) tb_fail($sformatf("only %0d slices", bound_slices));
+      if (grant_check.chains_started == 0) tb_fail("no job started inside a slice");
+      read_field(page, PageError, data);
+      if (data[17:0] != 0) tb_fail($sformatf("ERROR 0x%05h", data[17:0]));
+    endtask
+
     // A PHY that takes one delay write every two cycles meets the costed rate, so read and
     // write centering jobs on every page run to their end with nothing fenced
     task test_dly_half_rate();
@@ -2747,6 +2874,14 @@ package coc_tb_share_pkg;
             "budget_release": test_budget_release();
             default: test_dly_half_rate();
           endcase
+          check_observers();
+        end
+        "pass_start_limit", "pass_start_limit_longest": begin
+          start_observers();
+          fork
+            bound_watch();
+          join_none
+          test_pass_start_limit(name == "pass_start_limit_longest");
           check_observers();
         end
         "batch_stop": begin

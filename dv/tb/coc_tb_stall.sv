@@ -992,10 +992,240 @@ package coc_tb_stall_pkg;
       end
     endtask
 
+    // The PHY takes a delay write only in every other cycle, the rate that the costs pay
+    // for. One page at QUANTUM 1,016 runs read and write centering on every rank with
+    // nothing counted and nothing fenced. Then a write of a fresh job held past
+    // PORT_STALL still fences the page, and the port-stall model predicts that fence.
+    bit half_rate_on;
+    int unsigned gap_refusals;
+    int unsigned slice_gap_refusals;
+    int unsigned worst_gap_refusals;
+
+    // Writes of the page refused in their first cycle on offer after a cycle with no
+    // write on offer, in all and at most in one slice
+    task gap_watch();
+      bit offered_q;
+      bit req_q;
+      offered_q = 1'b0;
+      req_q = 1'b0;
+      while (half_rate_on) begin
+        @(posedge vif.clk);
+        #3;
+        if (vif.phymstr_req[OwnerPage] && !req_q) slice_gap_refusals = 0;
+        if (vif.dly_valid && vif.dly_write.subch == OwnerPage && !vif.dly_ready && !offered_q) begin
+          gap_refusals++;
+          slice_gap_refusals++;
+          if (slice_gap_refusals > worst_gap_refusals) worst_gap_refusals = slice_gap_refusals;
+        end
+        offered_q = vif.dly_valid;
+        req_q = vif.phymstr_req[OwnerPage];
+      end
+    endtask
+
+    task test_costed_rate();
+      share_settings_t cfg;
+      logic [MaxSubch-1:0] page;
+      logic [31:0] data;
+      longint start;
+      monitor.cycle_budget = 900000;
+      page = MaxSubch'(1) << OwnerPage;
+      example_setup(EYES_ALL, 1'b0, focus);
+      stall_model.label = now;
+      stall_model.port_stall = ResetPortStall;
+      stall_model.fences = fences;
+      stall_model.predict_on = 1'b1;
+      stall_model.clear_figures();
+      apb.write(GlbQuantum, 32'd1016);
+      enable_pages(page);
+      read_settings(cfg);
+      check_rules(cfg, "QUANTUM 1016 outside the rules");
+
+      // dly_ready_i high in every other cycle from here on
+      half_rate_on = 1'b1;
+      gap_refusals = 0;
+      slice_gap_refusals = 0;
+      worst_gap_refusals = 0;
+      fork
+        while (half_rate_on) begin
+          @(posedge vif.clk);
+          #2;
+          if (half_rate_on) dly_ready_force = (dly_ready_force == 1) ? 2 : 1;
+        end
+        gap_watch();
+      join_none
+      engine_on("engine enable at QUANTUM 1016");
+      wait_clean(page, 100000);
+      grant_check.active = 1'b1;
+      submit_kinds(OwnerPage, NumKinds'((1 << KIND_RD_CENTER) | (1 << KIND_WR_CENTER)),
+                   MaxRanks'((1 << num_ranks) - 1));
+      start = now;
+      do begin
+        ticks(256);
+        read_field(OwnerPage, PageJobCount, data);
+        if (vif.fenced[OwnerPage])
+          tb_fail($sformatf("page fenced at cycle %0d with the delay port at the costed rate, model count %0d",
+                            now, stall_model.count[OwnerPage]));
+        if (now - start > 600000) tb_fail("job not done at the costed rate");
+      end while (data[15:0] == 0);
+      half_rate_on = 1'b0;
+      ticks(2);
+      dly_ready_force = 0;
+      $display("COSTED_RATE job done %0d cycles after the submit, model windows %0d, worst count %0d, passes %0d, writes refused after a gap %0d, at most %0d in a slice",
+               now - start, stall_model.windows[OwnerPage], stall_model.worst_count[OwnerPage],
+               stall_model.passes[OwnerPage], gap_refusals, worst_gap_refusals);
+      if (stall_model.worst_count[OwnerPage] != 0)
+        tb_fail($sformatf("model counted %0d stall cycles in a window at the costed rate",
+                          stall_model.worst_count[OwnerPage]));
+      // the case needs more such refusals in one slice than PORT_STALL
+      if (worst_gap_refusals <= ResetPortStall)
+        tb_fail($sformatf("at most %0d writes refused after a gap in one slice, the case needs more than %0d",
+                          worst_gap_refusals, ResetPortStall));
+      read_field(OwnerPage, PageError, data);
+      if (data[17:0] != 0) tb_fail($sformatf("ERROR 0x%05h after the job", data[17:0]));
+      read_field(OwnerPage, PageStatus, data);
+      if (data[StFenced] || data[StDirty] || !data[StTrained])
+        tb_fail($sformatf("STATUS 0x%08h after the job", data));
+      apb.write(page_addr(OwnerPage, PageIrqStatus), 32'h2);
+
+      // a write held past the limit from a transfer of the page's write
+      submit(OwnerPage, MaxRanks'(1));
+      start = now;
+      while (!(vif.phymstr_req[OwnerPage] && vif.phymstr_ack[OwnerPage] && vif.dly_valid &&
+               vif.dly_ready && vif.dly_write.subch == OwnerPage)) begin
+        tick();
+        if (now - start > 100000) tb_fail("no delay write of the fresh job");
+      end
+      dly_phy.hold(OwnerPage, 0);
+      while (!vif.fenced[OwnerPage]) begin
+        tick();
+        if (now - start > 100000 || dly_phy.held > 4 * ResetPortStall + 64)
+          tb_fail($sformatf("page not fenced after %0d held cycles", dly_phy.held));
+      end
+      ticks(2);
+      dly_phy.end_hold();
+      $display("COSTED_RATE held write fenced after %0d held cycles, model passes %0d", dly_phy.held,
+               stall_model.passes[OwnerPage]);
+      if (stall_model.passes[OwnerPage] != 1)
+        tb_fail($sformatf("model passed the limit %0d times", stall_model.passes[OwnerPage]));
+      check_stall_fence(OwnerPage, 1'b1);
+      grant_check.report("costed rate");
+    endtask
+
+    // A sequencer write refused once in its turn while the owner's slice and a tracking
+    // batch alternate at the port counts two stall cycles, the refused one and the
+    // tracking write's cycle after it. Such refusals go on until the port-stall model's
+    // count passes PORT_STALL in one slice, and the owner is fenced then and not before.
+    bit resubmit_on;
+
+    task test_refused_in_turn();
+      logic [MaxSubch-1:0] pages;
+      logic [31:0] data;
+      longint start;
+      int unsigned refusals;
+      int unsigned in_turn;
+      int unsigned other_patterns;
+      monitor.cycle_budget = BringUpCycles + 500000;
+      if (num_subch <= HeldPage) tb_fail("the case needs the default build");
+      pages = MaxSubch'((1 << OwnerPage) | (1 << HeldPage));
+      stall_start(pages, ResetPortStall);
+      apb.write(GlbQuantum, 32'd1016);
+      apb.check(GlbQuantum, 32'h0000_0FFF, 32'd1016, "QUANTUM for long owner slices");
+      sweep_read_dq();
+      aim_and_track(MaxSubch'(1) << HeldPage);
+      release_on = 1'b1;
+      submit(OwnerPage, MaxRanks'(1));
+      submit(OwnerPage, MaxRanks'(1));
+      resubmit_on = 1'b1;
+      fork
+        while (resubmit_on) begin
+          apb.read(GlbIrqSummary, data);
+          if (data[OwnerPage] && resubmit_on) begin
+            apb.write(page_addr(OwnerPage, PageIrqStatus), 32'h2);
+            submit(OwnerPage, MaxRanks'(1));
+          end
+          ticks(64);
+        end
+      join_none
+
+      refusals = 0;
+      in_turn = 0;
+      other_patterns = 0;
+      start = now;
+      while (!vif.fenced[OwnerPage]) begin
+        longint count_before;
+        longint window;
+        int step;
+        bit tracking_before;
+        bit tracking_after;
+        bit transfer_after;
+        bit offer_before;
+        int unsigned subch_before;
+
+        // the owner's write at the port in a live slice while a batch is open
+        while (!(owner_has_room(64) && vif.phyupd_req[HeldPage] && vif.phyupd_ack[HeldPage] &&
+                 offered(OwnerPage)) && !vif.fenced[OwnerPage]) begin
+          tick();
+          if (now - start > 400000) tb_fail("the owner's slice and a batch never met at the port");
+        end
+        if (vif.fenced[OwnerPage]) break;
+        count_before = stall_model.count[OwnerPage];
+        window = stall_model.window_start[OwnerPage];
+        dly_phy.refuse_in_turn(OwnerPage);
+
+        // the refused cycle and the two after it, as seen at the pins
+        step = -1;
+        offer_before = vif.dly_valid;
+        subch_before = vif.dly_write.subch;
+        tracking_before = 1'b0;
+        tracking_after = 1'b0;
+        transfer_after = 1'b0;
+        for (int i = 0; i < 400 && step < 3; i++) begin
+          tick();
+          if (step >= 0) step++;
+          if (step < 0 && vif.dly_valid && vif.dly_write.subch == OwnerPage && !vif.dly_ready) begin
+            step = 0;
+            tracking_before = offer_before && subch_before == HeldPage;
+          end else if (step == 1) begin
+            tracking_after = vif.dly_valid && vif.dly_write.subch == HeldPage;
+          end else if (step == 2) begin
+            transfer_after = vif.dly_valid && vif.dly_write.subch == OwnerPage && vif.dly_ready;
+          end
+          offer_before = vif.dly_valid;
+          subch_before = vif.dly_write.subch;
+          if (!vif.phymstr_req[OwnerPage]) break;
+        end
+        dly_phy.end_hold();
+        if (step < 3 || stall_model.window_start[OwnerPage] != window) continue;
+        refusals++;
+        if (tracking_before && tracking_after && transfer_after) begin
+          in_turn++;
+          if (stall_model.count[OwnerPage] - count_before != 2)
+            tb_fail($sformatf("cycle %0d: a refusal in turn counted %0d by the model, the rule says 2",
+                              now, stall_model.count[OwnerPage] - count_before));
+        end else begin
+          other_patterns++;
+        end
+        ticks(2);
+      end
+      resubmit_on = 1'b0;
+      ticks(200);
+      $display("REFUSED_IN_TURN refusals=%0d in_turn=%0d other=%0d model_count=%0d passes=%0d fence_latency=%0d",
+               refusals, in_turn, other_patterns, stall_model.count[OwnerPage],
+               stall_model.passes[OwnerPage], fences.latency(OwnerPage));
+      if (in_turn == 0) tb_fail("no refusal in turn between two tracking writes");
+      if (stall_model.passes[OwnerPage] != 1)
+        tb_fail($sformatf("model passed the limit %0d times", stall_model.passes[OwnerPage]));
+      check_stall_fence(OwnerPage, 1'b1);
+      for (int s = 0; s < num_subch; s++)
+        if (s != OwnerPage && vif.fenced[s]) tb_fail($sformatf("subch %0d fenced", s));
+      grant_check.report("refused in turn");
+    endtask
+
     task run(string name);
       case (name)
         "stall_held_tracking", "stall_held_owner", "stall_under_back_to_back",
-        "stall_under_readback", "stall_meets_ack", "stall_meets_reset": begin
+        "stall_under_readback", "stall_meets_ack", "stall_meets_reset", "stall_costed_rate",
+        "stall_refused_in_turn": begin
           start_observers();
           fork
             port_watch();
@@ -1007,6 +1237,8 @@ package coc_tb_stall_pkg;
             "stall_under_back_to_back": test_stall_under(1'b0);
             "stall_under_readback": test_stall_under(1'b1);
             "stall_meets_ack": test_stall_meets(1'b0);
+            "stall_costed_rate": test_costed_rate();
+            "stall_refused_in_turn": test_refused_in_turn();
             default: test_stall_meets(1'b1);
           endcase
           check_observers();

@@ -1630,6 +1630,55 @@ package coc_tb_tests_pkg;
       report_misses("read centering inside a two-kind job");
     endtask
 
+    // A controller that stops acknowledging, at an acknowledge timeout of 2, withdraws the
+    // first window of a read centering job while its pass start is still under way. The
+    // page must be fenced for the timeout with nothing transferred, and stay so quietly.
+    task test_ack_lost_in_pass_start();
+      logic [31:0] data;
+      int unsigned victim;
+      int unsigned rises;
+      int unsigned transfers;
+      longint start;
+      monitor.cycle_budget = 100000;
+      begin_victim_run(100, 100, victim);
+      make_plain_eyes(victim);
+      program_tables(DLY_RD_DQ);
+
+      // the cleanup window after reset with an acknowledge in the next cycle
+      mstr_mc[victim].mode = MC_DELAY;
+      mstr_mc[victim].delay_cycles = 1;
+      apb.write(page_addr(victim, PageMstrTimeout), {4'h0, 12'd32, 4'h0, 12'd2});
+      enable_one_page(victim, 4096, 32, 16);
+
+      // from here on the controller never acknowledges
+      mstr_mc[victim].mode = MC_STICK_LOW;
+      fences.predict(victim, ERR_MSTR_ACK_TIMEOUT, REF_MSTR_RISE, 2);
+      rises = mstr_rise_count[victim];
+      submit(victim, MaxRanks'(1));
+      start = now;
+      transfers = 0;
+      while (!vif.fenced[victim] || now - start < 1000) begin
+        tick();
+        if ((vif.cmd_valid && vif.cmd_ready && vif.cmd.subch == victim) ||
+            (vif.dly_valid && vif.dly_ready && vif.dly_write.subch == victim))
+          transfers++;
+        if (now - start > 4000) tb_fail("page not fenced with the acknowledge never given");
+      end
+      $display("ACK_LOST requests=%0d fence %0d cycles after the rise, grants given %0d",
+               mstr_rise_count[victim] - rises, fences.latency(victim), mstr_mc[victim].grants);
+      if (mstr_rise_count[victim] - rises != 1)
+        tb_fail($sformatf("%0d requests before and after the fence", mstr_rise_count[victim] - rises));
+      if (!vif.fenced[victim]) tb_fail("fence cleared without a recovery");
+      if (vif.phymstr_req[victim] || vif.phyupd_req[victim])
+        tb_fail("a request of the fenced page is up");
+      if (transfers != 0)
+        tb_fail($sformatf("%0d commands and delay writes of a page never granted", transfers));
+      check_fence(victim, ERR_MSTR_ACK_TIMEOUT);
+      read_field(victim, PageError, data);
+      if (data[17:0] != 18'(1 << ERR_MSTR_ACK_TIMEOUT))
+        tb_fail($sformatf("ERROR 0x%05h, expected the acknowledge timeout alone", data[17:0]));
+    endtask
+
     task wait_first_windows(logic [MaxSubch-1:0] pages, int unsigned limit);
       longint start;
       start = now;
@@ -1819,7 +1868,7 @@ package coc_tb_tests_pkg;
         "iso_mstr_stuck_low", "iso_mstr_stuck_high", "iso_upd_stuck_low", "iso_upd_stuck_high",
         "upd_refused_long", "recover_with_job", "recover_no_job", "crossed_grant",
         "backpressure_r11", "fairness_top", "fairness_weighted", "enable_refused", "empty_eye", "dead_nibble_rd",
-        "kinds_order", "reset_first_window", "reset_cleanup_pieces": begin
+        "kinds_order", "reset_first_window", "reset_cleanup_pieces", "ack_lost_in_pass_start": begin
           start_observers();
           case (name)
             "iso_mstr_stuck_low": test_isolation(FAULT_MSTR_STUCK_LOW);
@@ -1838,6 +1887,7 @@ package coc_tb_tests_pkg;
             "kinds_order": test_kinds_order();
             "reset_first_window": test_reset_first_window();
             "reset_cleanup_pieces": test_reset_cleanup_pieces();
+            "ack_lost_in_pass_start": test_ack_lost_in_pass_start();
             default: test_enable_refused();
           endcase
           check_observers();
