@@ -1030,6 +1030,10 @@ package coc_tb_stall_pkg;
       monitor.cycle_budget = 900000;
       page = MaxSubch'(1) << OwnerPage;
       example_setup(EYES_ALL, 1'b0, focus);
+      // The read latency sets the phase of each code step's first write against
+      // dly_ready_i, so it is drawn from the seed, and the run must show the case.
+      plants[OwnerPage].read_latency = urange(10, 16);
+      $display("COSTED_RATE read latency %0d", plants[OwnerPage].read_latency);
       stall_model.label = now;
       stall_model.port_stall = ResetPortStall;
       stall_model.fences = fences;

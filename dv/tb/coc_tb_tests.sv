@@ -1644,14 +1644,13 @@ package coc_tb_tests_pkg;
       make_plain_eyes(victim);
       program_tables(DLY_RD_DQ);
 
-      // the cleanup window after reset with an acknowledge in the next cycle
-      mstr_mc[victim].mode = MC_DELAY;
-      mstr_mc[victim].delay_cycles = 1;
-      apb.write(page_addr(victim, PageMstrTimeout), {4'h0, 12'd32, 4'h0, 12'd2});
+      // the cleanup window after reset at the reset timeouts, then an acknowledge timeout
+      // of 2 with a controller that never acknowledges
       enable_one_page(victim, 4096, 32, 16);
-
-      // from here on the controller never acknowledges
       mstr_mc[victim].mode = MC_STICK_LOW;
+      apb.write(page_addr(victim, PageMstrTimeout), {4'h0, 12'd32, 4'h0, 12'd2});
+      apb.check(page_addr(victim, PageMstrTimeout), 32'h0FFF_0FFF, {4'h0, 12'd32, 4'h0, 12'd2},
+                "MSTR_TIMEOUT with the engine enabled");
       fences.predict(victim, ERR_MSTR_ACK_TIMEOUT, REF_MSTR_RISE, 2);
       rises = mstr_rise_count[victim];
       submit(victim, MaxRanks'(1));
