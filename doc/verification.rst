@@ -155,6 +155,21 @@ are named in the known-issues list beside it, with their reasons.
    * - ``stall_meets_ack``, ``stall_meets_reset``
      - a held tracking write whose update acknowledge falls at half the limit (fenced for the drop alone, the write never taken), then after recovery held past the limit with the acknowledge stuck high (one more fence, for the port stall, and no recovery while the acknowledge stays high). A reset at half the limit: nothing fenced, the write never taken, and after the cleanup windows a retrain whose writes are held for the whole limit again is not fenced
      - in regression
+   * - ``stall_costed_rate``
+     - one page at ``QUANTUM`` 1,016 with read and write centering on every rank, the command port always ready and ``dly_ready_i`` high in every other cycle, at a plant read latency drawn from the seed: no stall cycle in the port-stall model, no fence, and some slice with more writes refused in their first cycle after a gap than ``PORT_STALL``. Then a write of a fresh job held from a transfer on, fenced as the model predicts
+     - in regression at the default and minimum builds, a known issue
+   * - ``stall_refused_in_turn``
+     - the owner's write refused once in its turn between two tracking writes of page 3, again and again in one slice: two counted cycles a refusal in the model, and the owner fenced when the model's count passes ``PORT_STALL`` and not before
+     - in regression
+   * - ``pass_start_limit``, ``pass_start_limit_longest``
+     - one page with write-drift jobs on every rank kept queued and one job in four drawn as read centering on every rank, both ports always ready, every acknowledge and release after three cycles, ``QUANTUM`` drawn from 135 to 254 (or 1,020 at ``PORT_STALL`` 0): every release by ``rise + limit - 1 + s`` at the pins, with the limit from the grant model and ``s`` from the port-stall model, and some job started inside a slice
+     - in regression at the default and minimum builds, a known issue
+   * - ``ack_lost_in_pass_start``
+     - after the cleanup window, an acknowledge timeout of 2 and a controller that never acknowledges, then a read centering job: the fence with ``ERR_MSTR_ACK_TIMEOUT`` alone within the timeout of the request rise, one request, nothing transferred and no assertion
+     - in regression at the default and minimum builds, a known issue
+   * - ``mrr_timeout_zero``
+     - ``DATA_TIMEOUT`` 0 with every burst returned in the cycle after its command: read centering of one burst a step against the model, then write drift on every rank, both complete with nothing fenced
+     - in regression at the default and minimum builds, a known issue
    * - ``setting_rules``
      - engine enable and writes while enabled against the grant, no-progress, table and budget rules (``pslverr`` and nothing changed exactly when a rule breaks), including ``PORT_STALL`` and ``BUDGET`` writes, ``STATUS.fairness_unmet`` against the fairness rule, directed and random writes near the edges
      - in regression

@@ -290,6 +290,19 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   that should not happen. The extra cycle of every job end is inside the
   16-cycle fit margin by the `release_by_limit_a` assertion in every test,
   not by a derivation.
+- Tests of four design faults fail on the design as it stands and are listed
+  as known issues of the regression: a PHY at the costed delay-port rate
+  fenced for port stalls (`stall_costed_rate`), a pass started inside a slice
+  releasing past its limit (`pass_start_limit`, `pass_start_limit_longest`),
+  a window lost during a pass start tripping `shadow_in_slice_a`
+  (`ack_lost_in_pass_start`) and an MRR at `DATA_TIMEOUT` 0 timing out
+  (`mrr_timeout_zero`). The testbench counts delay-port stall cycles by the
+  rule of the port slots, which the design does not follow yet.
+- At the minimum build, read centering on plain eyes is fenced with
+  `ERR_EMPTY_EYE` in some seeds of `stall_costed_rate` (4, 5, 9, 11, 12, 14
+  and 16) and `pass_start_limit` (4), with and without the delay-port
+  change. The seeds on the regression list avoid it, and the cause is not
+  known.
 - The drop of a fenced window's writes within three cycles, the
   `port_stall + 4` wait of each earlier batch and the limit of one readback
   reserve in 16 cycles are derived in the specification and not asserted.
