@@ -860,7 +860,6 @@ package coc_tb_regs_pkg;
     task test_mrr_timeout_zero();
       logic [31:0] data;
       int unsigned victim;
-      longint start;
       monitor.cycle_budget = 400000;
       choose_addresses();
       setup.bursts = 1;

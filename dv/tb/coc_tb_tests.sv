@@ -1663,8 +1663,8 @@ package coc_tb_tests_pkg;
           transfers++;
         if (now - start > 4000) tb_fail("page not fenced with the acknowledge never given");
       end
-      $display("ACK_LOST requests=%0d fence %0d cycles after the rise, grants given %0d",
-               mstr_rise_count[victim] - rises, fences.latency(victim), mstr_mc[victim].grants);
+      $display("ACK_LOST requests=%0d fence %0d cycles after the rise", mstr_rise_count[victim] - rises,
+               fences.latency(victim));
       if (mstr_rise_count[victim] - rises != 1)
         tb_fail($sformatf("%0d requests before and after the fence", mstr_rise_count[victim] - rises));
       if (!vif.fenced[victim]) tb_fail("fence cleared without a recovery");
