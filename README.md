@@ -292,14 +292,22 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   that should not happen. The extra cycle of every job end is inside the
   16-cycle fit margin by the `release_by_limit_a` assertion in every test,
   not by a derivation.
-- Three testbench checks still count delay-port stalls by the rule from
-  before the port slots (the grant model's pin count, `stall_watch` of the
-  sharing layer and the update-window check of the slice layer). Their tests
-  run with the port ready or within the limit, so the checks are looser than
-  the specification, not wrong for those tests. The drop of a fenced window's
-  writes within three cycles, the `port_stall + 4` wait of each earlier
-  batch and the limit of one readback reserve in 16 cycles are derived in the
-  specification and not asserted.
+- Tests of four design faults fail on the design as it stands and are listed
+  as known issues of the regression: a PHY at the costed delay-port rate
+  fenced for port stalls (`stall_costed_rate`), a pass started inside a slice
+  releasing past its limit (`pass_start_limit`, `pass_start_limit_longest`),
+  a window lost during a pass start tripping `shadow_in_slice_a`
+  (`ack_lost_in_pass_start`) and an MRR at `DATA_TIMEOUT` 0 timing out
+  (`mrr_timeout_zero`). The testbench counts delay-port stall cycles by the
+  rule of the port slots, which the design does not follow yet.
+- At the minimum build, read centering on plain eyes is fenced with
+  `ERR_EMPTY_EYE` in some seeds of `stall_costed_rate` (4, 5, 9, 11, 12, 14
+  and 16) and `pass_start_limit` (4), with and without the delay-port
+  change. The seeds on the regression list avoid it, and the cause is not
+  known.
+- The drop of a fenced window's writes within three cycles, the
+  `port_stall + 4` wait of each earlier batch and the limit of one readback
+  reserve in 16 cycles are derived in the specification and not asserted.
 
 - `make pnr` does not lay out the whole design. The minimum build of the
   design as it stands is 87,104 cells after synthesis, so only units are
