@@ -1143,8 +1143,12 @@ package coc_tb_share_pkg;
       victim = pick ? pick_victim() : 0;
       focus = victim;
       grant_check_start();
+      // The plain eyes are drawn after the Vref plant, so they are widened again
       for (int s = 0; s < num_subch; s++)
-        if (eyes == EYES_ALL || (eyes == EYES_FOCUS && s == victim)) make_plain_eyes(s);
+        if (eyes == EYES_ALL || (eyes == EYES_FOCUS && s == victim)) begin
+          make_plain_eyes(s);
+          widen_vref_eyes(s);
+        end
       program_example_tables();
     endtask
 

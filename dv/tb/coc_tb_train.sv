@@ -1596,17 +1596,21 @@ package coc_tb_train_pkg;
         end
     endtask
 
-    // Eyes narrowing away from the best Vref of each rank and nibble, near the start value
-    function void make_vref_plant(int unsigned subch);
+    // Every eye at least four codes wider than the narrowest, so that the start Vref,
+    // up to four settings from the best, leaves the one-dimensional kinds a usable eye
+    function void widen_vref_eyes(int unsigned subch);
       int least;
-      // every eye at least four codes wider than the narrowest, so that the start Vref,
-      // up to four settings from the best, leaves the one-dimensional kinds a usable eye
       least = (min_half() + 4 < max_half()) ? min_half() + 4 : max_half();
       for (int r = 0; r < num_ranks; r++)
         for (int d = 0; d < num_bits; d++) begin
           if (plants[subch].eye_half[r][d] < least) plants[subch].eye_half[r][d] = least;
           if (plants[subch].wr_eye_half[r][d] < least) plants[subch].wr_eye_half[r][d] = least;
         end
+    endfunction
+
+    // Eyes narrowing away from the best Vref of each rank and nibble, near the start value
+    function void make_vref_plant(int unsigned subch);
+      widen_vref_eyes(subch);
       plants[subch].vref_model = 1'b1;
       plants[subch].vref_slope = 1;
       plants[subch].host_vref_start = VrefStart;
