@@ -184,7 +184,8 @@ common to all subchannels and counted from the release of reset.
 The next candidate is chosen while the current slice runs, so a handoff costs
 only the DFI handshake. The candidate is the first subchannel at or after the
 round-robin pointer that is eligible apart from its PHY-master readiness, and
-``coc_dfi`` holds off its PHY-update requests. The engine is free once the
+``coc_dfi`` holds off its PHY-update requests, except those of an overdue
+candidate (Overdue tracking updates below). The engine is free once the
 owner's slice has ended and its busy flag has fallen, or once the owner is
 fenced, because a stuck acknowledge must not block the others. A different
 candidate's request rises two cycles after the old acknowledge falls. Each
@@ -246,7 +247,50 @@ in for one slice and page 7 is granted after it. A fenced subchannel takes no su
 sets submit-dropped. The periodic timer runs only while the page is enabled
 and unfenced. ``coc_dfi`` withdraws an unacknowledged PHY-update request of
 the next candidate and holds off new ones until its PHY-master request has
-risen, so a refused update request never delays a slice.
+risen, so a refused update request never delays a slice beyond the visit in
+progress.
+
+Overdue tracking updates
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The hold on the candidate's update requests would starve tracking on a
+subchannel that retrains without a break. With two pages enabled such a
+subchannel is either the owner or the announced candidate in nearly every
+cycle, and with one page in every cycle, so its PHY-update request would never
+rise. A subchannel is therefore overdue once a tracking move of it has been
+pending for one tracking interval, ``max(track_interval, 256)`` cycles of wall
+clock counted from the cycle a move became pending while none was, and the
+hold is lifted for an overdue candidate in two cases:
+
+* while another subchannel owns the engine, its PHY-master request is high
+  and ``elapsed + c_s < limit``, where ``elapsed`` counts the cycles since
+  that request rose and ``limit`` is its slice limit, with the close term
+  ``c_s = floor(8*(S + 2)/7) + 4 + response_window_s + release_timeout_s``
+  and ``S`` from the batch stop of Tracking,
+* while no other subchannel is eligible.
+
+Once a lift ends, the hold is back, so an unacknowledged request is withdrawn
+and a draining batch stops as at an announcement (Tracking). A window lifted
+in the first case therefore closes by the owner's ``rise + limit``, or within
+``c_s`` of the owner's request falling when that slice ends sooner, which is
+inside the owner's visit of Grant bound and job wait. The scheduler waits for
+such a candidate and grants no stand-in for it. In the second case the batch
+is not stopped and the engine waits for the window, for at most
+``upd_ack_timeout + floor(8*(B + 2)/7) + 4 + release_timeout`` cycles
+(Tracking), and a subchannel that becomes eligible meanwhile ends the lift and
+stands in for one slice. A subchannel gets one lifted request per turn, and
+its grant starts the next, so a controller that refuses every update window
+costs a lone subchannel at most ``upd_ack_timeout + response_window`` cycles
+before each slice.
+
+For example, at the default build with the register defaults (``c_s`` is
+53 + 4 + 8 + 32 = 97 and the slice limit 540) and two pages retraining
+without a break, page 0 becomes overdue 4,096 cycles after a move becomes
+pending. Its request may then rise in the first 443 cycles of page 1's slice,
+a batch of 40 writes ends within 87 cycles of its grant, and page 0 is
+granted at its turn as before. With one page enabled the page's request
+rises after its slice, and the next slice is granted once the window has
+closed.
 
 Fairness
 ~~~~~~~~
@@ -345,7 +389,13 @@ cycles, which is 4.45% of its share. These figures are computed from the
 formula.
 
 The derivation also needs every slice to end within ``o`` of its limit, which
-a PHY that meets ``L`` does, and no stand-in grant (Scheduling). A stand-in
+a PHY that meets ``L`` does, no stand-in grant (Scheduling), and no wait for an
+overdue candidate's window past the owner's release. Such a wait comes only
+after a slice that ends before its limit while a lifted window is open, and
+lasts at most ``c_s``. At the defaults with eight pages no
+page becomes overdue while its controller grants update windows, because a
+move waits at most for the visit before its subchannel's turn and that
+subchannel's own visit, 660 cycles each, against an interval of 4,096. A stand-in
 slice is an extra credited visit out of turn, so each one in a window can add
 a quantum of the stand-in to the error of page ``s`` (``rho_s * q_j`` when
 page ``j`` stands in, ``(1 - rho_s) * q_s`` when ``s`` does itself). Their
@@ -478,7 +528,12 @@ stalls never hold a tracking write beyond its turn, and a batch starts only
 after the batch before it in grant order has left the delay port. Another
 page's stall can therefore delay the candidate's batch only while the
 candidate's window still waits for its turn, and such a window closes at the
-announcement with nothing written.
+announcement with nothing written. A window lifted for an overdue candidate
+inside another owner's slice closes within that owner's visit (Overdue
+tracking updates), so it adds nothing to the bound. While a lone overdue
+subchannel's window is open, one that becomes eligible ends the lift and
+stands in at once, and the lone subchannel waits at most for the rest of its
+window and that one visit.
 
 Grant rule. The grant bound of every enabled page must be at most 40,000
 cycles, the wait target. At the register limits (``L`` 1,023, so
@@ -1430,8 +1485,16 @@ accumulating cycles and is ``track_interval`` or 256 cycles, whichever is
 larger. Intervals are back to back: the next one starts in the cycle after an
 expiry, and counts taken while the expired sums stream through the datapath
 belong to it. While a subchannel's dirty record is set its counts are taken on
-codes that may be scratch codes, so nothing is accumulated and the interval
-restarts when the record clears.
+codes that may be scratch codes, so nothing is accumulated. A record that is
+set and cleared inside one PHY-master window leaves the interval running,
+because no count is taken in the window and its slice end has written the
+swept field back from the shadow, so the PHY holds the codes that the counts
+before the window were taken on. A commit in the window restarts the interval
+as above. A record still set outside a PHY-master window (after a lost window
+or a reset) restarts the interval in every cycle until its cleanup has run,
+and no move is requested before that. A subchannel that retrains without a
+break therefore still reaches an expiry after one interval of counting cycles,
+however often its slices end.
 
 .. list-table::
    :header-rows: 1
@@ -1591,8 +1654,9 @@ of its grant and drops its request within 13.
 
 A batch stops early when its subchannel is announced as the scheduler's next
 candidate, because the candidate's PHY-master request cannot rise while its
-update window is open (Scheduling). From the cycle of the announcement the
-batch starts no new move:
+update window is open (Scheduling). The batch of an overdue candidate stops
+instead when its lift ends (Overdue tracking updates). From the cycle of the
+announcement, or of the end of the lift, the batch starts no new move:
 
 * a window still waiting for its turn in grant order is closed at once, with
   nothing written,
@@ -1840,8 +1904,8 @@ handshake model of the protocol models document checks.
   low. A handoff can therefore take a response window on top of the
   acknowledge latency.
 * The PHY-update request rises only when the PHY-master machine is idle with
-  its acknowledge low, the subchannel is not the scheduler's next candidate,
-  and its dirty record is clear.
+  its acknowledge low, the scheduler does not hold it (the next candidate,
+  unless overdue under Scheduling), and its dirty record is clear.
 * An update acknowledge that falls while its request is high fences at once.
   Moves that already transferred are in the PHY and the shadow together, so
   nothing is dirty.

@@ -1086,3 +1086,88 @@ V6 and V7 were found later by the stall tests.
      - both assertions follow the specification, and ``trk_share_a`` was
        added
      - ``stall_under_readback`` seeds 1 to 3, ``window_unit``, pass
+
+Seventh review
+--------------
+
+A seventh round worked cases through two changes to tracking under
+retraining: the interval no longer restarts at a dirty record that is set and
+cleared inside one PHY-master window, and an overdue subchannel's update
+request is let through while it is the next candidate (Overdue tracking
+updates in the design specification). The cases were worked through the
+rules when they were written, and no round independent of the change has read
+them yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run, status
+   * - W1
+     - Two pages at the register defaults, both retraining without a break.
+       Each page is the owner or the announced candidate in nearly every
+       cycle, so the candidate hold keeps its update request down, and every
+       slice end restarted its interval. No update request rose in 240,000
+       cycles and read DQS ended 12 steps from the true phase. With one page
+       the page is always the candidate. With eight pages a page's interval
+       restarted at each slice end and mostly expired while it was the
+       candidate, and read DQS ended 8 steps off.
+     - high
+     - The interval restarts only at a dirty record seen outside a
+       PHY-master window. An overdue candidate's hold is lifted early in
+       another owner's slice, while the window can still close by that
+       slice's limit, or while no other subchannel is eligible
+     - top-level tests of the verification plan with read centering jobs
+       back to back at one, two and eight pages, planned. Tracking unit test
+       ``dirty_in_window``
+   * - W2
+     - One page retraining without a break, so only about 5 cycles between
+       slices of 540 take live reads (2,108 counting cycles in 240,000 at the
+       minimum build). An interval of 4,096 counting cycles then spans some
+       450,000 cycles, and no loop at the register defaults can follow a ramp
+       of one step in 20,000 cycles.
+     - high
+     - none in this change. The tracking target needs live reads, and a lone
+       page that retrains without a break leaves almost none (known issues)
+     - the one-page top-level test of W1, planned, is expected to fail
+   * - W3
+     - One page retraining without a break while the controller refuses
+       every update window. After each slice the lone page's lifted request
+       waits out ``upd_ack_timeout`` and the response window before the next
+       grant, 208 of every 748 cycles at the defaults.
+     - low
+     - One lifted request per turn, so the loss is bounded and stated. The
+       job wait stays far inside 40,000 cycles
+     - none yet
+   * - W4
+     - Eight pages, every update window granted in one cycle, the candidate
+       overdue and lifted. Its window waits behind the batches granted with
+       it and is still waiting when the lift ends.
+     - not a fault
+     - The window closes at the end of the lift with nothing written, as at
+       an announcement, and the moves go out once the page is no longer the
+       candidate
+     - none yet
+   * - W5
+     - An overdue candidate's lifted window is fenced by an acknowledge that
+       falls. The page's flag of a spent lifted request stayed set through
+       the recovery until its next grant, so its first turn after recovery
+       had no lift.
+     - low
+     - The flag clears while the page is fenced
+     - none yet
+   * - W6
+     - An owner's slice ends well before its limit while an overdue
+       candidate's lifted window drains. The engine waits up to ``c_s`` for
+       that window after the owner's release, time that the fairness rule
+       does not count.
+     - low
+     - The wait stays inside the owner's visit of the grant bound. The
+       fairness rule states that it assumes no such wait, and at eight pages
+       at the defaults no page becomes overdue while update windows are
+       granted
+     - stated, not measured

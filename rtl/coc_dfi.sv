@@ -44,7 +44,7 @@ module coc_dfi
   // Slice grant from coc_sched, release and in-window fences from coc_seq
   input  logic slice_start_i,
   input  slice_grant_t slice_grant_i,
-  input  logic [NumSubch-1:0] next_candidate_i,
+  input  logic [NumSubch-1:0] upd_hold_i,
   input  logic [NumSubch-1:0] mstr_release_i,
   input  logic [NumSubch-1:0] seq_fence_i,
   input  err_info_t seq_fence_err_i,
@@ -100,9 +100,9 @@ module coc_dfi
 
     assign start = slice_start_i && (slice_grant_i.subch == subch_id_t'(s));
 
-    // Update requests stay down for the next candidate until its PHY-master
-    // request has risen and fallen
-    assign hold  = next_candidate_i[s] || start || !mstr_idle;
+    // Update requests stay down while the scheduler holds them for the next
+    // candidate's turn, and until its PHY-master request has risen and fallen
+    assign hold  = upd_hold_i[s] || start || !mstr_idle;
 
     // One fence per event, the PHY-master cause first
     assign fence = !fenced_o[s] && (mstr_fault || upd_fault);

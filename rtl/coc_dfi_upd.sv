@@ -1,8 +1,8 @@
 // PHY-update handshake of one subchannel
 //
 // Tracking asks for a window with want_i, and the request rises while the
-// PHY-master side is idle and the subchannel is not the scheduler's next
-// candidate. A request that times out or is withdrawn for the candidate goes
+// PHY-master side is idle and the scheduler does not hold it for the next
+// candidate's turn. A request that times out or is withdrawn by the hold goes
 // to BACKOFF, where an acknowledge within the response window is a crossed
 // grant (CROSS): no window opens and the acknowledge only has to fall again.
 // The PHY-update side never fences for a refusal. It fences when the delay
@@ -89,10 +89,10 @@ module coc_dfi_upd
   logic backoff_done;
 
   // Timeouts of zero act as one cycle
-  assign ack_timeout   = (count_q + 1'b1) >= CountWidth'(page_cfg_i.upd_ack_timeout);
+  assign ack_timeout = (count_q + 1'b1) >= CountWidth'(page_cfg_i.upd_ack_timeout);
   assign release_stuck = (count_q + 1'b1) >= CountWidth'(page_cfg_i.release_timeout);
-  assign in_response   = count_q < CountWidth'(page_cfg_i.response_window);
-  assign backoff_done  = !in_response && (count_q >= CountWidth'(page_cfg_i.upd_backoff));
+  assign in_response = count_q < CountWidth'(page_cfg_i.response_window);
+  assign backoff_done = !in_response && (count_q >= CountWidth'(page_cfg_i.upd_backoff));
 
   // Stall cycles of the window against the limit latched at the acknowledge rise
   assign stall_over = (state_q == U_WIN) && (stall_count_q > (StallWidth + 1)'(stall_limit_q));
@@ -239,17 +239,17 @@ module coc_dfi_upd
     end
   end
 
-  assign req_o      = req_q;
-  assign type_o     = type_q;
-  assign cs_state_o = cs_q;
-  assign refused_o  = refused_q;
-  assign win_o      = win_q;
-  assign live_o     = win_q && ack_i;
+  assign req_o         = req_q;
+  assign type_o        = type_q;
+  assign cs_state_o    = cs_q;
+  assign refused_o     = refused_q;
+  assign win_o         = win_q;
+  assign live_o        = win_q && ack_i;
   assign stall_fault_o = stall_over && !fenced_i;
 
   // The PHY-master request may rise once a late acknowledge of a withdrawn
   // update request can no longer arrive as a crossed grant.
-  assign mstr_ok_o  = !ack_i && (state_q == U_IDLE || (state_q == U_BACKOFF && !in_response));
+  assign mstr_ok_o     = !ack_i && (state_q == U_IDLE || (state_q == U_BACKOFF && !in_response));
 
   `COC_ASSERT(upd_req_matches_state_a, req_q == (state_q == U_REQ || state_q == U_WIN))
   `COC_ASSERT(upd_win_matches_state_a, win_q == (state_q == U_WIN))

@@ -10,7 +10,11 @@
 // short jobs do not give up the rest of their credit. A candidate whose PHY-master
 // request cannot rise when the engine is free is not waited for, because an
 // update window held open by delay-port backpressure has no bound. Ready
-// subchannels after it stand in, one slice each, and it keeps its turn.
+// subchannels after it stand in, one slice each, and it keeps its turn. The
+// candidate's update requests are held off so that its PHY-master request can
+// rise at its turn. An overdue subchannel is let through early in another
+// owner's slice, so that its window closes before that slice's limit, or
+// while nobody else wants the engine.
 
 `include "coc_assert.svh"
 
@@ -24,6 +28,7 @@ module coc_sched
   import coc_pkg::*;
 #(
   parameter int unsigned NumSubch = 8,
+  parameter int unsigned NumNibbles = 10,
   parameter int unsigned NumRanks = 2
 ) (
   input  logic clk_i,
@@ -41,9 +46,13 @@ module coc_sched
   input  logic [NumSubch-1:0] mstr_busy_i,
   input  logic [NumSubch-1:0] mstr_req_i,
   input  logic [NumSubch-1:0] mstr_ready_i,
+  input  logic [NumSubch-1:0] upd_req_i,
 
   // Cleanup still owed after a lost window or reset
   input  logic [NumSubch-1:0] dirty_i,
+
+  // Tracking moves pending for at least one interval
+  input  logic [NumSubch-1:0] overdue_i,
 
   // Slice grant to coc_dfi and coc_seq
   output logic slice_start_o,
@@ -51,6 +60,7 @@ module coc_sched
   output logic owner_valid_o,
   output subch_id_t owner_o,
   output logic [NumSubch-1:0] next_candidate_o,
+  output logic [NumSubch-1:0] upd_hold_o,
 
   // Slice end from coc_seq
   input  logic slice_done_i,
@@ -123,6 +133,19 @@ module coc_sched
   logic use_fallback;
   logic chosen_valid;
   index_t chosen;
+
+  // Update hold of the next candidate, lifted for an overdue one
+  localparam int unsigned CloseWidth = 14;
+  localparam int unsigned StopBase = 2 * (NumNibbles * (NumRanks - 1) + 1) + NumRanks + 7;
+  logic [CloseWidth-1:0] stop_close_q;
+  logic [SliceWidth-1:0] elapsed_q;
+  logic [NumSubch-1:0] early;
+  logic [NumSubch-1:0] alone;
+  logic [NumSubch-1:0] lift;
+  logic [NumSubch-1:0] lifted_q;
+  logic [NumSubch-1:0] spent_q;
+  logic [NumSubch-1:0] lift_up_q;
+  logic [NumSubch-1:0] upd_req_q;
 
   // Grant
   logic grant_fire;
@@ -266,9 +289,11 @@ module coc_sched
                        (!candidate_valid_q || (pass_q && !fallback_valid_q));
 
   // Pass over the candidate from the next cycle while the engine is free and
-  // the candidate's request cannot rise
+  // the candidate's request cannot rise. A candidate whose hold was lifted
+  // inside the last slice is waited for instead, because its window closes
+  // within the close bound once the hold is back.
   assign pass_d = ((state_q != ENG_SLICE) || engine_free) && !grant_fire && candidate_valid_q &&
-                  !mstr_ready_i[candidate_q];
+                  !mstr_ready_i[candidate_q] && !lifted_q[candidate_q];
 
   always_comb begin
     grant  = '0;
@@ -393,6 +418,71 @@ module coc_sched
     end
   end
 
+  // Close bound of a stopped update window without its release and response
+  // window, floor(8*(S + 2)/7) + 4 with S from the batch stop. The divide by
+  // seven is a multiply by 9,363/65,536, exact for every S the build allows.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stop_close_q <= '0;
+    end else begin
+      logic [  CloseWidth-1:0] span;
+      logic [2*CloseWidth+1:0] seventh;
+      span = CloseWidth'(StopBase) + CloseWidth'(glb_cfg_i.port_stall);
+      seventh = (2 * CloseWidth + 2)'(span) * (2 * CloseWidth + 2)'(9363);
+      stop_close_q <= span + CloseWidth'(seventh >> 16) + CloseWidth'(4);
+    end
+  end
+
+  // Cycles of the owner's slice since its request rose
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      elapsed_q <= '0;
+    end else if (slice_start_o) begin
+      elapsed_q <= '0;
+    end else if (owner_valid_q && mstr_req_i[owner_q] && elapsed_q != '1) begin
+      elapsed_q <= elapsed_q + 1'b1;
+    end
+  end
+
+  // An overdue candidate may open its update window while another owner's
+  // request is high and early enough that the window, stopped at the end of
+  // the lift, closes by that slice's limit. It may also while no other
+  // subchannel is eligible, and the engine then waits for it.
+  always_comb begin
+    for (int s = 0; s < NumSubch; s++) begin
+      logic [NumSubch-1:0] others;
+      logic [CloseWidth:0] close;
+      others = eligible;
+      others[s] = 1'b0;
+      close = (CloseWidth + 1)'(stop_close_q) +
+              (CloseWidth + 1)'(page_cfg_i[s].release_timeout) +
+              (CloseWidth + 1)'(page_cfg_i[s].response_window);
+      early[s] = owner_valid_q && (owner_q != index_t'(s)) && mstr_req_i[owner_q] &&
+                 ((CloseWidth + 1)'(elapsed_q) + close < (CloseWidth + 1)'(grant_q.limit));
+      alone[s] = (others == '0);
+      lift[s] = overdue_i[s] && !spent_q[s] && (early[s] || alone[s]);
+    end
+  end
+
+  assign upd_hold_o = next_candidate_o & ~lift;
+
+  // A window lifted early in another slice is waited for rather than stood
+  // in for. One lifted request per turn, so that a controller that refuses it
+  // costs a lone subchannel at most one acknowledge timeout before its grant.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lifted_q  <= '0;
+      spent_q   <= '0;
+      lift_up_q <= '0;
+      upd_req_q <= '0;
+    end else begin
+      upd_req_q <= upd_req_i;
+      lifted_q  <= next_candidate_o & ~grant & (lifted_q | (lift & early));
+      lift_up_q <= next_candidate_o & ~grant & (lift_up_q | (lift & upd_req_i));
+      spent_q   <= ~grant & ~fenced_i & (spent_q | (lift_up_q & upd_req_q & ~upd_req_i));
+    end
+  end
+
   `COC_ASSERT_INIT(subch_range_a, NumSubch >= 1 && NumSubch <= MaxSubch)
   `COC_ASSERT_INIT(rank_range_a, NumRanks >= 1 && NumRanks <= MaxRanks)
 
@@ -442,9 +532,9 @@ module coc_sched
       grant_fire && !use_fallback |=> pointer_q == ((owner_q == index_t'(NumSubch - 1)) ? '0 : owner_q + 1'b1))
   `COC_ASSERT(stand_in_keeps_pointer_a, grant_fire && use_fallback |=> $stable(pointer_q))
   // Jobs are taken inside a slice only while the owner's request is high
-  `COC_ASSERT(chain_in_slice_a,
-              chain_done_i || chain_start_i
-              |-> state_q == ENG_SLICE && !done_seen_q && !slice_done_i && mstr_req_i[owner_q])
+  `COC_ASSERT(
+      chain_in_slice_a,
+      chain_done_i || chain_start_i |-> state_q == ENG_SLICE && !done_seen_q && !slice_done_i && mstr_req_i[owner_q])
   `COC_ASSERT(chain_done_queued_a, chain_done_i |-> next_valid_o)
   `COC_COVER(credit_pass_c, credit_pass)
   `COC_COVER(direct_handoff_c, handoff && grant_fire)

@@ -6,9 +6,10 @@
 // band becomes pending for every committed rank of the nibble. Pending moves
 // raise the subchannel's PHY-update request, and granted windows are drained in
 // grant order as delta writes through the delay port. A batch stops early when
-// its subchannel is the scheduler's next candidate or its tracking is disabled,
-// finishing only the ranks of the read DQS moves it has started. A move cut by
-// a fence keeps its missing ranks, and they land in the next window, alone.
+// the scheduler holds its subchannel's updates for its turn or its tracking is
+// disabled, finishing only the ranks of the read DQS moves it has started. A
+// move cut by a fence keeps its missing ranks, and they land in the next
+// window, alone.
 
 `include "coc_assert.svh"
 
@@ -41,6 +42,7 @@ module coc_track
   input  logic [NumSubch-1:0] upd_stop_i,
   output logic [NumSubch-1:0] upd_want_o,
   output logic [NumSubch-1:0] upd_done_o,
+  output logic [NumSubch-1:0] overdue_o,
 
   // Moves to coc_dly
   output logic dly_valid_o,
@@ -98,9 +100,12 @@ module coc_track
   logic [NumSubch-1:0] running;
   logic [NumSubch-1:0] landed;
   logic [NumSubch-1:0] restart;
+  logic [NumSubch-1:0] stale;
   logic [NumSubch-1:0] counting;
   logic [NumSubch-1:0] expire;
   logic [NumSubch-1:0] stream_done;
+  logic [NumSubch-1:0] busy_q;
+  logic [NumSubch-1:0][IntervalWidth-1:0] interval_limit;
 
   // Write issued to the delay port
   dly_req_t req_next;
@@ -126,24 +131,28 @@ module coc_track
       // Counts taken on a code that has since changed are dropped
       landed[s] = dly_event_valid_i & dly_event_i.subch == subch_id_t'(s) &
                   (dly_event_i.op == DLY_OP_COMMIT | dly_event_i.op == DLY_OP_DELTA);
-      restart[s] = ~running[s] | job_end_i[s] | landed[s];
+      // A record still set outside a PHY-master window was left by a lost
+      // window or a reset, and the PHY may hold scratch codes until its
+      // cleanup. A record set and cleared inside one window leaves the codes
+      // the interval was counting on, so it does not restart the interval.
+      stale[s] = dirty_i[s] & ~mstr_busy_i[s] & ~busy_q[s];
+      restart[s] = ~enabled[s] | stale[s] | job_end_i[s] | landed[s];
     end
   end
 
   // Interval timers
   logic [NumSubch-1:0][IntervalWidth-1:0] interval_q;
   logic [NumSubch-1:0] expired_q;
-  logic [NumSubch-1:0] busy_q;
 
   always_comb begin
     for (int unsigned s = 0; s < NumSubch; s++) begin
-      logic [IntervalWidth-1:0] limit;
-      limit = (page_cfg_i[s].track_interval < IntervalWidth'(IntervalMin)) ?
-              IntervalWidth'(IntervalMin) : page_cfg_i[s].track_interval;
+      interval_limit[s] = (page_cfg_i[s].track_interval < IntervalWidth'(IntervalMin)) ?
+                          IntervalWidth'(IntervalMin) : page_cfg_i[s].track_interval;
       // Counts are also ignored in the cycle after the acknowledge falls
       counting[s] = running[s] & ~mstr_busy_i[s] & ~busy_q[s];
       // A new expiry waits while the last one's sums are still streaming
-      expire[s] = counting[s] & ~restart[s] & ~expired_q[s] & (interval_q[s] >= limit - 1'b1);
+      expire[s] = counting[s] & ~restart[s] & ~expired_q[s] &
+                  (interval_q[s] >= interval_limit[s] - 1'b1);
     end
   end
 
@@ -474,6 +483,31 @@ module coc_track
   end
 
   assign upd_want_o = want_q;
+
+  // Overdue once a move has waited one interval of wall-clock cycles, and the
+  // scheduler may then let the update request through while the subchannel
+  // is its next candidate
+  logic [NumSubch-1:0][IntervalWidth-1:0] late_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      late_q <= '0;
+    end else begin
+      for (int unsigned s = 0; s < NumSubch; s++) begin
+        if (!has_pending[s] || fenced_i[s]) begin
+          late_q[s] <= '0;
+        end else if (late_q[s] < interval_limit[s]) begin
+          late_q[s] <= late_q[s] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned s = 0; s < NumSubch; s++) begin
+      overdue_o[s] = late_q[s] >= interval_limit[s];
+    end
+  end
 
   // Granted windows in grant order, ties to the lower subchannel
   logic [NumSubch-1:0] win_q;

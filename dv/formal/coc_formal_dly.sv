@@ -74,7 +74,7 @@ module coc_formal_dly
     .dfi_phyupd_ack_i      (dfi_phyupd_ack_i),
     .slice_start_i         (slice_start_i),
     .slice_grant_i         (slice_grant_i),
-    .next_candidate_i      (next_candidate_i),
+    .upd_hold_i            (next_candidate_i),
     .mstr_release_i        (mstr_release_i),
     .seq_fence_i           (seq_fence_i),
     .seq_fence_err_i       (seq_fence_err_i),

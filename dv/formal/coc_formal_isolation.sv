@@ -135,7 +135,7 @@ module coc_formal_isolation
       .dfi_phyupd_ack_i      (c == 0 ? upd_ack_a_i : upd_ack_b),
       .slice_start_i         (c == 0 ? slice_start_a_i : slice_start_b_i),
       .slice_grant_i         (c == 0 ? slice_grant_a_i : slice_grant_b_i),
-      .next_candidate_i      (c == 0 ? next_candidate_a_i : next_candidate_b),
+      .upd_hold_i            (c == 0 ? next_candidate_a_i : next_candidate_b),
       .mstr_release_i        (c == 0 ? release_a_i : release_b),
       .seq_fence_i           (c == 0 ? seq_fence_a_i : seq_fence_b),
       .seq_fence_err_i       (seq_fence_err_i),

@@ -98,6 +98,7 @@ module coc_formal_sched
   logic owner_valid;
   subch_id_t owner;
   logic [NumSubch-1:0] next_candidate;
+  logic [NumSubch-1:0] upd_hold;
   logic slice_done;
   slice_result_t slice_result;
   logic [NumSubch-1:0] mstr_release;
@@ -137,12 +138,15 @@ module coc_formal_sched
     .mstr_busy_i     (mstr_busy),
     .mstr_req_i      (mstr_req),
     .mstr_ready_i    (mstr_ready),
+    .upd_req_i       (upd_req),
     .dirty_i         (dirty_i),
+    .overdue_i       ('0),
     .slice_start_o   (slice_start),
     .slice_grant_o   (slice_grant),
     .owner_valid_o   (owner_valid),
     .owner_o         (owner),
     .next_candidate_o(next_candidate),
+    .upd_hold_o      (upd_hold),
     .slice_done_i    (slice_done),
     .slice_result_i  (slice_result),
     .next_valid_o    (next_valid),
@@ -171,7 +175,7 @@ module coc_formal_sched
     .dfi_phyupd_ack_i      (dfi_phyupd_ack_i),
     .slice_start_i         (slice_start),
     .slice_grant_i         (slice_grant),
-    .next_candidate_i      (next_candidate),
+    .upd_hold_i            (upd_hold),
     .mstr_release_i        (mstr_release),
     .seq_fence_i           (seq_fence),
     .seq_fence_err_i       (finish_err_i),

@@ -59,6 +59,7 @@ module coc_formal_track
     .upd_stop_i       (upd_stop_i),
     .upd_want_o       (upd_want),
     .upd_done_o       (upd_done),
+    .overdue_o        (),
     .dly_valid_o      (dly_valid),
     .dly_req_o        (dly_req),
     .dly_ready_i      (dly_ready_i),

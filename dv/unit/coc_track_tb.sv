@@ -112,6 +112,7 @@ module coc_track_tb;
       .upd_stop_i('0),
       .upd_want_o(upd_want),
       .upd_done_o(upd_done),
+      .overdue_o(),
       .dly_valid_o(dly_valid),
       .dly_req_o(dly_req),
       .dly_ready_i(dly_ready),
@@ -509,8 +510,9 @@ module coc_track_tb;
       if (!enabled && win_state[s] == WIN_IDLE && !in_flight(s))
         for (int n = 0; n < NumNibbles; n++)
           if (pend_rd[s][n] != 0 && pend_rd_cut[s][n] && !pend_rd_landed[s][n]) drop_rd(s, n);
-      // A dirty record takes no counts and restarts the interval when it clears
-      if (enabled && dirty[s]) restart(s);
+      // A dirty record takes no counts, and one seen outside a busy window
+      // restarts the interval
+      if (enabled && dirty[s] && !mstr_busy[s]) restart(s);
       if (!loop_active(s)) continue;
       if (gap_left[s] > 0) begin
         gap_left[s]--;
@@ -1547,6 +1549,29 @@ module coc_track_tb;
   endtask
 
   // A batch cut by a disable or a fence never leaves the ranks of a nibble apart
+  // A dirty record set and cleared inside each busy window leaves the interval
+  // running, so counts taken between slices add up to an expiry
+  task automatic test_dirty_in_window();
+    cycle_budget = 200_000;
+    set_gains(5, 64, 0, 0, 15, 2048);
+    commit_all(5, DLY_RD_DQS, 64);
+    wait_count(5, Guard + 4);
+    set_fixed(5, 3, 15);
+    for (int k = 0; k < 6; k++) begin
+      wait_cycles(700);
+      busy_on(5);
+      dirty[5] = 1'b1;
+      wait_cycles(200);
+      dirty[5] = 1'b0;
+      busy_off(5);
+    end
+    set_fixed(5, 3, 0);
+    wait_cycles(3 * 2048);
+    drain(20_000);
+    if (rd_moves_of[5][3] == 0)
+      fail("subchannel 5 nibble 3 never moved on counts taken between busy windows");
+  endtask
+
   task automatic test_batch_cut();
     int count;
     cycle_budget = 300_000;
@@ -2209,6 +2234,7 @@ module coc_track_tb;
       "retrain_wins": test_retrain_wins();
       "refused_windows": test_refused_windows();
       "fence_dirty": test_fence_dirty();
+      "dirty_in_window": test_dirty_in_window();
       "write_drift": test_write_drift();
       "batch": test_batch();
       "step_lower": test_step_lower();
