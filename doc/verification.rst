@@ -200,6 +200,9 @@ are named in the known-issues list beside it, with their reasons.
    * - ``empty_bit_wr``
      - a write DQ with no passing region while its nibble passes, fenced and recorded, good bits committed, a bystander's job unaffected
      - in regression
+   * - ``empty_bit_fresh_rd``, ``empty_bit_fresh_wr``
+     - bit 2 of nibble 1 with no read DQ or write DQ eye on a rank with nothing committed: good bits committed, the failing bit written only the sweep codes, so it keeps the last one, and its readback slot reads ``0x000``. Then on a fresh run the same bit fails after a job that committed it, and keeps its code and flag
+     - in regression at the default and minimum builds, fails on the design as it stands (README, known issues)
    * - ``wr_level``, ``wr_level_dead``
      - write leveling against the model and the true edge, then a second leveling that moves each write DQ with its write DQS in the window of the DQS commit (S1), and a nibble with no feedback edge fenced as a dead lane
      - in regression
@@ -248,6 +251,9 @@ are named in the known-issues list beside it, with their reasons.
    * - ``track_ramp``
      - read DQS phase ramping one step every 20,000 cycles with one step of jitter on every nibble of eight subchannels, default loop registers, a step of 3 to pull in, 280,000 cycles: lock time and worst distance from the true phase after lock (target two steps), every move against the loop model
      - in regression
+   * - ``track_retrain_ramp``
+     - the ramp of ``track_ramp`` at the default loop registers on one page at the minimum build and on two and eight pages at the default build, each page retraining without a break: one-rank read DQS retrains first, where no read DQS tracking write may reach a committed rank within a fresh interval after its commit window, then 240,000 cycles of read DQ retrains, with read DQS within two steps of the true phase in live traffic and at the delay port, and PHY-update windows on every page
+     - in regression, fails on the design as it stands (README, known issues)
    * - ``track_window_pd``
      - R2: a read deskew retrain with phase-detector counts driven only inside its PHY-master windows moves no read DQS, and the same counts outside the windows do
      - in regression

@@ -31,6 +31,10 @@ package coc_tb_track_pkg;
   localparam int unsigned DriftSteps = 3;
   localparam int unsigned AckResetCycles = 8;
   localparam int unsigned RetrainDriftPeriod = 2000;
+  localparam int unsigned RetrainRampCycles = 240000;
+  localparam int unsigned RetrainDqsCycles = 60000;
+  localparam int unsigned RetrainDqsJobs = 2;
+  localparam int unsigned RetrainDqsLimit = 400000;
 
   // Shadow slots checked after a reset: read DQ bit 0, read DQS, write DQS
   localparam int unsigned ResetSlots[3] = '{0, 8, 11};
@@ -90,6 +94,26 @@ package coc_tb_track_pkg;
     bit flip_at_window;
     bit flipped;
 
+    // one-rank read DQS retrains under the ramp: ranks of the jobs in hand, the rank that
+    // the open window commits, and per rank the live cycles since its commit window closed
+    bit accuracy_live;
+    bit retrain_watch_on;
+    bit guard_commits;
+    int unsigned retrain_ranks[MaxSubch][$];
+    int unsigned retrain_next[MaxSubch];
+    int unsigned retrain_done[MaxSubch];
+    bit retrain_irq_q[MaxSubch];
+    bit retrain_window_q[MaxSubch];
+    int retrain_commit_rank[MaxSubch];
+    bit guard_on[MaxSubch][MaxRanks];
+    int unsigned guard_count[MaxSubch][MaxRanks];
+    int unsigned guard_windows[MaxSubch][MaxRanks];
+    int unsigned guards_started;
+    int unsigned guarded_writes;
+    int worst_port_distance;
+    string worst_port_where;
+    string retrain_error;
+
     function new(virtual coc_tb_if bus, apb_driver driver, rd_center_model model,
                  int unsigned subchs, int unsigned nibbles, int unsigned ranks,
                  int unsigned width);
@@ -100,6 +124,9 @@ package coc_tb_track_pkg;
       loop_script = "dv/unit/pi_model.py";
       void'($value$plusargs("pi_model=%s", loop_script));
       accuracy_on = 1'b0;
+      accuracy_live = 1'b0;
+      retrain_watch_on = 1'b0;
+      retrain_error = "";
       record_first_move = 1'b0;
       flip_at_window = 1'b0;
       reset_error = "";
@@ -206,6 +233,8 @@ package coc_tb_track_pkg;
     // Distance of every committed read DQS from the true phase, lock per nibble
     function void accuracy_sample();
       for (int s = 0; s < num_subch; s++) begin
+        // a read DQS retrain leaves sweep codes in the PHY until its window closes
+        if (accuracy_live && (vif.phymstr_req[s] || vif.phymstr_ack[s])) continue;
         for (int n = 0; n < num_nibbles; n++) begin
           int truth;
           int worst;
@@ -272,6 +301,7 @@ package coc_tb_track_pkg;
           end
           loop_sample(s);
         end
+        if (retrain_watch_on) retrain_sample();
         if (accuracy_on && loop_cycle % 4 == 0) accuracy_sample();
         if (move_error != "") tb_fail(move_error);
       end
@@ -401,6 +431,24 @@ package coc_tb_track_pkg;
       return plants[s].phy_code(r, n, 0, DLY_RD_DQS);
     endfunction
 
+    // One step per RampPeriod with one step of jitter on every nibble, and a detector of
+    // gain counts per step. A nonzero offset moves each detector target by that many steps
+    // either way.
+    task start_ramp(logic [MaxSubch-1:0] pages, int unsigned offset, int unsigned gain);
+      for (int s = 0; s < num_subch; s++) begin
+        if (!pages[s]) continue;
+        plants[s].drift_period = RampPeriod;
+        plants[s].drift_origin = plants[s].cycle;
+        for (int n = 0; n < num_nibbles; n++) begin
+          plants[s].drift_offset[n] = plants[s].rng.range(0, RampPeriod - 1);
+          if (offset != 0)
+            plants[s].pd_target[n] += plants[s].rng.percent(50) ? int'(offset) : -int'(offset);
+        end
+        plants[s].pd_jitter = 1;
+        plants[s].pd_gain = gain;
+      end
+    endtask
+
     // Tracking accuracy: ramp of one step per RampPeriod with one step of jitter on every
     // nibble of every subchannel, default loop registers, moves against the NumPy model
     task test_track_ramp();
@@ -419,17 +467,7 @@ package coc_tb_track_pkg;
       track_bring_up(pages);
 
       // phase ramp, jitter and a step of RampOffset that tracking must pull in
-      for (int s = 0; s < num_subch; s++) begin
-        plants[s].drift_period = RampPeriod;
-        plants[s].drift_origin = plants[s].cycle;
-        for (int n = 0; n < num_nibbles; n++) begin
-          plants[s].drift_offset[n] = plants[s].rng.range(0, RampPeriod - 1);
-          plants[s].pd_target[n] += plants[s].rng.percent(50) ? int'(RampOffset) :
-                                    -int'(RampOffset);
-        end
-        plants[s].pd_jitter = 1;
-        plants[s].pd_gain = ramp_gain;
-      end
+      start_ramp(pages, RampOffset, ramp_gain);
       loop_open("track_ramp");
       tracking_on(pages, 1'b1);
       step_limit = loop_step[0];
@@ -470,6 +508,249 @@ package coc_tb_track_pkg;
                           worst_distance, worst_where));
       for (int s = 0; s < num_subch; s++)
         if (vif.fenced[s]) tb_fail($sformatf("subch %0d fenced", s));
+    endtask
+
+    // Per cycle while one-rank read DQS retrains run under the ramp. A job completes in the
+    // window that commits its rank, and the commit restarts the interval and drops the
+    // rank's pending moves, so no read DQS tracking write may reach that rank before a
+    // fresh interval of live cycles has passed after the window. The interval may start a
+    // cycle away from each window edge, hence one cycle per window and LoopGuard of slack.
+    function void retrain_sample();
+      for (int s = 0; s < num_subch; s++) begin
+        bit window;
+        window = vif.phymstr_req[s] || vif.phymstr_ack[s];
+
+        if (vif.irq[s] && !retrain_irq_q[s]) begin
+          if (retrain_ranks[s].size() == 0) begin
+            if (retrain_error == "")
+              retrain_error = $sformatf("cycle %0d: subch %0d reported a job done with none in hand",
+                                        loop_cycle, s);
+          end else begin
+            retrain_commit_rank[s] = int'(retrain_ranks[s].pop_front());
+            retrain_done[s]++;
+          end
+        end
+        retrain_irq_q[s] = vif.irq[s];
+
+        if (window && !retrain_window_q[s])
+          for (int r = 0; r < num_ranks; r++) guard_windows[s][r]++;
+        retrain_window_q[s] = window;
+        if (!window && retrain_commit_rank[s] >= 0 && guard_commits) begin
+          guard_on[s][retrain_commit_rank[s]] = 1'b1;
+          guard_count[s][retrain_commit_rank[s]] = 0;
+          guard_windows[s][retrain_commit_rank[s]] = 0;
+          guards_started++;
+        end
+        if (!window) retrain_commit_rank[s] = -1;
+
+        if (vif.dly_valid && vif.dly_ready && vif.dly_write.subch == s && vif.phyupd_req[s] &&
+            vif.phyupd_ack[s] && vif.dly_write.field == DLY_RD_DQS) begin
+          int unsigned rank;
+          int unsigned nibble;
+          int distance;
+          rank = vif.dly_write.rank;
+          nibble = vif.dly_write.nibble;
+          distance = circ_dist(int'(vif.dly_write.code), truth_of(s, nibble), num_codes);
+          if (lock_at[s][nibble] >= 0 && distance > worst_port_distance) begin
+            worst_port_distance = distance;
+            worst_port_where = $sformatf("subch %0d rank %0d nibble %0d wrote %0d at cycle %0d, true center %0d",
+                                         s, rank, nibble, vif.dly_write.code,
+                                         loop_cycle - accuracy_start,
+                                         (truth_of(s, nibble) % int'(num_codes) +
+                                          int'(num_codes)) % int'(num_codes));
+          end
+          if (guard_on[s][rank]) begin
+            int bound;
+            guarded_writes++;
+            bound = int'(loop_interval[s]) - int'(LoopGuard) - int'(guard_windows[s][rank]);
+            if (int'(guard_count[s][rank]) < bound && retrain_error == "")
+              retrain_error = $sformatf("cycle %0d: subch %0d rank %0d nibble %0d read DQS tracking write %0d live cycles after the window that committed the rank, a move from fresh counts needs %0d",
+                                        loop_cycle, s, rank, nibble, guard_count[s][rank], bound);
+          end
+        end
+
+        if (!window)
+          for (int r = 0; r < num_ranks; r++)
+            if (guard_on[s][r] && ++guard_count[s][r] >= loop_interval[s]) guard_on[s][r] = 1'b0;
+      end
+    endfunction
+
+    task retrain_submit(int unsigned s);
+      retrain_ranks[s].push_back(retrain_next[s]);
+      submit(s, MaxRanks'(1 << retrain_next[s]));
+      retrain_next[s] = (retrain_next[s] + 1) % num_ranks;
+    endtask
+
+    // Submits on every enabled page at each job end until the page has done jobs_wanted
+    // jobs and the stretch of cycles has passed, keeping jobs_held jobs in hand. With drain
+    // set the jobs in hand then run to their end. Commit windows are checked only for read
+    // DQS retrains.
+    task retrain_stretch(logic [MaxSubch-1:0] pages, int unsigned cycles,
+                         int unsigned jobs_wanted, int unsigned jobs_held, bit read_dqs,
+                         bit drain, int unsigned limit);
+      longint start;
+      bit open;
+      start = loop_cycle;
+      guard_commits = read_dqs;
+      for (int s = 0; s < num_subch; s++) begin
+        retrain_done[s] = 0;
+        if (pages[s]) repeat (jobs_held) retrain_submit(s);
+      end
+      do begin
+        tick();
+        open = 1'b0;
+        for (int s = 0; s < num_subch; s++) begin
+          bit more;
+          if (!pages[s]) continue;
+          more = loop_cycle - start < cycles || retrain_done[s] < jobs_wanted;
+          if (vif.irq[s]) begin
+            apb.write(page_addr(s, PageIrqStatus), 32'h2);
+            if (more && retrain_ranks[s].size() < jobs_held) retrain_submit(s);
+          end
+          if (more || (drain && retrain_ranks[s].size() != 0)) open = 1'b1;
+        end
+        if (retrain_error != "") tb_fail(retrain_error);
+        if (loop_cycle - start > limit)
+          tb_fail($sformatf("retrain jobs still in hand %0d cycles into the stretch", limit));
+      end while (open);
+      if (read_dqs) $display("read DQS retrains done after %0d cycles", loop_cycle - start);
+      else $display("read DQ retrains done after %0d cycles", loop_cycle - start);
+    endtask
+
+    // Tracking accuracy while every enabled page retrains without a break, at the register
+    // defaults under the ramp. One-rank read DQS retrains come first, with the commit
+    // windows checked against the moves after them. Then read DQ retrains, which leave read
+    // DQS to tracking alone, run for RetrainRampCycles.
+    task test_track_retrain_ramp();
+      logic [MaxSubch-1:0] pages;
+      logic [31:0] gain;
+      logic [31:0] control;
+      logic [31:0] data;
+      int unsigned count;
+      int unsigned windows_before[MaxSubch];
+      int unsigned landed_before[MaxSubch];
+      int unsigned dqs_jobs[MaxSubch];
+      longint latest_lock;
+      string late_nibble;
+      string failures[$];
+      count = num_subch;
+      void'($value$plusargs("pages=%d", count));
+      if (count < 1 || count > num_subch)
+        tb_fail($sformatf("+pages=%0d outside 1 to %0d", count, num_subch));
+      monitor.cycle_budget = 2 * BringUpCycles + RetrainDqsLimit + RetrainRampCycles + 400000;
+      choose_addresses();
+      set_backpressure(90, 90);
+      focus = 0;
+      pages = MaxSubch'((1 << count) - 1);
+      start_run(0);
+      track_bring_up(pages);
+
+      // loop registers at their reset values
+      for (int s = 0; s < num_subch; s++) begin
+        if (!pages[s]) continue;
+        read_field(s, PageTrackGain, gain);
+        read_field(s, PageTrackCtrl, control);
+        if (gain[15:0] != {8'd2, 8'd16} || control[7:0] != {4'd1, 4'd1} ||
+            control[31:16] != 16'd4096)
+          tb_fail($sformatf("subch %0d TRACK_GAIN 0x%08h TRACK_CTRL 0x%08h, not the reset values",
+                            s, gain, control));
+        loop_interval[s] = control[31:16];
+      end
+
+      start_ramp(pages, 0, RampDetectorGain);
+      for (int s = 0; s < num_subch; s++) begin
+        if (!pages[s]) continue;
+        apb.write(page_addr(s, PageIrqStatus), 32'hF);
+        apb.write(page_addr(s, PageIrqEnable), 32'h2);
+      end
+      tracking_on(pages, 1'b0);
+      step_limit = 1;
+
+      for (int s = 0; s < MaxSubch; s++) begin
+        retrain_ranks[s].delete();
+        retrain_next[s] = 0;
+        retrain_irq_q[s] = vif.irq[s];
+        retrain_window_q[s] = vif.phymstr_req[s] || vif.phymstr_ack[s];
+        retrain_commit_rank[s] = -1;
+        for (int r = 0; r < MaxRanks; r++) begin
+          guard_on[s][r] = 1'b0;
+          guard_count[s][r] = 0;
+          guard_windows[s][r] = 0;
+        end
+        for (int n = 0; n < MaxNibbles; n++) lock_at[s][n] = -1;
+      end
+      guards_started = 0;
+      guarded_writes = 0;
+      worst_distance = 0;
+      worst_where = "";
+      worst_port_distance = 0;
+      worst_port_where = "";
+      accuracy_start = loop_cycle;
+      accuracy_live = 1'b1;
+      accuracy_on = 1'b1;
+      retrain_watch_on = 1'b1;
+
+      // read DQS retrains, one job in hand per page
+      retrain_stretch(pages, RetrainDqsCycles, RetrainDqsJobs, 1, 1'b1, 1'b1, RetrainDqsLimit);
+      for (int s = 0; s < num_subch; s++) dqs_jobs[s] = retrain_done[s];
+      sweep_read_dq();
+
+      // read DQ retrains, one job active and one queued per page
+      for (int s = 0; s < num_subch; s++) begin
+        windows_before[s] = monitor.upd_windows[s];
+        landed_before[s] = rd_dqs_landed[s];
+      end
+      retrain_stretch(pages, RetrainRampCycles, 0, 2, 1'b0, 1'b0, RetrainRampCycles + 1000);
+      accuracy_on = 1'b0;
+      retrain_watch_on = 1'b0;
+
+      // figures first, then the verdict
+      latest_lock = 0;
+      late_nibble = "";
+      for (int s = 0; s < num_subch; s++) begin
+        if (!pages[s]) continue;
+        for (int n = 0; n < num_nibbles; n++) begin
+          if (lock_at[s][n] < 0) failures.push_back($sformatf("subch %0d nibble %0d never locked", s, n));
+          else if (lock_at[s][n] - accuracy_start > latest_lock) begin
+            latest_lock = lock_at[s][n] - accuracy_start;
+            late_nibble = $sformatf("subch %0d nibble %0d", s, n);
+          end
+        end
+      end
+      for (int s = 0; s < num_subch; s++) begin
+        int unsigned windows;
+        if (!pages[s]) continue;
+        windows = monitor.upd_windows[s] - windows_before[s];
+        read_field(s, PageUpdateCount, data);
+        $display("subch %0d: %0d read DQS retrains, then %0d read DQ retrains with %0d PHY-update windows and %0d read DQS tracking writes, UPDATE_COUNT %0d in all",
+                 s, dqs_jobs[s], retrain_done[s], windows, rd_dqs_landed[s] - landed_before[s],
+                 data[15:0]);
+        if (windows == 0)
+          failures.push_back($sformatf("subch %0d: no PHY-update window in %0d cycles of read DQ retrains",
+                                       s, RetrainRampCycles));
+        if (vif.fenced[s]) failures.push_back($sformatf("subch %0d fenced", s));
+        read_field(s, PageError, data);
+        if (data[17:0] != 0) failures.push_back($sformatf("subch %0d ERROR 0x%05h", s, data[17:0]));
+      end
+      $display("tracking under retraining: worst_distance_steps=%0d port_worst_steps=%0d target_steps=%0d lock_cycles=%0d pages=%0d cycles=%0d commit_windows=%0d guarded_writes=%0d",
+               worst_distance, worst_port_distance, AccuracyTarget, latest_lock, count,
+               loop_cycle - accuracy_start, guards_started, guarded_writes);
+      $display("worst distance at %s", worst_where == "" ? "none" : worst_where);
+      $display("worst tracking write: %s", worst_port_where == "" ? "none" : worst_port_where);
+      if (latest_lock > LockBound)
+        failures.push_back($sformatf("lock took %0d cycles on %s, bound %0d", latest_lock,
+                                     late_nibble, LockBound));
+      if (worst_distance > int'(AccuracyTarget))
+        failures.push_back($sformatf("tracked read DQS %0d steps from the true center after lock, %s",
+                                     worst_distance, worst_where));
+      if (worst_port_distance > int'(AccuracyTarget))
+        failures.push_back($sformatf("read DQS tracking write %0d steps from the true center, %s",
+                                     worst_port_distance, worst_port_where));
+      if (guards_started == 0) failures.push_back("no window with a read DQS commit seen");
+      if (failures.size() != 0) begin
+        foreach (failures[i]) $display("  %s", failures[i]);
+        tb_fail($sformatf("%0d checks failed, first: %s", failures.size(), failures[0]));
+      end
     endtask
 
     // R2: counts driven inside the windows of a read deskew retrain move nothing
@@ -1796,13 +2077,14 @@ package coc_tb_track_pkg;
         "track_fence", "reset_alone", "reset_mid_slice", "reset_mid_batch", "reset_mid_apb",
         "reset_mstr_ack", "reset_upd_ack", "reset_mstr_ack_rise", "reset_upd_ack_rise",
         "track_write_drift", "track_retrain_drift", "reset_pair_split", "vref_reset_dram",
-        "track_disable_batch", "track_fence_batch", "track_upd_drop": begin
+        "track_disable_batch", "track_fence_batch", "track_upd_drop", "track_retrain_ramp": begin
           start_observers();
           fork
             loop_watch();
           join_none
           case (name)
             "track_ramp": test_track_ramp();
+            "track_retrain_ramp": test_track_retrain_ramp();
             "track_window_pd": test_track_window_pd();
             "track_retrain_wins": test_track_retrain_wins();
             "track_refused": test_track_refused();

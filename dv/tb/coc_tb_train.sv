@@ -24,6 +24,10 @@ package coc_tb_train_pkg;
   localparam int unsigned S3Budget = 4000;
   localparam int unsigned R1Budget = 16000;
 
+  // The bit without an eye in the fresh-rank tests
+  localparam int unsigned FreshBadNibble = 1;
+  localparam int unsigned FreshBadBit = 2;
+
   // Shadow readback slots
   localparam int unsigned SlotRdDq = 0;
   localparam int unsigned SlotWrDq = 4;
@@ -310,7 +314,7 @@ package coc_tb_train_pkg;
     // Kept bits must hold their earlier commit.
     task check_dq(dly_field_e field, int unsigned subch, int unsigned rank,
                   logic [MaxBits-1:0] kept, int unsigned old_codes[MaxBits],
-                  int unsigned tolerance = 1);
+                  int unsigned tolerance = 1, logic [MaxBits-1:0] skip = '0);
       int unsigned field_index;
       int unsigned slot_base;
       string name;
@@ -326,6 +330,7 @@ package coc_tb_train_pkg;
         int truth;
         int unsigned nibble;
         int unsigned bit_index;
+        if (skip[d]) continue;
         nibble = d / BitsPerNibble;
         bit_index = d % BitsPerNibble;
         apb.read(shadow_addr(subch, rank, nibble, slot_base + bit_index), data);
@@ -649,6 +654,173 @@ package coc_tb_train_pkg;
         if (s != victim && s != bystander) check_untouched(s, 0);
       report_accuracy("empty_bit_wr", 1'b1);
       report_misses("empty write eye");
+    endtask
+
+    // A recorded write of the focus subchannel that belongs to a sweep step: it lies in a
+    // run of consecutive writes that gives one code to every bit of the field on the rank
+    function bit in_sweep_step(int unsigned index);
+      train_write_t write;
+      write = train_writes[index];
+      for (int first = int'(index) - int'(num_bits) + 1; first <= int'(index); first++) begin
+        logic [MaxBits-1:0] seen;
+        bit whole;
+        if (first < 0 || first + int'(num_bits) > int'(train_writes.size())) continue;
+        seen = '0;
+        whole = 1'b1;
+        for (int i = first; i < first + int'(num_bits); i++) begin
+          train_write_t other;
+          other = train_writes[i];
+          if (other.rank != write.rank || other.field != write.field ||
+              other.code != write.code || other.window != write.window ||
+              seen[other.nibble * BitsPerNibble + other.bit_sel]) begin
+            whole = 1'b0;
+            break;
+          end
+          seen[other.nibble * BitsPerNibble + other.bit_sel] = 1'b1;
+        end
+        if (whole) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    // One run with one bit of rank 0 passing no code of the swept DQ field. Without an
+    // earlier commit the good bits are committed, and the failing bit gets the sweep codes
+    // 0 to N-1 and no other write, so it keeps the last scratch code, and its slot reads
+    // 0x000. After an earlier job of the rank it keeps its committed code and flag, and
+    // every write to it is a sweep step or a write-back of that code.
+    task empty_bit_run(dly_field_e field, bit committed_before);
+      train_kind_e kind;
+      err_cause_e cause;
+      logic [31:0] data;
+      logic [MaxBits-1:0] kept;
+      logic [MaxBits-1:0] skip;
+      int unsigned victim;
+      int unsigned bad;
+      int unsigned slot_base;
+      int unsigned model_nibble;
+      int unsigned model_bit;
+      int unsigned shift;
+      int unsigned writes_to_bad;
+      int unsigned none[MaxBits];
+      int unsigned codes[MaxRanks][MaxBits];
+      int unsigned old_codes[MaxBits];
+      int held;
+      int phy;
+      string name;
+      kind = (field == DLY_WR_DQ) ? KIND_WR_CENTER : KIND_RD_CENTER;
+      slot_base = (field == DLY_WR_DQ) ? SlotWrDq : SlotRdDq;
+      if (field == DLY_WR_DQ) name = "write DQ";
+      else name = "read DQ";
+      if (committed_before) name = {name, ", committed before"};
+      else name = {name, ", fresh rank"};
+      bad = FreshBadNibble * BitsPerNibble + FreshBadBit;
+      train_start();
+      set_backpressure(urange(70, 95), urange(70, 95));
+      victim = pick_victim();
+      focus = victim;
+      if (field == DLY_WR_DQ) make_write_eyes(victim, 1'b0);
+      else make_plain_eyes(victim);
+      program_train_tables();
+      enable_pages(MaxSubch'(1 << victim), 32'h1);
+      foreach (none[d]) none[d] = 0;
+      foreach (old_codes[d]) old_codes[d] = 0;
+
+      // the earlier job commits every bit, then every eye moves a few codes
+      if (committed_before) begin
+        train.clear();
+        submit_kinds(victim, NumKinds'(1 << kind), MaxRanks'(1));
+        wait_jobs(MaxSubch'(1 << victim), 1, 800000);
+        check_dq(field, victim, 0, '0, none);
+        report_misses($sformatf("%s: first job", name));
+        read_codes(victim, slot_base, BitsPerNibble, codes);
+        old_codes = codes[0];
+        apb.write(page_addr(victim, PageIrqStatus), 32'hF);
+        shift = urange(2, 4);
+        for (int d = 0; d < num_bits; d++)
+          if (field == DLY_WR_DQ)
+            plants[victim].wr_eye_center[0][d] = (plants[victim].wr_eye_center[0][d] + shift) %
+                                                 num_codes;
+          else
+            plants[victim].eye_center[0][d] = (plants[victim].eye_center[0][d] + shift) %
+                                              num_codes;
+      end
+
+      if (field == DLY_WR_DQ) set_write_eye(victim, 0, bad, 0, -1, 1'b0);
+      else set_eye(victim, 0, bad, 0, -1, 1'b0);
+      $display("%s: subch %0d rank 0 nibble %0d bit %0d has no eye", name, victim,
+               FreshBadNibble, FreshBadBit);
+      train.clear();
+      train_writes.delete();
+      train_watch_on = 1'b1;
+      fences.predict(victim, ERR_EMPTY_EYE, REF_MSTR_ACK_FALL, 0);
+      submit_kinds(victim, NumKinds'(1 << kind), MaxRanks'(1));
+      wait_fence(victim, 800000);
+      ticks(2000);
+      train_watch_on = 1'b0;
+
+      check_model_fault(ERR_EMPTY_EYE, FreshBadNibble, FreshBadBit,
+                        train.predict_dq_fault(field, victim, 0, cause, model_nibble, model_bit),
+                        cause, model_nibble, model_bit);
+      check_failed_page(victim, cause, kind, model_nibble, model_bit, committed_before ? 1 : 0);
+
+      // the good bits, and a failing bit committed before
+      kept = '0;
+      skip = '0;
+      if (committed_before) kept[bad] = 1'b1;
+      else skip[bad] = 1'b1;
+      check_dq(field, victim, 0, kept, old_codes, 1, skip);
+
+      // every write to the failing bit is a sweep step or its committed code
+      held = -1;
+      writes_to_bad = 0;
+      foreach (train_writes[i]) begin
+        train_write_t write;
+        write = train_writes[i];
+        if (write.rank != 0 || write.field != field || write.nibble != FreshBadNibble ||
+            write.bit_sel != FreshBadBit)
+          continue;
+        held = int'(write.code);
+        if (!committed_before) begin
+          if (write.code != writes_to_bad || !in_sweep_step(i))
+            misses.push_back($sformatf("%s: cycle %0d, window %0d: write %0d to the failing bit gives it code %0d, sweep code %0d expected",
+                                       name, write.cycle, write.window, writes_to_bad,
+                                       write.code, writes_to_bad));
+        end else if (write.code != old_codes[bad] && !in_sweep_step(i)) begin
+          misses.push_back($sformatf("%s: cycle %0d, window %0d: the failing bit written code %0d, which is neither a sweep step nor its committed code",
+                                     name, write.cycle, write.window, write.code));
+        end
+        writes_to_bad++;
+      end
+      apb.read(shadow_addr(victim, 0, FreshBadNibble, slot_base + FreshBadBit), data);
+      phy = plants[victim].phy_code(0, FreshBadNibble, FreshBadBit, field);
+      $display("%s: %0d writes to the failing bit, the last one code %0d, PHY %0d, shadow slot 0x%03h",
+               name, writes_to_bad, held, phy, data[8:0]);
+      if (writes_to_bad == 0) misses.push_back($sformatf("%s: the failing bit was never swept", name));
+      if (!committed_before) begin
+        if (data[8:0] != 9'h000)
+          misses.push_back($sformatf("%s: shadow slot of the failing bit reads 0x%03h, not 0x000",
+                                     name, data[8:0]));
+        if (writes_to_bad != num_codes)
+          misses.push_back($sformatf("%s: %0d writes to the failing bit, one per sweep code expected",
+                                     name, writes_to_bad));
+        if (phy != int'(num_codes) - 1)
+          misses.push_back($sformatf("%s: PHY holds %0d for the failing bit, the last sweep code is %0d",
+                                     name, phy, num_codes - 1));
+      end
+      for (int r = 1; r < num_ranks; r++)
+        for (int d = 0; d < num_bits; d++) begin
+          apb.read(shadow_addr(victim, r, d / BitsPerNibble, slot_base + d % BitsPerNibble), data);
+          if (data[8])
+            misses.push_back($sformatf("%s: rank %0d dq %0d reads 0x%03h, committed without a job",
+                                       name, r, d, data[8:0]));
+        end
+      report_misses(name);
+    endtask
+
+    task test_empty_bit_fresh(dly_field_e field);
+      monitor.cycle_budget = 3000000;
+      empty_bit_run(field, 1'b0);
+      empty_bit_run(field, 1'b1);
     endtask
 
     // Leveling edges anywhere on the circle, write eyes riding on their nibble's edge
@@ -2771,7 +2943,8 @@ package coc_tb_train_pkg;
         "wr_center", "wr_center_wrap", "train_accuracy", "empty_bit_wr", "wr_level",
         "wr_level_dead", "s3_dq_drift", "gate_off_cycle", "gate_offsets", "pair_split", "rd_vref2d", "wr_vref2d", "r1_vref_drift",
         "fold_tie_rd", "fold_tie_wr", "vref_group_wr", "vref_group_rd", "vref_default_host",
-        "vref_no_entry", "gate_late_pass", "vref_tilt_rd", "vref_tilt_wr": begin
+        "vref_no_entry", "gate_late_pass", "vref_tilt_rd", "vref_tilt_wr", "empty_bit_fresh_rd",
+        "empty_bit_fresh_wr": begin
           start_observers();
           fork
             train_watch();
@@ -2781,6 +2954,8 @@ package coc_tb_train_pkg;
             "wr_center_wrap": test_wr_center(1'b1);
             "train_accuracy": test_accuracy();
             "empty_bit_wr": test_empty_bit_wr();
+            "empty_bit_fresh_rd": test_empty_bit_fresh(DLY_RD_DQ);
+            "empty_bit_fresh_wr": test_empty_bit_fresh(DLY_WR_DQ);
             "wr_level": test_wr_level();
             "wr_level_dead": test_wr_level_dead();
             "gate_off_cycle": test_gate_off_cycle();

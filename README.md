@@ -276,6 +276,17 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   header, rebuilds the top-level bench beside the regression, and the four
   `iso_*` tests and `upd_refused_long` each repeat the same fault-free
   reference run of 400,000 cycles.
+- A subchannel that retrains without a break restarts its tracking interval
+  at every slice end and holds its PHY-update request while it is the next
+  candidate, so it gets no PHY-update window with one or two pages enabled
+  and too few with eight, and its read DQS drifts past the two-step target.
+  `top_min_track_retrain_ramp`, `top_track_retrain_ramp_p2` and
+  `top_track_retrain_ramp_p8` fail.
+- A read DQ or write DQ bit that fails on a rank with nothing committed is
+  written code 0 by the write-back after the commit group, and its readback
+  slot reads as committed, because the shadow keeps one committed flag per
+  field and nibble. `top_empty_bit_fresh_rd`, `top_min_empty_bit_fresh_rd`,
+  `top_empty_bit_fresh_wr` and `top_min_empty_bit_fresh_wr` fail.
 - The grant bound is checked only by bounded model checking (88 cycles at
   small register values). Its unbounded proof is undecided.
 - A cleanup slice ends with its cleanup and never goes on with a job, so a
