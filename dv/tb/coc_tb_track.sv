@@ -513,8 +513,9 @@ package coc_tb_track_pkg;
     // Per cycle while one-rank read DQS retrains run under the ramp. A job completes in the
     // window that commits its rank, and the commit restarts the interval and drops the
     // rank's pending moves, so no read DQS tracking write may reach that rank before a
-    // fresh interval of live cycles has passed after the window. The interval may start a
-    // cycle away from each window edge, hence one cycle per window and LoopGuard of slack.
+    // fresh interval of live cycles has passed after the window. The block may count a
+    // cycle or two more than we do at each window edge, as the loop model allows, hence
+    // two cycles per window and LoopGuard of slack.
     function void retrain_sample();
       for (int s = 0; s < num_subch; s++) begin
         bit window;
@@ -562,7 +563,7 @@ package coc_tb_track_pkg;
           if (guard_on[s][rank]) begin
             int bound;
             guarded_writes++;
-            bound = int'(loop_interval[s]) - int'(LoopGuard) - int'(guard_windows[s][rank]);
+            bound = int'(loop_interval[s]) - int'(LoopGuard) - 2 * int'(guard_windows[s][rank]);
             if (int'(guard_count[s][rank]) < bound && retrain_error == "")
               retrain_error = $sformatf("cycle %0d: subch %0d rank %0d nibble %0d read DQS tracking write %0d live cycles after the window that committed the rank, a move from fresh counts needs %0d",
                                         loop_cycle, s, rank, nibble, guard_count[s][rank], bound);

@@ -781,7 +781,11 @@ package coc_tb_train_pkg;
           continue;
         held = int'(write.code);
         if (!committed_before) begin
-          if (write.code != writes_to_bad || !in_sweep_step(i))
+          if (writes_to_bad >= num_codes)
+            misses.push_back($sformatf("%s: cycle %0d, window %0d: write %0d to the failing bit, after its last sweep code, gives it code %0d",
+                                       name, write.cycle, write.window, writes_to_bad,
+                                       write.code));
+          else if (write.code != writes_to_bad || !in_sweep_step(i))
             misses.push_back($sformatf("%s: cycle %0d, window %0d: write %0d to the failing bit gives it code %0d, sweep code %0d expected",
                                        name, write.cycle, write.window, writes_to_bad,
                                        write.code, writes_to_bad));
