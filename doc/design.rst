@@ -258,9 +258,9 @@ subchannel that retrains without a break. With two pages enabled such a
 subchannel is either the owner or the announced candidate in nearly every
 cycle, and with one page in every cycle, so its PHY-update request would never
 rise. A subchannel is therefore overdue once a tracking move of it has been
-pending for one tracking interval, ``max(track_interval, 256)`` cycles of wall
-clock counted from the cycle a move became pending while none was, and the
-hold is lifted for an overdue candidate in two cases:
+pending for a quarter of a tracking interval, ``max(track_interval, 256)/4``
+cycles of wall clock counted from the cycle a move became pending while none
+was, and the hold is lifted for an overdue candidate in two cases:
 
 * while another subchannel owns the engine, its PHY-master request is high
   and ``elapsed + c_s < limit``, where ``elapsed`` counts the cycles since
@@ -285,7 +285,7 @@ before each slice.
 
 For example, at the default build with the register defaults (``c_s`` is
 53 + 4 + 8 + 32 = 97 and the slice limit 540) and two pages retraining
-without a break, page 0 becomes overdue 4,096 cycles after a move becomes
+without a break, page 0 becomes overdue 1,024 cycles after a move becomes
 pending. Its request may then rise in the first 443 cycles of page 1's slice,
 a batch of 40 writes ends within 87 cycles of its grant, and page 0 is
 granted at its turn as before. With one page enabled the page's request
@@ -392,10 +392,10 @@ The derivation also needs every slice to end within ``o`` of its limit, which
 a PHY that meets ``L`` does, no stand-in grant (Scheduling), and no wait for an
 overdue candidate's window past the owner's release. Such a wait comes only
 after a slice that ends before its limit while a lifted window is open, and
-lasts at most ``c_s``. At the defaults with eight pages no
-page becomes overdue while its controller grants update windows, because a
-move waits at most for the visit before its subchannel's turn and that
-subchannel's own visit, 660 cycles each, against an interval of 4,096. A stand-in
+lasts at most ``c_s``. At eight pages at the defaults a visit lasts at most
+660 cycles, less than the quarter interval of 1,024, so a candidate becomes
+overdue only when its last window was refused or closed before writing its
+moves. A stand-in
 slice is an extra credited visit out of turn, so each one in a window can add
 a quantum of the stand-in to the error of page ``s`` (``rho_s * q_j`` when
 page ``j`` stands in, ``(1 - rho_s) * q_s`` when ``s`` does itself). Their
@@ -1549,6 +1549,15 @@ the whole error in one update. A detector with a different count rate needs
 below 20,000 cycles so that one step per update can follow the ramp. The unit
 test ``pi_numpy`` measures the worst distance and the lock time in
 ``make test``.
+
+The loop needs live reads. While a subchannel retrains without a break, its
+counts are taken only between its own slices, so an interval of 4,096
+counting cycles spans about 4,700 cycles of wall clock with eight pages of
+equal weight and about 8,200 with two, and the step per update then has less
+room against the ramp. With one page alone, back-to-back slices of 540 cycles
+leave about 5 live cycles each, an interval would span some 450,000 cycles,
+and the target cannot hold at the register defaults. Such a page needs live
+traffic, for example a ``BUDGET`` below the budget window.
 
 Write drift keeps, per rank and nibble, a baseline count and the correction
 already applied. A baseline count (read in a write kind's epilogue) stores

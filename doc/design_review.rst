@@ -1121,9 +1121,10 @@ them yet.
        PHY-master window. An overdue candidate's hold is lifted early in
        another owner's slice, while the window can still close by that
        slice's limit, or while no other subchannel is eligible
-     - top-level tests of the verification plan with read centering jobs
-       back to back at one, two and eight pages, planned. Tracking unit test
-       ``dirty_in_window``
+     - top-level ``track_retrain_ramp`` passes at eight pages (2 steps,
+       every page with update windows). Two pages get update windows on both
+       pages and reach 3 steps once at seed 1 (W7). Tracking unit test
+       ``dirty_in_window`` passes, and fails on the previous RTL
    * - W2
      - One page retraining without a break, so only about 5 cycles between
        slices of 540 take live reads (2,108 counting cycles in 240,000 at the
@@ -1133,7 +1134,7 @@ them yet.
      - high
      - none in this change. The tracking target needs live reads, and a lone
        page that retrains without a break leaves almost none (known issues)
-     - the one-page top-level test of W1, planned, is expected to fail
+     - ``track_retrain_ramp`` at the minimum build, fails (known issues)
    * - W3
      - One page retraining without a break while the controller refuses
        every update window. After each slice the lone page's lifted request
@@ -1171,3 +1172,21 @@ them yet.
        at the defaults no page becomes overdue while update windows are
        granted
      - stated, not measured
+   * - W7
+     - Two pages at the register defaults retraining without a break. Each
+       page counts only during the other's slices, so an interval spans
+       about 8,200 cycles, and with one step per update and a dead band of
+       one step read DQS reached 3 steps from the true center once in
+       240,000 cycles at seed 1.
+     - medium
+     - none in this change, known issues
+     - ``track_retrain_ramp`` at two pages, fails (known issues)
+   * - W8
+     - Read Vref 2D under the drift ramp with tracking now moving read DQS
+       between the job's slices. The commit of one nibble missed the
+       one-step check by one step at seed 1. The design before this change
+       missed it the same way on another nibble at seed 4, so the check
+       sits at the edge of its margin on both designs.
+     - low
+     - none. Seeds 2 to 4 pass
+     - ``r1_vref_drift`` seeds 1 to 4, seed 1 fails (known issues)

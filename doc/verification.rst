@@ -253,7 +253,7 @@ are named in the known-issues list beside it, with their reasons.
      - in regression
    * - ``track_retrain_ramp``
      - the ramp of ``track_ramp`` at the default loop registers on one page at the minimum build and on two and eight pages at the default build, each page retraining without a break: one-rank read DQS retrains first, where no read DQS tracking write may reach a committed rank within a fresh interval after its commit window, then 240,000 cycles of read DQ retrains, with read DQS within two steps of the true phase in live traffic and at the delay port, and PHY-update windows on every page
-     - in regression, fails on the design as it stands (README, known issues)
+     - in regression, passes at eight pages, fails at one and two pages (README, known issues)
    * - ``track_window_pd``
      - R2: a read deskew retrain with phase-detector counts driven only inside its PHY-master windows moves no read DQS, and the same counts outside the windows do
      - in regression

@@ -484,10 +484,18 @@ module coc_track
 
   assign upd_want_o = want_q;
 
-  // Overdue once a move has waited one interval of wall-clock cycles, and the
-  // scheduler may then let the update request through while the subchannel
-  // is its next candidate
+  // Overdue once a move has waited a quarter of an interval of wall-clock
+  // cycles, and the scheduler may then let the update request through while
+  // the subchannel is its next candidate
   logic [NumSubch-1:0][IntervalWidth-1:0] late_q;
+  logic [NumSubch-1:0][IntervalWidth-1:0] late_limit;
+
+  always_comb begin
+    for (int unsigned s = 0; s < NumSubch; s++) begin
+      late_limit[s] = interval_limit[s] >> 2;
+      overdue_o[s]  = late_q[s] >= late_limit[s];
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -496,16 +504,10 @@ module coc_track
       for (int unsigned s = 0; s < NumSubch; s++) begin
         if (!has_pending[s] || fenced_i[s]) begin
           late_q[s] <= '0;
-        end else if (late_q[s] < interval_limit[s]) begin
+        end else if (!overdue_o[s]) begin
           late_q[s] <= late_q[s] + 1'b1;
         end
       end
-    end
-  end
-
-  always_comb begin
-    for (int unsigned s = 0; s < NumSubch; s++) begin
-      overdue_o[s] = late_q[s] >= interval_limit[s];
     end
   end
 
