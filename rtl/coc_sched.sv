@@ -421,15 +421,17 @@ module coc_sched
   // Close bound of a stopped update window without its release and response
   // window, floor(8*(S + 2)/7) + 4 with S from the batch stop. The divide by
   // seven is a multiply by 9,363/65,536, exact for every S the build allows.
+  logic [  CloseWidth-1:0] stop_span;
+  logic [2*CloseWidth+1:0] stop_seventh;
+
+  assign stop_span = CloseWidth'(StopBase) + CloseWidth'(glb_cfg_i.port_stall);
+  assign stop_seventh = (2 * CloseWidth + 2)'(stop_span) * (2 * CloseWidth + 2)'(9363);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stop_close_q <= '0;
     end else begin
-      logic [  CloseWidth-1:0] span;
-      logic [2*CloseWidth+1:0] seventh;
-      span = CloseWidth'(StopBase) + CloseWidth'(glb_cfg_i.port_stall);
-      seventh = (2 * CloseWidth + 2)'(span) * (2 * CloseWidth + 2)'(9363);
-      stop_close_q <= span + CloseWidth'(seventh >> 16) + CloseWidth'(4);
+      stop_close_q <= stop_span + CloseWidth'(stop_seventh >> 16) + CloseWidth'(4);
     end
   end
 
