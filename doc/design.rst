@@ -238,8 +238,8 @@ cycles after the old acknowledge falls. When the old owner is its own
 stand-in, or passes had to be credited first, the stand-in waits for its
 deficit to settle and is granted after the handoff settling of three cycles.
 While a stand-in runs, the candidate stays announced, so
-``coc_dfi`` holds off its new update requests and only the window already
-open must drain. For example, at the defaults with eight pages, a window of
+``coc_dfi`` holds off its new update requests, unless it is overdue, and only
+the window already open must drain. For example, at the defaults with eight pages, a window of
 page 7 acknowledged just before page 7 is announced closes within 89 cycles
 of the announcement at the default build (53 for the batch stop in Tracking,
 4 for the request to fall and the release timeout of 32). If page 6's visit ends sooner, page 0 stands

@@ -87,13 +87,13 @@ the others. One clock, the 333 MHz DFI clock.
   counts.
   A subchannel's tracking batch stops when it is announced as the next
   candidate for the engine, so its PHY-update window closes before its turn
-  (`batch_stop`). A subchannel whose move has waited one tracking interval
-  may open its window early in another subchannel's slice, or while no other
-  subchannel wants the engine, so tracking goes on while it retrains without
-  a break. When tracking is disabled during a batch, the batch still
-  finishes the read DQS moves it has started on every rank, and the rest of a
-  move that a fence cut between ranks lands in the first window after
-  recovery (`track_disable_batch`, `track_fence_batch`, `batch_cut`,
+  (`batch_stop`). A subchannel whose move has waited a quarter of a
+  tracking interval may open its window early in another subchannel's slice,
+  or while no other subchannel wants the engine, so tracking goes on while it
+  retrains without a break. When tracking is disabled during a batch, the
+  batch still finishes the read DQS moves it has started on every rank, and
+  the rest of a move that a fence cut between ranks lands in the first window
+  after recovery (`track_disable_batch`, `track_fence_batch`, `batch_cut`,
   `cut_random`).
 - Resets in mid-slice, mid-batch and mid-APB, and an access in the first cycle
   after reset, checked at the top level.
