@@ -294,7 +294,10 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   field and nibble. `top_empty_bit_fresh_rd`, `top_min_empty_bit_fresh_rd`,
   `top_empty_bit_fresh_wr` and `top_min_empty_bit_fresh_wr` fail.
 - The grant bound is checked only by bounded model checking (88 cycles at
-  small register values). Its unbounded proof is undecided.
+  small register values). Its unbounded proof is undecided. The proof keeps
+  the overdue lift of tracking off, so it does not cover the engine's wait
+  for a lifted update window. The window and ownership proofs of the whole
+  design include the lift.
 - A cleanup slice ends with its cleanup and never goes on with a job, so a
   page can lose part of its credit once per recovery or reset. Such visits
   are outside the fairness rule (design specification, Dirty record and
