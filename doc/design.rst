@@ -267,15 +267,18 @@ was, and the hold is lifted for an overdue candidate in two cases:
   that request rose and ``limit`` is its slice limit, with the close term
   ``c_s = floor(8*(S + 2)/7) + 4 + response_window_s + release_timeout_s``
   and ``S`` from the batch stop of Tracking,
-* while no other subchannel is eligible.
+* while the engine is idle (its handoff settled) and no other subchannel is
+  eligible.
 
 Once a lift ends, the hold is back, so an unacknowledged request is withdrawn
 and a draining batch stops as at an announcement (Tracking). A window lifted
 in the first case therefore closes by the owner's ``rise + limit``, or within
 ``c_s`` of the owner's request falling when that slice ends sooner, which is
 inside the owner's visit of Grant bound and job wait. The scheduler waits for
-such a candidate and grants no stand-in for it. In the second case the batch
-is not stopped and the engine waits for the window, for at most
+such a candidate and grants no stand-in for it. In the second case the
+scheduler holds the candidate's grant until its lifted request has risen and
+fallen, the batch is not stopped, and the engine waits for the window, for at
+most
 ``upd_ack_timeout + floor(8*(B + 2)/7) + 4 + release_timeout`` cycles
 (Tracking), and a subchannel that becomes eligible meanwhile ends the lift and
 stands in for one slice. A subchannel gets one lifted request per turn, and

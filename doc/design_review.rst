@@ -1190,3 +1190,18 @@ them yet.
      - low
      - none. Seeds 2 to 4 pass
      - ``r1_vref_drift`` seeds 1 to 4, seed 1 fails (known issues)
+   * - W9
+     - Two pages. Right after the owner's slice its registered eligibility
+       is low for a few cycles while its next job and deficit settle, so the
+       overdue candidate counted as alone and its hold was lifted at the
+       handoff. By reasoning, its request could then rise as the engine
+       became free, and the owner would be granted again as a stand-in in
+       the candidate's turn. At one page the lifted request and the grant
+       could also rise in the same cycle, which withdraws the request.
+     - medium
+     - The second case of the lift needs the engine idle after its handoff
+       settling, and the idle engine holds a lone overdue candidate's grant
+       until its lifted request has risen and fallen
+     - scheduler unit test ``overdue_lift`` at eight and two subchannels
+       (the hold against the lift rule in every cycle of the candidate),
+       which found the early lift at two subchannels

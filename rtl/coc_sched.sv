@@ -141,6 +141,7 @@ module coc_sched
   logic [SliceWidth-1:0] elapsed_q;
   logic [NumSubch-1:0] early;
   logic [NumSubch-1:0] alone;
+  logic alone_wait;
   logic [NumSubch-1:0] lift;
   logic [NumSubch-1:0] lifted_q;
   logic [NumSubch-1:0] spent_q;
@@ -278,8 +279,12 @@ module coc_sched
   // is granted while the old owner settles, unless passes were just credited
   assign early_stand_in = (state_q == ENG_SETTLE) && !credit_settle_q && use_fallback &&
                           (chosen != owner_q);
+  // A lone overdue candidate's update window goes first, so the idle engine
+  // holds its grant until that lifted request has risen and fallen
+  assign alone_wait = chosen_valid && alone[chosen] && overdue_i[chosen] && !dirty_i[chosen] &&
+                      !spent_q[chosen];
   assign grant_fire = ((state_q == ENG_IDLE) || handoff || early_stand_in) && chosen_valid &&
-                      grantable[chosen];
+                      grantable[chosen] && !alone_wait;
 
   // Only a subchannel that could raise its request is passed over for want of
   // deficit. With nobody to grant, every such subchannel is credited, as a
@@ -448,8 +453,9 @@ module coc_sched
 
   // An overdue candidate may open its update window while another owner's
   // request is high and early enough that the window, stopped at the end of
-  // the lift, closes by that slice's limit. It may also while no other
-  // subchannel is eligible, and the engine then waits for it.
+  // the lift, closes by that slice's limit. It may also while the engine is
+  // idle and no other subchannel is eligible, and the engine then waits for
+  // it.
   always_comb begin
     for (int s = 0; s < NumSubch; s++) begin
       logic [NumSubch-1:0] others;
@@ -461,7 +467,7 @@ module coc_sched
               (CloseWidth + 1)'(page_cfg_i[s].response_window);
       early[s] = owner_valid_q && (owner_q != index_t'(s)) && mstr_req_i[owner_q] &&
                  ((CloseWidth + 1)'(elapsed_q) + close < (CloseWidth + 1)'(grant_q.limit));
-      alone[s] = (others == '0);
+      alone[s] = (others == '0) && (state_q == ENG_IDLE);
       lift[s] = overdue_i[s] && !spent_q[s] && (early[s] || alone[s]);
     end
   end

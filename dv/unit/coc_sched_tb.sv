@@ -5,6 +5,7 @@ module coc_sched_tb;
 
   parameter int unsigned NumSubch = 8;
   parameter int unsigned NumRanks = 2;
+  localparam int unsigned NumNibbles = 10;
 
   // Assumptions where the specification is open
   //
@@ -62,6 +63,8 @@ module coc_sched_tb;
   logic owner_valid;
   subch_id_t owner;
   logic [NumSubch-1:0] next_candidate;
+  logic [NumSubch-1:0] upd_hold;
+  logic [NumSubch-1:0] overdue;
   logic slice_done;
   slice_result_t slice_result;
   logic next_valid;
@@ -72,6 +75,7 @@ module coc_sched_tb;
 
   coc_sched #(
       .NumSubch(NumSubch),
+      .NumNibbles(NumNibbles),
       .NumRanks(NumRanks)
   ) dut (
       .clk_i(clk),
@@ -86,13 +90,13 @@ module coc_sched_tb;
       .mstr_ready_i(mstr_ready),
       .upd_req_i('0),
       .dirty_i(dirty),
-      .overdue_i('0),
+      .overdue_i(overdue),
       .slice_start_o(slice_start),
       .slice_grant_o(slice_grant),
       .owner_valid_o(owner_valid),
       .owner_o(owner),
       .next_candidate_o(next_candidate),
-      .upd_hold_o(),
+      .upd_hold_o(upd_hold),
       .slice_done_i(slice_done),
       .slice_result_i(slice_result),
       .next_valid_o(next_valid),
@@ -159,6 +163,12 @@ module coc_sched_tb;
 
     bit req[NumSubch];
     bit ack[NumSubch];
+    // Overdue tracking: subch lift_subch is overdue throughout and never
+    // raises an update request, so its hold follows the lift rule alone
+    bit lift_check = 1'b0;
+    int lift_subch = 0;
+    longint lift_cycles = 0;
+    longint lift_low = 0;
     bit fenced_q[NumSubch];
     bit dirty_q[NumSubch];
     bit ready_q[NumSubch];
@@ -467,6 +477,7 @@ module coc_sched_tb;
         fenced[s] = fenced_q[s];
         dirty[s] = dirty_q[s];
         mstr_ready[s] = ready_q[s];
+        overdue[s] = lift_check && s == lift_subch;
         mstr_busy[s] = req[s] || ack[s];
         mstr_req[s] = req[s];
       end
@@ -517,6 +528,7 @@ module coc_sched_tb;
         if (!next_candidate[s]) candidate_since[s] = -1;
       end
       candidate_prev = next_candidate;
+      if (lift_check) check_lift();
       if (slice_active && mstr_busy[slice_subch] &&
           (!owner_valid || int'(owner) != slice_subch))
         fail(cycle, $sformatf("owner %0d/%0d while subch %0d holds the engine",
@@ -1171,6 +1183,57 @@ module coc_sched_tb;
       end
       return ok;
     endfunction
+
+    // Close term of the lift: floor(8*(S + 2)/7) + 4 with S from the batch
+    // stop, plus the response window and the release timeout of the page
+    function automatic longint lift_close(int s);
+      longint span = 2 * (longint'(NumNibbles) * (NumRanks - 1) + 1) + NumRanks + 7 +
+                     longint'(glb_cfg.port_stall);
+      return (8 * span) / 7 + 4 + longint'(page_cfg[s].response_window) +
+             longint'(page_cfg[s].release_timeout);
+    endfunction
+
+    // Early in another owner's slice the hold must be lifted. Elsewhere it may
+    // be lifted only while no other page has work, which the model sees a few
+    // cycles ahead of the scheduler's registered eligibility.
+    longint others_idle_at = -1000;
+
+    task check_lift();
+      int s = lift_subch;
+      bit early;
+      bit others = 1'b0;
+      for (int t = 0; t < NumSubch; t++) if (t != s && has_work(t) && !fenced_q[t]) others = 1'b1;
+      if (!others) others_idle_at = cycle;
+      if (!next_candidate[s]) begin
+        if (!upd_hold[s]) return;
+        fail(cycle, $sformatf("update hold of subch %0d while it is not the candidate", s));
+        return;
+      end
+      early = slice_active && slice_subch != s && mstr_req[slice_subch] &&
+              (cycle - slice_rise) + lift_close(s) < longint'(slice_limit);
+      lift_cycles++;
+      if (!upd_hold[s]) lift_low++;
+      if ((early && upd_hold[s]) || (!early && !upd_hold[s] && cycle - others_idle_at > 4))
+        fail(cycle, $sformatf("subch %0d candidate, hold %0b, request of subch %0d %0b, %0d cycles into a limit of %0d, close term %0d",
+                              s, upd_hold[s], slice_subch, mstr_req[slice_subch],
+                              cycle - slice_rise, slice_limit, lift_close(s)));
+    endtask
+
+    // An overdue candidate's update hold is lifted only early in another
+    // owner's slice, and held everywhere else
+    task test_overdue_lift();
+      run(4);
+      start_all_busy(JOB_FIRMWARE);
+      run(2_000);
+      lift_subch = NumSubch - 1;
+      lift_check = 1'b1;
+      run(100_000);
+      lift_check = 1'b0;
+      $display("overdue subch %0d announced for %0d cycles, hold lifted in %0d", lift_subch,
+               lift_cycles, lift_low);
+      if (lift_low == 0) fail(cycle, "the hold was never lifted");
+      report_common();
+    endtask
 
     task report_common();
       $display("limits checked %0d (deficit-bound %0d, budget-bound %0d, slice-max-bound %0d), %0d not checked for a register write at the grant",
@@ -1963,6 +2026,7 @@ module coc_sched_tb;
       "overrun": bench.test_overrun(1'b0);
       "overrun_wait": bench.test_overrun(1'b1);
       "candidate_turn": bench.test_candidate_turn();
+      "overdue_lift": bench.test_overdue_lift();
       "short_equal": bench.test_short(1'b0, 800_000);
       "short_weighted": bench.test_short(1'b1, 800_000);
       default: fail(0, $sformatf("unknown test %s", test_name));
