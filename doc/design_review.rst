@@ -1183,13 +1183,14 @@ them yet.
      - ``track_retrain_ramp`` at two pages, fails (known issues)
    * - W8
      - Read Vref 2D under the drift ramp with tracking now moving read DQS
-       between the job's slices. The commit of one nibble missed the
-       one-step check by one step at seed 1. The design before this change
-       missed it the same way on another nibble at seed 4, so the check
-       sits at the edge of its margin on both designs.
+       between the job's slices. At seed 4 the commit of one nibble misses
+       the one-step check by one step. The design before this change misses
+       it the same way on another nibble at seed 4, so the check sits at the
+       edge of its margin on both designs.
      - low
-     - none. Seeds 2 to 4 pass
-     - ``r1_vref_drift`` seeds 1 to 4, seed 1 fails (known issues)
+     - none
+     - ``r1_vref_drift`` seeds 1 to 3 pass, seed 4 fails (not in the
+       regression)
    * - W9
      - Two pages. Right after the owner's slice its registered eligibility
        is low for a few cycles while its next job and deficit settle, so the

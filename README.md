@@ -286,8 +286,9 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   8,200 cycles, and read DQS reaches three steps once in 240,000 cycles at
   seed 1 (`top_track_retrain_ramp_p2` fails). Eight pages meet the target.
 - The read Vref 2D commit under the drift ramp has a margin of one step.
-  `top_r1_vref_drift` misses it by one step on one nibble at seed 1, as the
-  design did at seed 4 before tracking ran through retraining.
+  `r1_vref_drift` at seed 4, which is not in the regression, misses it by one
+  step on one nibble, as the design did at that seed before tracking ran
+  through retraining.
 - A read DQ or write DQ bit that fails on a rank with nothing committed is
   written code 0 by the write-back after the commit group, and its readback
   slot reads as committed, because the shadow keeps one committed flag per
