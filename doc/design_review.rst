@@ -1179,9 +1179,9 @@ them yet.
        one step read DQS reached 3 steps from the true center once in
        240,000 cycles at seed 1.
      - medium
-     - none in this change. Most of the lag comes from the restarts at the
-       read DQ commits and job ends of the retrains, which drop up to an
-       interval of counts each. A build that restarted only at tracked-field
+     - none in this change. The restarts at the read DQ commits and job
+       ends of the retrains drop up to an interval of counts each. A build
+       that restarted only at tracked-field
        commits and landings met the target at seed 1, but it would give up
        the rule that a job end restarts the interval (known issues)
      - ``track_retrain_ramp`` at two pages, fails (known issues)
