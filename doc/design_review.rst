@@ -1086,3 +1086,127 @@ V6 and V7 were found later by the stall tests.
      - both assertions follow the specification, and ``trk_share_a`` was
        added
      - ``stall_under_readback`` seeds 1 to 3, ``window_unit``, pass
+
+Seventh review
+--------------
+
+A seventh round worked cases through two changes to tracking under
+retraining: the interval no longer restarts at a dirty record that is set and
+cleared inside one PHY-master window, and an overdue subchannel's update
+request is let through while it is the next candidate (Overdue tracking
+updates in the design specification). The cases were worked through the
+rules when they were written, and no round independent of the change has read
+them yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run, status
+   * - W1
+     - Two pages at the register defaults, both retraining without a break.
+       Each page is the owner or the announced candidate in nearly every
+       cycle, so the candidate hold keeps its update request down, and every
+       slice end restarted its interval. No update request rose in 240,000
+       cycles and read DQS ended 12 steps from the true phase. With one page
+       the page is always the candidate. With eight pages a page's interval
+       restarted at each slice end and mostly expired while it was the
+       candidate, and read DQS ended 8 steps off.
+     - high
+     - The interval restarts only at a dirty record seen outside a
+       PHY-master window. An overdue candidate's hold is lifted early in
+       another owner's slice, while the window can still close by that
+       slice's limit, or while no other subchannel is eligible
+     - top-level ``track_retrain_ramp`` passes at eight pages (2 steps,
+       every page with update windows). Two pages get update windows on both
+       pages and reach 3 steps once at seed 1 (W7). Tracking unit test
+       ``dirty_in_window`` passes, and fails on the previous RTL
+   * - W2
+     - One page retraining without a break, so only about 5 cycles between
+       slices of 540 take live reads (2,108 counting cycles in 240,000 at the
+       minimum build). An interval of 4,096 counting cycles then spans some
+       450,000 cycles, and no loop at the register defaults can follow a ramp
+       of one step in 20,000 cycles.
+     - high
+     - none in this change. The tracking target needs live reads, and a lone
+       page that retrains without a break leaves almost none (known issues)
+     - ``track_retrain_ramp`` at the minimum build, fails (known issues)
+   * - W3
+     - One page retraining without a break while the controller refuses
+       every update window. After each slice the lone page's lifted request
+       waits out ``upd_ack_timeout`` and the response window before the next
+       grant, 208 of every 748 cycles at the defaults.
+     - low
+     - One lifted request per turn, so the loss is bounded and stated. The
+       job wait stays far inside 40,000 cycles
+     - none yet
+   * - W4
+     - Eight pages, every update window granted in one cycle, the candidate
+       overdue and lifted. Its window waits behind the batches granted with
+       it and is still waiting when the lift ends.
+     - not a fault
+     - The window closes at the end of the lift with nothing written, as at
+       an announcement, and the moves go out once the page is no longer the
+       candidate
+     - none yet
+   * - W5
+     - An overdue candidate's lifted window is fenced by an acknowledge that
+       falls. The page's flag of a spent lifted request stayed set through
+       the recovery until its next grant, so its first turn after recovery
+       had no lift.
+     - low
+     - The flag clears while the page is fenced
+     - none yet
+   * - W6
+     - An owner's slice ends well before its limit while an overdue
+       candidate's lifted window drains. The engine waits up to ``c_s`` for
+       that window after the owner's release, time that the fairness rule
+       does not count.
+     - low
+     - The wait stays inside the owner's visit of the grant bound. The
+       fairness rule states that it assumes no such wait, and at eight pages
+       at the defaults no page becomes overdue while update windows are
+       granted
+     - stated, not measured
+   * - W7
+     - Two pages at the register defaults retraining without a break. Each
+       page counts only during the other's slices, so an interval spans
+       about 8,200 cycles, and with one step per update and a dead band of
+       one step read DQS reached 3 steps from the true center once in
+       240,000 cycles at seed 1.
+     - medium
+     - none in this change. The restarts at the read DQ commits and job
+       ends of the retrains drop up to an interval of counts each. A build
+       that restarted only at tracked-field
+       commits and landings met the target at seed 1, but it would give up
+       the rule that a job end restarts the interval (known issues)
+     - ``track_retrain_ramp`` at two pages, fails (known issues)
+   * - W8
+     - Read Vref 2D under the drift ramp with tracking now moving read DQS
+       between the job's slices. At seed 4 the commit of one nibble misses
+       the one-step check by one step. The design before this change misses
+       it the same way on another nibble at seed 4, so the check sits at the
+       edge of its margin on both designs.
+     - low
+     - none
+     - ``r1_vref_drift`` seeds 1 to 3 pass, seed 4 fails (not in the
+       regression)
+   * - W9
+     - Two pages. Right after the owner's slice its registered eligibility
+       is low for a few cycles while its next job and deficit settle, so the
+       overdue candidate counted as alone and its hold was lifted at the
+       handoff. By reasoning, its request could then rise as the engine
+       became free, and the owner would be granted again as a stand-in in
+       the candidate's turn. At one page the lifted request and the grant
+       could also rise in the same cycle, which withdraws the request.
+     - medium
+     - The second case of the lift needs the engine idle after its handoff
+       settling, and the idle engine holds a lone overdue candidate's grant
+       until its lifted request has risen and fallen
+     - scheduler unit test ``overdue_lift`` at eight and two subchannels
+       (the hold against the lift rule in every cycle of the candidate),
+       which found the early lift at two subchannels

@@ -186,13 +186,13 @@ are named in the known-issues list beside it, with their reasons.
      - fixed and PRBS patterns, thresholds, burst counting with other subchannels active, data timeout counted from the transfer of the last burst command (command stalls past the timeout before it), write bursts, MRR capture
      - in regression
    * - scheduler unit tests
-     - class queues, fairness at equal weights and at the widest spread the fairness rule accepts, each share's worst error relative to that share, quantum clamp, budgets, budget occupancy with releases of 250 to 299 cycles against an allowance of 64 (``budget_release``), slice limits, cleanup grants, a PHY-update window held open for 150,000 cycles, slices that overrun their deficit at every grant, a candidate kept in its turn behind one stand-in, and slice ends chosen to push one page's share error up at the register defaults and with one heavy page, measured over every sliding window against the fairness rule's own bound (``fair_adversary``, ``fair_adversary_weighted``)
+     - class queues, fairness at equal weights and at the widest spread the fairness rule accepts, each share's worst error relative to that share, quantum clamp, budgets, budget occupancy with releases of 250 to 299 cycles against an allowance of 64 (``budget_release``), slice limits, cleanup grants, a PHY-update window held open for 150,000 cycles, slices that overrun their deficit at every grant, a candidate kept in its turn behind one stand-in, an overdue candidate's update hold checked against the lift rule in every cycle (``overdue_lift``), and slice ends chosen to push one page's share error up at the register defaults and with one heavy page, measured over every sliding window against the fairness rule's own bound (``fair_adversary``, ``fair_adversary_weighted``)
      - in regression
    * - setting-rule unit tests (``sched_check``)
      - random and directed writes against the no-progress, table, budget, grant and fairness rules written from the specification, with random table summaries and walk times, the register defaults with the summary of the example tables, verdict timing, each page's clamped quantum after each store, the fairness flag after each write, the fairness rule met at the defaults and met and unmet one step apart at equal and unequal weights, a slow release and a slice maximum one cycle short, a clamped quantum flagging every page, the flag latency (``fairness``), and the walk of the example tables against their fixed parts and data-timeout counts worked out by hand (``cost``)
      - in regression
    * - tracking unit tests
-     - the loop against a NumPy model, step limit and dead band, the step limit lowered while moves wait, holds, retrain wins, refused windows, fence and dirty, write drift, landed write-drift moves through a commit, a disable and a fence, batches, batches cut between ranks by a disable and by a fence (recovery with tracking disabled, new moves waiting behind the rest, a read DQS commit before the rest), and 40 random disables and fences at random points of random batches
+     - the loop against a NumPy model, step limit and dead band, the step limit lowered while moves wait, holds, retrain wins, refused windows, fence and dirty, an interval that runs on across busy windows whose dirty record is set and cleared inside them (``dirty_in_window``), write drift, landed write-drift moves through a commit, a disable and a fence, batches, batches cut between ranks by a disable and by a fence (recovery with tracking disabled, new moves waiting behind the rest, a read DQS commit before the rest), and 40 random disables and fences at random points of random batches
      - in regression
    * - ``budget_straddle``
      - slices crossing budget-window boundaries while the budget limits them, slow acknowledges, occupancy per window, eligibility margin, grant wait
@@ -215,6 +215,9 @@ are named in the known-issues list beside it, with their reasons.
    * - ``empty_bit_wr``
      - a write DQ with no passing region while its nibble passes, fenced and recorded, good bits committed, a bystander's job unaffected
      - in regression
+   * - ``empty_bit_fresh_rd``, ``empty_bit_fresh_wr``
+     - bit 2 of nibble 1 with no read DQ or write DQ eye on a rank with nothing committed: good bits committed, the failing bit written only the sweep codes, so it keeps the last one, and its readback slot reads ``0x000``. Then on a fresh run the same bit fails after a job that committed it, and keeps its code and flag
+     - in regression at the default and minimum builds, fails on the design as it stands (README, known issues)
    * - ``wr_level``, ``wr_level_dead``
      - write leveling against the model and the true edge, then a second leveling that moves each write DQ with its write DQS in the window of the DQS commit (S1), and a nibble with no feedback edge fenced as a dead lane
      - in regression
@@ -263,6 +266,9 @@ are named in the known-issues list beside it, with their reasons.
    * - ``track_ramp``
      - read DQS phase ramping one step every 20,000 cycles with one step of jitter on every nibble of eight subchannels, default loop registers, a step of 3 to pull in, 280,000 cycles: lock time and worst distance from the true phase after lock (target two steps), every move against the loop model
      - in regression
+   * - ``track_retrain_ramp``
+     - the ramp of ``track_ramp`` at the default loop registers on one page at the minimum build and on two and eight pages at the default build, each page retraining without a break: one-rank read DQS retrains first, where no read DQS tracking write may reach a committed rank within a fresh interval after its commit window, then 240,000 cycles of read DQ retrains, with read DQS within two steps of the true phase in live traffic and at the delay port, and PHY-update windows on every page
+     - in regression, passes at eight pages, fails at one and two pages (README, known issues)
    * - ``track_window_pd``
      - R2: a read deskew retrain with phase-detector counts driven only inside its PHY-master windows moves no read DQS, and the same counts outside the windows do
      - in regression
