@@ -110,6 +110,7 @@ package coc_tb_track_pkg;
     int unsigned guard_windows[MaxSubch][MaxRanks];
     int unsigned guards_started;
     int unsigned guarded_writes;
+    int unsigned closest_move;
     int worst_port_distance;
     string worst_port_where;
     string retrain_error;
@@ -512,8 +513,8 @@ package coc_tb_track_pkg;
 
     // Per cycle while one-rank read DQS retrains run under the ramp. A job completes in the
     // window that commits its rank, and the commit restarts the interval and drops the
-    // rank's pending moves, so no read DQS tracking write may reach that rank before a
-    // fresh interval of live cycles has passed after the window. The block may count a
+    // rank's pending moves, so the first read DQS tracking write to reach that rank after
+    // the window must come a fresh interval of live cycles after it. The block may count a
     // cycle or two more than we do at each window edge, as the loop model allows, hence
     // two cycles per window and LoopGuard of slack.
     function void retrain_sample();
@@ -563,16 +564,18 @@ package coc_tb_track_pkg;
           if (guard_on[s][rank]) begin
             int bound;
             guarded_writes++;
+            if (guard_count[s][rank] < closest_move) closest_move = guard_count[s][rank];
             bound = int'(loop_interval[s]) - int'(LoopGuard) - 2 * int'(guard_windows[s][rank]);
             if (int'(guard_count[s][rank]) < bound && retrain_error == "")
               retrain_error = $sformatf("cycle %0d: subch %0d rank %0d nibble %0d read DQS tracking write %0d live cycles after the window that committed the rank, a move from fresh counts needs %0d",
                                         loop_cycle, s, rank, nibble, guard_count[s][rank], bound);
+            guard_on[s][rank] = 1'b0;
           end
         end
 
         if (!window)
           for (int r = 0; r < num_ranks; r++)
-            if (guard_on[s][r] && ++guard_count[s][r] >= loop_interval[s]) guard_on[s][r] = 1'b0;
+            if (guard_on[s][r]) guard_count[s][r]++;
       end
     endfunction
 
@@ -682,6 +685,7 @@ package coc_tb_track_pkg;
       end
       guards_started = 0;
       guarded_writes = 0;
+      closest_move = '1;
       worst_distance = 0;
       worst_where = "";
       worst_port_distance = 0;
@@ -733,9 +737,14 @@ package coc_tb_track_pkg;
         read_field(s, PageError, data);
         if (data[17:0] != 0) failures.push_back($sformatf("subch %0d ERROR 0x%05h", s, data[17:0]));
       end
-      $display("tracking under retraining: worst_distance_steps=%0d port_worst_steps=%0d target_steps=%0d lock_cycles=%0d pages=%0d cycles=%0d commit_windows=%0d guarded_writes=%0d",
+      $display("tracking under retraining: worst_distance_steps=%0d port_worst_steps=%0d target_steps=%0d lock_cycles=%0d pages=%0d cycles=%0d commit_windows=%0d",
                worst_distance, worst_port_distance, AccuracyTarget, latest_lock, count,
-               loop_cycle - accuracy_start, guards_started, guarded_writes);
+               loop_cycle - accuracy_start, guards_started);
+      if (guarded_writes == 0)
+        $display("no read DQS tracking write reached a rank after its commit window");
+      else
+        $display("%0d first read DQS tracking writes after a commit window, the closest %0d live cycles after it",
+                 guarded_writes, closest_move);
       $display("worst distance at %s", worst_where == "" ? "none" : worst_where);
       $display("worst tracking write: %s", worst_port_where == "" ? "none" : worst_port_where);
       if (latest_lock > LockBound)
