@@ -1596,9 +1596,10 @@ counts are taken only between its own slices, so an interval of 4,096
 counting cycles spans about 4,700 cycles of wall clock with eight pages of
 equal weight and about 8,200 with two, and the step per update then has less
 room against the ramp. With one page alone, back-to-back slices of 540 cycles
-leave about 5 live cycles each, an interval would span some 450,000 cycles,
-and the target cannot hold at the register defaults. Such a page needs live
-traffic, for example a ``BUDGET`` below the budget window.
+leave about 5 live cycles each, and an interval would span some 450,000
+cycles. The design does not meet the tracking target for a lone page that
+retrains without a break, and at two pages it misses it by one step at times
+(README, known issues).
 
 Write drift keeps, per rank and nibble, a baseline count and the correction
 already applied. A baseline count (read in a write kind's epilogue) stores
