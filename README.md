@@ -281,21 +281,19 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   header, rebuilds the top-level bench beside the regression, and the four
   `iso_*` tests and `upd_refused_long` each repeat the same fault-free
   reference run of 400,000 cycles.
-- Tracking needs live reads. A lone page that retrains without a break
-  takes them in only about 5 of every 570 cycles, so its interval never
-  completes and read DQS drifts past the two-step target
-  (`top_min_track_retrain_ramp` fails). With two pages an interval spans about
-  8,200 cycles, and read DQS reaches three steps once in 240,000 cycles at
-  seed 1 (`top_track_retrain_ramp_p2` fails). Eight pages meet the target.
+- The tracking target is missed while pages retrain without a break at one
+  and at two enabled pages (a missed target after one attempt). Tracking
+  needs live reads. A lone page that retrains without a break takes them in
+  only about 5 of every 570 cycles, so its interval never completes and read
+  DQS ends 12 steps from the true center after 240,000 cycles
+  (`top_min_track_retrain_ramp_s1` fails). With two pages an interval spans
+  about 8,200 cycles, and read DQS reaches three steps from the true center
+  once in 240,000 cycles at seed 1 (`top_track_retrain_ramp_p2_s1` fails).
+  Eight pages meet the target with 2 steps.
 - The read Vref 2D commit under the drift ramp has a margin of one step.
   `r1_vref_drift` at seed 4, which is not in the regression, misses it by one
   step on one nibble, as the design did at that seed before tracking ran
   through retraining.
-- A read DQ or write DQ bit that fails on a rank with nothing committed is
-  written code 0 by the write-back after the commit group, and its readback
-  slot reads as committed, because the shadow keeps one committed flag per
-  field and nibble. `top_empty_bit_fresh_rd`, `top_min_empty_bit_fresh_rd`,
-  `top_empty_bit_fresh_wr` and `top_min_empty_bit_fresh_wr` fail.
 - The grant bound is checked only by bounded model checking (88 cycles at
   small register values). Its unbounded proof is undecided. The proof keeps
   the overdue lift of tracking off, so it does not cover the engine's wait
@@ -313,22 +311,27 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   that should not happen. The extra cycle of every job end is inside the
   16-cycle fit margin by the `release_by_limit_a` assertion in every test,
   not by a derivation.
-- Tests of four design faults fail on the design as it stands and are listed
-  as known issues of the regression: a PHY at the costed delay-port rate
-  fenced for port stalls (`stall_costed_rate`), a pass started inside a slice
-  releasing past its limit (`pass_start_limit`, `pass_start_limit_longest`),
-  a window lost during a pass start tripping `shadow_in_slice_a`
-  (`ack_lost_in_pass_start`) and an MRR at `DATA_TIMEOUT` 0 timing out
-  (`mrr_timeout_zero`). The testbench counts delay-port stall cycles by the
-  rule of the port slots, which the design does not follow yet.
-- At the minimum build, read centering on plain eyes is fenced with
-  `ERR_EMPTY_EYE` in some seeds of `stall_costed_rate` (4, 5, 9, 11, 12, 14
-  and 16) and `pass_start_limit` (4), with and without the delay-port
-  change. The seeds on the regression list avoid it, and the cause is not
-  known.
 - The drop of a fenced window's writes within three cycles, the
   `port_stall + 4` wait of each earlier batch and the limit of one readback
   reserve in 16 cycles are derived in the specification and not asserted.
+  The assertion `stall_own_refusal_a` of the delay unit assumes that a live
+  window flag never rises again one cycle after it fell, which `coc_dfi`
+  never does, but only simulation checks it.
+- An MRR's data reaches the sequencer two cycles after its burst, while the
+  fit check costs its entry at its wait plus the data timeout plus one. An
+  MRR entry with a wait below 3 cycles (below 4 at `DATA_TIMEOUT` 0) can
+  therefore hold its next entry up to 4 cycles longer than costed, which only
+  the 16-cycle fit margin absorbs. Found by reasoning. The example tables
+  wait 8 cycles after an MRR.
+- A write DQ bit never committed is swept by write Vref 2D around its shadow
+  code, which is 0 after reset, so such a bit's commit is relative to 0
+  rather than to a trained code. Found by reasoning and not tested.
+- In the top-level reset tests the random draws do not follow `+seed`, so
+  the second seed of `reset_alone` and `reset_mid_slice` repeats the first.
+  Only `reset_between_edges` draws the clock phase of its reset from the
+  seed.
+- The retrain-wins check of `track_retrain_ramp` covers the committed rank
+  only. It does not check that a pending move still reaches the other rank.
 
 - `make pnr` does not lay out the whole design. The minimum build of the
   design as it stands is 87,104 cells after synthesis, so only units are
