@@ -53,12 +53,20 @@ the others. One clock, the 333 MHz DFI clock.
   `stall_under_back_to_back`, `stall_meets_ack`, `stall_meets_reset`). A slice
   ends by its limit plus its own counted stall cycles, and the budget,
   deficit, grant and fairness rules count the limit (`slice_cut_cmd`,
-  `slice_cut_dly`, `stall_*`, `dly_half_rate`, `rd_center_stall`). The data
-  timeout of a code step counts from the transfer of its last command.
+  `slice_cut_dly`, `stall_*`, `dly_half_rate`, `rd_center_stall`). A PHY that
+  takes one write every two cycles from a source is never counted, and a
+  write refused in its turn while the two sources alternate counts two
+  (`stall_costed_rate`, `stall_refused_in_turn`). The data timeout of a code
+  step counts from the transfer of its last command, and a `DATA_TIMEOUT` of
+  0 acts as 1 for read and MRR data alike (`mrr_timeout_zero`).
 - A slice does not end with its job. When a job completes with limit left,
   the slice goes on with the subchannel's next queued job while its first
   piece fits, so a subchannel whose jobs are shorter than its quantum still
-  gets its weight's share (`sched_short_*`, `share_short_*`).
+  gets its weight's share (`sched_short_*`, `share_short_*`). A pass started
+  inside a slice marks its swept field dirty only at its first code step, so
+  everything its slice end does has been paid for by a fit check
+  (`pass_start_limit`, `pass_start_limit_longest`), and a window lost during
+  a pass start ends its shadow reads (`ack_lost_in_pass_start`).
 - The setting rules use one cost with the sequencer's fit check: the table
   rule asks `SLICE_MIN` to cover the costliest first piece of every programmed
   step table, which the block reads at each engine enable, and the register
@@ -95,8 +103,15 @@ the others. One clock, the 333 MHz DFI clock.
   the rest of a move that a fence cut between ranks lands in the first window
   after recovery (`track_disable_batch`, `track_fence_batch`, `batch_cut`,
   `cut_random`).
-- Resets in mid-slice, mid-batch and mid-APB, and an access in the first cycle
-  after reset, checked at the top level.
+- The shadow keeps a committed flag per readback slot, so a read DQ or write
+  DQ bit that fails keeps the code the PHY holds, is never restored to a code
+  that was not trained and reads back as not committed (`empty_bit_fresh_rd`,
+  `empty_bit_fresh_wr`).
+- The block enters and leaves reset just after a rising edge of `clk_i`,
+  because the synchronizer samples `rst_ni` with no clear of its own, so no
+  output changes between clock edges (`reset_between_edges`). Resets in
+  mid-slice, mid-batch and mid-APB, and an access in the first cycle after
+  reset, checked at the top level.
 - The C register header in `sw/`, checked against the RTL by a top-level test
   that reads the header through DPI-C (`regs_header`, default and minimum
   builds).
