@@ -1210,3 +1210,101 @@ them yet.
      - scheduler unit test ``overdue_lift`` at eight and two subchannels
        (the hold against the lift rule in every cycle of the candidate),
        which found the early lift at two subchannels
+
+Faults seen at the ports
+------------------------
+
+The cases below were seen at the top-level ports of the built design, with
+input that the interface and design specifications allow, at the default
+build and, where a row says so, at the minimum build. Each was mended at its
+cause, and the mend changed the specification where the row says.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run, status
+   * - F1
+     - One page, ``QUANTUM`` 1,016, read and write centering, ``dly_ready_i``
+       high in every other cycle. The first write of each burst of scratch
+       writes found the port not ready and counted a stall cycle, although
+       it transferred within the two cycles that the costs pay for. The
+       counts of a slice's code steps passed ``PORT_STALL`` and the page was
+       fenced with ``ERR_PORT_STALL``. Both builds.
+     - high
+     - A write counts in every cycle it waits, except its first cycle on
+       offer when the other source was not on offer the cycle before, and
+       the cycle after a transfer of its own source (Port stalls). The
+       testbench's stall models count by the same rule
+     - ``stall_costed_rate`` (both builds) and ``stall_refused_in_turn``,
+       pass
+   * - F2
+     - Read centering jobs back to back with tracking on and read DQS
+       drifting. Every slice set and cleared the dirty record, which
+       restarted the tracking interval, and the next candidate's update
+       requests were held off, so with one or two pages no update request
+       rose in 240,000 cycles and read DQS ended 11 to 12 steps off.
+     - high
+     - The interval restarts only at a dirty record seen outside a
+       PHY-master window, and an overdue candidate's update request is let
+       through (Seventh review, W1 to W9)
+     - ``track_retrain_ramp`` passes at eight pages and fails at two and
+       one (W2, W7, known issues)
+   * - F3
+     - Short jobs kept queued on one page with a quantum of 135 to 254. A
+       read centering pass started with 78 cycles left marked its swept field
+       dirty at decode, its first code step did not fit, and the slice end
+       wrote back all 40 read DQ codes and released 20 cycles past its limit.
+       Both builds.
+     - high
+     - The swept field is marked dirty at the sweep's first code step, which
+       a fit check has paid for, and the pass-start check also pays for the
+       cycles up to that step (Slices and the sequencer)
+     - ``pass_start_limit`` and ``pass_start_limit_longest`` (both builds),
+       pass
+   * - F4
+     - ``MSTR_TIMEOUT`` acknowledge timeout 2 and a controller that never
+       acknowledges, with a read centering job submitted. The fence was
+       raised as specified, and two cycles later ``shadow_in_slice_a`` fired,
+       because the pass start's shadow reads went on after the lost window.
+       Both builds.
+     - medium
+     - The lost-window flush also ends the shadow reads of a pass start
+       (Dirty record and cleanup)
+     - ``ack_lost_in_pass_start`` (both builds), pass
+   * - F5
+     - ``DATA_TIMEOUT`` 0 and read data one cycle after each command. Read
+       centering completed, and the next write-drift job was fenced with
+       ``ERR_DATA_TIMEOUT`` at its first MRR. Both builds.
+     - medium
+     - A data timeout of 0 acts as 1 for MRR data as for read data (Compare
+       datapath)
+     - ``mrr_timeout_zero`` (both builds), pass
+   * - F6
+     - Read centering of a rank with nothing committed, one bit failing at
+       every code. The write-back after the commit group wrote code 0 to the
+       failing bit, and its readback slot read as committed, because the
+       shadow kept one committed flag per field and nibble. Write centering
+       did the same for a write DQ bit.
+     - high
+     - One committed flag per readback slot, so read DQ and write DQ are
+       flagged per bit, and every restore writes only bits whose own flag is
+       set (Delay port and shadow)
+     - ``empty_bit_fresh_rd`` and ``empty_bit_fresh_wr`` (both builds), pass
+   * - F7
+     - ``rst_ni`` asserted between two clock edges. The flops driving the
+       PHY-master and PHY-update requests, the command and delay valids and
+       ``pready_o`` cleared at once, so the outputs changed inside the setup
+       and hold window of the memory controller's and the PHY's flops, which
+       are not reset. The constraints false-pathed ``rst_ni`` everywhere.
+     - high
+     - The synchronizer samples ``rst_ni`` with no clear of its own, so the
+       block enters reset just after a clock edge, and the false path is
+       limited to the synchronizer's first stage (Reset). Layout checks time
+       the paths through the clears to the outputs
+     - ``reset_between_edges`` (both builds), pass. Layout of every unit
+       (README)
