@@ -299,6 +299,33 @@ granted at its turn as before. With one page enabled the page's request
 rises after its slice, and the next slice is granted once the window has
 closed.
 
+Rest of a lone tracking page
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Tracking counts only live reads, which a subchannel takes only between its
+own slices. When it is the only subchannel with work, back-to-back slices
+would leave it a few live cycles per slice. So when the candidate is the
+subchannel whose slice ended last, the engine is idle, no other subchannel is
+eligible or short of deficit, its tracking is enabled and its dirty record is
+clear, the scheduler holds its grant until the engine has been free for as
+many cycles as that slice's request was high. A lone page that retrains
+without a break therefore trains at about half duty and takes live reads in
+the other half.
+
+The rest ends one cycle after another subchannel becomes eligible or short of
+deficit. By then an eligible one has become the candidate and is granted at
+its turn, and a short one is credited at the resting page's grant, both as
+without the rest. Every other page's share, wait and grant is therefore
+unchanged. A rest is not charged to the
+deficit or the budget. An overdue page may open its lifted update window
+during its rest (Overdue tracking updates), which then counts toward the
+rest.
+
+For example, with one page at the register defaults retraining read DQ
+without a break, slices of about 540 cycles alternate with rests of the same
+length, so an interval of 4,096 counting cycles spans about 8,200 cycles of
+wall clock, as with two pages.
+
 Fairness
 ~~~~~~~~
 
@@ -540,7 +567,11 @@ inside another owner's slice closes within that owner's visit (Overdue
 tracking updates), so it adds nothing to the bound. While a lone overdue
 subchannel's window is open, one that becomes eligible ends the lift and
 stands in at once, and the lone subchannel waits at most for the rest of its
-window and that one visit.
+window and that one visit. A lone tracking page also waits out its rest (Rest
+of a lone tracking page), which lasts as long as its own last slice, at most
+``v_s``, and ends as soon as another page wants the engine. With ``v_s`` at
+most 6,399 cycles at the register limits this stays far inside the wait
+target, and no other page's wait changes.
 
 Grant rule. The grant bound of every enabled page must be at most 40,000
 cycles, the wait target. At the register limits (``L`` 1,023, so
@@ -803,10 +834,9 @@ firmware, periodic. It tries that job when all of these hold in that cycle:
   a new kind or rank from the cost table and two cycles of hand-off.
 
 The job that has completed is reported at once, with ``job_done``, the job
-count, the trained flag and the restart of its tracking interval, as at a
-slice end. The sequencer then scans the table of the next job's first kind,
-reads the rank's shadow words and fit-checks the prologue, as for any new
-kind. When the check passes, the job leaves its queue and becomes the active
+count and the trained flag, as at a slice end. The sequencer then scans the
+table of the next job's first kind, reads the rank's shadow words and
+fit-checks the prologue, as for any new kind. When the check passes, the job leaves its queue and becomes the active
 job in that cycle, and its prologue runs. When it fails, the job stays in its
 queue and the slice ends as at any piece that does not fit. The next grant
 then carries the head of the queues in class order at that time, which is a
@@ -1502,7 +1532,8 @@ Tracking
 Early and late counts are accumulated every cycle for every nibble of every
 subchannel, except from the rise of that subchannel's PHY-master request to
 the fall of its acknowledge. A subchannel's interval restarts, with its partial
-counts dropped, when a move of it lands and when one of its jobs ends. When the
+counts dropped, when a read DQS move of it lands and when read DQS is committed
+on it, so no count taken on an old read DQS code drives a move. When the
 interval expires, its nibbles go through the shared PI datapath, one nibble a
 cycle. The output passes the dead band, is limited to the programmed step and
 becomes a pending read DQS move. The integrator holds while a move is pending.
@@ -1511,9 +1542,20 @@ been committed since reset, in ascending rank order, and is written as the
 shadow value plus the move (a delta write). Tracking
 moves no field that has not been committed since reset.
 
-A commit of a tracked field restarts the subchannel's interval and drops its
-partial counts in the commit cycle, and also drops a PI result for that field
-still in the datapath. Without this a move computed from counts taken before
+The detector compares the delayed read DQS of a nibble with the edges of the
+nibble's data at the pins, ahead of the per-bit read DQ delays, and the read
+gate only opens and closes the strobe around a burst. Read DQS is therefore
+the only code that changes what the detector sees. Read DQ, gate, write and
+Vref commits, write DQS landings and job ends leave the interval running,
+because the counts before them were taken on the read DQS code that is still
+in place. (The testbench's plant derives its counts from the read DQS code of
+rank 0 and the drifting true center alone.) Restarting at every job end would
+drop up to an interval of counts at each retrain, which a subchannel that
+retrains without a break cannot afford.
+
+A read DQS commit restarts the subchannel's interval and drops its partial
+counts in the commit cycle, and also drops a PI result still in the
+datapath. Without this a move computed from counts taken before
 the commit can land after it. A read DQS commit drops the nibble's pending
 move for the committed rank only, because the other ranks still hold the code
 that the move was computed against.
@@ -1594,12 +1636,11 @@ test ``pi_numpy`` measures the worst distance and the lock time in
 The loop needs live reads. While a subchannel retrains without a break, its
 counts are taken only between its own slices, so an interval of 4,096
 counting cycles spans about 4,700 cycles of wall clock with eight pages of
-equal weight and about 8,200 with two, and the step per update then has less
-room against the ramp. With one page alone, back-to-back slices of 540 cycles
-leave about 5 live cycles each, and an interval would span some 450,000
-cycles. The design does not meet the tracking target for a lone page that
-retrains without a break, and at two pages it misses it by one step at times
-(README, known issues).
+equal weight and about 8,200 with two. A lone page would get only a few live
+cycles between back-to-back slices, so the scheduler lets it rest after each
+slice (Rest of a lone tracking page), and its interval also spans about 8,200
+cycles. The target then holds at one, two and eight pages retraining without
+a break, because only read DQS changes restart the interval.
 
 Write drift keeps, per rank and nibble, a baseline count and the correction
 already applied. A baseline count (read in a write kind's epilogue) stores

@@ -1090,13 +1090,14 @@ V6 and V7 were found later by the stall tests.
 Seventh review
 --------------
 
-A seventh round worked cases through two changes to tracking under
+A seventh round worked cases through four changes to tracking under
 retraining: the interval no longer restarts at a dirty record that is set and
-cleared inside one PHY-master window, and an overdue subchannel's update
-request is let through while it is the next candidate (Overdue tracking
-updates in the design specification). The cases were worked through the
-rules when they were written, and no round independent of the change has read
-them yet.
+cleared inside one PHY-master window, an overdue subchannel's update request
+is let through while it is the next candidate (Overdue tracking updates in
+the design specification), the interval restarts only when read DQS changes
+(Tracking), and a lone tracking page rests after its own slice (Rest of a
+lone tracking page). The cases were worked through the rules when they were
+written, and no round independent of the change has read them yet.
 
 .. list-table::
    :header-rows: 1
@@ -1132,9 +1133,12 @@ them yet.
        450,000 cycles, and no loop at the register defaults can follow a ramp
        of one step in 20,000 cycles.
      - high
-     - none in this change. The tracking target needs live reads, and a lone
-       page that retrains without a break leaves almost none (known issues)
-     - ``track_retrain_ramp`` at the minimum build, fails (known issues)
+     - While no other page has work, the scheduler holds a tracking page's
+       next grant after its own slice until the engine has been free for as
+       long as that slice's request was high. The page trains at about half
+       duty, and its wait grows by at most its own visit
+     - ``track_retrain_ramp`` at the minimum build passes at seeds 1 and 2
+       (1 step, 29 read DQ retrains in 240,000 cycles)
    * - W3
      - One page retraining without a break while the controller refuses
        every update window. After each slice the lone page's lifted request
@@ -1179,12 +1183,14 @@ them yet.
        one step read DQS reached 3 steps from the true center once in
        240,000 cycles at seed 1.
      - medium
-     - none in this change. The restarts at the read DQ commits and job
-       ends of the retrains drop up to an interval of counts each. A build
-       that restarted only at tracked-field
-       commits and landings met the target at seed 1, but it would give up
-       the rule that a job end restarts the interval (known issues)
-     - ``track_retrain_ramp`` at two pages, fails (known issues)
+     - The restarts at the read DQ commits and job ends of the retrains
+       dropped up to an interval of counts each. The interval now restarts
+       only at read DQS commits and read DQS landings, because the detector
+       sees no other code, so no count taken on an old read DQS code drives a
+       move and no other count is dropped
+     - ``track_retrain_ramp`` at two pages passes at seeds 1 and 2 (2 steps).
+       Tracking unit test ``hold_windows`` checks that a read DQ commit keeps
+       the counts
    * - W8
      - Read Vref 2D under the drift ramp with tracking now moving read DQS
        between the job's slices. At seed 4 the commit of one nibble misses
@@ -1210,3 +1216,30 @@ them yet.
      - scheduler unit test ``overdue_lift`` at eight and two subchannels
        (the hold against the lift rule in every cycle of the candidate),
        which found the early lift at two subchannels
+   * - W10
+     - A lone tracking page rests while every other page with a job is short
+       of deficit. Such pages are credited only at the next grant, so a rest
+       that counted only eligible pages as wanting the engine would have
+       held them all for a slice. Also, a page that becomes eligible during
+       the rest is the candidate only a cycle later, and the resting page
+       was granted ahead of it in that cycle.
+     - medium
+     - A page short of deficit ends the rest as an eligible one does, and the
+       rest ends a cycle after another page wants the engine
+     - scheduler unit test ``short_weighted`` at two subchannels, which found
+       the grant ahead of the eligible page (the scheduler benches draw each
+       page's ``track_enable`` at random)
+   * - W11
+     - Write-drift jobs on every page, the victim's detector always late.
+       The write trace shows both ranks of one nibble at the same code, then
+       a window writing rank 0 alone, and every later move on both ranks.
+       That fits a move computed while read DQS was committed on rank 0
+       only, which the rank rule of Tracking writes to rank 0 alone. The
+       test's check takes every window's move to reach all ranks. Before
+       this change a commit of any field restarted the interval, which
+       likely kept it from expiring between the two rank commits.
+     - medium
+     - none yet. The check must leave out moves that became pending before
+       every rank of the nibble was committed, or the design must hold such
+       moves. Open (known issues)
+     - top-level ``batch_stop`` at seed 1, fails (known issues)

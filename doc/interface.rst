@@ -471,7 +471,7 @@ Subchannel page
      - ``CTRL``
      - RW
      - 0
-     - [0] enable, [1] tracking enable, [8] recover (write one, reads zero)
+     - [0] enable, [1] tracking enable, which also makes a page that is alone with work rest after each slice (design specification, Rest of a lone tracking page), [8] recover (write one, reads zero)
    * - ``0x04``
      - ``JOB_INITIAL``
      - WO

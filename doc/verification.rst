@@ -139,7 +139,7 @@ are named in the known-issues list beside it, with their reasons.
      - in regression
    * - ``batch_stop``
      - a candidate's PHY-update window open at the grant of the turn before its own: the window closes, no stand-in after a visit longer than twice the batch-stop bound and release, every read DQS move of a window on every rank of its nibble, the candidate's wait within the grant bound
-     - in regression
+     - in regression, fails at seed 1 (README, known issues)
    * - ``stall_held_tracking``
      - a tracking write of page 3 held past ``PORT_STALL`` (120) while page 0 owns the engine with a sequencer write due and a batch of page 5 or 6 is granted behind page 3's: page 3 alone fenced with ``ERR_PORT_STALL`` and a handshake record, the owner's slice released by its limit plus its own stall cycles, every batch granted in the hold landing whole on every rank with the model's moves, and pages 0, 5 and 6 against a clean run of the same seed (owner centers and job count, tracking writes, codes and queues)
      - in regression
@@ -186,7 +186,7 @@ are named in the known-issues list beside it, with their reasons.
      - fixed and PRBS patterns, thresholds, burst counting with other subchannels active, data timeout counted from the transfer of the last burst command (command stalls past the timeout before it), write bursts, MRR capture
      - in regression
    * - scheduler unit tests
-     - class queues, fairness at equal weights and at the widest spread the fairness rule accepts, each share's worst error relative to that share, quantum clamp, budgets, budget occupancy with releases of 250 to 299 cycles against an allowance of 64 (``budget_release``), slice limits, cleanup grants, a PHY-update window held open for 150,000 cycles, slices that overrun their deficit at every grant, a candidate kept in its turn behind one stand-in, an overdue candidate's update hold checked against the lift rule in every cycle (``overdue_lift``), and slice ends chosen to push one page's share error up at the register defaults and with one heavy page, measured over every sliding window against the fairness rule's own bound (``fair_adversary``, ``fair_adversary_weighted``)
+     - class queues, fairness at equal weights and at the widest spread the fairness rule accepts, each share's worst error relative to that share, quantum clamp, budgets, budget occupancy with releases of 250 to 299 cycles against an allowance of 64 (``budget_release``), slice limits, cleanup grants, a PHY-update window held open for 150,000 cycles, slices that overrun their deficit at every grant, a candidate kept in its turn behind one stand-in, an overdue candidate's update hold checked against the lift rule in every cycle (``overdue_lift``), a lone page's rest after each of its slices with tracking enabled and none without (``lone_rest``), and slice ends chosen to push one page's share error up at the register defaults and with one heavy page, measured over every sliding window against the fairness rule's own bound (``fair_adversary``, ``fair_adversary_weighted``)
      - in regression
    * - setting-rule unit tests (``sched_check``)
      - random and directed writes against the no-progress, table, budget, grant and fairness rules written from the specification, with random table summaries and walk times, the register defaults with the summary of the example tables, verdict timing, each page's clamped quantum after each store, the fairness flag after each write, the fairness rule met at the defaults and met and unmet one step apart at equal and unequal weights, a slow release and a slice maximum one cycle short, a clamped quantum flagging every page, the flag latency (``fairness``), and the walk of the example tables against their fixed parts and data-timeout counts worked out by hand (``cost``)
@@ -268,7 +268,7 @@ are named in the known-issues list beside it, with their reasons.
      - in regression
    * - ``track_retrain_ramp``
      - the ramp of ``track_ramp`` at the default loop registers on one page at the minimum build and on two and eight pages at the default build, each page retraining without a break: one-rank read DQS retrains first, where no read DQS tracking write may reach a committed rank within a fresh interval after its commit window, then 240,000 cycles of read DQ retrains, with read DQS within two steps of the true phase in live traffic and at the delay port, and PHY-update windows on every page
-     - in regression, passes at eight pages, fails at one and two pages (README, known issues)
+     - in regression, passes at one, two and eight pages
    * - ``track_window_pd``
      - R2: a read deskew retrain with phase-detector counts driven only inside its PHY-master windows moves no read DQS, and the same counts outside the windows do
      - in regression

@@ -14,7 +14,8 @@
 // candidate's update requests are held off so that its PHY-master request can
 // rise at its turn. An overdue subchannel is let through early in another
 // owner's slice, so that its window closes before that slice's limit, or
-// while nobody else wants the engine.
+// while nobody else wants the engine. A lone page that tracks rests after its
+// own slice for as long as the slice lasted, so that its loop sees live reads.
 
 `include "coc_assert.svh"
 
@@ -147,6 +148,12 @@ module coc_sched
   logic [NumSubch-1:0] spent_q;
   logic [NumSubch-1:0] lift_up_q;
   logic [NumSubch-1:0] upd_req_q;
+
+  // Live-read rest of a lone tracked page after its own slice
+  logic [SliceWidth-1:0] rest_q;
+  logic [NumSubch-1:0] wanting;
+  logic others_q;
+  logic rest_wait;
 
   // Grant
   logic grant_fire;
@@ -283,8 +290,21 @@ module coc_sched
   // holds its grant until that lifted request has risen and fallen
   assign alone_wait = chosen_valid && alone[chosen] && overdue_i[chosen] && !dirty_i[chosen] &&
                       !spent_q[chosen];
+  // A page that tracks and is the only one with work gets as many free cycles
+  // after its own slice as the slice lasted, because its loop counts only
+  // live reads between slices. A page short of deficit has work too. The rest
+  // ends a cycle after another page wants the engine, so that an eligible one
+  // is the candidate by then and the resting page is not granted ahead of it.
+  always_comb begin
+    wanting = eligible | short;
+    wanting[owner_q] = 1'b0;
+  end
+
+  assign rest_wait = chosen_valid && (chosen == owner_q) && (state_q == ENG_IDLE) &&
+                     !others_q && page_cfg_i[chosen].track_enable && !dirty_i[chosen] &&
+                     (rest_q < elapsed_q);
   assign grant_fire = ((state_q == ENG_IDLE) || handoff || early_stand_in) && chosen_valid &&
-                      grantable[chosen] && !alone_wait;
+                      grantable[chosen] && !alone_wait && !rest_wait;
 
   // Only a subchannel that could raise its request is passed over for want of
   // deficit. With nobody to grant, every such subchannel is credited, as a
@@ -448,6 +468,26 @@ module coc_sched
       elapsed_q <= '0;
     end else if (owner_valid_q && mstr_req_i[owner_q] && elapsed_q != '1) begin
       elapsed_q <= elapsed_q + 1'b1;
+    end
+  end
+
+  // Another page with work, a cycle late
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      others_q <= 1'b0;
+    end else begin
+      others_q <= (wanting != '0);
+    end
+  end
+
+  // Free cycles since the last slice ended
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rest_q <= '0;
+    end else if (grant_fire) begin
+      rest_q <= '0;
+    end else if (state_q != ENG_SLICE && rest_q != '1) begin
+      rest_q <= rest_q + 1'b1;
     end
   end
 

@@ -95,7 +95,6 @@ module coc_seq
   output logic osc_valid_o,
   output osc_tag_t osc_tag_o,
   output logic [NumNibbles-1:0][MrDataWidth-1:0] osc_data_o,
-  output logic [NumSubch-1:0] job_end_o,
 
   // Next job of the owner, taken inside its slice
   input  logic next_valid_i,
@@ -535,7 +534,6 @@ module coc_seq
     .mstr_release_o     (mstr_release_o),
     .fence_o            (fence_o),
     .fence_err_o        (fence_err_o),
-    .job_end_o          (job_end_o),
     .engine_idle_o      (engine_idle_o)
   );
 

@@ -147,7 +147,6 @@ module coc_seq_slice
   output logic [NumSubch-1:0] mstr_release_o,
   output logic [NumSubch-1:0] fence_o,
   output err_info_t fence_err_o,
-  output logic [NumSubch-1:0] job_end_o,
   output logic engine_idle_o
 );
 
@@ -209,7 +208,6 @@ module coc_seq_slice
   logic [NumSubch-1:0] release_q;
   logic [NumSubch-1:0] fence_q;
   err_info_t fence_err_q;
-  logic [NumSubch-1:0] job_end_q;
 
   // Slice control
   logic owner_live;
@@ -672,15 +670,10 @@ module coc_seq_slice
       release_q <= '0;
       fence_q <= '0;
       fence_err_q <= '0;
-      job_end_q <= '0;
     end else begin
       slice_done_q <= 1'b0;
       release_q <= '0;
       fence_q <= '0;
-      job_end_q <= '0;
-      if (chain_done) begin
-        job_end_q[owner_index] <= 1'b1;
-      end
       if (ctx_save) begin
         slice_done_q <= 1'b1;
         slice_result_q <= '0;
@@ -693,7 +686,6 @@ module coc_seq_slice
           slice_result_q.job_failed <= end_fail_i;
           slice_result_q.cleanup_done <= end_cleanup_i;
           slice_result_q.err <= end_err_i;
-          job_end_q[owner_index] <= end_job_done_i || end_fail_i;
           if (end_fail_i) begin
             fence_q[owner_index] <= 1'b1;
             fence_err_q <= end_err_i;
@@ -708,7 +700,6 @@ module coc_seq_slice
   assign mstr_release_o = release_q;
   assign fence_o = fence_q;
   assign fence_err_o = fence_err_q;
-  assign job_end_o = job_end_q;
   assign chain_done_o = chain_done;
   assign chain_start_o = chain_start;
   assign engine_idle_o = (state_q == ST_IDLE);

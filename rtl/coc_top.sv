@@ -110,7 +110,6 @@ module coc_top
   err_info_t seq_fence_err;
   logic engine_idle;
   logic [NumSubch-1:0] dirty;
-  logic [NumSubch-1:0] job_end;
   logic next_valid;
   job_t next_job;
   logic chain_done;
@@ -374,7 +373,6 @@ module coc_top
     .osc_valid_o        (osc_valid),
     .osc_tag_o          (osc_tag),
     .osc_data_o         (osc_data),
-    .job_end_o          (job_end),
     .next_valid_i       (next_valid),
     .next_job_i         (next_job),
     .chain_done_o       (chain_done),
@@ -457,7 +455,6 @@ module coc_top
     .dly_drop_i       (trk_dly_drop),
     .dly_event_valid_i(dly_event_valid),
     .dly_event_i      (dly_event),
-    .job_end_i        (job_end),
     .osc_valid_i      (osc_valid),
     .osc_tag_i        (osc_tag),
     .osc_data_i       (osc_data),

@@ -55,8 +55,7 @@ module coc_track
   input  logic dly_event_valid_i,
   input  dly_event_t dly_event_i,
 
-  // Job ends and oscillator counts from coc_seq
-  input  logic [NumSubch-1:0] job_end_i,
+  // Oscillator counts from coc_seq
   input  logic osc_valid_i,
   input  osc_tag_t osc_tag_i,
   input  logic [NumNibbles-1:0][MrDataWidth-1:0] osc_data_i,
@@ -128,15 +127,16 @@ module coc_track
     for (int unsigned s = 0; s < NumSubch; s++) begin
       enabled[s] = page_cfg_i[s].track_enable & ~fenced_i[s];
       running[s] = enabled[s] & ~dirty_i[s];
-      // Counts taken on a code that has since changed are dropped
-      landed[s] = dly_event_valid_i & dly_event_i.subch == subch_id_t'(s) &
-                  (dly_event_i.op == DLY_OP_COMMIT | dly_event_i.op == DLY_OP_DELTA);
+      // Counts taken on a read DQS code that has since changed are dropped.
+      // The detector compares read DQS with the nibble's data ahead of the
+      // per-bit read DQ delays, so no other field changes what it sees.
+      landed[s]  = (event_commit_rd_dqs | event_delta_rd_dqs) & dly_event_i.subch == subch_id_t'(s);
       // A record still set outside a PHY-master window was left by a lost
       // window or a reset, and the PHY may hold scratch codes until its
       // cleanup. A record set and cleared inside one window leaves the codes
       // the interval was counting on, so it does not restart the interval.
-      stale[s] = dirty_i[s] & ~mstr_busy_i[s] & ~busy_q[s];
-      restart[s] = ~enabled[s] | stale[s] | job_end_i[s] | landed[s];
+      stale[s]   = dirty_i[s] & ~mstr_busy_i[s] & ~busy_q[s];
+      restart[s] = ~enabled[s] | stale[s] | landed[s];
     end
   end
 

@@ -25,7 +25,6 @@ module coc_formal_track
   input  logic dly_drop_i,
   input  logic dly_event_valid_i,
   input  dly_event_t dly_event_i,
-  input  logic [NumSubch-1:0] job_end_i,
   input  logic osc_valid_i,
   input  osc_tag_t osc_tag_i,
   input  logic [NumNibbles-1:0][MrDataWidth-1:0] osc_data_i
@@ -67,7 +66,6 @@ module coc_formal_track
     .dly_drop_i       (dly_drop_i),
     .dly_event_valid_i(dly_event_valid_i),
     .dly_event_i      (dly_event_i),
-    .job_end_i        (job_end_i),
     .osc_valid_i      (osc_valid_i),
     .osc_tag_i        (osc_tag_i),
     .osc_data_i       (osc_data_i),

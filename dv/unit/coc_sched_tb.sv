@@ -1219,6 +1219,56 @@ module coc_sched_tb;
                               cycle - slice_rise, slice_limit, lift_close(s)));
     endtask
 
+    // A page alone with work and tracking enabled is granted again only once
+    // the engine has been free for as long as its last request was high.
+    // Without tracking it is granted again at once.
+    task rest_phase(bit tracking, output int slices, output int rests);
+      longint high = 0;
+      longint last_high = -1;
+      longint free_from = -1;
+      bit was_busy = 1'b0;
+      slices = 0;
+      rests = 0;
+      for (int s = 0; s < NumSubch; s++) begin
+        page_next[s].track_enable = tracking;
+        page_next[s].enable = (s == 0);
+      end
+      run(12_000);
+      repeat (60_000) begin
+        step();
+        if (mstr_req[0]) high++;
+        if (was_busy && !mstr_busy[0]) free_from = cycle;
+        was_busy = mstr_busy[0];
+        if (slice_start && slice_grant.subch == 0) begin
+          if (last_high >= 64 && free_from >= 0) begin
+            slices++;
+            if (cycle - free_from >= last_high) rests++;
+          end
+          high = 0;
+        end
+        if (!mstr_req[0] && high > 0) begin
+          last_high = high;
+          high = 0;
+        end
+      end
+    endtask
+
+    task test_lone_rest();
+      int slices;
+      int rests;
+      run(4);
+      start_all_busy(JOB_FIRMWARE);
+      rest_phase(1'b1, slices, rests);
+      $display("lone tracking page: %0d slices, %0d after a full rest", slices, rests);
+      if (slices < 10) fail(cycle, $sformatf("only %0d slices of the lone page", slices));
+      if (rests != slices) fail(cycle, $sformatf("%0d grants before a full rest", slices - rests));
+      rest_phase(1'b0, slices, rests);
+      $display("lone page without tracking: %0d slices, %0d after a full rest", slices, rests);
+      if (slices < 10) fail(cycle, $sformatf("only %0d slices of the lone page", slices));
+      if (rests != 0) fail(cycle, $sformatf("a page without tracking rested %0d times", rests));
+      report_common();
+    endtask
+
     // An overdue candidate's update hold is lifted only early in another
     // owner's slice, and held everywhere else
     task test_overdue_lift();
@@ -2027,6 +2077,7 @@ module coc_sched_tb;
       "overrun_wait": bench.test_overrun(1'b1);
       "candidate_turn": bench.test_candidate_turn();
       "overdue_lift": bench.test_overdue_lift();
+      "lone_rest": bench.test_lone_rest();
       "short_equal": bench.test_short(1'b0, 800_000);
       "short_weighted": bench.test_short(1'b1, 800_000);
       default: fail(0, $sformatf("unknown test %s", test_name));

@@ -27,7 +27,7 @@ module coc_track_tb;
   //
   // Every cycle in which a subchannel is enabled, unfenced and not busy counts
   // towards its interval, whatever pd_valid_i is, dirty or not. Restart points
-  // (landings, job ends, read or write DQS commits, fence edges) and the
+  // (read DQS landings and commits, fence edges) and the
   // expiry may sit a few cycles away from where this model puts them, so the
   // bench drives zero net counts for Guard cycles on both sides of each one.
   //
@@ -49,7 +49,6 @@ module coc_track_tb;
   localparam int WantLatencyMax = 300;
   localparam int WindowMax = 3000;
   localparam bit CommitPerRank = 1'b1;
-  localparam bit WriteDqRestarts = 1'b0;
 
   // The next interval starts in the cycle after an expiry. A run can set
   // +expiry_gap=N to model a pass of N cycles that neither counts nor
@@ -79,7 +78,6 @@ module coc_track_tb;
   logic dly_drop;
   logic dly_event_valid;
   dly_event_t dly_event;
-  logic [NumSubch-1:0] job_end;
   logic osc_valid;
   osc_tag_t osc_tag;
   logic [NumNibbles-1:0][MrDataWidth-1:0] osc_data;
@@ -120,7 +118,6 @@ module coc_track_tb;
       .dly_drop_i(dly_drop),
       .dly_event_valid_i(dly_event_valid),
       .dly_event_i(dly_event),
-      .job_end_i(job_end),
       .osc_valid_i(osc_valid),
       .osc_tag_i(osc_tag),
       .osc_data_i(osc_data),
@@ -459,7 +456,7 @@ module coc_track_tb;
           issued_wr[s][r][n] = 0;
           pend_wr[s][r][n] = 0;
         end
-        restart(s);
+        if (dly_event.field == DLY_RD_DQS) restart(s);
       end else if (dly_event.op == DLY_OP_COMMIT) begin
         if (log_fd != 0)
           $fdisplay(log_fd, "C %0d %0d %0d %0d %0d", cycle, s, r, n, int'(dly_event.field));
@@ -477,14 +474,11 @@ module coc_track_tb;
               pend_wr[s][r][q] = 0;
               issued_wr[s][r][q] = 0;
             end
-            if (dly_event.field == DLY_WR_DQS || WriteDqRestarts) restart(s);
           end
           default: ;
         endcase
       end
     end
-
-    for (int s = 0; s < NumSubch; s++) if (job_end[s]) restart(s);
 
     if (osc_valid) begin
       int s = int'(osc_tag.subch);
@@ -983,13 +977,11 @@ module coc_track_tb;
     hold_grants = 1'b0;
   endtask
 
+  // A job end leaves the interval running, so the bench only keeps the
+  // counts quiet around it
   task automatic end_job(int s);
     quiet[s] = 1'b1;
-    wait_cycles(Guard);
-    job_end[s] = 1'b1;
-    @(negedge clk);
-    job_end[s] = 1'b0;
-    wait_cycles(Guard);
+    wait_cycles(2 * Guard + 1);
     quiet[s] = 1'b0;
   endtask
 
@@ -1117,7 +1109,6 @@ module coc_track_tb;
     mstr_busy = '0;
     fenced = '0;
     dirty = '0;
-    job_end = '0;
     osc_valid = 1'b0;
     osc_tag = '0;
     osc_data = '0;
@@ -1202,7 +1193,8 @@ module coc_track_tb;
     if (integ_held == 0) fail("no integrator was held by the step limit");
   endtask
 
-  // R2: nothing accumulates while busy, and landings and job ends drop counts
+  // R2: nothing accumulates while busy, landings drop counts, and a read DQ
+  // commit keeps them
   task automatic test_hold_windows();
     int partial;
     cycle_budget = 200_000;
@@ -1233,12 +1225,14 @@ module coc_track_tb;
     set_fixed(2, 1, 0);
     refuse[2] = 1'b0;
 
-    // Subchannel 3: nibble 1 counts half an interval, then a job ends
+    // Subchannel 3: nibble 1 counts half an interval, then read DQ is committed
     wait_count(3, Guard + 10);
     set_fixed(3, 1, 15);
     wait_count(3, 1000);
     set_fixed(3, 1, 0);
-    end_job(3);
+    quiesce();
+    commit(3, 0, 1, DLY_RD_DQ, 40);
+    hold_grants = 1'b0;
 
     wait_cycles(3 * 2048);
     drain(20_000);
@@ -1250,7 +1244,7 @@ module coc_track_tb;
     if (partial == 0) fail("control subchannel 1 did not move, so the busy check proves nothing");
     if (rd_moves_of[2][0] == 0) fail("subchannel 2 nibble 0 never moved");
     if (rd_moves_of[2][1] != 0) fail("subchannel 2 nibble 1 moved on counts from before a landing");
-    if (rd_moves_of[3][1] != 0) fail("subchannel 3 nibble 1 moved on counts from before a job end");
+    if (rd_moves_of[3][1] == 0) fail("subchannel 3 nibble 1 lost its counts at a read DQ commit");
   endtask
 
   // H2, H3: a read DQS commit wins over tracking, the integrator is kept
@@ -1834,11 +1828,7 @@ module coc_track_tb;
     for (int round = 0; round < 2; round++) begin
       manual_grant = 1'b1;
       for (int s = 0; s < NumSubch; s++) quiet[s] = 1'b1;
-      wait_cycles(Guard);
-      job_end = '1;
-      @(negedge clk);
-      job_end = '0;
-      wait_cycles(Guard);
+      wait_cycles(2 * Guard + 1);
       for (int s = 0; s < NumSubch; s++) begin
         quiet[s] = 1'b0;
         set_fixed_all(s, (round == 0) ? 15 : -15);

@@ -113,7 +113,7 @@ See the known issues below for what is not built or not yet shown by a test.
 | DFI occupancy of a page per budget window | the page's budget | 860 at most against a budget of 1,040 on eight pages at a release allowance of 64 and a release timeout of 300, every release at 299 cycles and every slice limited by its budget (`budget_release`); 642 to 660 against 904 with port stalls at, over and far over `PORT_STALL` on either port (`slice_cut_cmd`, `slice_cut_dly`, `stall_*`) | `make test` |
 | fence after a stuck acknowledge | 2,048 cycles | 2,000 (the programmed timeout) on every handshake | `make test` |
 | tracking updates lost by the other seven subchannels | under 1% | none lost in the isolation tests. With one page's delay writes held past `PORT_STALL`, only that page is fenced and the others take at least as many tracking writes as in a run without the hold (`stall_held_tracking`, `stall_held_owner`, seeds 1 and 2) | `make test` |
-| tracked read DQS distance from the true phase after lock | 2 steps | 2 steps at the top level (`track_ramp`, seeds 1 and 2, eight subchannels, default loop registers, a detector of 4 net counts per cycle and step, lock within 12,580 cycles); 1.25 and 1.22 steps in the tracking unit test (`pi_numpy`, lock within 30,319 cycles). While every page retrains without a break (`track_retrain_ramp`, seed 1): 2 steps at eight pages, 3 at two pages and 12 at one page alone (known issues) | `make test` |
+| tracked read DQS distance from the true phase after lock | 2 steps | 2 steps at the top level (`track_ramp`, seeds 1 and 2, eight subchannels, default loop registers, a detector of 4 net counts per cycle and step, lock within 12,580 cycles); 1.25 and 1.22 steps in the tracking unit test (`pi_numpy`, lock within 30,319 cycles). While every page retrains without a break (`track_retrain_ramp`, seeds 1 and 2): 2 steps at eight and at two pages, 1 step at one page alone | `make test` |
 | mutants: 30 one-line RTL faults, each killed by its test or proved equivalent | every row, at most two waived | 25 killed by their catching tests, 5 proved equivalent by complete SymbiYosys miters (M08, M17, M21, M22, M26, with two invariants of `coc_regs` proved for M08 and M26), none waived. M24 left the table when its line was rewritten, and M34 was drawn in its place | `make mutants-ci` |
 | the four invariants at the proof build | proved | window and ownership proved by induction, step limit proved unbounded, budget per window proved by k-induction (k = 33), grant bound checked to 88 cycles only, with the tracking batch drain left free | `make formal` |
 | RTL line and branch coverage, default build, the runs of the regression named in `dv/coverage/coverage.list` (121 runs), and the plan's cover points (32 covers) | 90%, every cover point hit | 98.2% of line points (941 of 958), 97.3% of branch points (1,290 of 1,326), 32 of 32 cover points hit, with the exclusions and their reasons in `dv/coverage/exclusions.txt` | `make coverage` |
@@ -281,12 +281,10 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   header, rebuilds the top-level bench beside the regression, and the four
   `iso_*` tests and `upd_refused_long` each repeat the same fault-free
   reference run of 400,000 cycles.
-- Tracking needs live reads. A lone page that retrains without a break
-  takes them in only about 5 of every 570 cycles, so its interval never
-  completes and read DQS drifts past the two-step target
-  (`top_min_track_retrain_ramp` fails). With two pages an interval spans about
-  8,200 cycles, and read DQS reaches three steps once in 240,000 cycles at
-  seed 1 (`top_track_retrain_ramp_p2` fails). Eight pages meet the target.
+- `top_batch_stop_s1` fails. One read DQS move of the victim reaches rank 0
+  alone, which fits a move computed while only rank 0 was committed, and the
+  test's check counts it as split across windows. Whether the check or the
+  design changes is open (design review, W11).
 - The read Vref 2D commit under the drift ramp has a margin of one step.
   `r1_vref_drift` at seed 4, which is not in the regression, misses it by one
   step on one nibble, as the design did at that seed before tracking ran
