@@ -2304,6 +2304,7 @@ package coc_tb_share_pkg;
       int unsigned victim;
       int unsigned split_moves;
       int unsigned tracking_writes;
+      bit moved[MaxNibbles];
       longint grant_bound;
 
       monitor.cycle_budget = 600000;
@@ -2349,9 +2350,13 @@ package coc_tb_share_pkg;
       share_watch_on = 1'b0;
       record = null;
 
-      // every read DQS move of one update window reaches every rank of its nibble
+      // Every read DQS move of one update window reaches every rank of its nibble. A move
+      // that became pending during the bring-up job, before read DQS of every rank was
+      // committed, reaches only the ranks committed then (Tracking), so each nibble's first
+      // move after the job is left out.
       split_moves = 0;
       tracking_writes = 0;
+      foreach (moved[n]) moved[n] = 1'b0;
       foreach (stop_windows[w]) begin
         int unsigned ranks_of[MaxNibbles];
         longint close_at;
@@ -2366,7 +2371,10 @@ package coc_tb_share_pkg;
           tracking_writes++;
         end
         for (int n = 0; n < num_nibbles; n++)
-          if (ranks_of[n] != 0 && ranks_of[n] != num_ranks) split_moves++;
+          if (ranks_of[n] != 0) begin
+            if (moved[n] && ranks_of[n] != num_ranks) split_moves++;
+            moved[n] = 1'b1;
+          end
       end
 
       $display("BATCH_STOP victim=%0d cases=%0d worst_request_fall=%0d worst_window_close=%0d settle_bound=%0d stand_ins_after_long_visits=%0d substitutes=%0d update_windows=%0d tracking_writes=%0d split_moves=%0d",
