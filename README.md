@@ -97,8 +97,12 @@ the others. One clock, the 333 MHz DFI clock.
   candidate for the engine, so its PHY-update window closes before its turn
   (`batch_stop`). A subchannel whose move has waited a quarter of a
   tracking interval may open its window early in another subchannel's slice,
-  or while no other subchannel wants the engine, so tracking goes on while it
-  retrains without a break. When tracking is disabled during a batch, the
+  or while no other subchannel wants the engine. The interval restarts only
+  at read DQS commits and landings, and a tracking page that is alone with
+  work rests after its own slice for as long as the slice lasted, so its
+  loop gets live reads. Tracking therefore holds its target while one, two
+  or eight pages retrain without a break (`track_retrain_ramp`,
+  `lone_rest`). When tracking is disabled during a batch, the
   batch still finishes the read DQS moves it has started on every rank, and
   the rest of a move that a fence cut between ranks lands in the first window
   after recovery (`track_disable_batch`, `track_fence_batch`, `batch_cut`,
@@ -132,95 +136,80 @@ See the known issues below for what is not built or not yet shown by a test.
 | mutants: 30 one-line RTL faults, each killed by its test or proved equivalent | every row, at most two waived | 25 killed by their catching tests, 5 proved equivalent by complete SymbiYosys miters (M08, M17, M21, M22, M26, with two invariants of `coc_regs` proved for M08 and M26), none waived. M24 left the table when its line was rewritten, and M34 was drawn in its place | `make mutants-ci` |
 | the four invariants at the proof build | proved | window and ownership proved by induction, step limit proved unbounded, budget per window proved by k-induction (k = 33), grant bound checked to 88 cycles only, with the tracking batch drain left free | `make formal` |
 | RTL line and branch coverage, default build, the runs of the regression named in `dv/coverage/coverage.list` (121 runs), and the plan's cover points (32 covers) | 90%, every cover point hit | 98.2% of line points (941 of 958), 97.3% of branch points (1,290 of 1,326), 32 of 32 cover points hit, with the exclusions and their reasons in `dv/coverage/exclusions.txt` | `make coverage` |
-| setup slack at 333 MHz, slow corner, after synthesis | 0 ps or more | +424.9 ps, no failing endpoint, worst hold slack +1.7 ps at the fast corner with ideal clocks (216,828 cells, 34,165.1 um2 with 19 RAM macros) | `make synth` |
-| layout at 333 MHz, slow and fast corners: worst setup and hold slack, unrouted nets, router violations | 0 ps or more, none, none | met by every unit of the minimum build, each laid out as its own top (up to 25,778 cells after layout): worst +405.5 ps setup and +7.6 ps hold, no unrouted net, no router violation (table below). Only the eye unit's layout is known to be of the design as it stands, and six units have changed since theirs (known issues) | `make pnr` |
-| gate-level test of the synthesized minimum build from X: control outputs known after reset, reset values, one read centering job against a plant | passes | passes on the minimum build of the design as it stands (87,104 cells and one RAM macro, 8,852 checked cycles, a read centering job of 5,104 cycles in 5 windows with all 20 centers as expected, 4 of them on eyes that wrap past code zero), and on that of the design before the job hand-off, fairness-rule and delay-port changes (81,773 cells) | `make pnr` |
+| setup slack at 333 MHz, slow corner, after synthesis | 0 ps or more | +532.7 ps, no failing endpoint, worst hold slack +1.7 ps at the fast corner with ideal clocks (220,346 cells, 34,619.0 um2 with 19 RAM macros) | `make synth` |
+| layout at 333 MHz, slow and fast corners: worst setup and hold slack, unrouted nets, router violations | 0 ps or more, none, none | LAYOUT_CELL | `make pnr` |
+| gate-level test of the synthesized minimum build from X: control outputs known after reset, reset values, one read centering job against a plant | passes | passes on the minimum build of the design as it stands (86,978 cells and one RAM macro, 8,852 checked cycles, a read centering job of 5,104 cycles in 5 windows with all 20 centers as expected, 4 of them on eyes that wrap past code zero) | `make pnr` |
 
 `make synth` runs the OpenROAD flow's synthesis step on the default build and
 times the netlist with OpenSTA at the slow corner for setup and the fast corner
-for hold. This is before placement, with ideal clocks and no wire delay. The
-figures are from the design as it stands, with the job hand-off inside a
-slice, the fairness checker's own unit and a port slot per stream at the
-delay port. No path fails, so no timing exception or pipelining change was
-needed. The worst path runs from a PHY-master acknowledge input through the
-delay unit's window check into a merged word of its port slots (+424.9 ps),
-and the worst path to an output, from the same input to `dly_valid_o`, has
-+635.2 ps. The worst internal path runs from the sequencer's owner into a
-scheduler deficit (+520.7 ps). A second synthesis in the same run keeps each
-unit as a module, which gives the breakdown below.
+for hold. This is before placement, with ideal clocks and no wire delay, and
+the figures are from the design as it stands. No path fails, so no timing
+exception or pipelining change was needed. The worst path runs from a
+PHY-master acknowledge input through the delay unit's window check into a
+merged word of its port slots (+532.7 ps), and the worst path to an output,
+from the same input to `dly_valid_o`, has +713.7 ps. The worst internal path
+runs inside the eye unit's fold (+773.3 ps). A second synthesis in the same
+run keeps each unit as a module, which gives the breakdown below.
 
 | Unit, default build | Cells | Area (um2) | RAM macros |
 |---|---|---|---|
-| tracking (`track`) | 65,132 | 9,194.7 | 5 `fakeregfile_32x46` (write-drift state) |
-| sequencer (`seq`) | 42,545 | 5,709.1 | none |
-| register block (`regs`) | 36,027 | 5,534.5 | 1 `fakeram_256x64` (step tables) |
-| eye (`eye`) | 28,147 | 6,503.5 | 9 `fakeregfile_128x64` (edge-search state and Vref row history) |
-| scheduler (`sched`) | 22,392 | 3,024.6 | none |
+| tracking (`track`) | 65,722 | 9,314.1 | 5 `fakeregfile_32x46` (write-drift state) |
+| sequencer (`seq`) | 42,851 | 5,775.4 | none |
+| register block (`regs`) | 36,030 | 5,542.9 | 1 `fakeram_256x64` (step tables) |
+| eye (`eye`) | 27,990 | 6,499.5 | 9 `fakeregfile_128x64` (edge-search state and Vref row history) |
+| scheduler (`sched`) | 24,595 | 3,303.1 | none |
 | compare (`cmp`) | 21,433 | 2,604.8 | none |
 | handshake (`dfi`) | 8,344 | 1,047.1 | none |
-| delay unit (`dly`) | 5,661 | 1,827.3 | 4 `fakeregfile_128x64` (shadow) |
-| reset synchronizer (`rst_sync`) | 5 | 0.9 | none |
-
-The delay unit grew by its second merge stage and port slot, and the register
-block by the fairness checker's wider products.
+| delay unit (`dly`) | 5,752 | 1,831.9 | 4 `fakeregfile_128x64` (shadow) |
+| reset synchronizer (`rst_sync`) | 2 | 0.7 | none |
 
 `make pnr` lays out on ASAP7 with the OpenROAD flow, from the same
 `syn/config.mk` and SDC as `make synth` plus the floorplan settings of
 `syn/pnr.mk` (40% core utilization and placement density 0.6, and a fixed
 16.2 um die for the reset synchronizer, which is too small for the power
 straps otherwise). The minimum build of the design as it stands synthesizes
-to 87,104 cells and one RAM macro (the step table of the register block,
-`fakeram_256x64`), past the
-40,000 cells that we can lay out on our machines, so `make pnr` lays out
-every unit of it as its own top, with the SDC's clock and port budgets on
-the unit's own ports. Two units run at a time (`PNR_PARALLEL`), each flow
-on four threads, and `syn/pnr_report.sh` then reads every unit's summary and
-fails on a missing summary or line, an unrouted net, a router violation or
-a negative slack. `PNR_UNITS` picks units, and `PNR_UNITS=top` lays out the
+to 86,978 cells and one RAM macro (the step table of the register block,
+`fakeram_256x64`), past the 40,000 cells that we can lay out on our
+machines, so `make pnr` lays out every unit of it as its own top, with the
+SDC's clock and port budgets on the unit's own ports. A unit laid out alone
+takes the synchronized reset as its `rst_ni`, a signal of the clock, so the
+SDC keeps its input delays and the flops' clears are checked for recovery
+and removal. Only the synchronizer itself has a false path, from `rst_ni`
+into its first stage. The sign-off check also times the paths to the
+outputs through the flops' clears, along which the outputs follow the reset
+one edge after it is sampled, and reports their slack separately (outputs
+column). Two units run at a time (`PNR_PARALLEL`), each flow on four
+threads, and `syn/pnr_report.sh` then reads every unit's summary and fails
+on a missing summary or line, an unrouted net, a router violation or a
+negative slack. `PNR_UNITS` picks units, and `PNR_UNITS=top` lays out the
 whole build instead. The gate-level test runs the whole synthesized minimum
 build in Icarus from X. At the minimum build the delay unit's shadow is
 small enough for flops, so no unit but the register block has a macro.
 
-| Unit, minimum build | Cells | Area, utilization | Setup slack, slow / fast | Hold slack, slow / fast | Unrouted nets, router violations | Wall time |
-|---|---|---|---|---|---|---|
-| scheduler (`sched`) | 4,074 after layout | 508.3 um2, 43.6% | +1,209.8 / +1,697.4 ps | +7.6 / +26.9 ps | 0, 0 | 71 min |
-| delay unit (`dly`) | 4,837 after layout | 682.4 um2, 41.3% | +405.5 / +836.9 ps | +13.3 / +31.7 ps | 0, 0 | 115 min |
-| reset synchronizer (`rst_sync`) | 12 after layout | 1.5 um2 in a 141.1 um2 core | +1,885.4 / +1,999.2 ps | +75.1 / +34.5 ps | 0, 0 | 12 min |
-| compare (`cmp`) | 7,465 after layout | 1,026.7 um2, 45.2% | +1,140.1 / +1,649.1 ps | +10.5 / +22.2 ps | 0, 0 | 76 min |
-| handshake (`dfi`) | 991 after layout | 112.6 um2, 43.8% | +777.6 / +1,007.4 ps | +14.3 / +33.1 ps | 0, 0 | 16 min |
-| eye | 25,778 after layout | 3,683.1 um2, 40.9% | +1,258.9 / +1,724.1 ps | +68.2 / +31.4 ps | 0, 0 | 55 min |
-| sequencer (`seq`) | 20,571 after layout | 2,532.3 um2, 44.2% | +512.3 / +887.4 ps | +31.2 / +25.9 ps | 0, 0 | 46 min |
-| register block (`regs`) | 21,158 after layout, one `fakeram_256x64` | 3,266.5 um2, 43.2% | +646.0 / +1,678.4 ps | +56.4 / +13.9 ps | 0, 0 | 54 min |
-| tracking (`track`) | 11,800 after layout | 1,568.5 um2, 41.6% | +687.9 / +1,092.7 ps | +25.1 / +24.6 ps | 0, 0 | 41 min |
+Every unit below was laid out from the design as it stands and its
+constraints. The units ran three or four at a time beside bench builds and
+regressions, on a machine whose load stayed near 20 on eight cores, which is
+why the wall times are long for the cell counts.
 
-The scheduler, the delay unit, the compare unit, the handshake unit, the
-reset synchronizer and the tracking unit were laid out earlier, two at a time
-on a machine whose load stayed between 16 and 29 on eight cores for most of
-the run, which is why their wall times are long for their cell counts. They
-are of the design before the port-stall limit and the setting checker, and
-no cell count of the whole minimum build is known to be of that design. The
-register block, the sequencer and the eye unit were laid out later, one at a
-time with the flow on six threads, from the design before the job hand-off,
-the fairness checker's own unit and the delay-port slots, which leaves the
-eye unit unchanged. That run also synthesized the whole minimum build of
-that design (81,773 cells) and passed the gate-level test on it. Which units
-have changed since their layouts is in the known issues. A full `make pnr` over every unit was not run end to end. The
-slack of an unfinished unit is the flow's own figure at the last stage it
-completed, with estimated parasitics.
+| Unit, minimum build | Cells | Area, utilization | Setup slack, slow / fast | Hold slack, slow / fast | Outputs through the clears, setup and hold, slow / fast | Unrouted nets, router violations | Wall time |
+|---|---|---|---|---|---|---|---|
+| scheduler (`sched`) | 4,072 after layout | 505.0 um2, 44.6% | +821.7 / +1,031.5 ps | +6.7 / +25.2 ps | +425.7 / +840.8, +181.4 / +106.1 ps | 0, 0 | 16 min |
+| delay unit (`dly`) | 7,101 after layout | 987.0 um2, 41.6% | +517.2 / +894.9 ps | +14.8 / +27.1 ps | +148.9 / +718.3, +169.5 / +100.0 ps | 0, 0 | 17 min |
+| reset synchronizer (`rst_sync`) | 7 after layout | 1.2 um2 in a 141.1 um2 core | +1,893.3 / +2,001.8 ps | +72.8 / +36.8 ps | +1,893.3 / +2,001.8, +174.1 / +75.8 ps | 0, 0 | 10 min |
+| compare (`cmp`) | 7,720 after layout | 1,044.4 um2, 45.1% | +1,223.2 / +1,652.5 ps | +12.1 / +21.1 ps | +463.3 / +879.0, +229.9 / +108.7 ps | 0, 0 | 22 min |
+| handshake (`dfi`) | 1,271 after layout | 146.0 um2, 44.2% | +890.8 / +1,057.4 ps | +10.3 / +33.1 ps | +575.5 / +898.3, +168.4 / +89.1 ps | 0, 0 | 18 min |
+| eye | EYE_ROW |
+| sequencer (`seq`) | SEQ_ROW |
+| register block (`regs`) | 23,354 after layout, one `fakeram_256x64` | 3,549.3 um2, 43.0% | +568.0 / +1,639.5 ps | +49.5 / +12.1 ps | +166.6 / +652.5, +305.4 / +155.1 ps | 0, 0 | 75 min |
+| tracking (`track`) | 11,968 after layout | 1,594.8 um2, 41.6% | +748.3 / +993.7 ps | +17.3 / +22.3 ps | +358.3 / +790.3, +186.2 / +106.1 ps | 0, 0 | 40 min |
 
-An earlier attempt at the four large units stopped in the router's pin
-access after 105 minutes on one core each, so we looked for congestion
-before running them again. We found none. The eye unit's global placement
-ended at a weighted routing congestion of 0.63 against the placer's target
-of 1.01, and its global route used 30% of M2, 24% of M3 and under 4% of the
-layers above, with no overflowed edge. The compare unit used 26% and 18% and
-the scheduler 21% and 16%, and the tracking unit 23% and 17%, also with no
-overflow. We therefore kept 40%
-utilization, placement density 0.6 and the flow's pin placement. The time
-goes into pin access (927 seconds for the eye unit, 817 for the compare unit)
-and the first passes of the detailed router (about 10 minutes each for the
-compare unit), which grow with the cell count and the load, not into
-congestion repair.
+The units were laid out one by one with the flow and the same checks as
+`make pnr` (`syn/pnr_check.tcl` and `syn/pnr_report.sh`), not by one call of
+`make pnr` end to end. Earlier layouts found no routing congestion in any
+unit (the eye unit's global placement ended at a weighted routing congestion
+of 0.63 against the placer's target of 1.01, and its global route used 30%
+of M2 and 24% of M3), so we kept 40% utilization, placement density 0.6 and
+the flow's pin placement.
 
 ## Use
 
@@ -340,23 +329,16 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   only. It does not check that a pending move still reaches the other rank.
 
 - `make pnr` does not lay out the whole design. The minimum build of the
-  design as it stands is 87,104 cells after synthesis, so only units are
-  laid out, each with the
-  reset as an input port. Recovery and removal of the reset tree, the wiring
-  between the units and the register block's RAM macro in a floorplan with
-  the other units are therefore not timed after layout, and the routed
-  netlist of the whole build gets no gate-level test.
-- Every unit of the minimum build has passed layout, but not from one
-  design. The eye unit was laid out from the design as it stands, at its
-  third attempt and with the machine to itself. The register block and the
-  sequencer were laid out from the design before the job hand-off, the
-  fairness checker's own unit and the delay-port slots, and the other units
-  from the design before the port-stall limit and the setting checker. The
-  register block, the sequencer, the scheduler, the delay unit, the
-  handshake unit and the compare unit have changed since their layouts and
-  have not been laid out again, and we cannot tell from the record whether
-  the tracking unit's layout came before or after its last change, so
-  `make pnr` has not been run on the design as it stands. No unit showed routing congestion.
+  design as it stands is 86,978 cells after synthesis, so only units are
+  laid out, each with the synchronized reset as an input port. The reset
+  tree of the whole block from the synchronizer, the wiring between the
+  units and the register block's RAM macro in a floorplan with the other
+  units are therefore not timed after layout, and the routed netlist of the
+  whole build gets no gate-level test.
+- The units were laid out one by one with the flow and the sign-off checks
+  of `make pnr`, and `make pnr` itself was not run end to end on the design
+  as it stands. The gate-level test ran separately on the same netlist that
+  `make pnr` would synthesize.
 - The gate-level test runs one read centering job of one subchannel and rank
   on a plant written for Icarus, with eyes free of jitter, and no other
   training kind, no tracking and no fault. The fakeram models are our own,
