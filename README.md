@@ -123,15 +123,15 @@ See the known issues below for what is not built or not yet shown by a test.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | trained read and write centers within one step of the plant's true center | 99% | 100% in `train_accuracy` (640 read and 640 write centers over eight subchannels and two ranks in each of two default-build runs, 640 and 640 on the first and last of four ranks at the maximum build, 20 and 20 at the minimum build); 100% in `rd_center` (80 centers per default run, 91 wrapped eyes in `rd_center_wrap`) and in `wr_center` and `wr_center_wrap` (80 centers per default run) | `make test` |
-| worst share error over sliding 262,144-cycle windows, eight subchannels, relative to each weight's share, counted over PHY-master request cycles | 5% | top level at the register defaults with every register at its reset value: 1.44% with the write Vref 2D example table on every page (`share_default_wr_vref`) and 1.62% with a mix of every example table (`share_default_mix`), the rule's bound 4.45% and no page flagged. With short jobs (write drift) on even pages and read centering on odd pages: 1.68% and 1.69% at the defaults (`share_short_equal`), 1.97% with the short-job page at the heaviest weight (`share_short_weighted`), 1.62% at the widest spread the rule accepts (`share_short_spread`). At the edge of the rules found by search: 2.70% at equal weights with quantum unit 253 (`share_equal`), 2.15% at weights 4,2,3,2,4,2,3,2 with quantum unit 289 (`share_unequal`), 1.86% and 1.89% at weights 203 and seven times 36 with quantum unit 12 (`share_spread`). 1.45% at equal weights (`fairness_top`), 2.57% and 2.59% at weights 2,1,1,1,1,1,1,1 (`fairness_weighted`). Scheduler unit tests: 2.34% to 2.62% with jobs shorter than a slice beside jobs of many slices (`short_equal`, `short_weighted`), and 1,330.9 cycles against the rule's own bound of 1,333.5 with slice ends chosen to push one page's error up (4.29% against a bound of 4.45%, `fair_adversary`) | `make test` |
-| largest wait of an active job for the engine | 40,000 cycles | counted to the job's next slice that sends a read, a write or a mode-register read, with every acknowledge and release one cycle before its timeout: 3,312 at the register defaults with the example step tables of the interface specification, worst over the seven kinds, each kind's jobs on four pages and write-drift jobs on the other four (`wait_default_wl`, `_gate`, `_rd`, `_wr`, `_rd_vref`, `_wr_vref`, `_drift`: 3,092, 3,132, 3,220, 3,240, 3,032, 3,312 and 1,500); 34,580 at the worst settings the rules accept (slice maximum 3,626, both PHY-master timeouts 2,000) with the read Vref 2D example table (`wait_worst`); 3,890 in `fairness_top`; 4,999 to 5,749 in the scheduler unit tests with short jobs (`short_equal`, `short_weighted`), 29,603 at most with slices stopping 10 cycles short at quantum 4,096 (`overrun_wait`) | `make test` |
+| worst share error over sliding 262,144-cycle windows, eight subchannels, relative to each weight's share, counted over PHY-master request cycles | 5% | top level at the register defaults with every register at its reset value: 1.44% with the write Vref 2D example table on every page (`share_default_wr_vref`) and 1.66% with a mix of every example table (`share_default_mix`), the rule's bound 4.45% and no page flagged. With short jobs (write drift) on even pages and read centering on odd pages: 1.68% and 1.67% at the defaults (`share_short_equal`), 1.98% with the short-job page at the heaviest weight (`share_short_weighted`), 1.64% at the widest spread the rule accepts (`share_short_spread`). At the edge of the rules found by search: 2.81% at equal weights with quantum unit 253 (`share_equal`), 2.24% at weights 4,2,3,2,4,2,3,2 with quantum unit 289 (`share_unequal`), 1.92% and 1.86% at weights 203 and seven times 36 with quantum unit 12 (`share_spread`). 1.45% at equal weights (`fairness_top`), 2.57% and 2.59% at weights 2,1,1,1,1,1,1,1 (`fairness_weighted`). Scheduler unit tests: 2.34% to 2.62% with jobs shorter than a slice beside jobs of many slices (`short_equal`, `short_weighted`), and 1,330.9 cycles against the rule's own bound of 1,333.5 with slice ends chosen to push one page's error up (4.29% against a bound of 4.45%, `fair_adversary`) | `make test` |
+| largest wait of an active job for the engine | 40,000 cycles | counted to the job's next slice that sends a read, a write or a mode-register read, with every acknowledge and release one cycle before its timeout: 3,312 at the register defaults with the example step tables of the interface specification, worst over the seven kinds, each kind's jobs on four pages and write-drift jobs on the other four (`wait_default_wl`, `_gate`, `_rd`, `_wr`, `_rd_vref`, `_wr_vref`, `_drift`: 3,092, 3,132, 3,220, 3,240, 3,032, 3,312 and 1,500); 34,580 at the worst settings the rules accept (slice maximum 3,626, both PHY-master timeouts 2,000) with the read Vref 2D example table (`wait_worst`); 3,890 in `fairness_top`; 7,907 to 11,054 in the scheduler unit tests with short jobs (`short_equal`, `short_weighted`), 29,603 at most with slices stopping 10 cycles short at quantum 4,096 (`overrun_wait`) | `make test` |
 | DFI occupancy of a page per budget window | the page's budget | 860 at most against a budget of 1,040 on eight pages at a release allowance of 64 and a release timeout of 300, every release at 299 cycles and every slice limited by its budget (`budget_release`); 642 to 660 against 904 with port stalls at, over and far over `PORT_STALL` on either port (`slice_cut_cmd`, `slice_cut_dly`, `stall_*`) | `make test` |
 | fence after a stuck acknowledge | 2,048 cycles | 2,000 (the programmed timeout) on every handshake | `make test` |
-| tracking updates lost by the other seven subchannels | under 1% | none lost in the isolation tests. With one page's delay writes held past `PORT_STALL`, only that page is fenced and the others take at least as many tracking writes as in a run without the hold (`stall_held_tracking`, `stall_held_owner`, seeds 1 and 2) | `make test` |
-| tracked read DQS distance from the true phase after lock | 2 steps | 2 steps at the top level (`track_ramp`, seeds 1 and 2, eight subchannels, default loop registers, a detector of 4 net counts per cycle and step, lock within 12,580 cycles); 1.25 and 1.22 steps in the tracking unit test (`pi_numpy`, lock within 30,319 cycles). While every page retrains without a break (`track_retrain_ramp`, seeds 1 and 2): 2 steps at eight and at two pages, 1 step at one page alone | `make test` |
-| mutants: 30 one-line RTL faults, each killed by its test or proved equivalent | every row, at most two waived | 25 killed by their catching tests, 5 proved equivalent by complete SymbiYosys miters (M08, M17, M21, M22, M26, with two invariants of `coc_regs` proved for M08 and M26), none waived. M24 left the table when its line was rewritten, and M34 was drawn in its place | `make mutants-ci` |
+| tracking updates lost by the other seven subchannels | under 1% | 0.42% at most in the isolation tests (478 tracking writes on one page against 480 in the run without the fault, `iso_upd_stuck_low`), none lost in the other three. With one page's delay writes held past `PORT_STALL`, only that page is fenced and the others take at least as many tracking writes as in a run without the hold (`stall_held_tracking`, `stall_held_owner`, seeds 1 and 2) | `make test` |
+| tracked read DQS distance from the true phase after lock | 2 steps | 2 steps at the top level (`track_ramp`, seeds 1 and 2, eight subchannels, default loop registers, a detector of 4 net counts per cycle and step, lock within 12,438 cycles); 1.25 and 1.21 steps in the tracking unit test (`pi_numpy`, lock within 30,223 cycles). While every page retrains without a break (`track_retrain_ramp`, seeds 1 and 2, largest distance): 2 steps at eight and at two pages on the default build, 1 step at one page alone on the minimum build | `make test` |
+| mutants: 30 one-line RTL faults, each killed by its test or proved equivalent | every row, at most two waived | not measured in this run, because `make mutants-ci` was terminated after 10 of the 25 catching tests it runs (all 10 killed) and before the equivalence proofs of M08, M17, M21, M22 and M26 and the two invariants of `coc_regs`. None is waived. M24 left the table when its line was rewritten, and M34 was drawn in its place | `make mutants-ci` |
 | the four invariants at the proof build | proved | window and ownership proved by induction, step limit proved unbounded, budget per window proved by k-induction (k = 33), grant bound checked to 88 cycles only, with the tracking batch drain left free | `make formal` |
-| RTL line and branch coverage, default build, the runs of the regression named in `dv/coverage/coverage.list` (121 runs), and the plan's cover points (32 covers) | 90%, every cover point hit | 98.2% of line points (941 of 958), 97.3% of branch points (1,290 of 1,326), 32 of 32 cover points hit, with the exclusions and their reasons in `dv/coverage/exclusions.txt` | `make coverage` |
+| RTL line and branch coverage, default build, the runs of the regression named in `dv/coverage/coverage.list` (121 runs), and the plan's cover points (32 covers) | 90%, every cover point hit | 98.3% of line points (958 of 975), 97.1% of branch points (1,301 of 1,340), 32 of 32 cover points hit, with the exclusions and their reasons in `dv/coverage/exclusions.txt` | `make coverage` |
 | setup slack at 333 MHz, slow corner, after synthesis | 0 ps or more | +424.9 ps, no failing endpoint, worst hold slack +1.7 ps at the fast corner with ideal clocks (216,828 cells, 34,165.1 um2 with 19 RAM macros) | `make synth` |
 | layout at 333 MHz, slow and fast corners: worst setup and hold slack, unrouted nets, router violations | 0 ps or more, none, none | met by every unit of the minimum build, each laid out as its own top (up to 25,778 cells after layout): worst +405.5 ps setup and +7.6 ps hold, no unrouted net, no router violation (table below). Only the eye unit's layout is known to be of the design as it stands, and six units have changed since theirs (known issues) | `make pnr` |
 | gate-level test of the synthesized minimum build from X: control outputs known after reset, reset values, one read centering job against a plant | passes | passes on the minimum build of the design as it stands (87,104 cells and one RAM macro, 8,852 checked cycles, a read centering job of 5,104 cycles in 5 windows with all 20 centers as expected, 4 of them on eyes that wrap past code zero), and on that of the design before the job hand-off, fairness-rule and delay-port changes (81,773 cells) | `make pnr` |
