@@ -27,6 +27,11 @@ set_load 4.0 [all_outputs]
 # signal. That path alone is false. Every other unit laid out alone takes the
 # synchronized reset as rst_ni, a signal of clk_i, so it keeps the input
 # delays above and is checked for recovery and removal at the clears.
+# A unit laid out alone gets its rst_ni from the synchronizer's last stage, a
+# flop of this clock a short wire away, so its reset keeps only a tenth of the
+# period for that flop and wire instead of the far side's 30%.
 if {[llength [get_ports -quiet rst_no]] > 0 || [llength [get_cells -quiet u_rst_sync*]] > 0} {
   set_false_path -from [get_ports rst_ni] -to [all_registers -data_pins]
+} else {
+  set_input_delay -clock clk -max [expr {0.1 * $clk_period}] [get_ports rst_ni]
 }

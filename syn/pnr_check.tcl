@@ -1,13 +1,13 @@
 # Sign-off figures of a routed coc_top at the slow and fast corners
 
-foreach name {COC_RESULTS COC_WC_LIBS COC_BC_LIBS COC_SUMMARY} {
+foreach name {COC_ROOT COC_RESULTS COC_WC_LIBS COC_BC_LIBS COC_SUMMARY} {
   if {![info exists ::env($name)] || $::env($name) eq ""} {
     puts stderr "pnr_check.tcl: $name is not set"
     exit 1
   }
 }
 set results $::env(COC_RESULTS)
-foreach file {6_final.odb 6_final.sdc 6_final.spef} {
+foreach file {6_final.odb 6_final.spef} {
   if {![file exists $results/$file]} {
     puts stderr "pnr_check.tcl: $results/$file is missing"
     exit 1
@@ -22,7 +22,8 @@ foreach lib $::env(COC_BC_LIBS) {
   read_liberty -corner BC $lib
 }
 read_db $results/6_final.odb
-read_sdc $results/6_final.sdc
+# The project's own constraints, so that the check follows them after the flow
+read_sdc $::env(COC_ROOT)/syn/coc_top.sdc
 read_spef $results/6_final.spef
 set_propagated_clock [all_clocks]
 

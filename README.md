@@ -175,10 +175,11 @@ SDC's clock and port budgets on the unit's own ports. A unit laid out alone
 takes the synchronized reset as its `rst_ni`, a signal of the clock, so the
 SDC keeps its input delays and the flops' clears are checked for recovery
 and removal. Only the synchronizer itself has a false path, from `rst_ni`
-into its first stage. The sign-off check also times the paths to the
-outputs through the flops' clears, along which the outputs follow the reset
-one edge after it is sampled, and reports their slack separately (outputs
-column). Two units run at a time (`PNR_PARALLEL`), each flow on four
+into its first stage, and a unit's `rst_ni` arrives a tenth of the period
+after the clock edge, from the synchronizer's last stage. The sign-off check
+reads the project's SDC and also times the paths to the outputs through the
+flops' clears, along which the outputs follow the reset one edge after it is
+sampled, and reports their slack separately (outputs column). Two units run at a time (`PNR_PARALLEL`), each flow on four
 threads, and `syn/pnr_report.sh` then reads every unit's summary and fails
 on a missing summary or line, an unrouted net, a router violation or a
 negative slack. `PNR_UNITS` picks units, and `PNR_UNITS=top` lays out the
@@ -193,15 +194,15 @@ why the wall times are long for the cell counts.
 
 | Unit, minimum build | Cells | Area, utilization | Setup slack, slow / fast | Hold slack, slow / fast | Outputs through the clears, setup and hold, slow / fast | Unrouted nets, router violations | Wall time |
 |---|---|---|---|---|---|---|---|
-| scheduler (`sched`) | 4,072 after layout | 505.0 um2, 44.6% | +821.7 / +1,031.5 ps | +6.7 / +25.2 ps | +425.7 / +840.8, +181.4 / +106.1 ps | 0, 0 | 16 min |
-| delay unit (`dly`) | 7,101 after layout | 987.0 um2, 41.6% | +517.2 / +894.9 ps | +14.8 / +27.1 ps | +148.9 / +718.3, +169.5 / +100.0 ps | 0, 0 | 17 min |
+| scheduler (`sched`) | 4,072 after layout | 505.0 um2, 44.6% | +821.7 / +1,031.5 ps | +6.7 / +25.2 ps | +821.7 / +1,031.5, +181.4 / +106.1 ps | 0, 0 | 16 min |
+| delay unit (`dly`) | 7,101 after layout | 987.0 um2, 41.6% | +517.2 / +894.9 ps | +14.8 / +27.1 ps | +517.2 / +894.9, +169.5 / +100.0 ps | 0, 0 | 17 min |
 | reset synchronizer (`rst_sync`) | 7 after layout | 1.2 um2 in a 141.1 um2 core | +1,893.3 / +2,001.8 ps | +72.8 / +36.8 ps | +1,893.3 / +2,001.8, +174.1 / +75.8 ps | 0, 0 | 10 min |
-| compare (`cmp`) | 7,720 after layout | 1,044.4 um2, 45.1% | +1,223.2 / +1,652.5 ps | +12.1 / +21.1 ps | +463.3 / +879.0, +229.9 / +108.7 ps | 0, 0 | 22 min |
-| handshake (`dfi`) | 1,271 after layout | 146.0 um2, 44.2% | +890.8 / +1,057.4 ps | +10.3 / +33.1 ps | +575.5 / +898.3, +168.4 / +89.1 ps | 0, 0 | 18 min |
+| compare (`cmp`) | 7,720 after layout | 1,044.4 um2, 45.1% | +1,223.2 / +1,652.5 ps | +12.1 / +21.1 ps | +1,063.3 / +1,479.0, +229.9 / +108.7 ps | 0, 0 | 22 min |
+| handshake (`dfi`) | 1,271 after layout | 146.0 um2, 44.2% | +890.8 / +1,057.4 ps | +10.3 / +33.1 ps | +890.8 / +1,057.4, +168.4 / +89.1 ps | 0, 0 | 18 min |
 | eye | EYE_ROW |
-| sequencer (`seq`) | SEQ_ROW |
-| register block (`regs`) | 23,354 after layout, one `fakeram_256x64` | 3,549.3 um2, 43.0% | +568.0 / +1,639.5 ps | +49.5 / +12.1 ps | +166.6 / +652.5, +305.4 / +155.1 ps | 0, 0 | 75 min |
-| tracking (`track`) | 11,968 after layout | 1,594.8 um2, 41.6% | +748.3 / +993.7 ps | +17.3 / +22.3 ps | +358.3 / +790.3, +186.2 / +106.1 ps | 0, 0 | 40 min |
+| sequencer (`seq`) | 20,940 after layout | 2,573.0 um2, 44.3% | +551.6 / +908.8 ps | +33.9 / +27.5 ps | +350.6 / +908.8, +253.7 / +130.6 ps | 0, 0 | 60 min |
+| register block (`regs`) | 23,354 after layout, one `fakeram_256x64` | 3,549.3 um2, 43.0% | +568.0 / +1,639.5 ps | +49.5 / +12.1 ps | +766.6 / +1,252.5, +305.4 / +155.1 ps | 0, 0 | 75 min |
+| tracking (`track`) | 11,968 after layout | 1,594.8 um2, 41.6% | +748.3 / +993.7 ps | +17.3 / +22.3 ps | +748.3 / +993.7, +186.2 / +106.1 ps | 0, 0 | 40 min |
 
 The units were laid out one by one with the flow and the same checks as
 `make pnr` (`syn/pnr_check.tcl` and `syn/pnr_report.sh`), not by one call of
