@@ -187,8 +187,9 @@ whole build instead. The gate-level test runs the whole synthesized minimum
 build in Icarus from X. At the minimum build the delay unit's shadow is
 small enough for flops, so no unit but the register block has a macro.
 
-Every unit below was laid out from the design as it stands and its
-constraints. The units ran three or four at a time beside bench builds and
+Every unit below was laid out from the design as it stands, with the flow
+taking the reset of a unit at the 30% input budget of the other inputs, and
+checked against the SDC as it stands. The units ran three or four at a time beside bench builds and
 regressions, on a machine whose load stayed near 20 on eight cores, which is
 why the wall times are long for the cell counts.
 
