@@ -133,11 +133,11 @@ See the known issues below for what is not built or not yet shown by a test.
 | fence after a stuck acknowledge | 2,048 cycles | 2,000 (the programmed timeout) on every handshake | `make test` |
 | tracking updates lost by the other seven subchannels | under 1% | 0.42% at most in the isolation tests (478 tracking writes on one page against 480 in the run without the fault, `iso_upd_stuck_low`), none lost in the other three. With one page's delay writes held past `PORT_STALL`, only that page is fenced and the others take at least as many tracking writes as in a run without the hold (`stall_held_tracking`, `stall_held_owner`, seeds 1 and 2) | `make test` |
 | tracked read DQS distance from the true phase after lock | 2 steps | 2 steps at the top level (`track_ramp`, seeds 1 and 2, eight subchannels, default loop registers, a detector of 4 net counts per cycle and step, lock within 12,438 cycles); 1.25 and 1.21 steps in the tracking unit test (`pi_numpy`, lock within 30,223 cycles). While every page retrains without a break (`track_retrain_ramp`, seeds 1 and 2, largest distance): 2 steps at eight and at two pages on the default build, 1 step at one page alone on the minimum build | `make test` |
-| mutants: 30 one-line RTL faults, each killed by its test or proved equivalent | every row, at most two waived | not measured in this run, because `make mutants-ci` was terminated after 10 of the 25 catching tests it runs (all 10 killed) and before the equivalence proofs of M08, M17, M21, M22 and M26 and the two invariants of `coc_regs`. None is waived. M24 left the table when its line was rewritten, and M34 was drawn in its place | `make mutants-ci` |
+| mutants: 30 one-line RTL faults, each killed by its test or proved equivalent | every row, at most two waived | 25 killed by their catching tests, 5 proved equivalent by complete SymbiYosys miters (M08, M17, M21, M22, M26, with two invariants of `coc_regs` proved for M08 and M26), none waived. M24 left the table when its line was rewritten, and M34 was drawn in its place | `make mutants-ci` |
 | the four invariants at the proof build | proved | window and ownership proved by induction, step limit proved unbounded, budget per window proved by k-induction (k = 33), grant bound checked to 88 cycles only, with the tracking batch drain left free | `make formal` |
 | RTL line and branch coverage, default build, the runs of the regression named in `dv/coverage/coverage.list` (121 runs), and the plan's cover points (32 covers) | 90%, every cover point hit | 98.3% of line points (958 of 975), 97.1% of branch points (1,301 of 1,340), 32 of 32 cover points hit, with the exclusions and their reasons in `dv/coverage/exclusions.txt` | `make coverage` |
 | setup slack at 333 MHz, slow corner, after synthesis | 0 ps or more | +532.7 ps, no failing endpoint, worst hold slack +1.7 ps at the fast corner with ideal clocks (220,346 cells, 34,619.0 um2 with 19 RAM macros) | `make synth` |
-| layout at 333 MHz, slow and fast corners: worst setup and hold slack, unrouted nets, router violations | 0 ps or more, none, none | LAYOUT_CELL | `make pnr` |
+| layout at 333 MHz, slow and fast corners: worst setup and hold slack, unrouted nets, router violations | 0 ps or more, none, none | met by every unit of the minimum build of the design as it stands, each laid out as its own top (up to 25,793 cells after layout): worst +517.2 ps setup and +6.7 ps hold, +350.6 ps setup and +75.8 ps hold on the paths to the outputs through the flops' clears, no unrouted net, no router violation (table below) | `make pnr` |
 | gate-level test of the synthesized minimum build from X: control outputs known after reset, reset values, one read centering job against a plant | passes | passes on the minimum build of the design as it stands (86,978 cells and one RAM macro, 8,852 checked cycles, a read centering job of 5,104 cycles in 5 windows with all 20 centers as expected, 4 of them on eyes that wrap past code zero) | `make pnr` |
 
 `make synth` runs the OpenROAD flow's synthesis step on the default build and
@@ -200,7 +200,7 @@ why the wall times are long for the cell counts.
 | reset synchronizer (`rst_sync`) | 7 after layout | 1.2 um2 in a 141.1 um2 core | +1,893.3 / +2,001.8 ps | +72.8 / +36.8 ps | +1,893.3 / +2,001.8, +174.1 / +75.8 ps | 0, 0 | 10 min |
 | compare (`cmp`) | 7,720 after layout | 1,044.4 um2, 45.1% | +1,223.2 / +1,652.5 ps | +12.1 / +21.1 ps | +1,063.3 / +1,479.0, +229.9 / +108.7 ps | 0, 0 | 22 min |
 | handshake (`dfi`) | 1,271 after layout | 146.0 um2, 44.2% | +890.8 / +1,057.4 ps | +10.3 / +33.1 ps | +890.8 / +1,057.4, +168.4 / +89.1 ps | 0, 0 | 18 min |
-| eye | EYE_ROW |
+| eye | 25,793 after layout | 3,684.5 um2, 40.9% | +1,285.8 / +1,724.5 ps | +67.5 / +30.6 ps | +746.7 / +1,316.0, +296.4 / +151.8 ps | 0, 0 | 73 min |
 | sequencer (`seq`) | 20,940 after layout | 2,573.0 um2, 44.3% | +551.6 / +908.8 ps | +33.9 / +27.5 ps | +350.6 / +908.8, +253.7 / +130.6 ps | 0, 0 | 60 min |
 | register block (`regs`) | 23,354 after layout, one `fakeram_256x64` | 3,549.3 um2, 43.0% | +568.0 / +1,639.5 ps | +49.5 / +12.1 ps | +766.6 / +1,252.5, +305.4 / +155.1 ps | 0, 0 | 75 min |
 | tracking (`track`) | 11,968 after layout | 1,594.8 um2, 41.6% | +748.3 / +993.7 ps | +17.3 / +22.3 ps | +748.3 / +993.7, +186.2 / +106.1 ps | 0, 0 | 40 min |
@@ -278,15 +278,14 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   ranks in the PHY up to one move apart until read DQS is committed again on
   every rank, because the block keeps no pending move or shadow code across a
   reset. Found by reasoning. No test checks the ranks after such a reset.
-- `.ci/run` is over the half-hour aim. On a clean clone of the design as it
-  stands, restricted to two cores (cores 6 and 7 of our eight-core machine,
-  with every other process moved to the other six), it passed in 46 minutes
-  (2,761 s, 5,494 s of processor time), well inside the 120-minute limit.
-  The same command on all eight cores, shared with that run and a layout,
-  passed in 39 minutes (2,360 s). Mutant M15, whose line changes a generated
-  header, rebuilds the top-level bench beside the regression, and the four
-  `iso_*` tests and `upd_refused_long` each repeat the same fault-free
-  reference run of 400,000 cycles.
+- `.ci/run` is near the half-hour aim only on eight cores. On a clean clone
+  of the design as it stands, on all eight cores shared with two layouts,
+  it passed in 26 minutes (1,563 s). It was not timed on two cores this
+  time. The last two-core run, of the design before these changes, took 46
+  minutes (2,761 s), well inside the 120-minute limit. Mutant M15, whose
+  line changes a generated header, rebuilds the top-level bench beside the
+  regression, and the four `iso_*` tests and `upd_refused_long` each repeat
+  the same fault-free reference run of 400,000 cycles.
 - The read Vref 2D commit under the drift ramp has a margin of one step.
   `r1_vref_drift` at seed 4, which is not in the regression, misses it by one
   step on one nibble, as the design did at that seed before tracking ran
