@@ -966,7 +966,5 @@ stay low while the engine is idle.
 To check the bench itself, we ran it on the RTL of the minimum build in
 Verilator with ``COC_GL_RTL`` defined, where it passes. ``make pnr`` does
 not run that form. The README gives the results of the test on the
-synthesized minimum build of the design as it stands (87,104 cells) and of
-the design before the job hand-off, the fairness checker's own unit and the
-delay-port slots (81,773 cells), and the layout figures of each unit with
-the design each rests on.
+synthesized minimum build of the design as it stands (86,978 cells) and the
+layout figures of each unit.
