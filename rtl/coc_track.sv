@@ -4,8 +4,10 @@
 // over its subchannel's interval. At expiry the subchannel's nibbles stream,
 // one a cycle, through one shared PI datapath, and a move that clears the dead
 // band becomes pending for every committed rank of the nibble. Pending moves
-// raise the subchannel's PHY-update request, and granted windows are drained in
-// grant order as delta writes through the delay port. A batch stops early when
+// raise the subchannel's PHY-update request once its expiry has left the
+// datapath, and granted windows are drained in grant order as delta writes
+// through the delay port. A batch takes only the read DQS moves pending when it
+// starts, so every move reaches its ranks in ascending order. A batch stops early when
 // the scheduler holds its subchannel's updates for its turn or its tracking is
 // disabled, finishing only the ranks of the read DQS moves it has started. A
 // move cut by a fence keeps its missing ranks, and they land in the next
@@ -231,6 +233,7 @@ module coc_track
   logic [NumSubch-1:0][NumNibbles-1:0][MoveWidth-1:0] pend_move_q;
   logic [NumSubch-1:0][NumNibbles-1:0] pend_issued_q;
   logic [NumSubch-1:0][NumNibbles-1:0] pend_landed_q;
+  logic [NumSubch-1:0][NumNibbles-1:0] pend_next_q;
   logic [NumSubch-1:0][NumNibbles-1:0][StepWidth-1:0] pend_step_q;
   integ_t [NumSubch-1:0][NumNibbles-1:0] integ_q;
   logic [NumSubch-1:0][NumNibbles-1:0] integ_we;
@@ -384,6 +387,7 @@ module coc_track
       pend_move_q <= '0;
       pend_issued_q <= '0;
       pend_landed_q <= '0;
+      pend_next_q <= '0;
       pend_step_q <= '0;
       integ_q <= '0;
     end else begin
@@ -396,6 +400,13 @@ module coc_track
             pend_step_q[s][n]   <= issue_limit;
           end
 
+          // A move that becomes pending while its subchannel's batch runs
+          // waits for the next window, because the batch may have passed a
+          // lower rank of its nibble already
+          if (!draining[s]) begin
+            pend_next_q[s][n] <= 1'b0;
+          end
+
           if (integ_we[s][n]) begin
             integ_q[s][n] <= pi_out_integ;
             if (pi_out_move != '0) begin
@@ -403,6 +414,7 @@ module coc_track
               pend_move_q[s][n]   <= $unsigned(pi_out_move);
               pend_issued_q[s][n] <= 1'b0;
               pend_landed_q[s][n] <= 1'b0;
+              pend_next_q[s][n]   <= draining[s];
             end
           end
 
@@ -463,22 +475,45 @@ module coc_track
   );
 
   // Update requests
+  localparam int unsigned SettleCycles = 5;
+  localparam int unsigned SettleWidth = $clog2(SettleCycles + 1);
+
   logic [NumSubch-1:0] has_pending;
+  logic [NumSubch-1:0] settling;
   logic [NumSubch-1:0] want_q;
+  logic [NumSubch-1:0][SettleWidth-1:0] settle_q;
 
   always_comb begin
     for (int unsigned s = 0; s < NumSubch; s++) begin
       has_pending[s] = (|pend_rank_q[s]) | (|wr_pend_valid[s]);
+      settling[s] = expired_q[s] | (settle_q[s] != '0);
     end
   end
 
-  // With tracking disabled only started moves stay pending, and they still
-  // need a window to reach their other ranks
+  // Cycles from a nibble's stream cycle to its pending move
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settle_q <= '0;
+    end else begin
+      for (int unsigned s = 0; s < NumSubch; s++) begin
+        if (stream_active_q && stream_subch_q == SubchSel'(s)) begin
+          settle_q[s] <= SettleWidth'(SettleCycles);
+        end else if (settle_q[s] != '0) begin
+          settle_q[s] <= settle_q[s] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // The request waits until the expiry has left the datapath, so the moves
+  // of one expiry share a window, and a request once raised is not withdrawn
+  // for it. With tracking disabled only started moves stay pending, and they
+  // still need a window to reach their other ranks.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       want_q <= '0;
     end else begin
-      want_q <= ~fenced_i & ~dirty_i & has_pending;
+      want_q <= ~fenced_i & ~dirty_i & has_pending & (want_q | ~settling);
     end
   end
 
@@ -628,7 +663,7 @@ module coc_track
   always_comb begin
     logic found;
     for (int unsigned n = 0; n < NumNibbles; n++) begin
-      slots[n] = pend_rank_q[drain_subch_q][n][drain_rank_q] &
+      slots[n] = pend_rank_q[drain_subch_q][n][drain_rank_q] & ~pend_next_q[drain_subch_q][n] &
                  (~stop | pend_issued_q[drain_subch_q][n]);
       slots[NumNibbles+n] = wr_pend_valid[drain_subch_q][drain_rank_q][n] & ~stop;
     end
@@ -801,7 +836,19 @@ module coc_track
   end
 
   assign offered_code = dly_req_o.write.code[CodeWidth-1:0];
-  assign offered_mag = offered_code[CodeWidth-1] ? -offered_code : offered_code;
+  assign offered_mag  = offered_code[CodeWidth-1] ? -offered_code : offered_code;
+
+  // Ranks of the issued move still pending below the drain's rank
+  logic lower_pending;
+
+  always_comb begin
+    lower_pending = 1'b0;
+    for (int unsigned r = 0; r < NumRanks; r++) begin
+      if (RankSel'(r) < drain_rank_q && pend_rank_q[drain_subch_q][issue_nibble][r]) begin
+        lower_pending = 1'b1;
+      end
+    end
+  end
 
   assign outstanding_ok = outstanding_q < OutstandingWidth'(MaxOutstanding) &&
                           !(outstanding_q == '0 && dly_done_i && !accepted);
@@ -823,6 +870,9 @@ module coc_track
   `COC_ASSERT(one_done_a, $onehot0(done_q))
   `COC_ASSERT(stop_started_only_a,
               req_load && stop |-> issue_rd && pend_issued_q[drain_subch_q][issue_nibble])
+  `COC_ASSERT(first_write_lowest_rank_a,
+              issue_rd && !pend_issued_q[drain_subch_q][issue_nibble] |-> !lower_pending)
+  `COC_ASSERT(settle_covers_pi_a, pi_out_valid |-> settling[pi_out_subch[SubchSel-1:0]])
   `COC_ASSERT(stream_range_a, stream_active_q |-> 32'(stream_subch_q) < NumSubch)
   `COC_ASSERT(event_range_a, dly_event_valid_i |-> event_in_range)
   `COC_ASSERT_KNOWN(dly_valid_known_a, dly_valid_o)
