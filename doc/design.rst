@@ -1711,11 +1711,24 @@ and landings in PHY-update windows of the same subchannel, so they never meet
 on a word in one cycle. A commit or landing on a rank whose count is
 streaming drops the rest of that count.
 
-A subchannel with pending moves raises its own PHY-update request. Requests of
-different subchannels are independent. A batch is at most
+A subchannel with pending moves raises its own PHY-update request once the
+sums of its last expiry have left the PI datapath, so the moves of one expiry
+share a window. A request that is already up stays up. Requests of different
+subchannels are independent. A batch is at most
 ``2*NumNibbles*NumRanks`` writes. Windows drain in grant order, the lower
 subchannel first on a tie. A batch goes rank by rank in ascending order, read
-DQS moves by nibble and then write DQS moves. With the port always ready and
+DQS moves by nibble and then write DQS moves.
+
+A batch takes only the read DQS moves that were pending when it started. A
+move that becomes pending while its subchannel's batch runs waits for the next
+window, because the batch may already have passed a lower rank of its nibble.
+Every read DQS move therefore lands on its ranks in ascending order, and never
+on a later rank in an earlier window than a lower one. For example, at two
+ranks, an expiry whose results arrive while a batch of write DQS moves writes
+rank 1 leaves its read DQS moves pending on both ranks, and the next window
+writes them, rank 0 first.
+
+With the port always ready and
 tracking served every other cycle, a batch of ``W`` writes ends within
 ``2*W + NumRanks + 5`` cycles of its start, which is the later of its grant
 and the moment the last write of the batch granted before it leaves the delay
