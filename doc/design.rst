@@ -1711,10 +1711,13 @@ and landings in PHY-update windows of the same subchannel, so they never meet
 on a word in one cycle. A commit or landing on a rank whose count is
 streaming drops the rest of that count.
 
-A subchannel with pending moves raises its own PHY-update request once the
-sums of its last expiry have left the PI datapath, so the moves of one expiry
-share a window. A request that is already up stays up. Requests of different
-subchannels are independent. A batch is at most
+A subchannel with pending moves asks for a PHY-update window of its own, and
+its request rises under the handshake rules (Handshakes and fencing). It does
+not ask while the sums of an expiry of it wait for or go through the PI
+datapath, so the moves of one expiry share a window unless a window asked for
+earlier opens while they stream. Once it has asked, it goes on asking until a
+window is granted, so an expiry never withdraws a request. Requests of
+different subchannels are independent. A batch is at most
 ``2*NumNibbles*NumRanks`` writes. Windows drain in grant order, the lower
 subchannel first on a tie. A batch goes rank by rank in ascending order, read
 DQS moves by nibble and then write DQS moves.

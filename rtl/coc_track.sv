@@ -505,15 +505,16 @@ module coc_track
     end
   end
 
-  // The request waits until the expiry has left the datapath, so the moves
-  // of one expiry share a window, and a request once raised is not withdrawn
-  // for it. With tracking disabled only started moves stay pending, and they
-  // still need a window to reach their other ranks.
+  // No window is asked for while an expiry is on its way to the moves, so the
+  // moves of one expiry share a window. Once asked for, the window is wanted
+  // until it is granted, because coc_dfi would take a fall for a withdrawal.
+  // With tracking disabled only started moves stay pending, and they still
+  // need a window to reach their other ranks.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       want_q <= '0;
     end else begin
-      want_q <= ~fenced_i & ~dirty_i & has_pending & (want_q | ~settling);
+      want_q <= ~fenced_i & ~dirty_i & has_pending & (~settling | (want_q & ~upd_win_i));
     end
   end
 
