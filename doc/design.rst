@@ -1711,13 +1711,12 @@ and landings in PHY-update windows of the same subchannel, so they never meet
 on a word in one cycle. A commit or landing on a rank whose count is
 streaming drops the rest of that count.
 
-A subchannel with pending moves asks for a PHY-update window of its own, and
-its request rises under the handshake rules (Handshakes and fencing). It does
-not ask while the sums of an expiry of it wait for or go through the PI
-datapath, so the moves of one expiry share a window unless a window asked for
-earlier opens while they stream. Once it has asked, it goes on asking until a
-window is granted, so an expiry never withdraws a request. Requests of
-different subchannels are independent. A batch is at most
+A subchannel with pending moves raises its own PHY-update request, but not
+while the sums of an expiry of it wait for the PI datapath or go through it,
+which takes at most ``NumSubch*(NumNibbles + 1) + 5`` cycles from the expiry.
+The moves of one expiry therefore share a window, unless a request raised
+earlier is granted while they stream. A request already up is not withdrawn
+for an expiry. Requests of different subchannels are independent. A batch is at most
 ``2*NumNibbles*NumRanks`` writes. Windows drain in grant order, the lower
 subchannel first on a tie. A batch goes rank by rank in ascending order, read
 DQS moves by nibble and then write DQS moves.
@@ -2035,7 +2034,8 @@ handshake model of the protocol models document checks.
   acknowledge latency.
 * The PHY-update request rises only when the PHY-master machine is idle with
   its acknowledge low, the scheduler does not hold it (the next candidate,
-  unless overdue under Scheduling), and its dirty record is clear.
+  unless overdue under Scheduling), tracking does not defer it (an expiry on
+  its way through the PI datapath, Tracking), and its dirty record is clear.
 * An update acknowledge that falls while its request is high fences at once.
   Moves that already transferred are in the PHY and the shadow together, so
   nothing is dirty.

@@ -678,7 +678,7 @@ APB, so no unit update meets them.
    * - ``CTRL`` write clearing tracking enable and a tracking batch of the same subchannel
      - the batch writes the later ranks of every read DQS move whose first write was issued before the write takes effect, starts no other move and closes its window. The moves not started are dropped
    * - tracking interval expiry and a PHY-update window of the same subchannel
-     - a read DQS move that becomes pending while the window's batch runs is not written in that window. The next window writes it on every rank where read DQS has been committed, in ascending rank order. No window is asked for while the moves of an expiry are still being computed, but a request already raised and not yet granted goes on (design specification, Tracking)
+     - a read DQS move that becomes pending while the window's batch runs is not written in that window. The next window writes it on every rank where read DQS has been committed, in ascending rank order. ``dfi_phyupd_req_o`` does not rise while the moves of an expiry are still being computed, and a request already up is not withdrawn for it (design specification, Tracking)
    * - ``CTRL`` recover and a read DQS move that the fence cut between ranks
      - once the fence clears, ``dfi_phyupd_req_o`` rises under the usual request rules, even with tracking disabled, and the first window writes only the rest of the cut moves on the ranks where they had not landed. A cut move that landed on no rank is dropped
    * - step-table or mode-register-table write and a sequencer read

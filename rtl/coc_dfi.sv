@@ -52,6 +52,7 @@ module coc_dfi
 
   // PHY-update demand from coc_track
   input  logic [NumSubch-1:0] upd_want_i,
+  input  logic [NumSubch-1:0] upd_defer_i,
   input  logic [NumSubch-1:0] upd_done_i,
   input  logic [NumSubch-1:0] upd_stall_i,
   output logic [NumSubch-1:0] upd_stall_fault_o,
@@ -145,6 +146,7 @@ module coc_dfi
       .page_cfg_i   (page_cfg_i[s]),
       .stall_limit_i(port_stall_i),
       .want_i       (upd_want_i[s]),
+      .defer_i      (upd_defer_i[s]),
       .done_i       (upd_done_i[s]),
       .stall_i      (upd_stall_i[s]),
       .stall_fault_o(upd_stall_fault_o[s]),

@@ -1,8 +1,8 @@
 // PHY-update handshake of one subchannel
 //
 // Tracking asks for a window with want_i, and the request rises while the
-// PHY-master side is idle and the scheduler does not hold it for the next
-// candidate's turn. A request that times out or is withdrawn by the hold goes
+// PHY-master side is idle, tracking does not defer it and the scheduler does
+// not hold it for the next candidate's turn. A request that times out or is withdrawn by the hold goes
 // to BACKOFF, where an acknowledge within the response window is a crossed
 // grant (CROSS): no window opens and the acknowledge only has to fall again.
 // The PHY-update side never fences for a refusal. It fences when the delay
@@ -31,6 +31,7 @@ module coc_dfi_upd
 
   // Tracking demand
   input  logic want_i,
+  input  logic defer_i,
   input  logic done_i,
   input  logic stall_i,
   output logic stall_fault_o,
@@ -158,7 +159,7 @@ module coc_dfi_upd
 
     unique case (state_q)
       U_IDLE: begin
-        if (want_i && !hold_i && mstr_idle_i && !fenced_i) begin
+        if (want_i && !defer_i && !hold_i && mstr_idle_i && !fenced_i) begin
           state_d = U_REQ;
           count_d = '0;
           type_d  = page_cfg_i.upd_type;

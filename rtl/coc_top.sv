@@ -124,6 +124,7 @@ module coc_top
   logic [NumSubch-1:0] mstr_ready;
   logic [NumSubch-1:0] fenced;
   logic [NumSubch-1:0] upd_want;
+  logic [NumSubch-1:0] upd_defer;
   logic [NumSubch-1:0] upd_done;
 
   // Port stalls
@@ -300,6 +301,7 @@ module coc_top
     .seq_fence_err_i       (seq_fence_err),
     .seq_stall_fault_i     (seq_stall_fault),
     .upd_want_i            (upd_want),
+    .upd_defer_i           (upd_defer),
     .upd_done_i            (upd_done),
     .upd_stall_i           (trk_dly_stall),
     .upd_stall_fault_o     (upd_stall_fault),
@@ -446,6 +448,7 @@ module coc_top
     .upd_win_i        (upd_win),
     .upd_stop_i       (upd_hold),
     .upd_want_o       (upd_want),
+    .upd_defer_o      (upd_defer),
     .upd_done_o       (upd_done),
     .overdue_o        (overdue),
     .dly_valid_o      (trk_dly_valid),

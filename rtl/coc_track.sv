@@ -4,9 +4,9 @@
 // over its subchannel's interval. At expiry the subchannel's nibbles stream,
 // one a cycle, through one shared PI datapath, and a move that clears the dead
 // band becomes pending for every committed rank of the nibble. Pending moves
-// raise the subchannel's PHY-update request once its expiry has left the
-// datapath, and granted windows are drained in grant order as delta writes
-// through the delay port. A batch takes only the read DQS moves pending when it
+// raise the subchannel's PHY-update request, which coc_dfi defers while an
+// expiry is on its way through the datapath, and granted windows are drained
+// in grant order as delta writes through the delay port. A batch takes only the read DQS moves pending when it
 // starts, so every move reaches its ranks in ascending order. A batch stops early when
 // the scheduler holds its subchannel's updates for its turn or its tracking is
 // disabled, finishing only the ranks of the read DQS moves it has started. A
@@ -43,6 +43,7 @@ module coc_track
   input  logic [NumSubch-1:0] upd_win_i,
   input  logic [NumSubch-1:0] upd_stop_i,
   output logic [NumSubch-1:0] upd_want_o,
+  output logic [NumSubch-1:0] upd_defer_o,
   output logic [NumSubch-1:0] upd_done_o,
   output logic [NumSubch-1:0] overdue_o,
 
@@ -505,20 +506,20 @@ module coc_track
     end
   end
 
-  // No window is asked for while an expiry is on its way to the moves, so the
-  // moves of one expiry share a window. Once asked for, the window is wanted
-  // until it is granted, because coc_dfi would take a fall for a withdrawal.
   // With tracking disabled only started moves stay pending, and they still
-  // need a window to reach their other ranks.
+  // need a window to reach their other ranks
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       want_q <= '0;
     end else begin
-      want_q <= ~fenced_i & ~dirty_i & has_pending & (~settling | (want_q & ~upd_win_i));
+      want_q <= ~fenced_i & ~dirty_i & has_pending;
     end
   end
 
-  assign upd_want_o = want_q;
+  // A request does not rise while an expiry is on its way to its moves, so
+  // the moves of one expiry share a window. One already up is not withdrawn.
+  assign upd_want_o  = want_q;
+  assign upd_defer_o = settling;
 
   // Overdue once a move has waited a quarter of an interval of wall-clock
   // cycles, and the scheduler may then let the update request through while

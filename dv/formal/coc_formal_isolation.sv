@@ -31,6 +31,8 @@ module coc_formal_isolation
   input  err_info_t seq_fence_err_i,
   input  logic [NumSubch-1:0] upd_want_a_i,
   input  logic upd_want_b_i,
+  input  logic [NumSubch-1:0] upd_defer_a_i,
+  input  logic upd_defer_b_i,
   input  logic [NumSubch-1:0] upd_done_a_i,
   input  logic upd_done_b_i,
   input  logic [9:0] port_stall_i,
@@ -50,6 +52,7 @@ module coc_formal_isolation
   logic [NumSubch-1:0] release_b;
   logic [NumSubch-1:0] seq_fence_b;
   logic [NumSubch-1:0] upd_want_b;
+  logic [NumSubch-1:0] upd_defer_b;
   logic [NumSubch-1:0] upd_done_b;
   logic [NumSubch-1:0] seq_stall_fault_b;
   logic [NumSubch-1:0] upd_stall_b;
@@ -64,6 +67,7 @@ module coc_formal_isolation
     release_b = {release_a_i[1], release_b_i};
     seq_fence_b = {seq_fence_a_i[1], seq_fence_b_i};
     upd_want_b = {upd_want_a_i[1], upd_want_b_i};
+    upd_defer_b = {upd_defer_a_i[1], upd_defer_b_i};
     upd_done_b = {upd_done_a_i[1], upd_done_b_i};
     seq_stall_fault_b = {seq_stall_fault_a_i[1], seq_stall_fault_b_i};
     upd_stall_b = {upd_stall_a_i[1], upd_stall_b_i};
@@ -141,6 +145,7 @@ module coc_formal_isolation
       .seq_fence_err_i       (seq_fence_err_i),
       .seq_stall_fault_i     (c == 0 ? seq_stall_fault_a_i : seq_stall_fault_b),
       .upd_want_i            (c == 0 ? upd_want_a_i : upd_want_b),
+      .upd_defer_i           (c == 0 ? upd_defer_a_i : upd_defer_b),
       .upd_done_i            (c == 0 ? upd_done_a_i : upd_done_b),
       .upd_stall_i           (c == 0 ? upd_stall_a_i : upd_stall_b),
       .upd_stall_fault_o     (),

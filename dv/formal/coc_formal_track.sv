@@ -57,6 +57,7 @@ module coc_formal_track
     .upd_win_i        (upd_win_i),
     .upd_stop_i       (upd_stop_i),
     .upd_want_o       (upd_want),
+    .upd_defer_o      (),
     .upd_done_o       (upd_done),
     .overdue_o        (),
     .dly_valid_o      (dly_valid),

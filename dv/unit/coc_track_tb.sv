@@ -109,6 +109,7 @@ module coc_track_tb;
       .upd_win_i(upd_win),
       .upd_stop_i('0),
       .upd_want_o(upd_want),
+      .upd_defer_o(),
       .upd_done_o(upd_done),
       .overdue_o(),
       .dly_valid_o(dly_valid),
