@@ -283,8 +283,9 @@ such a candidate and grants no stand-in for it. In the second case the
 scheduler holds the candidate's grant until its lifted request has risen and
 fallen, the batch is not stopped, and the engine waits for the window, for at
 most
-``upd_ack_timeout + floor(8*(B + 2)/7) + 4 + release_timeout`` cycles
-(Tracking), and a subchannel that becomes eligible meanwhile ends the lift and
+``NumSubch*(NumNibbles + 1) + 5 + upd_ack_timeout + floor(8*(B + 2)/7) + 4 + release_timeout``
+cycles (Tracking, where the first term is the longest deferral of a request
+by an expiry), and a subchannel that becomes eligible meanwhile ends the lift and
 stands in for one slice. A subchannel gets one lifted request per turn, and
 its grant starts the next, so a controller that refuses every update window
 costs a lone subchannel at most ``upd_ack_timeout + response_window`` cycles
