@@ -1561,6 +1561,12 @@ the commit can land after it. A read DQS commit drops the nibble's pending
 move for the committed rank only, because the other ranks still hold the code
 that the move was computed against.
 
+A landing or a commit that restarts the interval while the expired sums of the
+subchannel still stream through the datapath also ends that stream, so the
+nibbles not yet streamed get no move from that expiry and wait for the next
+one. This can happen only when a window requested before the expiry opens
+while its sums stream, because a new request waits for the stream.
+
 The loop works in exact integer arithmetic. Each nibble sums ``D``, the late
 count less the early count of every valid phase-detector cycle, in a 21-bit
 signed accumulator. A late sample means read DQS sampled early, so a positive

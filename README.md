@@ -328,6 +328,12 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   seed.
 - The retrain-wins check of `track_retrain_ramp` covers the committed rank
   only. It does not check that a pending move still reaches the other rank.
+- A read DQS landing or commit while an expiry's sums stream through the PI
+  datapath ends the stream for the whole subchannel, so the nibbles not yet
+  streamed lose that expiry's sums, although their codes did not change, and
+  move an interval later. This needs a window requested before the expiry
+  to open during the stream. Found by reasoning and seen in a scratch bench
+  of the tracking, delay and handshake units, not by a test of the project.
 
 - `make pnr` does not lay out the whole design. The minimum build of the
   design as it stands is 86,978 cells after synthesis, so only units are
