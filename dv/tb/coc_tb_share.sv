@@ -31,6 +31,7 @@ package coc_tb_share_pkg;
   localparam int unsigned CutInto = 200;
   localparam int unsigned StopCases = 6;
   localparam longint StopLimit = 300000;
+  localparam longint StopRedraw = 4096;
 
   // Settings that the Scheduling section's rules read
   typedef struct {
@@ -2335,13 +2336,23 @@ package coc_tb_share_pkg;
       for (int s = 0; s < num_subch; s++) submit_kind(s, KIND_WR_DRIFT, 1);
       keep_busy(pages, KIND_WR_DRIFT, 4000);
 
-      // run until the victim's window has been open at the turn before its own often enough
+      // Run until the victim's window has been open at the turn before its own often
+      // enough. The victim's windows follow its own slice at a fixed period, and so
+      // does that turn, so the interval is redrawn every 4,096 cycles to sweep the
+      // phase between them.
       begin
         longint start;
+        longint redraw;
         start = now;
+        redraw = now;
         while (stop_cases < StopCases && now - start < StopLimit) begin
           resubmit_done(pages, KIND_WR_DRIFT);
           if (vif.fenced != '0) tb_fail($sformatf("fenced %b", vif.fenced));
+          if (now - redraw >= StopRedraw) begin
+            apb.write(page_addr(victim, PageTrackCtrl),
+                      {16'(urange(256, 320)), 8'h00, 4'd1, 4'd0});
+            redraw = now;
+          end
           ticks(16);
         end
       end

@@ -325,8 +325,30 @@ package coc_tb_track_pkg;
       return dir;
     endfunction
 
+    // The log ends at a quiet point of every logged page, so that no move of its
+    // last expiry is still on its way: no PHY-update request or acknowledge, and
+    // more counting cycles since its last expiry or landing than the longest
+    // deferral of a request (Tracking) and the request's rise
+    task loop_quiet();
+      longint start;
+      int unsigned settle;
+      settle = num_subch * (num_nibbles + 1) + 5 + 8;
+      start = loop_cycle;
+      forever begin
+        bit quiet;
+        quiet = 1'b1;
+        for (int s = 0; s < num_subch; s++)
+          if (loop_on[s] && (vif.phyupd_req[s] || vif.phyupd_ack[s] || loop_counted[s] <= settle))
+            quiet = 1'b0;
+        if (quiet) break;
+        if (loop_cycle - start > 20000) tb_fail("no quiet point to end the loop log");
+        tick();
+      end
+    endtask
+
     task loop_close_and_check();
       int status;
+      loop_quiet();
       $fdisplay(loop_fd, "Z %0d", loop_cycle);
       $fclose(loop_fd);
       loop_fd = 0;
