@@ -254,6 +254,9 @@ are named in the known-issues list beside it, with their reasons.
    * - ``track_disable_batch``, ``track_fence_batch``
      - tracking disabled, and the update acknowledge dropped, while a batch is between the ranks of its read DQS moves: every move on all ranks of its nibble or none (after the recovery for the fence), and the PHY equal to the shadow
      - in regression at the default and maximum builds
+   * - ``track_rank_order``
+     - three pages tracking after a read Vref 2D job has committed read DQS on every rank, page 0 at ``kp`` 245, ``ki`` 11, dead band 1, step limit 4 and an interval of 256, fixed detector counts that move nibbles 0 and 8 at every expiry, update acknowledges one to six cycles after the request and a delay port that is always ready: over 200 windows of page 0, every read DQS move reaches rank 0 first and each higher rank in order, in the same window or a later one, with the same amount on every rank, and each window of a page after its first carries the moves of both nibbles on every rank
+     - in regression at the default and maximum builds, fails (known issues)
    * - ``reset_pair_split``
      - a reset between the two writes of a gate pair and of a write leveling pair: the cleanup after reset writes no gate or leveling code and commits nothing, the PHY keeps the split pair, then one job of gate, leveling and write centering leaves every pair whole against the model
      - in regression
@@ -322,6 +325,16 @@ tracking unit tests, and the test runs that model on it as the unit test
 does. Every read DQS move must be the one the model predicts. The plant of
 ``track_ramp`` and ``track_refused`` gives 4 net late counts per cycle for
 each step of jittered error, within 14 either way.
+
+In every top-level test the observer also checks the rank order of read DQS
+tracking writes at the delay port. A write to a rank at or below one that the
+nibble's move in progress has reached starts the next move, and a move must
+reach every lower rank that tracking has reached before, unless a sequencer
+read DQS write to that rank since the previous move could have been a commit.
+The ports show neither when a rank was first committed nor which sequencer
+writes commit, so the check never fails a legal order but can miss one that
+is wrong. A lower rank that lands late passes as the start of the next move,
+and only the higher rank that went first is reported.
 
 Port stalls of one subchannel
 -----------------------------

@@ -47,6 +47,16 @@ module coc_mc_handshake
               state = WAITING;
               count = (cfg.mode == MC_DELAY) ? cfg.delay_cycles
                                              : cfg.rng.range(cfg.ack_min, cfg.ack_max);
+              if (cfg.mode == MC_GOOD && cfg.ack_from_rise) begin
+                if (count <= 1) begin
+                  ack_q <= 1'b1;
+                  cfg.grants++;
+                  count = 0;
+                  state = GRANTED;
+                end else begin
+                  count--;
+                end
+              end
             end
           end
 

@@ -61,6 +61,11 @@ package coc_plant_pkg;
     // Net count (late less early) per nibble of the last cycle driven, zero when invalid
     int pd_net[MaxNibbles];
 
+    // With pd_fixed set the detector gives the same counts in every live cycle
+    bit pd_fixed = 1'b0;
+    logic [3:0] pd_fixed_early[MaxNibbles];
+    logic [3:0] pd_fixed_late[MaxNibbles];
+
     rng_stream rng;
 
     // write eye per rank and DQ, pass region against write DQ plus write DQS
@@ -186,6 +191,10 @@ package coc_plant_pkg;
       gate_samples = 0;
       foreach (commands[k]) commands[k] = 0;
       foreach (pd_net[n]) pd_net[n] = 0;
+      foreach (pd_fixed_early[n]) begin
+        pd_fixed_early[n] = '0;
+        pd_fixed_late[n] = '0;
+      end
       foreach (drift_sign[n]) begin
         drift_sign[n] = 1;
         drift_offset[n] = 0;
@@ -384,6 +393,17 @@ package coc_plant_pkg;
                             output logic [MaxNibbles-1:0][3:0] late);
       if (pd_balanced || pd_force != PD_FOLLOW) begin
         pd_forced(pd_balanced ? PD_BALANCED : pd_force, valid, early, late);
+        return;
+      end
+      if (pd_fixed) begin
+        valid = 1'b1;
+        early = '0;
+        late = '0;
+        for (int n = 0; n < num_nibbles; n++) begin
+          early[n] = pd_fixed_early[n];
+          late[n] = pd_fixed_late[n];
+        end
+        note_net(valid, early, late);
         return;
       end
       valid = rng.percent(pd_live_pct);

@@ -120,6 +120,10 @@ package coc_tb_pkg;
     // percent of cycles with the acknowledge high in the chaos mode
     int unsigned chaos_pct = 10;
 
+    // With ack_from_rise the good mode counts its delay from the first cycle of the request,
+    // so a delay of one acknowledges in the cycle after the request rises
+    bit ack_from_rise = 1'b0;
+
     // set by a test to drop a held acknowledge at the next edge
     bit drop_now;
 

@@ -109,6 +109,19 @@ package coc_tb_tests_pkg;
     int unsigned step_violations;
     string first_step_violation;
 
+    // Rank order of read DQS tracking moves per subchannel and nibble: the ranks the move in
+    // progress has reached, the ranks known to be committed because a tracking write reached
+    // them since reset, and the ranks that a sequencer read DQS write may have committed
+    // since the nibble's last tracking write, or since the previous move ended
+    bit order_strict;
+    int unsigned order_violations;
+    string first_order_violation;
+    logic [MaxRanks-1:0] order_landed[MaxSubch][MaxNibbles];
+    logic [MaxRanks-1:0] order_known[MaxSubch][MaxNibbles];
+    logic [MaxRanks-1:0] order_seq_writes[MaxSubch][MaxNibbles];
+    logic [MaxRanks-1:0] order_excused[MaxSubch][MaxNibbles];
+    longint order_last_write[MaxSubch][MaxNibbles];
+
     function new(virtual coc_tb_if bus, apb_driver driver, rd_center_model model,
                  int unsigned subchs, int unsigned nibbles, int unsigned ranks,
                  int unsigned width);
@@ -124,6 +137,7 @@ package coc_tb_tests_pkg;
       watch_cleanup = 1'b0;
       capture_cmds = 1'b0;
       step_limit = 1;
+      order_strict = 1'b1;
       clear_observations();
     endfunction
 
@@ -135,6 +149,9 @@ package coc_tb_tests_pkg;
       last_ack_high = -1;
       step_violations = 0;
       first_step_violation = "";
+      order_violations = 0;
+      first_order_violation = "";
+      clear_order();
       for (int s = 0; s < MaxSubch; s++) begin
         mstr_rise_count[s] = 0;
         mstr_req_q[s] = 1'b0;
@@ -142,6 +159,71 @@ package coc_tb_tests_pkg;
         upd_req_q[s] = 1'b0;
         upd_ack_q[s] = 1'b0;
       end
+    endfunction
+
+    // A reset clears every pending move and every committed flag
+    function void clear_order();
+      foreach (order_landed[s, n]) begin
+        order_landed[s][n] = '0;
+        order_known[s][n] = '0;
+        order_seq_writes[s][n] = '0;
+        order_excused[s][n] = '0;
+        order_last_write[s][n] = -1;
+      end
+    endfunction
+
+    // A read DQS tracking write to a rank at or below one the move in progress has reached
+    // starts the next move, because no rank takes a move twice. Below the rank written, a
+    // new move must have reached every rank known to be committed, and a move in progress
+    // every such rank above its last one. A rank is let off when a sequencer read DQS write
+    // to it since the previous move could have been a commit, which drops its share or
+    // keeps it out of the move. Ranks never reached by tracking are let off too, because
+    // the ports do not show when they were committed. The check therefore misses a first
+    // move that skips such a rank, and a lower rank that lands late passes as the start of
+    // the next move, so only the higher rank that went first is reported.
+    function void order_note(int unsigned s, port_write_t write);
+      int unsigned rank;
+      int unsigned nibble;
+      int highest;
+      bit new_move;
+      logic [MaxRanks-1:0] reached;
+      logic [MaxRanks-1:0] owed;
+      rank = write.rank;
+      nibble = write.nibble;
+      if (write.field != DLY_RD_DQS || rank >= num_ranks || nibble >= num_nibbles) return;
+      if (!write.tracking) begin
+        order_seq_writes[s][nibble][rank] = 1'b1;
+        return;
+      end
+
+      highest = -1;
+      for (int r = 0; r < num_ranks; r++) if (order_landed[s][nibble][r]) highest = r;
+      new_move = int'(rank) <= highest || highest < 0;
+      reached = order_landed[s][nibble];
+      if (new_move) begin
+        order_excused[s][nibble] = order_seq_writes[s][nibble];
+        order_landed[s][nibble] = '0;
+      end else begin
+        order_excused[s][nibble] |= order_seq_writes[s][nibble];
+      end
+      owed = '0;
+      for (int r = highest + 1; r < int'(rank); r++) owed[r] = 1'b1;
+      if (new_move) for (int r = 0; r < int'(rank); r++) owed[r] = 1'b1;
+      owed &= order_known[s][nibble] & ~order_excused[s][nibble];
+      if (owed != '0) begin
+        int lower;
+        lower = 0;
+        while (!owed[lower]) lower++;
+        order_violations++;
+        if (first_order_violation == "")
+          first_order_violation = $sformatf(
+              "cycle %0d: subch %0d nibble %0d read DQS tracking move reached rank %0d before rank %0d (last tracking write of the nibble at cycle %0d, to ranks %b)",
+              now, s, nibble, rank, lower, order_last_write[s][nibble], reached);
+      end
+      order_landed[s][nibble][rank] = 1'b1;
+      order_known[s][nibble][rank] = 1'b1;
+      order_seq_writes[s][nibble] = '0;
+      order_last_write[s][nibble] = now;
     endfunction
 
     // Test steps run two time units past the edge, after the observer at one
@@ -222,6 +304,7 @@ package coc_tb_tests_pkg;
         end
       end
 
+      order_note(s, write);
       if (record != null) record.add(s, write);
     endfunction
 
@@ -290,7 +373,10 @@ package coc_tb_tests_pkg;
 
     function void observe();
       now++;
-      if (!vif.block_rst_n) return;
+      if (!vif.block_rst_n) begin
+        clear_order();
+        return;
+      end
       fences.sample(now, vif.phymstr_req, vif.phymstr_ack, vif.phyupd_req, vif.phyupd_ack,
                     vif.fenced);
       if (vif.dly_valid && vif.dly_ready) observe_write();
@@ -329,6 +415,7 @@ package coc_tb_tests_pkg;
         if (fences.error != "") tb_fail(fences.error);
         if (observe_error != "") tb_fail(observe_error);
         if (step_violations != 0) tb_fail(first_step_violation);
+        if (order_strict && order_violations != 0) tb_fail(first_order_violation);
       end
     endtask
 
@@ -499,6 +586,9 @@ package coc_tb_tests_pkg;
     function void check_observers();
       if (fences.error != "") tb_fail(fences.error);
       if (observe_error != "") tb_fail(observe_error);
+      if (order_violations != 0)
+        tb_fail($sformatf("%0d read DQS tracking moves out of rank order, first: %s",
+                          order_violations, first_order_violation));
     endfunction
 
     // A held PHY-master acknowledge dropped at the next edge, and the fence it must raise

@@ -36,6 +36,13 @@ package coc_tb_track_pkg;
   localparam int unsigned RetrainDqsJobs = 2;
   localparam int unsigned RetrainDqsLimit = 400000;
 
+  // Rank order under an acknowledge one to six cycles after the request: page 0 moves
+  // nibbles 0 and 8 at every expiry of a 256-cycle interval, and the run lasts this many
+  // of its windows
+  localparam int unsigned RankOrderWindows = 200;
+  localparam int unsigned RankOrderPages = 3;
+  localparam int unsigned RankOrderNibble = 8;
+
   // Shadow slots checked after a reset: read DQ bit 0, read DQS, write DQS
   localparam int unsigned ResetSlots[3] = '{0, 8, 11};
 
@@ -115,10 +122,36 @@ package coc_tb_track_pkg;
     string worst_port_where;
     string retrain_error;
 
+    // Read DQS moves of the rank-order test in landing order, with every rank committed:
+    // the ranks the move in progress has reached, its amount and the window of each rank,
+    // then what each PHY-update window carried
+    bit rank_watch_on;
+    bit rank_window_check;
+    logic [MaxSubch-1:0] rank_pages;
+    logic [MaxNibbles-1:0] rank_moving;
+    logic [MaxRanks-1:0] rank_landed[MaxSubch][MaxNibbles];
+    bit rank_out_of_order[MaxSubch][MaxNibbles];
+    int rank_amount[MaxSubch][MaxNibbles];
+    longint rank_window_of[MaxSubch][MaxNibbles][MaxRanks];
+    int unsigned rank_moves;
+    int unsigned rank_split_moves;
+    int unsigned rank_errors;
+    string rank_first_error;
+    string rank_first_split;
+    bit rank_req_q[MaxSubch];
+    longint rank_window_start[MaxSubch];
+    int unsigned rank_windows[MaxSubch];
+    logic [MaxRanks-1:0] rank_carried[MaxSubch][MaxNibbles];
+    int unsigned rank_other_writes[MaxSubch];
+    int unsigned rank_window_misses;
+    string rank_first_miss;
+
     function new(virtual coc_tb_if bus, apb_driver driver, rd_center_model model,
                  int unsigned subchs, int unsigned nibbles, int unsigned ranks,
                  int unsigned width);
       super.new(bus, driver, model, subchs, nibbles, ranks, width);
+      rank_watch_on = 1'b0;
+      rank_window_check = 1'b0;
       loop_fd = 0;
       loop_cycle = 0;
       loop_expiries = 0;
@@ -2199,6 +2232,286 @@ package coc_tb_track_pkg;
       for (int s = 0; s < num_subch; s++) if (s != victim) check_untouched(s, 0);
     endtask
 
+    function string carried_text(int unsigned s);
+      string text;
+      text = "";
+      for (int r = 0; r < num_ranks; r++)
+        for (int n = 0; n < num_nibbles; n++)
+          if (rank_carried[s][n][r]) text = {text, $sformatf(" rank %0d nibble %0d,", r, n)};
+      if (rank_other_writes[s] != 0)
+        text = {text, $sformatf(" %0d writes of other fields,", rank_other_writes[s])};
+      return (text == "") ? "nothing" : text.substr(1, text.len() - 2);
+    endfunction
+
+    function void rank_error(string what);
+      rank_errors++;
+      if (rank_first_error == "") rank_first_error = $sformatf("cycle %0d: %s", now, what);
+    endfunction
+
+    // One read DQS tracking write. Every rank is committed and nothing commits again, so
+    // each move must reach rank 0, rank 1 and so on, in this window or a later one, with
+    // the same amount on every rank. A move out of order counts once.
+    function void rank_note(int unsigned s, int unsigned rank, int unsigned nibble, int move);
+      int unsigned expected;
+      expected = 0;
+      while (rank_landed[s][nibble][expected]) expected++;
+      if (rank != expected) begin
+        if (rank_landed[s][nibble][rank]) begin
+          rank_error($sformatf("subch %0d nibble %0d: read DQS move reached rank %0d again before rank %0d, rank %0d moved in the window of cycle %0d",
+                               s, nibble, rank, expected, rank, rank_window_of[s][nibble][rank]));
+          rank_landed[s][nibble] = '0;
+          rank_out_of_order[s][nibble] = 1'b0;
+        end else if (!rank_out_of_order[s][nibble]) begin
+          rank_error($sformatf("subch %0d nibble %0d: read DQS move reached rank %0d before rank %0d, in the window of cycle %0d",
+                               s, nibble, rank, expected, rank_window_start[s]));
+        end
+        rank_out_of_order[s][nibble] = 1'b1;
+      end
+      if (rank_landed[s][nibble] == '0) begin
+        rank_amount[s][nibble] = move;
+      end else if (move != rank_amount[s][nibble]) begin
+        int unsigned first;
+        first = 0;
+        while (!rank_landed[s][nibble][first]) first++;
+        rank_error($sformatf("subch %0d nibble %0d: read DQS move of %0d on rank %0d, %0d on rank %0d",
+                             s, nibble, move, rank, rank_amount[s][nibble], first));
+      end
+      rank_landed[s][nibble][rank] = 1'b1;
+      rank_window_of[s][nibble][rank] = rank_window_start[s];
+      if (rank_landed[s][nibble] == MaxRanks'((1 << num_ranks) - 1)) begin
+        string windows;
+        bit split;
+        rank_moves++;
+        split = 1'b0;
+        windows = "";
+        for (int r = 0; r < num_ranks; r++) begin
+          if (rank_window_of[s][nibble][r] != rank_window_of[s][nibble][0]) split = 1'b1;
+          windows = {windows, $sformatf(", rank %0d in the window of cycle %0d", r,
+                                        rank_window_of[s][nibble][r])};
+        end
+        if (split) begin
+          rank_split_moves++;
+          if (rank_first_split == "")
+            rank_first_split = $sformatf("subch %0d nibble %0d move of %0d%s", s, nibble,
+                                         rank_amount[s][nibble], windows);
+        end
+        rank_landed[s][nibble] = '0;
+        rank_out_of_order[s][nibble] = 1'b0;
+      end
+    endfunction
+
+    // Each window after a page's first carries the moves of the moving nibbles on every
+    // rank and nothing else, because the moves of one expiry share a window
+    function void rank_window_closed(int unsigned s);
+      bit whole;
+      rank_windows[s]++;
+      if (!rank_window_check || rank_windows[s] == 1) return;
+      whole = rank_other_writes[s] == 0;
+      for (int n = 0; n < num_nibbles; n++)
+        if (rank_carried[s][n] != (rank_moving[n] ? MaxRanks'((1 << num_ranks) - 1) : '0))
+          whole = 1'b0;
+      if (!whole) begin
+        rank_window_misses++;
+        if (rank_first_miss == "")
+          rank_first_miss = $sformatf("subch %0d: the PHY-update window of cycle %0d (window %0d of the page) carried %s, expected nibbles %0d and %0d on every rank",
+                                      s, rank_window_start[s], rank_windows[s], carried_text(s), 0,
+                                      RankOrderNibble);
+      end
+    endfunction
+
+    // From the delay port and the PHY-update handshake only
+    task rank_order_watch();
+      forever begin
+        @(posedge vif.clk);
+        #2;
+        if (!rank_watch_on || !vif.block_rst_n) continue;
+        for (int s = 0; s < num_subch; s++) begin
+          if (!rank_pages[s]) continue;
+          if (vif.phyupd_req[s] && !rank_req_q[s]) begin
+            rank_window_start[s] = now;
+            rank_other_writes[s] = 0;
+            for (int n = 0; n < MaxNibbles; n++) rank_carried[s][n] = '0;
+          end
+          if (vif.dly_valid && vif.dly_ready && vif.dly_write.subch == s && vif.phyupd_req[s] &&
+              vif.phyupd_ack[s]) begin
+            int unsigned rank;
+            int unsigned nibble;
+            rank = vif.dly_write.rank;
+            nibble = vif.dly_write.nibble;
+            if (vif.dly_write.field != DLY_RD_DQS) begin
+              rank_other_writes[s]++;
+            end else begin
+              rank_carried[s][nibble][rank] = 1'b1;
+              rank_note(s, rank, nibble,
+                        circ_diff(int'(vif.dly_write.code),
+                                  plants[s].phy_code(rank, nibble, 0, DLY_RD_DQS), num_codes));
+            end
+          end
+          if (!vif.phyupd_req[s] && rank_req_q[s]) rank_window_closed(s);
+          rank_req_q[s] = vif.phyupd_req[s];
+        end
+      end
+    endtask
+
+    // Three pages tracking after a read Vref 2D job has committed read DQS on every rank.
+    // Page 0 runs kp 245, ki 11, dead band 1, step limit 4 and an interval of 256, and every
+    // page's detector gives fixed counts in every live cycle: 15 late on nibble 0, 12 late
+    // and 3 early on nibble 8, and counts that net to zero elsewhere. The controller
+    // acknowledges each update request one to six cycles after it rises, and the delay port
+    // is always ready.
+    task test_track_rank_order();
+      logic [31:0] data;
+      longint start;
+      int unsigned windows_wanted;
+      int unsigned total_windows;
+      string failures[$];
+      windows_wanted = RankOrderWindows;
+      void'($value$plusargs("windows=%d", windows_wanted));
+      if (num_subch < RankOrderPages || num_nibbles <= RankOrderNibble)
+        tb_fail($sformatf("the test needs %0d subchannels and %0d nibbles", RankOrderPages,
+                          RankOrderNibble + 1));
+      monitor.cycle_budget = 3000000 + 2000 * longint'(windows_wanted);
+      train_start();
+      set_backpressure(100, 100);
+      focus = 0;
+      rank_pages = MaxSubch'((1 << RankOrderPages) - 1);
+      for (int s = 0; s < num_subch; s++) begin
+        if (!rank_pages[s]) continue;
+        make_dqs_eyes(s);
+        plants[s].drift_period = 0;
+        make_vref_plant(s);
+      end
+      program_train_tables();
+      program_vref_tables();
+
+      // three rows around the best Vref keep the bring-up short at the largest build
+      begin
+        logic [63:0] rows;
+        rows = step_vref(1'b0, 0, 8);
+        rows[43:36] = 8'(VrefStart - VrefRowStep);
+        rows[35:28] = 8'd3;
+        write_step(KIND_RD_VREF, 4, rows);
+      end
+      enable_pages(rank_pages, 32'h1);
+
+      // read DQS committed on every rank of every nibble, no job left queued
+      start = now;
+      for (int s = 0; s < num_subch; s++)
+        if (rank_pages[s]) submit_kinds(s, NumKinds'(1 << KIND_RD_VREF), all_ranks());
+      wait_jobs(rank_pages, 1, 2800000);
+      $display("read Vref 2D done on %0d pages after %0d cycles", RankOrderPages, now - start);
+      for (int s = 0; s < num_subch; s++) begin
+        if (!rank_pages[s]) continue;
+        read_field(s, PageStatus, data);
+        if (data[StBusy] || data[StDirty] || data[13:8] != 0)
+          tb_fail($sformatf("subch %0d status 0x%08h after the read Vref 2D job", s, data));
+        for (int r = 0; r < num_ranks; r++)
+          for (int n = 0; n < num_nibbles; n++) begin
+            apb.read(shadow_addr(s, r, n, SlotRdDqs), data);
+            if (!data[8])
+              tb_fail($sformatf("subch %0d rank %0d nibble %0d read DQS not committed", s, r, n));
+          end
+      end
+
+      // loop settings, counts and the controller
+      set_loop(0, 245, 11, 1, 4, TrackIntervalMin);
+      step_limit = 4;
+      rank_moving = '0;
+      rank_moving[0] = 1'b1;
+      rank_moving[RankOrderNibble] = 1'b1;
+      for (int s = 0; s < num_subch; s++) begin
+        if (!rank_pages[s]) continue;
+        plants[s].pd_fixed = 1'b1;
+        for (int n = 0; n < num_nibbles; n++) begin
+          plants[s].pd_fixed_early[n] = 4'((3 * n) % 16);
+          plants[s].pd_fixed_late[n] = 4'((3 * n) % 16);
+        end
+        plants[s].pd_fixed_early[0] = 4'd0;
+        plants[s].pd_fixed_late[0] = 4'd15;
+        plants[s].pd_fixed_early[RankOrderNibble] = 4'd3;
+        plants[s].pd_fixed_late[RankOrderNibble] = 4'd12;
+        upd_mc[s].ack_min = 1;
+        upd_mc[s].ack_max = 6;
+        upd_mc[s].ack_from_rise = 1'b1;
+      end
+
+      // the watch sees every window from the tracking enable on, and this test gives the
+      // verdict on the port monitor's rank-order count itself
+      rank_moves = 0;
+      rank_split_moves = 0;
+      rank_errors = 0;
+      rank_first_error = "";
+      rank_first_split = "";
+      rank_window_misses = 0;
+      rank_first_miss = "";
+      for (int s = 0; s < MaxSubch; s++) begin
+        rank_req_q[s] = vif.phyupd_req[s];
+        rank_windows[s] = 0;
+        rank_window_start[s] = -1;
+        rank_other_writes[s] = 0;
+        for (int n = 0; n < MaxNibbles; n++) begin
+          rank_landed[s][n] = '0;
+          rank_out_of_order[s][n] = 1'b0;
+          rank_carried[s][n] = '0;
+        end
+      end
+      order_strict = 1'b0;
+      rank_window_check = 1'b1;
+      rank_watch_on = 1'b1;
+      fork
+        rank_order_watch();
+      join_none
+      tracking_on(rank_pages, 1'b0);
+
+      start = now;
+      while (rank_windows[0] < windows_wanted) begin
+        tick();
+        if (vif.fenced != '0) tb_fail($sformatf("fenced %b", vif.fenced));
+        if (now - start > 2000 * longint'(windows_wanted))
+          tb_fail($sformatf("page 0 had %0d of %0d PHY-update windows after %0d cycles",
+                            rank_windows[0], windows_wanted, now - start));
+      end
+
+      // tracking off: started moves still reach their later ranks
+      rank_window_check = 1'b0;
+      for (int s = 0; s < num_subch; s++)
+        if (rank_pages[s]) apb.write(page_addr(s, PageCtrl), 32'h1);
+      ticks(2000);
+      rank_watch_on = 1'b0;
+
+      total_windows = 0;
+      for (int s = 0; s < num_subch; s++) total_windows += rank_windows[s];
+      $display("RANK_ORDER pages=%0d ranks=%0d windows=%0d page0_windows=%0d moves=%0d split_moves=%0d order_violations=%0d monitor_violations=%0d window_misses=%0d cycles=%0d",
+               RankOrderPages, num_ranks, total_windows, rank_windows[0], rank_moves,
+               rank_split_moves, rank_errors, order_violations, rank_window_misses, now - start);
+      if (rank_first_split != "") $display("first move split across windows: %s", rank_first_split);
+      if (rank_errors != 0)
+        failures.push_back($sformatf("%0d rank-order errors, first at %s", rank_errors,
+                                     rank_first_error));
+      if (order_violations != 0)
+        failures.push_back($sformatf("port monitor: %0d read DQS moves out of rank order, first at %s",
+                                     order_violations, first_order_violation));
+      if (rank_window_misses != 0)
+        failures.push_back($sformatf("%0d PHY-update windows without the moves of one expiry, first: %s",
+                                     rank_window_misses, rank_first_miss));
+      for (int s = 0; s < num_subch; s++) begin
+        if (!rank_pages[s]) continue;
+        for (int n = 0; n < num_nibbles; n++)
+          if (rank_landed[s][n] != '0)
+            failures.push_back($sformatf("subch %0d nibble %0d: a read DQS move reached ranks %b and no more",
+                                         s, n, rank_landed[s][n]));
+        read_field(s, PageError, data);
+        if (data[17:0] != 0) failures.push_back($sformatf("subch %0d ERROR 0x%05h", s, data[17:0]));
+        if (rank_windows[s] < 2)
+          failures.push_back($sformatf("subch %0d: %0d PHY-update windows", s, rank_windows[s]));
+      end
+      order_strict = 1'b1;
+      if (failures.size() != 0) begin
+        foreach (failures[i]) $display("  %s", failures[i]);
+        tb_fail($sformatf("%0d checks failed, first: %s", failures.size(), failures[0]));
+      end
+    endtask
+
     task run(string name);
       case (name)
         "track_ramp", "track_window_pd", "track_retrain_wins", "track_refused",
@@ -2206,7 +2519,7 @@ package coc_tb_track_pkg;
         "reset_mstr_ack", "reset_upd_ack", "reset_mstr_ack_rise", "reset_upd_ack_rise",
         "track_write_drift", "track_retrain_drift", "reset_pair_split", "vref_reset_dram",
         "track_disable_batch", "track_fence_batch", "track_upd_drop", "reset_between_edges",
-        "track_retrain_ramp": begin
+        "track_retrain_ramp", "track_rank_order": begin
           start_observers();
           fork
             loop_watch();
@@ -2228,6 +2541,7 @@ package coc_tb_track_pkg;
             "reset_between_edges": test_reset_between_edges();
             "reset_pair_split": test_reset_pair_split();
             "vref_reset_dram": test_vref_reset_dram();
+            "track_rank_order": test_track_rank_order();
             "track_disable_batch": test_track_batch_cut(1'b0);
             "track_fence_batch": test_track_batch_cut(1'b1);
             default: begin
