@@ -283,8 +283,9 @@ such a candidate and grants no stand-in for it. In the second case the
 scheduler holds the candidate's grant until its lifted request has risen and
 fallen, the batch is not stopped, and the engine waits for the window, for at
 most
-``upd_ack_timeout + floor(8*(B + 2)/7) + 4 + release_timeout`` cycles
-(Tracking), and a subchannel that becomes eligible meanwhile ends the lift and
+``NumSubch*(NumNibbles + 1) + 5 + upd_ack_timeout + floor(8*(B + 2)/7) + 4 + release_timeout``
+cycles (Tracking, where the first term is the longest deferral of a request
+by an expiry), and a subchannel that becomes eligible meanwhile ends the lift and
 stands in for one slice. A subchannel gets one lifted request per turn, and
 its grant starts the next, so a controller that refuses every update window
 costs a lone subchannel at most ``upd_ack_timeout + response_window`` cycles
@@ -1711,11 +1712,26 @@ and landings in PHY-update windows of the same subchannel, so they never meet
 on a word in one cycle. A commit or landing on a rank whose count is
 streaming drops the rest of that count.
 
-A subchannel with pending moves raises its own PHY-update request. Requests of
-different subchannels are independent. A batch is at most
+A subchannel with pending moves raises its own PHY-update request, but not
+while the sums of an expiry of it wait for the PI datapath or go through it,
+which takes at most ``NumSubch*(NumNibbles + 1) + 5`` cycles from the expiry.
+The moves of one expiry therefore share a window, unless a request raised
+earlier is granted while they stream. A request already up is not withdrawn
+for an expiry. Requests of different subchannels are independent. A batch is at most
 ``2*NumNibbles*NumRanks`` writes. Windows drain in grant order, the lower
 subchannel first on a tie. A batch goes rank by rank in ascending order, read
-DQS moves by nibble and then write DQS moves. With the port always ready and
+DQS moves by nibble and then write DQS moves.
+
+A batch takes only the read DQS moves that were pending when it started. A
+move that becomes pending while its subchannel's batch runs waits for the next
+window, because the batch may already have passed a lower rank of its nibble.
+Every read DQS move therefore lands on its ranks in ascending order, and never
+on a later rank in an earlier window than a lower one. For example, at two
+ranks, an expiry whose results arrive while a batch of write DQS moves writes
+rank 1 leaves its read DQS moves pending on both ranks, and the next window
+writes them, rank 0 first.
+
+With the port always ready and
 tracking served every other cycle, a batch of ``W`` writes ends within
 ``2*W + NumRanks + 5`` cycles of its start, which is the later of its grant
 and the moment the last write of the batch granted before it leaves the delay
@@ -2019,7 +2035,8 @@ handshake model of the protocol models document checks.
   acknowledge latency.
 * The PHY-update request rises only when the PHY-master machine is idle with
   its acknowledge low, the scheduler does not hold it (the next candidate,
-  unless overdue under Scheduling), and its dirty record is clear.
+  unless overdue under Scheduling), tracking does not defer it (an expiry on
+  its way through the PI datapath, Tracking), and its dirty record is clear.
 * An update acknowledge that falls while its request is high fences at once.
   Moves that already transferred are in the PHY and the shadow together, so
   nothing is dirty.
