@@ -256,7 +256,7 @@ are named in the known-issues list beside it, with their reasons.
      - in regression at the default and maximum builds
    * - ``track_rank_order``
      - three pages tracking after a read Vref 2D job has committed read DQS on every rank, page 0 at ``kp`` 245, ``ki`` 11, dead band 1, step limit 4 and an interval of 256, fixed detector counts that move nibbles 0 and 8 at every expiry, update acknowledges one to six cycles after the request and a delay port that is always ready: over 200 windows of page 0, every read DQS move reaches rank 0 first and each higher rank in order, in the same window or a later one, with the same amount on every rank, and each window of a page after its first carries the moves of both nibbles on every rank
-     - in regression at the default and maximum builds, fails (known issues)
+     - in regression at the default and maximum builds
    * - ``reset_pair_split``
      - a reset between the two writes of a gate pair and of a write leveling pair: the cleanup after reset writes no gate or leveling code and commits nothing, the PHY keeps the split pair, then one job of gate, leveling and write centering leaves every pair whole against the model
      - in regression
