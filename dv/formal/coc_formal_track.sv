@@ -1,4 +1,4 @@
-// Formal wrapper of coc_track: every tracking write within the step limit of its move, page writes in any cycle
+// Formal wrapper of coc_track: step limit and rank order of tracking writes, page writes in any cycle
 
 module coc_formal_track
   import coc_pkg::*;
@@ -32,6 +32,7 @@ module coc_formal_track
 
   // Largest move that keeps its sign in a CodeWidth-bit code
   localparam int unsigned CodeMoveMax = (1 << (CodeWidth - 1)) - 1;
+  localparam int unsigned RankSel = (NumRanks > 1) ? $clog2(NumRanks) : 1;
 
   logic [NumSubch-1:0] upd_want;
   logic [NumSubch-1:0] upd_done;
@@ -168,6 +169,66 @@ module coc_formal_track
     assert (!dly_valid || (subch_ok && dly_req.op == DLY_OP_DELTA &&
                            32'(move_mag) <= 32'(offer_limit_q) &&
                            (32'(dly_req.write.code) >> CodeWidth) == 0));
+  end
+
+  // Highest rank of each nibble's read DQS move written in the running batch.
+  // A write dropped at a fence is written again in a later batch, so the
+  // record starts afresh with every batch.
+  logic [NumSubch-1:0][NumNibbles-1:0] written_q;
+  logic [NumSubch-1:0][NumNibbles-1:0][RankSel-1:0] top_q;
+  logic [NumRanks-1:0] issue_pending;
+  logic [NumRanks-1:0] below;
+  logic [NumRanks-1:0] done;
+  logic issue_written;
+  logic [RankSel-1:0] issue_top;
+  logic [RankSel-1:0] issue_rank;
+
+  assign issue_rank = RankSel'(u_dut.req_next.write.rank);
+
+  always_comb begin
+    issue_pending = '0;
+    issue_written = 1'b0;
+    issue_top = '0;
+    for (int s = 0; s < NumSubch; s++) begin
+      for (int n = 0; n < NumNibbles; n++) begin
+        if (u_dut.req_next.write.subch == subch_id_t'(s) &&
+            u_dut.req_next.write.nibble == nibble_id_t'(n)) begin
+          issue_pending = u_dut.pend_rank_q[s][n];
+          issue_written = written_q[s][n];
+          issue_top = top_q[s][n];
+        end
+      end
+    end
+    for (int r = 0; r < NumRanks; r++) begin
+      below[r] = RankSel'(r) < issue_rank;
+      done[r]  = issue_written && RankSel'(r) <= issue_top;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      written_q <= '0;
+      top_q <= '0;
+    end else begin
+      for (int s = 0; s < NumSubch; s++) begin
+        for (int n = 0; n < NumNibbles; n++) begin
+          if (!u_dut.draining[s]) begin
+            written_q[s][n] <= 1'b0;
+          end else if (issue_rd && u_dut.req_next.write.subch == subch_id_t'(s) &&
+                       u_dut.req_next.write.nibble == nibble_id_t'(n)) begin
+            written_q[s][n] <= 1'b1;
+            top_q[s][n] <= issue_rank;
+          end
+        end
+      end
+    end
+  end
+
+  // Within a batch the writes of a read DQS move go to ascending ranks, and
+  // none leaves a lower rank that still owes the move behind
+  always_comb begin
+    assert (!issue_rd || ((issue_pending & below & ~done) == '0 &&
+                          (!issue_written || issue_rank > issue_top)));
   end
 
 endmodule

@@ -164,6 +164,7 @@ module coc_track_tb;
   bit refuse[NumSubch];
   bit hold_grants = 1'b0;
   bit manual_grant = 1'b0;
+  bit grant_anytime = 1'b0;
   bit [NumSubch-1:0] grant_mask = '0;
   int grant_request = 0;
   int grant_latency_min = 10;
@@ -207,6 +208,7 @@ module coc_track_tb;
   int win_writes[NumSubch];
   int win_last_key[NumSubch];
   bit win_had_rd[NumSubch][NumNibbles];
+  bit [NumRanks-1:0] win_rd_ranks[NumSubch][NumNibbles];
   bit win_had_wr[NumSubch][NumRanks][NumNibbles];
   int grant_count = 0;
   int last_write_seq = 0;
@@ -261,6 +263,21 @@ module coc_track_tb;
   longint batch_grant[NumSubch];
 
   longint last_land[NumSubch];
+
+  // Accepted tracking writes, kept while a test asks for them
+  typedef struct {
+    longint cycle;
+    int subch;
+    int rank;
+    int nibble;
+    dly_field_e field;
+    int move;
+    int window;
+  } write_record_t;
+
+  bit keep_writes = 1'b0;
+  write_record_t write_log[$];
+
   bit catch_up = 1'b0;
   int catch_up_sign[NumSubch][NumNibbles];
   int catch_up_windows = 0;
@@ -649,6 +666,12 @@ module coc_track_tb;
           if (win_had_rd[s][n] && r == 0)
             fail($sformatf("subchannel %0d nibble %0d two read DQS moves in one window", s, n));
           win_had_rd[s][n] = 1'b1;
+          // Every lower rank that still owes the move goes first, in this window
+          for (int q = 0; q < r; q++)
+            if (pend_rd[s][n] != 0 && pend_rd_rank[s][n][q] && !win_rd_ranks[s][n][q])
+              fail($sformatf("subchannel %0d nibble %0d read DQS move written on rank %0d before rank %0d",
+                             s, n, r, q));
+          win_rd_ranks[s][n][r] = 1'b1;
           moves_rd++;
           rd_moves_of[s][n]++;
         end else if (req.write.field == DLY_WR_DQS) begin
@@ -673,6 +696,9 @@ module coc_track_tb;
         end
         flight.push_back('{req: req, land_cycle: cycle + LandLatency - 1, low: 0,
                            limit: move_limit});
+        if (keep_writes)
+          write_log.push_back('{cycle: cycle, subch: s, rank: r, nibble: n, field: req.write.field,
+                                move: move, window: win_seq[s]});
       end
     end
   endtask
@@ -684,7 +710,7 @@ module coc_track_tb;
     if (refuse[s] || hold_grants || mstr_busy[s] || fenced[s] || dirty[s]) return 1'b0;
     if (manual_grant) return 1'b0;
     // Nothing counts with tracking disabled, so no guard is needed
-    if (!page_cfg[s].track_enable) return 1'b1;
+    if (!page_cfg[s].track_enable || grant_anytime) return 1'b1;
     if (count < GrantAfterExpiry || interval_len(s) - count < GrantBeforeExpiry) return 1'b0;
     return 1'b1;
   endfunction
@@ -700,6 +726,7 @@ module coc_track_tb;
     for (int n = 0; n < NumNibbles; n++) begin
       real lag = plant_center(s, n) - real'(shadow_rd[s][0][n]);
       win_had_rd[s][n] = 1'b0;
+      win_rd_ranks[s][n] = '0;
       for (int r = 0; r < NumRanks; r++) win_had_wr[s][r][n] = 1'b0;
       catch_up_sign[s][n] = (lag >= 3.0) ? 1 : (lag <= -3.0) ? -1 : 0;
     end
@@ -737,6 +764,7 @@ module coc_track_tb;
           else if (upd_want[s] && grantable(s)) begin
             win_state[s] = WIN_WAIT;
             win_at[s] = cycle + pick(grant_latency_min, grant_latency_max);
+            if (win_at[s] == cycle) open_window(s);
           end
         end
         WIN_WAIT: begin
@@ -808,6 +836,7 @@ module coc_track_tb;
       1: dly_ready <= cycle[0];
       2: dly_ready <= ($urandom % 2) == 0;
       4: dly_ready <= 1'b0;
+      5: dly_ready <= cycle[1:0] == 2'b00;
       default: dly_ready <= ($urandom % 4) != 0;
     endcase
   endtask
@@ -2204,6 +2233,305 @@ module coc_track_tb;
       fail($sformatf("nibble 3 took %0d read DQS writes, expected %0d", rd_moves_of[0][3], NumRanks));
   endtask
 
+  task automatic enable_all(bit value);
+    for (int s = 0; s < NumSubch; s++) quiet[s] = 1'b1;
+    wait_cycles(Guard);
+    for (int s = 0; s < NumSubch; s++) page_cfg[s].track_enable = value;
+    wait_cycles(Guard);
+    for (int s = 0; s < NumSubch; s++) quiet[s] = 1'b0;
+  endtask
+
+  // Opens a window of s at the next edge, with manual grants
+  task automatic grant_now(int s);
+    if (!upd_want[s]) begin
+      fail($sformatf("subchannel %0d has no update request to grant", s));
+      return;
+    end
+    grant_mask = '0;
+    grant_mask[s] = 1'b1;
+    grant_request++;
+    while (win_state[s] != WIN_OPEN) @(negedge clk);
+  endtask
+
+  task automatic wait_closed(int s);
+    while (win_state[s] != WIN_IDLE) @(negedge clk);
+  endtask
+
+  // Waits until the model owes no read DQS move of s on the masked nibbles
+  task automatic wait_landed(int s, bit [NumNibbles-1:0] nibbles, int max_cycles);
+    longint deadline = cycle + max_cycles;
+    bit owed;
+    do begin
+      @(negedge clk);
+      owed = 1'b0;
+      for (int n = 0; n < NumNibbles; n++) if (nibbles[n] && pend_rd[s][n] != 0) owed = 1'b1;
+    end while (owed && cycle < deadline);
+  endtask
+
+  // The read DQS writes of s after a cycle are the masked nibbles on every
+  // rank, rank by rank, all in one window
+  function automatic void check_one_window(int s, longint since, bit [NumNibbles-1:0] nibbles,
+                                           string what);
+    int expected_rank[$];
+    int expected_nibble[$];
+    int window = -1;
+    int k = 0;
+    for (int r = 0; r < NumRanks; r++)
+    for (int n = 0; n < NumNibbles; n++)
+      if (nibbles[n]) begin
+        expected_rank.push_back(r);
+        expected_nibble.push_back(n);
+      end
+    foreach (write_log[i]) begin
+      write_record_t w = write_log[i];
+      if (w.subch != s || w.field != DLY_RD_DQS || w.cycle <= since) continue;
+      if (k >= expected_rank.size()) begin
+        fail($sformatf("%s: subchannel %0d extra read DQS write of rank %0d nibble %0d in window %0d",
+                       what, s, w.rank, w.nibble, w.window));
+        return;
+      end
+      if (w.rank != expected_rank[k] || w.nibble != expected_nibble[k]) begin
+        fail($sformatf("%s: subchannel %0d read DQS write %0d went to rank %0d nibble %0d, expected rank %0d nibble %0d",
+                       what, s, k, w.rank, w.nibble, expected_rank[k], expected_nibble[k]));
+        return;
+      end
+      if (window >= 0 && w.window != window) begin
+        fail($sformatf("%s: subchannel %0d rank %0d nibble %0d written in window %0d, the first write of the expiry in window %0d",
+                       what, s, w.rank, w.nibble, w.window, window));
+        return;
+      end
+      window = w.window;
+      k++;
+    end
+    if (k != expected_rank.size())
+      fail($sformatf("%s: subchannel %0d made %0d of its %0d read DQS writes", what, s, k,
+                     expected_rank.size()));
+  endfunction
+
+  // A read DQS move that becomes pending while its subchannel's batch is on
+  // rank 1 is not written in that window. The next window writes it on rank 0
+  // and then rank 1 with the same value.
+  task automatic test_batch_late_move();
+    int count[NumNibbles];
+    int late[2] = '{1, NumNibbles - 2};
+    int offsets[3] = '{50, 54, 58};
+    int len = 1024;
+    bit [NumNibbles-1:0] pair = '0;
+    cycle_budget = 300_000;
+    keep_writes = 1'b1;
+
+    // Subchannel 0: a window of write DQS moves, slowed by the port, is on
+    // rank 1 when the results of an expiry arrive
+    set_gains(0, 64, 0, 0, 3, len);
+    commit_all(0, DLY_RD_DQS, 64);
+    commit_all(0, DLY_WR_DQS, 64);
+    for (int r = 0; r < NumRanks; r++) begin
+      for (int n = 0; n < NumNibbles; n++) count[n] = 2000 + 30 * n;
+      send_count(0, r, 1'b1, count);
+    end
+    manual_grant = 1'b1;
+    for (int trial = 0; trial < 3; trial++) begin
+      int window;
+      int moves[2];
+      longint expiry;
+      longint rank_one = -1;
+      longint last_write = -1;
+      wait_count(0, Guard + 4);
+      foreach (late[k]) set_fixed(0, late[k], 15);
+      wait_count(0, len / 2);
+      foreach (late[k]) set_fixed(0, late[k], 0);
+      for (int r = 0; r < NumRanks; r++) begin
+        for (int n = 0; n < NumNibbles; n++) count[n] = 2000 + 30 * n + 2 * (trial + 1);
+        send_count(0, r, 1'b0, count);
+      end
+      ready_mode = 5;
+      wait_count(0, len - offsets[trial]);
+      grant_now(0);
+      window = win_seq[0];
+      wait_expiry(0);
+      expiry = last_expiry[0];
+      foreach (late[k]) moves[k] = pend_rd[0][late[k]];
+      wait_closed(0);
+      ready_mode = 0;
+
+      foreach (write_log[i]) begin
+        write_record_t w = write_log[i];
+        if (w.subch != 0 || w.window != window) continue;
+        if (w.rank == 1 && rank_one < 0) rank_one = w.cycle;
+        last_write = w.cycle;
+        if (w.field == DLY_RD_DQS)
+          fail($sformatf("trial %0d: rank %0d nibble %0d read DQS written in the window open at the expiry",
+                         trial, w.rank, w.nibble));
+      end
+      $display("trial %0d: expiry in cycle %0d, window from %0d, rank 1 from %0d, last write %0d",
+               trial, expiry, win_opened[0], rank_one, last_write);
+      if (rank_one < 0 || rank_one > expiry + 1 || last_write < expiry + NumNibbles + 10)
+        fail($sformatf("bench: trial %0d window was not on rank 1 across the stream of the expiry",
+                       trial));
+      foreach (late[k])
+        if (moves[k] == 0 || pend_rd[0][late[k]] != moves[k] || pend_rd_rank[0][late[k]] != '1)
+          fail($sformatf("trial %0d: nibble %0d move %0d not owed on every rank after the window",
+                         trial, late[k], moves[k]));
+
+      // The next window writes the moves rank 0 first
+      grant_now(0);
+      window = win_seq[0];
+      wait_closed(0);
+      foreach (late[k]) begin
+        int seen = 0;
+        foreach (write_log[i]) begin
+          write_record_t w = write_log[i];
+          if (w.subch != 0 || w.window != window || w.field != DLY_RD_DQS || w.nibble != late[k])
+            continue;
+          if (w.rank != seen || w.move != moves[k])
+            fail($sformatf("trial %0d: nibble %0d write %0d of the next window is %0d on rank %0d, expected %0d on rank %0d",
+                           trial, late[k], seen, w.move, w.rank, moves[k], seen));
+          seen++;
+        end
+        if (seen != NumRanks)
+          fail($sformatf("trial %0d: nibble %0d got %0d read DQS writes in the next window, expected %0d",
+                         trial, late[k], seen, NumRanks));
+        for (int r = 1; r < NumRanks; r++)
+          if (shadow_rd[0][r][late[k]] != shadow_rd[0][0][late[k]])
+            fail($sformatf("trial %0d: nibble %0d read DQS at %0d on rank 0 and %0d on rank %0d", trial,
+                           late[k], shadow_rd[0][0][late[k]], shadow_rd[0][r][late[k]], r));
+      end
+    end
+    manual_grant = 1'b0;
+
+    // Subchannel 2: nibbles 0 and 8 move at every expiry and the window is
+    // granted one to six cycles after the request rises
+    set_gains(2, 64, 0, 0, 1, 512);
+    commit_all(2, DLY_RD_DQS, 64);
+    pair[0] = 1'b1;
+    pair[NumNibbles-2] = 1'b1;
+    grant_anytime = 1'b1;
+    wait_count(2, Guard + 4);
+    for (int n = 0; n < NumNibbles; n++) if (pair[n]) set_fixed(2, n, 15);
+    for (int e = 0; e < 12; e++) begin
+      longint expiry;
+      grant_latency_min = e % 6;
+      grant_latency_max = e % 6;
+      wait_expiry(2);
+      expiry = last_expiry[2];
+      wait_landed(2, pair, 2000);
+      check_one_window(2, expiry, pair, $sformatf("expiry %0d, grant %0d cycles after the request", e,
+                                                  e % 6 + 1));
+    end
+    set_fixed_all(2, 0);
+    grant_anytime = 1'b0;
+    grant_latency_min = 10;
+    grant_latency_max = 40;
+    drain(20_000);
+  endtask
+
+  // The request of a subchannel rises only once the last nibble of its
+  // expiry has left the PI datapath, so every move of the expiry shares one
+  // window, and a request that is up stays up while a new expiry streams
+  task automatic test_request_after_stream();
+    int len = 1024;
+    // The specification states no figure for this delay. The bound is the
+    // stream of every subchannel (NumNibbles cycles and a start cycle each)
+    // plus 7 cycles of expiry register, PI datapath and request register.
+    int bound = NumSubch * (NumNibbles + 1) + 7;
+    bit [NumNibbles-1:0] ends = '0;
+    bit [NumNibbles-1:0] low_half = '0;
+    string list = "";
+    longint expiry;
+    longint rise[NumSubch];
+    longint delays[$];
+    longint worst = 0;
+    longint first;
+    bit fell = 1'b0;
+    cycle_budget = 300_000;
+    keep_writes = 1'b1;
+
+    // Every subchannel expires in one cycle with moves on its first and last
+    // nibble
+    ends[0] = 1'b1;
+    ends[NumNibbles-1] = 1'b1;
+    for (int s = 0; s < NumSubch; s++) begin
+      set_gains(s, 64, 0, 0, 1, len);
+      commit_all(s, DLY_RD_DQS, 64);
+    end
+    enable_all(1'b0);
+    enable_all(1'b1);
+    wait_count(0, Guard + 4);
+    for (int s = 0; s < NumSubch; s++)
+      for (int n = 0; n < NumNibbles; n++) if (ends[n]) set_fixed(s, n, 15);
+    wait_count(0, len / 2);
+    for (int s = 0; s < NumSubch; s++) set_fixed_all(s, 0);
+    grant_anytime = 1'b1;
+    grant_latency_min = 0;
+    grant_latency_max = 5;
+    wait_expiry(0);
+    expiry = last_expiry[0];
+    for (int s = 0; s < NumSubch; s++) begin
+      rise[s] = -1;
+      if (last_expiry[s] != expiry)
+        fail($sformatf("bench: subchannel %0d expired in cycle %0d, subchannel 0 in %0d", s,
+                       last_expiry[s], expiry));
+    end
+    while (cycle <= expiry + bound + 50) begin
+      for (int s = 0; s < NumSubch; s++) if (rise[s] < 0 && upd_want[s]) rise[s] = cycle;
+      @(negedge clk);
+    end
+    for (int s = 0; s < NumSubch; s++) begin
+      if (rise[s] < 0) begin
+        fail($sformatf("subchannel %0d raised no request within %0d cycles of the expiry", s,
+                       bound + 50));
+        continue;
+      end
+      delays.push_back(rise[s] - expiry);
+      if (rise[s] - expiry > worst) worst = rise[s] - expiry;
+    end
+    delays.sort();
+    foreach (delays[i]) begin
+      list = {list, $sformatf(" %0d", delays[i])};
+      if (delays[i] < longint'((i + 1) * NumNibbles))
+        fail($sformatf("request %0d rose %0d cycles after the expiry, before %0d nibbles could pass the datapath",
+                       i, delays[i], (i + 1) * NumNibbles));
+    end
+    $display("request after stream: largest delay from the expiry %0d cycles (bound %0d), delays%s",
+             worst, bound, list);
+    if (worst > bound)
+      fail($sformatf("a request rose %0d cycles after the expiry, bound %0d", worst, bound));
+    for (int s = 0; s < NumSubch; s++) begin
+      wait_landed(s, ends, 3000);
+      check_one_window(s, expiry, ends, "expiry of every subchannel");
+    end
+    grant_anytime = 1'b0;
+    grant_latency_min = 10;
+    grant_latency_max = 40;
+
+    // Subchannel 1: the request of nibbles 0 to 4 stays up through the
+    // stream of the next expiry, which moves nibbles 5 to 9
+    for (int n = 0; n < NumNibbles / 2; n++) low_half[n] = 1'b1;
+    refuse[1] = 1'b1;
+    wait_count(1, Guard + 4);
+    for (int n = 0; n < NumNibbles; n++) if (low_half[n]) set_fixed(1, n, 15);
+    wait_count(1, len / 2);
+    set_fixed_all(1, 0);
+    wait_expiry(1);
+    first = last_expiry[1];
+    while (!upd_want[1] && cycle <= first + bound + 50) @(negedge clk);
+    if (!upd_want[1]) fail("subchannel 1 raised no request for its first expiry");
+    for (int n = 0; n < NumNibbles; n++) if (!low_half[n]) set_fixed(1, n, 15);
+    while (last_expiry[1] == first || cycle <= last_expiry[1] + bound + 50) begin
+      @(negedge clk);
+      if (!upd_want[1] && !fell) begin
+        fail($sformatf("subchannel 1 request fell at count %0d with moves pending", interval_count[1]));
+        fell = 1'b1;
+      end
+      if (last_expiry[1] == first && interval_count[1] == len / 2) set_fixed_all(1, 0);
+    end
+    if (skipped_pending == 0) fail("bench: no nibble of subchannel 1 was skipped while pending");
+    refuse[1] = 1'b0;
+    wait_landed(1, '1, 3000);
+    check_one_window(1, first, '1, "two expiries behind one request");
+    drain(20_000);
+  endtask
+
   initial begin
     void'($value$plusargs("test=%s", test_name));
     void'($value$plusargs("seed=%d", seed));
@@ -2234,6 +2562,8 @@ module coc_track_tb;
       "integ_half_step": test_integ_half_step();
       "batch_cut": test_batch_cut();
       "cut_random": test_cut_random();
+      "batch_late_move": test_batch_late_move();
+      "request_after_stream": test_request_after_stream();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
