@@ -283,8 +283,9 @@ such a candidate and grants no stand-in for it. In the second case the
 scheduler holds the candidate's grant until its lifted request has risen and
 fallen, the batch is not stopped, and the engine waits for the window, for at
 most
-``upd_ack_timeout + floor(8*(B + 2)/7) + 4 + release_timeout`` cycles
-(Tracking), and a subchannel that becomes eligible meanwhile ends the lift and
+``NumSubch*(NumNibbles + 1) + 5 + upd_ack_timeout + floor(8*(B + 2)/7) + 4 + release_timeout``
+cycles (Tracking, where the first term is the longest deferral of a request
+by an expiry), and a subchannel that becomes eligible meanwhile ends the lift and
 stands in for one slice. A subchannel gets one lifted request per turn, and
 its grant starts the next, so a controller that refuses every update window
 costs a lone subchannel at most ``upd_ack_timeout + response_window`` cycles
@@ -1560,6 +1561,12 @@ the commit can land after it. A read DQS commit drops the nibble's pending
 move for the committed rank only, because the other ranks still hold the code
 that the move was computed against.
 
+A landing or a commit that restarts the interval while the expired sums of the
+subchannel still stream through the datapath also ends that stream, so the
+nibbles not yet streamed get no move from that expiry and wait for the next
+one. This can happen only when a window requested before the expiry opens
+while its sums stream, because a new request waits for the stream.
+
 The loop works in exact integer arithmetic. Each nibble sums ``D``, the late
 count less the early count of every valid phase-detector cycle, in a 21-bit
 signed accumulator. A late sample means read DQS sampled early, so a positive
@@ -1711,10 +1718,12 @@ and landings in PHY-update windows of the same subchannel, so they never meet
 on a word in one cycle. A commit or landing on a rank whose count is
 streaming drops the rest of that count.
 
-A subchannel with pending moves raises its own PHY-update request once the
-sums of its last expiry have left the PI datapath, so the moves of one expiry
-share a window. A request that is already up stays up. Requests of different
-subchannels are independent. A batch is at most
+A subchannel with pending moves raises its own PHY-update request, but not
+while the sums of an expiry of it wait for the PI datapath or go through it,
+which takes at most ``NumSubch*(NumNibbles + 1) + 5`` cycles from the expiry.
+The moves of one expiry therefore share a window, unless a request raised
+earlier is granted while they stream. A request already up is not withdrawn
+for an expiry. Requests of different subchannels are independent. A batch is at most
 ``2*NumNibbles*NumRanks`` writes. Windows drain in grant order, the lower
 subchannel first on a tie. A batch goes rank by rank in ascending order, read
 DQS moves by nibble and then write DQS moves.
@@ -2032,7 +2041,8 @@ handshake model of the protocol models document checks.
   acknowledge latency.
 * The PHY-update request rises only when the PHY-master machine is idle with
   its acknowledge low, the scheduler does not hold it (the next candidate,
-  unless overdue under Scheduling), and its dirty record is clear.
+  unless overdue under Scheduling), tracking does not defer it (an expiry on
+  its way through the PI datapath, Tracking), and its dirty record is clear.
 * An update acknowledge that falls while its request is high fences at once.
   Moves that already transferred are in the PHY and the shadow together, so
   nothing is dirty.
