@@ -70,6 +70,7 @@ module coc_track_tb;
   logic [NumSubch-1:0] dirty;
   logic [NumSubch-1:0] upd_win;
   logic [NumSubch-1:0] upd_want;
+  logic [NumSubch-1:0] upd_defer;
   logic [NumSubch-1:0] upd_done;
   logic dly_valid;
   dly_req_t dly_req;
@@ -109,7 +110,7 @@ module coc_track_tb;
       .upd_win_i(upd_win),
       .upd_stop_i('0),
       .upd_want_o(upd_want),
-      .upd_defer_o(),
+      .upd_defer_o(upd_defer),
       .upd_done_o(upd_done),
       .overdue_o(),
       .dly_valid_o(dly_valid),
@@ -759,10 +760,11 @@ module coc_track_tb;
     for (int s = 0; s < NumSubch; s++) begin
       case (win_state[s])
         WIN_IDLE: begin
-          if (manual_now && grant_mask[s] && upd_want[s] && !fenced[s] && !dirty[s] &&
-              !mstr_busy[s])
+          // As coc_dfi, a new request waits while tracking defers it
+          if (manual_now && grant_mask[s] && upd_want[s] && !upd_defer[s] && !fenced[s] &&
+              !dirty[s] && !mstr_busy[s])
             open_window(s);
-          else if (upd_want[s] && grantable(s)) begin
+          else if (upd_want[s] && !upd_defer[s] && grantable(s)) begin
             win_state[s] = WIN_WAIT;
             win_at[s] = cycle + pick(grant_latency_min, grant_latency_max);
             if (win_at[s] == cycle) open_window(s);
@@ -2426,15 +2428,14 @@ module coc_track_tb;
     drain(20_000);
   endtask
 
-  // The request of a subchannel rises only once the last nibble of its
+  // A new request of a subchannel may rise only once the last nibble of its
   // expiry has left the PI datapath, so every move of the expiry shares one
   // window, and a request that is up stays up while a new expiry streams
   task automatic test_request_after_stream();
     int len = 1024;
-    // The specification states no figure for this delay. The bound is the
-    // stream of every subchannel (NumNibbles cycles and a start cycle each)
-    // plus 7 cycles of expiry register, PI datapath and request register.
-    int bound = NumSubch * (NumNibbles + 1) + 7;
+    // The deferral lasts at most NumSubch*(NumNibbles + 1) + 5 cycles after
+    // the expiry (Tracking), so the request may rise in the cycle after that
+    int bound = NumSubch * (NumNibbles + 1) + 6;
     bit [NumNibbles-1:0] ends = '0;
     bit [NumNibbles-1:0] low_half = '0;
     string list = "";
@@ -2474,7 +2475,8 @@ module coc_track_tb;
                        last_expiry[s], expiry));
     end
     while (cycle <= expiry + bound + 50) begin
-      for (int s = 0; s < NumSubch; s++) if (rise[s] < 0 && upd_want[s]) rise[s] = cycle;
+      for (int s = 0; s < NumSubch; s++)
+        if (rise[s] < 0 && upd_want[s] && !upd_defer[s]) rise[s] = cycle;
       @(negedge clk);
     end
     for (int s = 0; s < NumSubch; s++) begin
