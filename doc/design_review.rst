@@ -1342,3 +1342,70 @@ cause, and the mend changed the specification where the row says.
        the paths through the clears to the outputs
      - ``reset_between_edges`` (both builds), pass. Layout of every unit
        (README)
+   * - F8
+     - Three pages tracking with read DQS committed on both ranks, page 0 at
+       ``kp`` 245, ``ki`` 11, dead band 1, step limit 4 and an interval of
+       256, detector counts that move nibbles 0 and 8 at every expiry, and
+       each PHY-update request acknowledged one to six cycles after it rose.
+       The request rose with nibble 0's move while the rest of the expiry
+       still streamed through the PI datapath, and nibble 8's result arrived
+       after the batch had passed rank 0. Its move was written on rank 1 in
+       that window and on rank 0 only in the next, so the ranks stood a move
+       apart while traffic ran between the windows.
+     - medium
+     - A batch takes only the read DQS moves that were pending when it
+       started, and a move that becomes pending during its subchannel's batch
+       waits for the next window. A new PHY-update request waits while an
+       expiry of its subchannel is on its way through the datapath, so the
+       moves of one expiry share a window (Tracking, Handshakes and fencing)
+     - ``track_rank_order`` (default build seeds 1 and 2, maximum build
+       seed 1), unit tests ``batch_late_move`` and ``request_after_stream``,
+       the rank-order proof of the tracking unit and the assertion
+       ``first_write_lowest_rank_a``, pass
+
+Eighth review
+-------------
+
+An eighth round worked cases through the mend of F8, reading the tracking,
+PI, write-drift, handshake and delay units, and ran a scratch bench of those
+units with random refusals, stops, disables, commits of one rank, port
+backpressure, port-stall fences and lost windows with writes in the delay
+port, at one, two and eight subchannels and two and four ranks (more than 50
+runs of 200,000 to 400,000 cycles). It found no remaining way for the ranks
+of a move to land out of order, and the two cases below. The scratch bench is
+not part of the project. The top-level scheduler and sequencer were not in it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run, status
+   * - X1
+     - A first form of the mend kept tracking's request for a window up once
+       raised, while ``coc_dfi`` held it back for the next candidate. When the
+       hold ended during the stream of the next expiry the request rose, its
+       window wrote only the moves already pending, and the rest of that
+       expiry took a second window.
+     - low
+     - ``coc_dfi`` takes a deferral flag from tracking that blocks only the
+       rise of the request, in every state from which it can rise, and
+       tracking's request is again the level of its pending moves
+       (Tracking, Handshakes and fencing)
+     - ``request_after_stream`` (unit), ``track_rank_order``, pass
+   * - X2
+     - A read DQS landing while an expiry's sums stream through the datapath
+       restarts the interval and ends the stream for the whole subchannel,
+       so the nibbles not yet streamed lose that expiry's sums although
+       their codes did not change. Nibble 0's move held through a PHY-master
+       window landed in the stream of the next expiry, and nibble 8, with
+       256 cycles of late counts, got no move from it. This was so before
+       the mend.
+     - low
+     - None in this landing. The specification states it (Tracking), and
+       the README lists it. It needs a window requested before the expiry
+       to open during the stream, which the deferral makes rarer
+     - none in the project, seen in the scratch bench

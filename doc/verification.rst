@@ -139,7 +139,7 @@ are named in the known-issues list beside it, with their reasons.
      - in regression
    * - ``batch_stop``
      - a candidate's PHY-update window open at the grant of the turn before its own: the window closes, no stand-in after a visit longer than twice the batch-stop bound and release, every read DQS move of a window on every rank of its nibble, the candidate's wait within the grant bound
-     - in regression, fails at seed 1 (README, known issues)
+     - in regression. The victim's windows follow its own slice at a fixed period, so its tracking interval is redrawn between 256 and 320 every 4,096 cycles to sweep their phase against the grant
    * - ``stall_held_tracking``
      - a tracking write of page 3 held past ``PORT_STALL`` (120) while page 0 owns the engine with a sequencer write due and a batch of page 5 or 6 is granted behind page 3's: page 3 alone fenced with ``ERR_PORT_STALL`` and a handshake record, the owner's slice released by its limit plus its own stall cycles, every batch granted in the hold landing whole on every rank with the model's moves, and pages 0, 5 and 6 against a clean run of the same seed (owner centers and job count, tracking writes, codes and queues)
      - in regression
@@ -192,7 +192,7 @@ are named in the known-issues list beside it, with their reasons.
      - random and directed writes against the no-progress, table, budget, grant and fairness rules written from the specification, with random table summaries and walk times, the register defaults with the summary of the example tables, verdict timing, each page's clamped quantum after each store, the fairness flag after each write, the fairness rule met at the defaults and met and unmet one step apart at equal and unequal weights, a slow release and a slice maximum one cycle short, a clamped quantum flagging every page, the flag latency (``fairness``), and the walk of the example tables against their fixed parts and data-timeout counts worked out by hand (``cost``)
      - in regression
    * - tracking unit tests
-     - the loop against a NumPy model, step limit and dead band, the step limit lowered while moves wait, holds, retrain wins, refused windows, fence and dirty, an interval that runs on across busy windows whose dirty record is set and cleared inside them (``dirty_in_window``), write drift, landed write-drift moves through a commit, a disable and a fence, batches, batches cut between ranks by a disable and by a fence (recovery with tracking disabled, new moves waiting behind the rest, a read DQS commit before the rest), and 40 random disables and fences at random points of random batches
+     - the loop against a NumPy model, step limit and dead band, the step limit lowered while moves wait, holds, retrain wins, refused windows, fence and dirty, an interval that runs on across busy windows whose dirty record is set and cleared inside them (``dirty_in_window``), write drift, landed write-drift moves through a commit, a disable and a fence, batches, batches cut between ranks by a disable and by a fence (recovery with tracking disabled, new moves waiting behind the rest, a read DQS commit before the rest), and 40 random disables and fences at random points of random batches, a read DQS move that becomes pending while its subchannel's batch is on rank 1 and the moves of one expiry on nibbles 0 and 8 under a fast grant, each written on rank 0 first in the next window (``batch_late_move``), and every subchannel expiring in one cycle with the first cycle in which each may raise a request measured against the deferral bound, every move of an expiry in one window and a request that is up staying up while the next expiry streams (``request_after_stream``). Every read DQS write of every unit test is checked to find each lower rank that still owes the move written earlier in the same window
      - in regression
    * - ``budget_straddle``
      - slices crossing budget-window boundaries while the budget limits them, slow acknowledges, occupancy per window, eligibility margin, grant wait
@@ -322,7 +322,11 @@ to zero for 16 cycles around each of them and during every PHY-update window.
 The sums of each interval and the moves seen at the port go to a sequence
 file in the run's log folder, in the format of the NumPy loop model of the
 tracking unit tests, and the test runs that model on it as the unit test
-does. Every read DQS move must be the one the model predicts. The plant of
+does. Every read DQS move must be the one the model predicts. The file ends
+at a quiet point of every logged page, with no PHY-update request or
+acknowledge and more counted cycles since the last expiry or landing than the
+longest deferral of a request, so that no move of the last expiry is still on
+its way. The plant of
 ``track_ramp`` and ``track_refused`` gives 4 net late counts per cycle for
 each step of jittered error, within 14 either way.
 
@@ -460,6 +464,10 @@ assertions, never assumed.
      - ``coc_track`` with two ranks, page writes in any cycle, each write against the step in force when the first write of its move was issued (the wrapper takes the issue of a write and a newly pending move from inside the unit)
      - abc pdr
      - unbounded
+   * - the writes of every read DQS move issued in ascending rank order, the first to the lowest rank on which the move is pending
+     - ``coc_track`` with two ranks, as above
+     - abc pdr
+     - unbounded
    * - at most one PHY-master request, commands only to the owner while its request and acknowledge are high
      - ``coc_top``, and ``coc_sched`` with ``coc_dfi``
      - k-induction, and abc pdr on the units
@@ -498,7 +506,14 @@ unit depends on timing and is covered by the top-level isolation tests. Each
 proof was shown to fail on a copy of the RTL with one planted fault, except
 the step limit inside the PI datapath, whose fault needs a deeper trace than
 the engines reached. With the limit at issue removed, the step-limit proof
-fails at step 21 with the page's step lowered while a move waits.
+fails at step 21 with the page's step lowered while a move waits. The
+rank-order proof on the tracking unit before the rule that a batch takes only
+the moves pending at its start did not finish within its 600-second limit,
+because the shortest failing trace needs an expiry. On a copy with the
+interval minimum lowered to 4 and the loop settings fixed by assumptions,
+bounded model checking finds the fault at step 30 (a PI result arriving while
+the batch is on rank 0 with nothing to write, and rank 1 issued first), and
+the same copy of the mended unit passes to depth 45.
 
 Coverage
 --------
