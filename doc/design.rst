@@ -1533,8 +1533,8 @@ Tracking
 Early and late counts are accumulated every cycle for every nibble of every
 subchannel, except from the rise of that subchannel's PHY-master request to
 the fall of its acknowledge. A subchannel's interval restarts, with its partial
-counts dropped, when a read DQS move of it lands and when read DQS is committed
-on it, so no count taken on an old read DQS code drives a move. When the
+counts dropped, whenever a read DQS write of a tracking move lands on any of
+its ranks and when read DQS is committed on it, so no count taken on an old read DQS code drives a move. When the
 interval expires, its nibbles go through the shared PI datapath, one nibble a
 cycle. The output passes the dead band, is limited to the programmed step and
 becomes a pending read DQS move. The integrator holds while a move is pending.
