@@ -994,5 +994,5 @@ stay low while the engine is idle.
 To check the bench itself, we ran it on the RTL of the minimum build in
 Verilator with ``COC_GL_RTL`` defined, where it passes. ``make pnr`` does
 not run that form. The README gives the results of the test on the
-synthesized minimum build of the design as it stands (86,978 cells) and the
+synthesized minimum build of the design as it stands (87,086 cells) and the
 layout figures of each unit.

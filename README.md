@@ -106,7 +106,11 @@ the others. One clock, the 333 MHz DFI clock.
   batch still finishes the read DQS moves it has started on every rank, and
   the rest of a move that a fence cut between ranks lands in the first window
   after recovery (`track_disable_batch`, `track_fence_batch`, `batch_cut`,
-  `cut_random`).
+  `cut_random`). A batch takes only the read DQS moves that were pending
+  when it started, and a new PHY-update request waits while an expiry of
+  its subchannel is in the PI datapath, so every read DQS move lands on its
+  ranks in ascending order and the moves of one expiry share a window
+  (`track_rank_order`, `batch_late_move`, `request_after_stream`).
 - The shadow keeps a committed flag per readback slot, so a read DQ or write
   DQ bit that fails keeps the code the PHY holds, is never restored to a code
   that was not trained and reads back as not committed (`empty_bit_fresh_rd`,
@@ -137,8 +141,8 @@ See the known issues below for what is not built or not yet shown by a test.
 | the four invariants at the proof build | proved | window and ownership proved by induction, step limit proved unbounded, budget per window proved by k-induction (k = 33), grant bound checked to 88 cycles only, with the tracking batch drain left free | `make formal` |
 | RTL line and branch coverage, default build, the runs of the regression named in `dv/coverage/coverage.list` (121 runs), and the plan's cover points (32 covers) | 90%, every cover point hit | 98.3% of line points (958 of 975), 97.1% of branch points (1,301 of 1,340), 32 of 32 cover points hit, with the exclusions and their reasons in `dv/coverage/exclusions.txt` | `make coverage` |
 | setup slack at 333 MHz, slow corner, after synthesis | 0 ps or more | +532.7 ps, no failing endpoint, worst hold slack +1.7 ps at the fast corner with ideal clocks (220,346 cells, 34,619.0 um2 with 19 RAM macros) | `make synth` |
-| layout at 333 MHz, slow and fast corners: worst setup and hold slack, unrouted nets, router violations | 0 ps or more, none, none | met by every unit of the minimum build of the design as it stands, each laid out as its own top (up to 25,793 cells after layout): worst +517.2 ps setup and +6.7 ps hold, +350.6 ps setup and +75.8 ps hold on the paths to the outputs through the flops' clears, no unrouted net, no router violation (table below) | `make pnr` |
-| gate-level test of the synthesized minimum build from X: control outputs known after reset, reset values, one read centering job against a plant | passes | passes on the minimum build of the design as it stands (86,978 cells and one RAM macro, 8,852 checked cycles, a read centering job of 5,104 cycles in 5 windows with all 20 centers as expected, 4 of them on eyes that wrap past code zero) | `make pnr` |
+| layout at 333 MHz, slow and fast corners: worst setup and hold slack, unrouted nets, router violations | 0 ps or more, none, none | met by every unit of the minimum build of the design as it stands, each laid out as its own top (up to 25,793 cells after layout): worst +517.2 ps setup and +5.8 ps hold, +350.6 ps setup and +75.8 ps hold on the paths to the outputs through the flops' clears, no unrouted net, no router violation (table below) | `make pnr` |
+| gate-level test of the synthesized minimum build from X: control outputs known after reset, reset values, one read centering job against a plant | passes | passes on the minimum build of the design as it stands (87,086 cells and one RAM macro, 8,852 checked cycles, a read centering job of 5,104 cycles in 5 windows with all 20 centers as expected, 4 of them on eyes that wrap past code zero) | `make pnr` |
 
 `make synth` runs the OpenROAD flow's synthesis step on the default build and
 times the netlist with OpenSTA at the slow corner for setup and the fast corner
@@ -168,7 +172,7 @@ run keeps each unit as a module, which gives the breakdown below.
 `syn/pnr.mk` (40% core utilization and placement density 0.6, and a fixed
 16.2 um die for the reset synchronizer, which is too small for the power
 straps otherwise). The minimum build of the design as it stands synthesizes
-to 86,978 cells and one RAM macro (the step table of the register block,
+to 87,086 cells and one RAM macro (the step table of the register block,
 `fakeram_256x64`), past the 40,000 cells that we can lay out on our
 machines, so `make pnr` lays out every unit of it as its own top, with the
 SDC's clock and port budgets on the unit's own ports. A unit laid out alone
@@ -187,9 +191,13 @@ whole build instead. The gate-level test runs the whole synthesized minimum
 build in Icarus from X. At the minimum build the delay unit's shadow is
 small enough for flops, so no unit but the register block has a macro.
 
-Every unit below was laid out from the design as it stands, with the flow
-taking the reset of a unit at the 30% input budget of the other inputs, and
-checked against the SDC as it stands. The units ran three or four at a time beside bench builds and
+Every unit below was laid out from the design as it stands. The tracking
+and handshake units, which the last change touched, were laid out by one
+call of `make pnr PNR_UNITS="track dfi"` with the SDC as it stands, beside
+bench builds. The other units were laid out one by one before that change,
+which left their RTL as it was, with the flow taking the reset of a unit at
+the 30% input budget of the other inputs, and checked against the SDC as it
+stands. They ran three or four at a time beside bench builds and
 regressions, on a machine whose load stayed near 20 on eight cores, which is
 why the wall times are long for the cell counts.
 
@@ -199,15 +207,15 @@ why the wall times are long for the cell counts.
 | delay unit (`dly`) | 7,101 after layout | 987.0 um2, 41.6% | +517.2 / +894.9 ps | +14.8 / +27.1 ps | +517.2 / +894.9, +169.5 / +100.0 ps | 0, 0 | 17 min |
 | reset synchronizer (`rst_sync`) | 7 after layout | 1.2 um2 in a 141.1 um2 core | +1,893.3 / +2,001.8 ps | +72.8 / +36.8 ps | +1,893.3 / +2,001.8, +174.1 / +75.8 ps | 0, 0 | 10 min |
 | compare (`cmp`) | 7,720 after layout | 1,044.4 um2, 45.1% | +1,223.2 / +1,652.5 ps | +12.1 / +21.1 ps | +1,063.3 / +1,479.0, +229.9 / +108.7 ps | 0, 0 | 22 min |
-| handshake (`dfi`) | 1,271 after layout | 146.0 um2, 44.2% | +890.8 / +1,057.4 ps | +10.3 / +33.1 ps | +890.8 / +1,057.4, +168.4 / +89.1 ps | 0, 0 | 18 min |
+| handshake (`dfi`) | 1,258 after layout | 142.6 um2, 44.5% | +803.2 / +1,020.7 ps | +5.8 / +32.3 ps | +803.2 / +1,020.7, +172.4 / +87.3 ps | 0, 0 | 7 min |
 | eye | 25,793 after layout | 3,684.5 um2, 40.9% | +1,285.8 / +1,724.5 ps | +67.5 / +30.6 ps | +746.7 / +1,316.0, +296.4 / +151.8 ps | 0, 0 | 73 min |
 | sequencer (`seq`) | 20,940 after layout | 2,573.0 um2, 44.3% | +551.6 / +908.8 ps | +33.9 / +27.5 ps | +350.6 / +908.8, +253.7 / +130.6 ps | 0, 0 | 60 min |
 | register block (`regs`) | 23,354 after layout, one `fakeram_256x64` | 3,549.3 um2, 43.0% | +568.0 / +1,639.5 ps | +49.5 / +12.1 ps | +766.6 / +1,252.5, +305.4 / +155.1 ps | 0, 0 | 75 min |
-| tracking (`track`) | 11,968 after layout | 1,594.8 um2, 41.6% | +748.3 / +993.7 ps | +17.3 / +22.3 ps | +748.3 / +993.7, +186.2 / +106.1 ps | 0, 0 | 40 min |
+| tracking (`track`) | 11,898 after layout | 1,584.2 um2, 41.7% | +663.3 / +981.5 ps | +21.2 / +23.8 ps | +721.7 / +981.5, +177.1 / +101.8 ps | 0, 0 | 32 min |
 
-The units were laid out one by one with the flow and the same checks as
-`make pnr` (`syn/pnr_check.tcl` and `syn/pnr_report.sh`), not by one call of
-`make pnr` end to end. Earlier layouts found no routing congestion in any
+The units other than tracking and the handshake were laid out one by one
+with the flow and the same checks as `make pnr` (`syn/pnr_check.tcl` and
+`syn/pnr_report.sh`), not by one call of `make pnr` end to end. Earlier layouts found no routing congestion in any
 unit (the eye unit's global placement ended at a weighted routing congestion
 of 0.63 against the placer's target of 1.01, and its global route used 30%
 of M2 and 24% of M3), so we kept 40% utilization, placement density 0.6 and
@@ -336,16 +344,17 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   of the tracking, delay and handshake units, not by a test of the project.
 
 - `make pnr` does not lay out the whole design. The minimum build of the
-  design as it stands is 86,978 cells after synthesis, so only units are
+  design as it stands is 87,086 cells after synthesis, so only units are
   laid out, each with the synchronized reset as an input port. The reset
   tree of the whole block from the synchronizer, the wiring between the
   units and the register block's RAM macro in a floorplan with the other
   units are therefore not timed after layout, and the routed netlist of the
   whole build gets no gate-level test.
-- The units were laid out one by one with the flow and the sign-off checks
-  of `make pnr`, and `make pnr` itself was not run end to end on the design
-  as it stands. The gate-level test ran separately on the same netlist that
-  `make pnr` would synthesize.
+- `make pnr` ran on the design as it stands for the tracking and handshake
+  units only, with the synthesis and gate-level test of the whole minimum
+  build. The other seven units were laid out one by one with its flow and
+  sign-off checks before the last change, which did not touch them, and
+  `make pnr` has not run over all nine units in one call.
 - The gate-level test runs one read centering job of one subchannel and rank
   on a plant written for Icarus, with eyes free of jitter, and no other
   training kind, no tracking and no fault. The fakeram models are our own,
