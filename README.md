@@ -342,6 +342,12 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   move an interval later. This needs a window requested before the expiry
   to open during the stream. Found by reasoning and seen in a scratch bench
   of the tracking, delay and handshake units, not by a test of the project.
+- The rank-order check that every top-level test runs on read DQS tracking
+  writes sees neither which sequencer writes commit nor when a rank was
+  first committed, so it never fails a legal order but can miss a wrong
+  one, such as a lower rank that lands late and passes as the start of the
+  next move. `track_rank_order` and the tracking unit bench check the order
+  in full for their settings, and the rank-order proof covers the unit.
 
 - `make pnr` does not lay out the whole design. The minimum build of the
   design as it stands is 87,086 cells after synthesis, so only units are
