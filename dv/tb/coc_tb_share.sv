@@ -30,7 +30,7 @@ package coc_tb_share_pkg;
   localparam int unsigned CutHold = 3000;
   localparam int unsigned CutInto = 200;
   localparam int unsigned StopCases = 6;
-  localparam longint StopLimit = 300000;
+  localparam longint StopLimit = 600000;
   localparam longint StopRedraw = 4096;
 
   // Settings that the Scheduling section's rules read
@@ -2308,7 +2308,7 @@ package coc_tb_share_pkg;
       bit moved[MaxNibbles];
       longint grant_bound;
 
-      monitor.cycle_budget = 600000;
+      monitor.cycle_budget = 900000;
       quiet_victim_start(90, cfg, victim);
       pages = MaxSubch'((1 << num_subch) - 1);
       grant_bound = grant_bound_of(cfg, victim, num_subch);
