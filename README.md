@@ -140,7 +140,7 @@ See the known issues below for what is not built or not yet shown by a test.
 | mutants: 30 one-line RTL faults, each killed by its test or proved equivalent | every row, at most two waived | 25 killed by their catching tests, 5 proved equivalent by complete SymbiYosys miters (M08, M17, M21, M22, M26, with two invariants of `coc_regs` proved for M08 and M26), none waived. M24 left the table when its line was rewritten, and M34 was drawn in its place | `make mutants-ci` |
 | the four invariants at the proof build | proved | window and ownership proved by induction, step limit proved unbounded, budget per window proved by k-induction (k = 33), grant bound checked to 88 cycles only, with the tracking batch drain left free | `make formal` |
 | RTL line and branch coverage, default build, the runs of the regression named in `dv/coverage/coverage.list` (121 runs), and the plan's cover points (32 covers) | 90%, every cover point hit | 98.3% of line points (958 of 975), 97.1% of branch points (1,301 of 1,340), 32 of 32 cover points hit, with the exclusions and their reasons in `dv/coverage/exclusions.txt` | `make coverage` |
-| setup slack at 333 MHz, slow corner, after synthesis | 0 ps or more | +532.7 ps, no failing endpoint, worst hold slack +1.7 ps at the fast corner with ideal clocks (220,346 cells, 34,619.0 um2 with 19 RAM macros) | `make synth` |
+| setup slack at 333 MHz, slow corner, after synthesis | 0 ps or more | +560.3 ps, no failing endpoint, worst hold slack +1.7 ps at the fast corner with ideal clocks (221,592 cells, 34,799.1 um2 with 19 RAM macros) | `make synth` |
 | layout at 333 MHz, slow and fast corners: worst setup and hold slack, unrouted nets, router violations | 0 ps or more, none, none | met by every unit of the minimum build of the design as it stands, each laid out as its own top (up to 25,793 cells after layout): worst +517.2 ps setup and +5.8 ps hold, +350.6 ps setup and +75.8 ps hold on the paths to the outputs through the flops' clears, no unrouted net, no router violation (table below) | `make pnr` |
 | gate-level test of the synthesized minimum build from X: control outputs known after reset, reset values, one read centering job against a plant | passes | passes on the minimum build of the design as it stands (87,086 cells and one RAM macro, 8,852 checked cycles, a read centering job of 5,104 cycles in 5 windows with all 20 centers as expected, 4 of them on eyes that wrap past code zero) | `make pnr` |
 
@@ -149,21 +149,21 @@ times the netlist with OpenSTA at the slow corner for setup and the fast corner
 for hold. This is before placement, with ideal clocks and no wire delay, and
 the figures are from the design as it stands. No path fails, so no timing
 exception or pipelining change was needed. The worst path runs from a
-PHY-master acknowledge input through the delay unit's window check into a
-merged word of its port slots (+532.7 ps), and the worst path to an output,
-from the same input to `dly_valid_o`, has +713.7 ps. The worst internal path
-runs inside the eye unit's fold (+773.3 ps). A second synthesis in the same
+PHY-master acknowledge input through the scheduler into a page's deficit
+(+560.3 ps), and the worst path to an output, from a PHY-master acknowledge
+to `cmd_valid_o`, has +784.5 ps. The worst internal path runs from the
+register block's step-table RAM into its cost summary (+836.6 ps). A second synthesis in the same
 run keeps each unit as a module, which gives the breakdown below.
 
 | Unit, default build | Cells | Area (um2) | RAM macros |
 |---|---|---|---|
-| tracking (`track`) | 65,722 | 9,314.1 | 5 `fakeregfile_32x46` (write-drift state) |
-| sequencer (`seq`) | 42,851 | 5,775.4 | none |
+| tracking (`track`) | 70,028 | 9,612.1 | 5 `fakeregfile_32x46` (write-drift state) |
+| sequencer (`seq`) | 42,743 | 5,753.2 | none |
 | register block (`regs`) | 36,030 | 5,542.9 | 1 `fakeram_256x64` (step tables) |
 | eye (`eye`) | 27,990 | 6,499.5 | 9 `fakeregfile_128x64` (edge-search state and Vref row history) |
 | scheduler (`sched`) | 24,595 | 3,303.1 | none |
 | compare (`cmp`) | 21,433 | 2,604.8 | none |
-| handshake (`dfi`) | 8,344 | 1,047.1 | none |
+| handshake (`dfi`) | 8,334 | 1,043.6 | none |
 | delay unit (`dly`) | 5,752 | 1,831.9 | 4 `fakeregfile_128x64` (shadow) |
 | reset synchronizer (`rst_sync`) | 2 | 0.7 | none |
 
