@@ -135,8 +135,8 @@ See the known issues below for what is not built or not yet shown by a test.
 | largest wait of an active job for the engine | 40,000 cycles | counted to the job's next slice that sends a read, a write or a mode-register read, with every acknowledge and release one cycle before its timeout: 3,312 at the register defaults with the example step tables of the interface specification, worst over the seven kinds, each kind's jobs on four pages and write-drift jobs on the other four (`wait_default_wl`, `_gate`, `_rd`, `_wr`, `_rd_vref`, `_wr_vref`, `_drift`: 3,092, 3,132, 3,220, 3,240, 3,032, 3,312 and 1,500); 34,580 at the worst settings the rules accept (slice maximum 3,626, both PHY-master timeouts 2,000) with the read Vref 2D example table (`wait_worst`); 3,890 in `fairness_top`; 7,907 to 11,054 in the scheduler unit tests with short jobs (`short_equal`, `short_weighted`), 29,603 at most with slices stopping 10 cycles short at quantum 4,096 (`overrun_wait`) | `make test` |
 | DFI occupancy of a page per budget window | the page's budget | 860 at most against a budget of 1,040 on eight pages at a release allowance of 64 and a release timeout of 300, every release at 299 cycles and every slice limited by its budget (`budget_release`); 642 to 660 against 904 with port stalls at, over and far over `PORT_STALL` on either port (`slice_cut_cmd`, `slice_cut_dly`, `stall_*`) | `make test` |
 | fence after a stuck acknowledge | 2,048 cycles | 2,000 (the programmed timeout) on every handshake | `make test` |
-| tracking updates lost by the other seven subchannels | under 1% | 0.42% at most in the isolation tests (478 tracking writes on one page against 480 in the run without the fault, `iso_upd_stuck_low`), none lost in the other three. With one page's delay writes held past `PORT_STALL`, only that page is fenced and the others take at least as many tracking writes as in a run without the hold (`stall_held_tracking`, `stall_held_owner`, seeds 1 and 2) | `make test` |
-| tracked read DQS distance from the true phase after lock | 2 steps | 2 steps at the top level (`track_ramp`, seeds 1 and 2, eight subchannels, default loop registers, a detector of 4 net counts per cycle and step, lock within 12,438 cycles); 1.25 and 1.21 steps in the tracking unit test (`pi_numpy`, lock within 30,223 cycles). While every page retrains without a break (`track_retrain_ramp`, seeds 1 and 2, largest distance): 2 steps at eight and at two pages on the default build, 1 step at one page alone on the minimum build | `make test` |
+| tracking updates lost by the other seven subchannels | under 1% | none lost in the four isolation tests (`iso_mstr_stuck_high`, `iso_mstr_stuck_low`, `iso_upd_stuck_high`, `iso_upd_stuck_low`): each of the other seven pages takes as many tracking writes as in the run without the fault. With one page's delay writes held past `PORT_STALL`, only that page is fenced and the others take at least as many tracking writes as in a run without the hold (`stall_held_tracking`, `stall_held_owner`, seeds 1 and 2) | `make test` |
+| tracked read DQS distance from the true phase after lock | 2 steps | 2 steps at the top level (`track_ramp`, seeds 1 and 2, eight subchannels, default loop registers, a detector of 4 net counts per cycle and step, lock within 12,462 cycles); 1.25 and 1.21 steps in the tracking unit test (`pi_numpy`, lock within 30,223 cycles). While every page retrains without a break (`track_retrain_ramp`, seeds 1 and 2, largest distance): 2 steps at eight and at two pages on the default build, 1 step at one page alone on the minimum build | `make test` |
 | mutants: 30 one-line RTL faults, each killed by its test or proved equivalent | every row, at most two waived | 25 killed by their catching tests, 5 proved equivalent by complete SymbiYosys miters (M08, M17, M21, M22, M26, with two invariants of `coc_regs` proved for M08 and M26), none waived. M24 left the table when its line was rewritten, and M34 was drawn in its place | `make mutants-ci` |
 | the four invariants at the proof build | proved | window and ownership proved by induction, step limit proved unbounded, budget per window proved by k-induction (k = 33), grant bound checked to 88 cycles only, with the tracking batch drain left free | `make formal` |
 | RTL line and branch coverage, default build, the runs of the regression named in `dv/coverage/coverage.list` (121 runs), and the plan's cover points (32 covers) | 90%, every cover point hit | 98.3% of line points (958 of 975), 97.1% of branch points (1,301 of 1,340), 32 of 32 cover points hit, with the exclusions and their reasons in `dv/coverage/exclusions.txt` | `make coverage` |
