@@ -2,9 +2,10 @@
 //
 // Tracking asks for a window with want_i, and the request rises while the
 // PHY-master side is idle, tracking does not defer it and the scheduler does
-// not hold it for the next candidate's turn. A request that times out or is withdrawn by the hold goes
-// to BACKOFF, where an acknowledge within the response window is a crossed
-// grant (CROSS): no window opens and the acknowledge only has to fall again.
+// not hold it for the next candidate's turn. A request that times out or is
+// withdrawn by the hold goes to BACKOFF, where an acknowledge within the
+// response window is a crossed grant (CROSS): no window opens and the
+// acknowledge only has to fall again.
 // The PHY-update side never fences for a refusal. It fences when the delay
 // port holds the batch back for more counted cycles than the port-stall limit.
 

@@ -6,12 +6,12 @@
 // band becomes pending for every committed rank of the nibble. Pending moves
 // raise the subchannel's PHY-update request, which coc_dfi defers while an
 // expiry is on its way through the datapath, and granted windows are drained
-// in grant order as delta writes through the delay port. A batch takes only the read DQS moves pending when it
-// starts, so every move reaches its ranks in ascending order. A batch stops early when
-// the scheduler holds its subchannel's updates for its turn or its tracking is
-// disabled, finishing only the ranks of the read DQS moves it has started. A
-// move cut by a fence keeps its missing ranks, and they land in the next
-// window, alone.
+// in grant order as delta writes through the delay port. A batch takes only
+// the read DQS moves pending when it starts, so every move reaches its ranks
+// in ascending order. A batch stops early when the scheduler holds its
+// subchannel's updates for its turn or its tracking is disabled, finishing
+// only the ranks of the read DQS moves it has started. A move cut by a fence
+// keeps its missing ranks, and they land in the next window, alone.
 
 `include "coc_assert.svh"
 
