@@ -260,11 +260,10 @@ subchannel rather than running the round robin. The dirty record is one bit
 and a cleanup is one transfer. Only controller 0 can break for good, because
 the two subchannels are symmetric. Isolation is checked by comparing the
 other subchannel's state around each subchannel's step and by the progress
-property, not by comparing whole runs with and without a fault. Its update
-request does not wait for an expiry to leave the PI datapath (Tracking in the
-design specification). That deferral only removes request rises for a
-bounded time, so the model's states include every state of the block with
-it. The model has not been run again since the deferral was added.
+property, not by comparing whole runs with and without a fault. It leaves out
+the deferral of an update request while an expiry is in the PI datapath
+(Tracking in the design specification), which holds a rise back for a
+bounded time, and it has not been run again since the deferral was added.
 
 The pipeline model has one word per subchannel (one rank, one nibble), two
 fields, two requests per source, codes of 1 or 2 for SCRATCH and COMMIT and
