@@ -289,8 +289,8 @@ missed target or a weakness found by a probe, a proof or by reasoning.
 - `.ci/run` is near the half-hour aim only on eight cores. On a clean clone
   of the design as it stands, on eight cores shared with a few small runs,
   it passed in 23 minutes (1,379 s) with 358 tests. It was not timed on two
-  cores this time. The last two-core run, of an earlier design with 29
-  fewer tests, took 46 minutes (2,761 s), well inside the 120-minute limit.
+  cores this time. The last two-core run, of an earlier design with fewer
+  tests, took 46 minutes (2,761 s), well inside the 120-minute limit.
   `batch_stop` now runs up to 600,000 cycles. Mutant M15, whose
   line changes a generated header, rebuilds the top-level bench beside the
   regression, and the four `iso_*` tests and `upd_refused_long` each repeat
