@@ -856,6 +856,7 @@ and the read-gate fine stage. It read the specification only.
        with the fix, as do ``gate_offsets``, ``gate_off_cycle``,
        ``pair_split``, ``reset_pair_split``, ``train_accuracy`` and
        ``wr_level``
+
 Fifth review
 ------------
 
