@@ -288,10 +288,9 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   reset. Found by reasoning. No test checks the ranks after such a reset.
 - `.ci/run` is near the half-hour aim only on eight cores. On a clean clone
   of the design as it stands, on eight cores shared with a few small runs,
-  it passed in 23 minutes (1,379 s) with 358 tests. It was not timed on two
-  cores this time. The last two-core run, of an earlier design with fewer
-  tests, took 46 minutes (2,761 s), well inside the 120-minute limit.
-  `batch_stop` now runs up to 600,000 cycles. Mutant M15, whose
+  it passed in 23 minutes (1,379 s) with 358 tests. Restricted to two
+  cores of its own (`taskset -c 6,7`) on the same clone, it passed in 54
+  minutes (3,256 s), well inside the 120-minute limit. Mutant M15, whose
   line changes a generated header, rebuilds the top-level bench beside the
   regression, and the four `iso_*` tests and `upd_refused_long` each repeat
   the same fault-free reference run of 400,000 cycles.
