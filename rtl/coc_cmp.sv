@@ -6,7 +6,9 @@
 // last burst has been accumulated we pulse done_o with the per-bit pass
 // vector, or timeout_o if the data stopped coming once the step's last burst
 // command had transferred. A second pattern generator feeds the write bursts,
-// and an MRR capture grabs one burst of the owner.
+// and an MRR capture grabs one burst of the owner. When the owner loses the
+// engine, clear_i ends its step and its MRR capture at once, so the next owner
+// finds the compare idle.
 
 `include "coc_assert.svh"
 
@@ -42,6 +44,8 @@ module coc_cmp
   output logic [NumBits-1:0] pass_o,
   output logic timeout_o,
   input  logic issued_i,
+  // High while no slice runs and in the cycle the owner's window is lost
+  input  logic clear_i,
 
   // Write bursts, advanced by each WR that transfers
   input  logic wr_advance_i,
@@ -155,23 +159,28 @@ module coc_cmp
   logic data_capture;
   logic timeout_hit;
 
-  assign count_burst  = active_q && !start_i && owner_valid;
+  assign count_burst  = active_q && !start_i && !clear_i && owner_valid;
   assign last_burst   = count_burst && (remaining_q == BurstCountWidth'(1'b1));
-  assign mrr_capture  = mrr_armed_q && !mrr_start_i && rd_valid_i[owner_q];
+  assign mrr_capture  = mrr_armed_q && !mrr_start_i && !clear_i && rd_valid_i[owner_q];
   assign data_capture = (count_burst && (source_q == CMP_SRC_READ)) || mrr_capture;
-  assign timeout_hit  = active_q && timing_q && !start_i && !owner_valid &&
+  assign timeout_hit  = active_q && timing_q && !start_i && !clear_i && !owner_valid &&
                         (wait_q >= timeout_limit_q);
 
   // Step control and data timeout
 
   // The timer waits for the transfer of the step's last burst command, so a
-  // stalled command port is never taken for missing read data.
+  // stalled command port is never taken for missing read data. A step whose
+  // owner lost the engine would never see that transfer, so the clear ends it,
+  // also when it starts in the same cycle.
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q <= 1'b0;
       remaining_q <= '0;
       wait_q <= '0;
+      timing_q <= 1'b0;
+    end else if (clear_i) begin
+      active_q <= 1'b0;
       timing_q <= 1'b0;
     end else if (start_i) begin
       active_q <= (step_i.bursts != '0);
@@ -200,6 +209,8 @@ module coc_cmp
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      mrr_armed_q <= 1'b0;
+    end else if (clear_i) begin
       mrr_armed_q <= 1'b0;
     end else if (mrr_start_i) begin
       mrr_armed_q <= 1'b1;
@@ -289,7 +300,7 @@ module coc_cmp
     if (!rst_ni) begin
       s2_valid_q <= 1'b0;
       s2_last_q  <= 1'b0;
-    end else if (start_i) begin
+    end else if (start_i || clear_i) begin
       s2_valid_q <= 1'b0;
       s2_last_q  <= 1'b0;
     end else begin
@@ -311,6 +322,8 @@ module coc_cmp
   // A step without bursts completes from the cleared accumulators
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      s3_last_q <= 1'b0;
+    end else if (clear_i) begin
       s3_last_q <= 1'b0;
     end else if (start_i) begin
       s3_last_q <= (step_i.bursts == '0);
@@ -354,7 +367,7 @@ module coc_cmp
       timeout_q <= 1'b0;
       pass_q <= '0;
     end else begin
-      done_q <= s3_last_q && !start_i;
+      done_q <= s3_last_q && !start_i && !clear_i;
       timeout_q <= timeout_hit;
       if (start_i) begin
         pass_q <= '0;
@@ -376,7 +389,7 @@ module coc_cmp
     if (!rst_ni) begin
       mrr_valid_q <= 1'b0;
     end else begin
-      mrr_valid_q <= s1_mrr_q;
+      mrr_valid_q <= s1_mrr_q && !clear_i;
     end
   end
 
@@ -443,6 +456,14 @@ module coc_cmp
   `COC_ASSERT(start_advance_a, !(start_i && wr_advance_i))
   `COC_ASSERT(start_issued_a, !(start_i && issued_i))
   `COC_ASSERT(mrr_owner_a, mrr_start_i && active_q |-> SubchSelWidth'(step_i.subch) == owner_q)
+  // A step or MRR for another subchannel finds nothing of the last owner's
+  `COC_ASSERT(owner_change_idle_a,
+              (start_i || mrr_start_i) && !clear_i && SubchSelWidth'(step_i.subch) != owner_q |->
+              !active_q && !mrr_armed_q && !s1_valid_q && !s1_mrr_q && !s2_valid_q &&
+              !s3_last_q && !mrr_valid_o)
+  `COC_ASSERT(clear_ends_a,
+              clear_i |=> !active_q && !mrr_armed_q && !s1_valid_q && !s1_mrr_q && !s2_valid_q &&
+              !s3_last_q && !done_o && !timeout_o && !mrr_valid_o)
   `COC_ASSERT(remaining_range_a, active_q |-> remaining_q != '0 && remaining_q <= bursts_q)
   `COC_ASSERT(count_range_a, s2_valid_q |-> counts_in_range(s2_count_q))
   `COC_ASSERT(owner_range_a, active_q || mrr_armed_q |-> 32'(owner_q) < NumSubch)
@@ -460,5 +481,7 @@ module coc_cmp
   `COC_COVER(issued_before_data_c, issued_i && active_q && remaining_q == bursts_q)
   `COC_COVER(saturate_c, s2_valid_q && acc_q[0] == AccMax)
   `COC_COVER(mrr_c, mrr_valid_o)
+  `COC_COVER(clear_step_c, clear_i && active_q)
+  `COC_COVER(clear_mrr_c, clear_i && mrr_armed_q)
 
 endmodule

@@ -60,6 +60,7 @@ module coc_seq
   input  logic [NumBits-1:0] cmp_pass_i,
   input  logic cmp_timeout_i,
   output logic cmp_issued_o,
+  output logic cmp_clear_o,
   output logic [CycleCountWidth-1:0] cmp_timeout_limit_o,
   output logic mrr_start_o,
   input  logic mrr_valid_i,
@@ -768,6 +769,10 @@ module coc_seq
     .osc_tag_o     (osc_tag_o),
     .osc_data_o    (osc_data_o)
   );
+
+  // A step or MRR capture of an owner that lost the engine ends in the cycle
+  // the window is lost, and the compare stays clear until the next slice runs
+  assign cmp_clear_o = lost || !slice_busy;
 
   coc_seq_dly #(
     .NumNibbles(NumNibbles),

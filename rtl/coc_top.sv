@@ -141,6 +141,7 @@ module coc_top
   logic [NumBits-1:0] cmp_pass;
   logic cmp_timeout;
   logic cmp_issued;
+  logic cmp_clear;
   logic [CycleCountWidth-1:0] cmp_timeout_limit;
   logic mrr_start;
   logic mrr_valid;
@@ -348,6 +349,7 @@ module coc_top
     .cmp_pass_i         (cmp_pass),
     .cmp_timeout_i      (cmp_timeout),
     .cmp_issued_o       (cmp_issued),
+    .cmp_clear_o        (cmp_clear),
     .cmp_timeout_limit_o(cmp_timeout_limit),
     .mrr_start_o        (mrr_start),
     .mrr_valid_i        (mrr_valid),
@@ -406,6 +408,7 @@ module coc_top
     .pass_o        (cmp_pass),
     .timeout_o     (cmp_timeout),
     .issued_i      (cmp_issued),
+    .clear_i       (cmp_clear),
     .wr_advance_i  (wr_advance),
     .wdata_o       (cmd_wdata_o),
     .mrr_start_i   (mrr_start),

@@ -63,6 +63,7 @@ module coc_cmp_tb;
   bits_t pass;
   logic timeout;
   logic issued;
+  logic clear = 1'b0;
   logic wr_advance;
   burst_t wdata;
   logic mrr_start;
@@ -88,6 +89,7 @@ module coc_cmp_tb;
       .pass_o(pass),
       .timeout_o(timeout),
       .issued_i(issued),
+      .clear_i(clear),
       .wr_advance_i(wr_advance),
       .wdata_o(wdata),
       .mrr_start_i(mrr_start),
