@@ -159,11 +159,11 @@ module coc_cmp
   logic data_capture;
   logic timeout_hit;
 
-  assign count_burst  = active_q && !start_i && !clear_i && owner_valid;
+  assign count_burst  = active_q && !start_i && owner_valid;
   assign last_burst   = count_burst && (remaining_q == BurstCountWidth'(1'b1));
-  assign mrr_capture  = mrr_armed_q && !mrr_start_i && !clear_i && rd_valid_i[owner_q];
+  assign mrr_capture  = mrr_armed_q && !mrr_start_i && rd_valid_i[owner_q];
   assign data_capture = (count_burst && (source_q == CMP_SRC_READ)) || mrr_capture;
-  assign timeout_hit  = active_q && timing_q && !start_i && !clear_i && !owner_valid &&
+  assign timeout_hit  = active_q && timing_q && !start_i && !owner_valid &&
                         (wait_q >= timeout_limit_q);
 
   // Step control and data timeout
@@ -245,15 +245,17 @@ module coc_cmp
   logic [BeatsPerBurst-1:0] s1_beats_q;
   logic [NumNibbles-1:0] s1_sample_q;
 
+  // The clear reaches only the valid flags, because it follows the
+  // acknowledge inputs through the sequencer, and the data enables are wide
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_valid_q <= 1'b0;
       s1_last_q  <= 1'b0;
       s1_mrr_q   <= 1'b0;
     end else begin
-      s1_valid_q <= count_burst;
-      s1_last_q  <= last_burst;
-      s1_mrr_q   <= mrr_capture;
+      s1_valid_q <= count_burst && !clear_i;
+      s1_last_q  <= last_burst && !clear_i;
+      s1_mrr_q   <= mrr_capture && !clear_i;
     end
   end
 
@@ -368,7 +370,7 @@ module coc_cmp
       pass_q <= '0;
     end else begin
       done_q <= s3_last_q && !start_i && !clear_i;
-      timeout_q <= timeout_hit;
+      timeout_q <= timeout_hit && !clear_i;
       if (start_i) begin
         pass_q <= '0;
       end else if (s3_last_q) begin
@@ -460,7 +462,7 @@ module coc_cmp
   `COC_ASSERT(owner_change_idle_a,
               (start_i || mrr_start_i) && !clear_i && SubchSelWidth'(step_i.subch) != owner_q |->
               !active_q && !mrr_armed_q && !s1_valid_q && !s1_mrr_q && !s2_valid_q &&
-              !s3_last_q && !mrr_valid_o)
+              !s3_last_q && !done_o && !timeout_o && !mrr_valid_o)
   `COC_ASSERT(clear_ends_a,
               clear_i |=> !active_q && !mrr_armed_q && !s1_valid_q && !s1_mrr_q && !s2_valid_q &&
               !s3_last_q && !done_o && !timeout_o && !mrr_valid_o)
