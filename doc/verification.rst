@@ -183,7 +183,7 @@ are named in the known-issues list beside it, with their reasons.
      - random patterns and hysteresis, wraps, glitches, ties, empty and whole-circle eyes, edge search, restarts, and the fold per nibble and shared over random regions with wraps, split cuts, ties, empty regions, 32 rows, restarted sweeps, repeated fold results and the row fold time against its cost
      - in regression
    * - compare unit tests
-     - fixed and PRBS patterns, thresholds, burst counting with other subchannels active, data timeout counted from the transfer of the last burst command (command stalls past the timeout before it), write bursts, MRR capture
+     - fixed and PRBS patterns, thresholds, burst counting with other subchannels active, data timeout counted from the transfer of the last burst command (command stalls past the timeout before it), write bursts, MRR capture, and code steps of every source and MRRs cut by the clear (``clear``) in their start cycle, before and between bursts, after the last burst command, in the compare pipeline and in the MRR wait, with the clear held for one cycle or longer and the owner's data still coming. Nothing of a cut step or MRR may come out after its clear, and the steps and MRRs after it, of the same or another subchannel, must give the results that the model predicts for them alone, each with the latency of the first uncut one of its kind
      - in regression
    * - scheduler unit tests
      - class queues, fairness at equal weights and at the widest spread the fairness rule accepts, each share's worst error relative to that share, quantum clamp, budgets, budget occupancy with releases of 250 to 299 cycles against an allowance of 64 (``budget_release``), slice limits, cleanup grants, a PHY-update window held open for 150,000 cycles, slices that overrun their deficit at every grant, a candidate kept in its turn behind one stand-in, an overdue candidate's update hold checked against the lift rule in every cycle (``overdue_lift``), a lone page's rest after each of its slices with tracking enabled and none without (``lone_rest``), and slice ends chosen to push one page's share error up at the register defaults and with one heavy page, measured over every sliding window against the fairness rule's own bound (``fair_adversary``, ``fair_adversary_weighted``)

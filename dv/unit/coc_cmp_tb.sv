@@ -22,7 +22,8 @@ module coc_cmp_tb;
   // The step's last burst command transfers once per step, in a cycle after
   // start_i (issued_i), and the data timeout counts from it or from the last
   // counted burst, whichever is later. A step that times out may raise done_o
-  // only together with timeout_o, and its pass_o is not checked.
+  // only together with timeout_o, and its pass_o is not checked. An output in
+  // the cycle of a clear was registered before it and still counts.
   localparam int unsigned DoneLatencyMax = 16;
   localparam int unsigned TimeoutLatencyMax = 8;
   localparam int unsigned MrrLatencyMax = 16;
@@ -43,6 +44,27 @@ module coc_cmp_tb;
     bits_t pass;
     logic [NumNibbles-1:0][MrDataWidth-1:0] mrr;
   } event_t;
+
+  // Where a clear cuts a step or MRR
+  typedef enum int {
+    CUT_NONE,
+    CUT_AT_START,
+    CUT_BEFORE_DATA,
+    CUT_BETWEEN,
+    CUT_AFTER_ISSUE,
+    CUT_PIPELINE
+  } cut_e;
+  localparam int unsigned CutKinds = 6;
+
+  // One cycle of a step or MRR, counted from its start
+  typedef struct {
+    logic valid;
+    burst_t data;
+    logic [NumNibbles-1:0] sample;
+    logic issued;
+    logic advance;
+    burst_t wdata;
+  } slot_t;
 
   // Clock, reset and DUT
 
@@ -220,8 +242,10 @@ module coc_cmp_tb;
 
   // Driven inputs of the coming cycle
   int unsigned owner = 0;
+  cmp_src_e owner_source = CMP_SRC_READ;
   logic owner_valid_next = 1'b0;
   burst_t owner_data_next;
+  logic [NumNibbles-1:0] owner_sample_next = '0;
   logic check_wdata_next = 1'b0;
   burst_t wdata_expected_next;
   burst_t wdata_seen;
@@ -271,6 +295,10 @@ module coc_cmp_tb;
     // value of cycle.
     task clock_cycle();
       for (int s = 0; s < NumSubch; s++) begin
+        if (s == int'(owner) && owner_source != CMP_SRC_READ) begin
+          drive_sample_owner(s);
+          continue;
+        end
         if (s == int'(owner)) begin
           rd_valid[s] = owner_valid_next;
           rd_data[s]  = owner_valid_next ? owner_data_next : ~rd_data[s];
@@ -303,6 +331,24 @@ module coc_cmp_tb;
       wr_advance = 1'b0;
       check_wdata_next = 1'b0;
       owner_valid_next = 1'b0;
+    endtask
+
+    // The owner of a training-sample step sends its samples on the source's
+    // valid, and read data and the other source's samples as noise
+    task drive_sample_owner(int s);
+      rd_valid[s] = $urandom % 2;
+      if (rd_valid[s]) rd_data[s] = random_burst();
+      if (owner_source == CMP_SRC_WLFB) begin
+        wl_valid[s] = owner_valid_next;
+        wl_fb[s] = owner_sample_next;
+        gate_valid[s] = $urandom % 2;
+        gate_dqs[s] = NumNibbles'($urandom);
+      end else begin
+        wl_valid[s] = $urandom % 2;
+        wl_fb[s] = NumNibbles'($urandom);
+        gate_valid[s] = owner_valid_next;
+        gate_dqs[s] = owner_sample_next;
+      end
     endtask
 
     task idle(int unsigned cycles, logic owner_noise);
@@ -544,7 +590,6 @@ module coc_cmp_tb;
     task run_mrr(int unsigned subch, int unsigned gap);
       burst_t data = random_burst();
       longint unsigned burst_cycle;
-      int unsigned seen = 0;
 
       expect_no_events("before MRR");
       owner = subch;
@@ -559,7 +604,11 @@ module coc_cmp_tb;
       clock_cycle();
       while (cycle <= burst_cycle + MrrLatencyMax) idle(1, 1'b1);
       idle(1, 1'b0);
+      check_mrr(subch, burst_cycle, data);
+    endtask
 
+    task check_mrr(int unsigned subch, longint unsigned burst_cycle, burst_t data);
+      int unsigned seen = 0;
       while (events.size() > 0) begin
         event_t item = events.pop_front();
         if (item.kind != EV_MRR) begin
@@ -703,6 +752,456 @@ module coc_cmp_tb;
       run_random(20);
     endtask
 
+    // Steps and MRRs cut by the clear
+
+    slot_t slots[$];
+    int first_burst;
+    int last_burst;
+    int issue_slot;
+    int anchor_slot;
+    int unsigned counted;
+    bits_t op_pass;
+    int unsigned cuts_made[CutKinds];
+    int unsigned cuts_silent[CutKinds];
+    int unsigned mrr_cuts_made[CutKinds];
+    int unsigned mrr_cuts_silent[CutKinds];
+    longint unsigned latency_seen[string];
+
+    function slot_t quiet_slot();
+      slot_t slot;
+      slot.valid = 1'b0;
+      slot.data = '0;
+      slot.sample = '0;
+      slot.issued = 1'b0;
+      slot.advance = 1'b0;
+      slot.wdata = '0;
+      return slot;
+    endfunction
+
+    function void add_quiet(int unsigned count);
+      repeat (count) slots.push_back(quiet_slot());
+    endfunction
+
+    // The unit's latencies are open, but each must stay the same whatever
+    // came before, so every step and MRR is held to the first one of its kind
+    function void same_latency(string what, longint unsigned value, string where);
+      if (!latency_seen.exists(what)) latency_seen[what] = value;
+      else if (latency_seen[what] != value)
+        fail($sformatf("%s latency %0d, %0d before: %s", what, value, latency_seen[what], where));
+    endfunction
+
+    // Lays out a step from its start (slot 0) with the same error modes,
+    // gaps and issue stalls as run_step. Training samples pass on a strict
+    // majority of ones, so each nibble gets none, all, half, one over half
+    // or a random number of them.
+    function void lay_out_step(step_plan_t plan, cmp_src_e source);
+      pattern_gen read_gen = new(plan.kind, plan.pattern);
+      pattern_gen write_gen = new(plan.kind, plan.pattern);
+      int unsigned errors[NumBits];
+      int unsigned slots_left[NumBits];
+      int unsigned errors_left[NumBits];
+      int unsigned rate[NumBits];
+      int unsigned ones[NumNibbles];
+      int unsigned ones_left[NumNibbles];
+      int unsigned samples_left[NumNibbles];
+      logic half_rate[NumNibbles];
+      logic expect_timeout = (plan.stop_after >= 0);
+      int unsigned issue_at;
+      int restart = 0;
+
+      slots.delete();
+      add_quiet(1);
+      first_burst = -1;
+      last_burst = -1;
+      issue_slot = -1;
+      counted = 0;
+
+      for (int d = 0; d < num_bits; d++) begin
+        errors[d] = 0;
+        slots_left[d] = plan.bursts * BeatsPerBurst;
+        rate[d] = 0;
+        case ($urandom % 5)
+          0: errors_left[d] = 0;
+          1: errors_left[d] = plan.threshold;
+          2: errors_left[d] = plan.threshold + 1;
+          3: errors_left[d] = pick(0, 2 * plan.threshold + 2);
+          default: begin
+            errors_left[d] = 0;
+            rate[d] = pick(0, 6);
+          end
+        endcase
+        if (errors_left[d] > slots_left[d]) errors_left[d] = slots_left[d];
+      end
+      for (int n = 0; n < num_nibbles; n++) begin
+        ones[n] = 0;
+        samples_left[n] = plan.bursts;
+        half_rate[n] = 1'b0;
+        case ($urandom % 5)
+          0: ones_left[n] = 0;
+          1: ones_left[n] = plan.bursts;
+          2: ones_left[n] = plan.bursts / 2;
+          3: ones_left[n] = plan.bursts / 2 + 1;
+          default: begin
+            ones_left[n] = 0;
+            half_rate[n] = 1'b1;
+          end
+        endcase
+        if (ones_left[n] > samples_left[n]) ones_left[n] = samples_left[n];
+      end
+
+      // Write bursts
+      if (plan.write_first && plan.bursts > 0) begin
+        add_quiet(WriteLeadCycles - 1);
+        for (int k = 0; k < int'(plan.bursts); k++) begin
+          slot_t slot = quiet_slot();
+          slot.advance = 1'b1;
+          slot.wdata   = expand(write_gen.next_beats());
+          slots.push_back(slot);
+          add_quiet($urandom % 3);
+        end
+      end
+
+      // Read bursts or samples, the last command issued before its own data
+      issue_at = (plan.bursts == 0) ? 0 :
+          pick(0, expect_timeout ? plan.stop_after : plan.bursts - 1);
+      for (int k = 0; k < int'(plan.bursts); k++) begin
+        burst_t expected = expand(read_gen.next_beats());
+        burst_t data = expected;
+        slot_t slot = quiet_slot();
+        int unsigned gap;
+
+        if (k == int'(issue_at)) begin
+          add_quiet(plan.issue_stall);
+          slot.issued = 1'b1;
+          restart = slots.size();
+          issue_slot = restart;
+          slots.push_back(slot);
+          slot.issued = 1'b0;
+        end
+        if (expect_timeout && k == plan.stop_after) break;
+        gap = plan.use_exact_gap ? plan.exact_gap : pick(1, plan.max_gap);
+        if (k == 0 && plan.write_first && !plan.use_exact_gap) gap = pick(1, 4);
+        while (slots.size() < restart + gap) add_quiet(1);
+
+        if (source == CMP_SRC_READ) begin
+          for (int d = 0; d < num_bits; d++) begin
+            for (int b = 0; b < num_beats; b++) begin
+              logic flip;
+              if (rate[d] != 0) flip = ($urandom % 64) < rate[d];
+              else flip = ($urandom % slots_left[d]) < errors_left[d];
+              if (flip) begin
+                data[b*NumBits+d] = ~data[b*NumBits+d];
+                if (errors_left[d] > 0) errors_left[d]--;
+              end
+              slots_left[d]--;
+            end
+          end
+          accumulate(errors, data, expected);
+        end else begin
+          data = random_burst();
+          for (int n = 0; n < num_nibbles; n++) begin
+            logic one;
+            if (half_rate[n]) one = $urandom % 2;
+            else one = ($urandom % samples_left[n]) < ones_left[n];
+            if (one) begin
+              ones[n]++;
+              if (ones_left[n] > 0) ones_left[n]--;
+            end
+            samples_left[n]--;
+            slot.sample[n] = one;
+          end
+        end
+        slot.valid = 1'b1;
+        slot.data = data;
+        restart = slots.size();
+        if (first_burst < 0) first_burst = restart;
+        last_burst = restart;
+        counted++;
+        slots.push_back(slot);
+      end
+
+      for (int d = 0; d < num_bits; d++) begin
+        if (source == CMP_SRC_READ) op_pass[d] = errors[d] <= plan.threshold;
+        else op_pass[d] = 2 * ones[d/BitsPerNibble] > plan.bursts;
+      end
+      anchor_slot = restart;
+    endfunction
+
+    // Where the clear falls, by the slots of the laid-out step
+    function int cut_slot(inout cut_e cut, logic expect_timeout, int unsigned data_timeout);
+      int expiry = anchor_slot + int'(data_timeout);
+      if (slots.size() == 1) begin
+        if (cut != CUT_AT_START) cut = CUT_PIPELINE;
+      end else if (cut == CUT_BETWEEN && counted < (expect_timeout ? 1 : 2)) begin
+        cut = CUT_BEFORE_DATA;
+      end
+      case (cut)
+        CUT_AT_START: return 0;
+        CUT_BEFORE_DATA: return pick(1, (first_burst >= 0) ? first_burst : expiry);
+        CUT_BETWEEN: return pick(first_burst + 1, expect_timeout ? expiry : last_burst);
+        CUT_AFTER_ISSUE: return pick(issue_slot + 1, expect_timeout ? expiry : last_burst);
+        default:
+        if (slots.size() == 1) return 1;
+        else return expect_timeout ? expiry : pick(last_burst, last_burst + 3);
+      endcase
+    endfunction
+
+    // Drives the laid-out step or MRR. From the cut on the command port is
+    // quiet and the clear is high for gap cycles, while the owner's data
+    // keeps coming. Past the last slot, and from noise_from on, the owner
+    // sends noise.
+    task drive_op(logic is_mrr, int cut_at, int unsigned gap, int unsigned length, int noise_from);
+      for (int k = 0; k < int'(length); k++) begin
+        slot_t slot = quiet_slot();
+        logic  quiet = (cut_at >= 0) && (k >= cut_at);
+        if (k < slots.size()) begin
+          slot = slots[k];
+        end else if (k >= noise_from && ($urandom % 2) == 0) begin
+          slot.valid  = 1'b1;
+          slot.data   = random_burst();
+          slot.sample = NumNibbles'($urandom);
+        end
+        if (k == 0) begin
+          if (is_mrr) mrr_start = 1'b1;
+          else start = 1'b1;
+        end
+        if (cut_at >= 0) clear = (k >= cut_at) && (k < cut_at + int'(gap));
+        if (!quiet) begin
+          issued = slot.issued;
+          wr_advance = slot.advance;
+          check_wdata_next = slot.advance;
+          wdata_expected_next = slot.wdata;
+        end
+        owner_valid_next  = slot.valid;
+        owner_data_next   = slot.data;
+        owner_sample_next = slot.sample;
+        clock_cycle();
+      end
+      if (cut_at >= 0) clear = 1'b0;
+    endtask
+
+    // Clear high for a cycle, a few cycles or past the data timeout. A
+    // single cycle is shorter than the sequencer holds it, and the unit must
+    // still end everything in it.
+    function int unsigned clear_gap(int unsigned data_timeout);
+      case ($urandom % 4)
+        0: return 1;
+        1, 2: return pick(2, 8);
+        default: return data_timeout + pick(1, 40);
+      endcase
+    endfunction
+
+    // Cycles of the next slice before its first step, with the clear low
+    function int unsigned next_slice_lead(int unsigned data_timeout);
+      case ($urandom % 4)
+        0: return 0;
+        1, 2: return pick(1, 10);
+        default: return data_timeout + pick(10, 40);
+      endcase
+    endfunction
+
+    // Outputs of a cut step or MRR: none after the cycle of its clear, and
+    // any before it must be the whole result of the uncut one
+    function void split_at_clear(longint unsigned clear_cycle, string where, output logic early);
+      event_t kept[$];
+      foreach (events[i]) begin
+        if (events[i].cycle > clear_cycle)
+          fail($sformatf(
+               "%s at cycle %0d after the clear at %0d: %s",
+               events[i].kind.name(),
+               events[i].cycle,
+               clear_cycle,
+               where
+               ));
+        else kept.push_back(events[i]);
+      end
+      events = kept;
+      early  = (kept.size() > 0);
+    endfunction
+
+    function void step_latency(step_plan_t plan, longint unsigned anchor, int unsigned data_timeout,
+                               string where);
+      foreach (events[i]) begin
+        if (events[i].kind == EV_TIMEOUT)
+          same_latency("timeout", events[i].cycle - anchor - data_timeout, where);
+        else if (events[i].kind == EV_DONE && plan.stop_after < 0)
+          same_latency(plan.bursts == 0 ? "done without bursts" : "done", events[i].cycle - anchor,
+                       where);
+      end
+    endfunction
+
+    task run_clear_step(int unsigned subch, cut_e cut, string label);
+      step_plan_t plan = random_plan();
+      cmp_src_e source;
+      int unsigned data_timeout = page_cfg[subch].data_timeout;
+      longint unsigned start_cycle;
+      logic expect_timeout;
+      int cut_at = -1;
+      int unsigned gap = 0;
+      int unsigned length;
+      int noise_from;
+      string where;
+
+      plan.subch = subch;
+      if (plan.max_gap > data_timeout) plan.max_gap = data_timeout;
+      case ($urandom % 4)
+        0: source = CMP_SRC_WLFB;
+        1: source = CMP_SRC_GATE;
+        default: source = CMP_SRC_READ;
+      endcase
+      if (($urandom % 10) == 0) plan.bursts = 0;
+      else if (($urandom % 6) == 0) plan.stop_after = pick(0, plan.bursts - 1);
+      expect_timeout = (plan.stop_after >= 0);
+      lay_out_step(plan, source);
+
+      // Cut point, the clear, and the next slice's lead with the data still coming
+      if (cut != CUT_NONE) begin
+        cut_at = cut_slot(cut, expect_timeout, data_timeout);
+        gap = clear_gap(data_timeout);
+        length = cut_at + gap + next_slice_lead(data_timeout);
+        if (length < slots.size()) length = slots.size();
+      end else if (expect_timeout) begin
+        length = anchor_slot + data_timeout + TimeoutLatencyMax + 2;
+      end else begin
+        length = anchor_slot + DoneLatencyMax + 2;
+      end
+
+      expect_no_events($sformatf("before %s", label));
+      owner = subch;
+      owner_source = source;
+      step = step_of(plan);
+      step.source = source;
+      start_cycle = cycle;
+      where = $sformatf(
+          "%s, %s step cut %s at slot %0d, clear for %0d cycles",
+          label,
+          source.name(),
+          cut.name(),
+          cut_at,
+          gap
+      );
+      // A step that should time out gets no data until its clear
+      if (!expect_timeout) noise_from = 0;
+      else noise_from = (cut != CUT_NONE) ? cut_at : int'(length);
+      drive_op(1'b0, cut_at, gap, length, noise_from);
+      idle(1, 1'b0);
+
+      if (cut != CUT_NONE) begin
+        logic early;
+        split_at_clear(start_cycle + cut_at, where, early);
+        cuts_made[cut]++;
+        if (!early) begin
+          cuts_silent[cut]++;
+          return;
+        end
+      end
+      step_latency(plan, start_cycle + anchor_slot, data_timeout, where);
+      check_step(plan, where, op_pass, start_cycle, start_cycle + anchor_slot, data_timeout,
+                 counted, expect_timeout);
+    endtask
+
+    task run_clear_mrr(int unsigned subch, cut_e cut, string label);
+      burst_t data = random_burst();
+      int unsigned data_timeout = page_cfg[subch].data_timeout;
+      int unsigned wait_cycles = pick(0, 30);
+      int burst_slot = wait_cycles + 1;
+      slot_t slot = quiet_slot();
+      longint unsigned start_cycle;
+      int cut_at = -1;
+      int unsigned gap = 0;
+      int unsigned length = burst_slot + MrrLatencyMax + 2;
+      string where;
+
+      slots.delete();
+      add_quiet(burst_slot);
+      slot.valid = 1'b1;
+      slot.data  = data;
+      slots.push_back(slot);
+      case (cut)
+        CUT_NONE: ;
+        CUT_AT_START: cut_at = 0;
+        CUT_PIPELINE: cut_at = pick(burst_slot, burst_slot + 1);
+        default: begin
+          cut = CUT_BEFORE_DATA;
+          cut_at = pick(1, burst_slot);
+        end
+      endcase
+      if (cut != CUT_NONE) begin
+        gap = clear_gap(data_timeout);
+        length = cut_at + gap + next_slice_lead(data_timeout);
+        if (length < slots.size()) length = slots.size();
+      end
+
+      expect_no_events($sformatf("before %s", label));
+      owner = subch;
+      owner_source = CMP_SRC_READ;
+      step.subch = subch_id_t'(subch);
+      step.source = CMP_SRC_READ;
+      start_cycle = cycle;
+      where = $sformatf(
+          "%s, MRR subch %0d cut %s at slot %0d, clear for %0d cycles",
+          label,
+          subch,
+          cut.name(),
+          cut_at,
+          gap
+      );
+      drive_op(1'b1, cut_at, gap, length, 0);
+      idle(1, 1'b0);
+
+      if (cut != CUT_NONE) begin
+        logic early;
+        split_at_clear(start_cycle + cut_at, where, early);
+        mrr_cuts_made[cut]++;
+        if (!early) begin
+          mrr_cuts_silent[cut]++;
+          return;
+        end
+      end
+      foreach (events[i])
+        if (events[i].kind == EV_MRR)
+          same_latency("MRR", events[i].cycle - (start_cycle + burst_slot), where);
+      check_mrr(subch, start_cycle + burst_slot, data);
+    endtask
+
+    // Slices of one to three steps and MRRs of one owner each, the clear
+    // high between slices. Most slices lose their window in one step or MRR,
+    // cut at a random point, and the owner's data keeps coming after it.
+    task run_clear(int unsigned slices);
+      int unsigned subch = $urandom % NumSubch;
+      clear = 1'b1;
+      idle(pick(1, 4), 1'b1);
+      for (int i = 0; i < int'(slices); i++) begin
+        int unsigned ops = pick(1, 3);
+        int lost_at = (($urandom % 4) == 0) ? -1 : int'(pick(0, ops - 1));
+        if (($urandom % 3) != 0) subch = $urandom % NumSubch;
+        clear = 1'b0;
+        idle(pick(0, 4), 1'b1);
+        for (int j = 0; j < int'(ops); j++) begin
+          cut_e  cut = (j == lost_at) ? cut_e'(pick(CUT_AT_START, CUT_PIPELINE)) : CUT_NONE;
+          string label = $sformatf("slice %0d op %0d", i, j);
+          if (($urandom % 10) < 3) run_clear_mrr(subch, cut, label);
+          else run_clear_step(subch, cut, label);
+          if (cut != CUT_NONE) break;
+          idle(pick(0, 6), 1'b1);
+        end
+        if (lost_at < 0) begin
+          clear = 1'b1;
+          idle(clear_gap(page_cfg[subch].data_timeout), 1'b1);
+        end
+      end
+      clear = 1'b1;
+
+      // Every cut point must have been taken, and must have cut something
+      for (int k = CUT_AT_START; k <= CUT_PIPELINE; k++) begin
+        $display("cut %s: %0d steps (%0d before any output), %0d MRRs (%0d before any output)",
+                 cut_e'(k), cuts_made[k], cuts_silent[k], mrr_cuts_made[k], mrr_cuts_silent[k]);
+        if (cuts_silent[k] == 0) fail($sformatf("no step cut %s before its output", cut_e'(k)));
+        if (k inside {CUT_AT_START, CUT_BEFORE_DATA, CUT_PIPELINE} && mrr_cuts_silent[k] == 0)
+          fail($sformatf("no MRR cut %s before its output", cut_e'(k)));
+      end
+    endtask
+
   endclass
 
   initial begin
@@ -732,6 +1231,7 @@ module coc_cmp_tb;
       "timeout": bench.run_timeout();
       "mrr": bench.run_mrr_test();
       "reset": bench.run_reset();
+      "clear": bench.run_clear(400);
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
