@@ -633,6 +633,8 @@ the top can give, because a run needs H passes in a row to open.
      - eye unit
    * - a data timeout
      - compare unit
+   * - a code step and an MRR capture ended by the clear
+     - compare unit
    * - each fence cause, one point per cause
      - handshake unit
    * - a crossed grant
