@@ -1039,7 +1039,7 @@ module coc_seq
               sweep_step_open && state == ST_SWEEP && state_next != ST_SWEEP |-> lost || pass_fail)
   `COC_ASSERT(step_only_in_sweep_a, sweep_step_open |-> state inside {ST_SWEEP, ST_ABANDON})
 
-  `COC_ASSERT(cmp_in_slice_a, cmp_start_o |-> slice_busy || state == ST_ABANDON)
+  `COC_ASSERT(cmp_in_slice_a, cmp_start_o |-> slice_busy)
   `COC_ASSERT_KNOWN(dirty_known_a, dirty_o)
 
 endmodule
