@@ -472,6 +472,10 @@ assertions, never assumed.
      - ``coc_top``, and ``coc_sched`` with ``coc_dfi``
      - k-induction, and abc pdr on the units
      - k = 4, unbounded on the units
+   * - a code step or MRR capture started for one subchannel finds nothing of another subchannel's in the compare (no step, armed capture or pipeline entry), and an MRR never meets a step of another subchannel
+     - ``coc_top``
+     - k-induction with one helper invariant
+     - k = 4
    * - charged cycles per budget window within the budget
      - ``coc_sched`` with ``coc_dfi`` and a sequencer stand-in, small registers
      - k-induction with seven helper invariants
@@ -514,6 +518,27 @@ interval minimum lowered to 4 and the loop settings fixed by assumptions,
 bounded model checking finds the fault at step 30 (a PI result arriving while
 the batch is on rank 0 with nothing to write, and rank 1 issued first), and
 the same copy of the mended unit passes to depth 45.
+
+The compare properties rest on one helper invariant: whatever the compare
+holds (a step, an armed MRR capture or a pipeline entry) belongs to the
+sequencer's slice owner and is gone once the slice is abandoned. On a copy of
+the RTL without the compare clear, k-induction fails on that helper. Bounded
+model checking from reset does not reach a real failure there, because the
+configuration alone takes 570 cycles (the table RAM sweep and the table check
+of the engine enable), and the solver ran out of memory (over 9 GB) at step
+560. We therefore simulated the start in Yosys, with the APB writes of a short
+program, and checked from its end state with every input but reset free (APB
+too in the first case below, and idle in the second). Steps count from the end
+of the simulated start. With one MRR in the epilogue of kind 0 and both pages
+enabled, subchannel 0's cleanup MRR transfers at step 17, its acknowledge
+falls at step 18 with the request high, so it is fenced with the capture still
+armed, and subchannel 1's cleanup MRR fails the first property at step 37.
+With a write-leveling sweep in kind 0, an MRR in the prologue of kind 1 and a
+job on each page, simulated up to the end of both cleanup windows with
+acknowledges that follow the requests, subchannel 0's acknowledge falls in the
+cycle its first code step starts, the step stays active with bursts still to
+count, and subchannel 1's prologue MRR fails the second property at step 48.
+The same two checks on the RTL with the clear pass to depth 45 and 60.
 
 Coverage
 --------

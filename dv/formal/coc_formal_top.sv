@@ -132,6 +132,15 @@ module coc_formal_top
   assign mstr_granted = mstr_req & dfi_phymstr_ack_i;
   assign upd_granted = upd_req & dfi_phyupd_ack_i;
 
+  // Compare state of the last owner: a step, an armed MRR capture or
+  // anything in the pipeline
+  localparam int unsigned CmpOwnerWidth = (NumSubch > 1) ? $clog2(NumSubch) : 1;
+  logic cmp_held;
+
+  assign cmp_held = u_dut.u_cmp.active_q || u_dut.u_cmp.mrr_armed_q || u_dut.u_cmp.s1_valid_q ||
+                    u_dut.u_cmp.s1_mrr_q || u_dut.u_cmp.s2_valid_q || u_dut.u_cmp.s3_last_q ||
+                    u_dut.u_cmp.mrr_valid_o;
+
   // An out-of-range subchannel selects no bit and fails the checks below
   always_comb begin
     dly_target = '0;
@@ -235,6 +244,28 @@ module coc_formal_top
   // and only to the scheduler's owner
   always_comb begin
     assert (!cmd_valid || (u_dut.owner_valid && cmd.subch == u_dut.owner));
+  end
+
+  // Whatever the compare holds belongs to the slice's owner and never
+  // outlives a lost window. It may outlive a slice end by one cycle (an MRR
+  // capture left armed by its data timeout), so the slice may be idle. This
+  // helper makes the next property inductive.
+  always_comb begin
+    assert (!cmp_held || (u_dut.u_cmp.owner_q == CmpOwnerWidth'(u_dut.u_seq.u_slice.owner_q) &&
+                          u_dut.u_seq.u_slice.state_q != ST_ABANDON));
+  end
+
+  // A step or MRR for another subchannel finds nothing of the last owner's
+  // in the compare (owner_change_idle_a)
+  always_comb begin
+    assert (!((u_dut.u_cmp.start_i || u_dut.u_cmp.mrr_start_i) && !u_dut.u_cmp.clear_i &&
+              CmpOwnerWidth'(u_dut.u_cmp.step_i.subch) != u_dut.u_cmp.owner_q) || !cmp_held);
+  end
+
+  // and an MRR never meets a step of another subchannel (mrr_owner_a)
+  always_comb begin
+    assert (!(u_dut.u_cmp.mrr_start_i && u_dut.u_cmp.active_q) ||
+            CmpOwnerWidth'(u_dut.u_cmp.step_i.subch) == u_dut.u_cmp.owner_q);
   end
 `endif
 
