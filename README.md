@@ -140,9 +140,9 @@ See the known issues below for what is not built or not yet shown by a test.
 | mutants: 30 one-line RTL faults, each killed by its test or proved equivalent | every row, at most two waived | 25 killed by their catching tests, 5 proved equivalent by complete SymbiYosys miters (M08, M17, M21, M22, M26, with two invariants of `coc_regs` proved for M08 and M26), none waived. M24 left the table when its line was rewritten, and M34 was drawn in its place | `make mutants-ci` |
 | the four invariants at the proof build | proved | window and ownership proved by induction, step limit proved unbounded, budget per window proved by k-induction (k = 33), grant bound checked to 88 cycles only, with the tracking batch drain left free | `make formal` |
 | RTL line and branch coverage, default build, the runs of the regression named in `dv/coverage/coverage.list` (121 runs), and the plan's cover points (32 covers) | 90%, every cover point hit | 98.3% of line points (963 of 980), 97.1% of branch points (1,309 of 1,348), 32 of 32 cover points hit, with the exclusions and their reasons in `dv/coverage/exclusions.txt` | `make coverage` |
-| setup slack at 333 MHz, slow corner, after synthesis | 0 ps or more | +560.3 ps, no failing endpoint, worst hold slack +1.7 ps at the fast corner with ideal clocks (221,592 cells, 34,799.1 um2 with 19 RAM macros) | `make synth` |
-| layout at 333 MHz, slow and fast corners: worst setup and hold slack, unrouted nets, router violations | 0 ps or more, none, none | met by every unit of the minimum build of the design as it stands, each laid out as its own top (up to 25,793 cells after layout): worst +517.2 ps setup and +5.8 ps hold, +350.6 ps setup and +75.8 ps hold on the paths to the outputs through the flops' clears, no unrouted net, no router violation (table below) | `make pnr` |
-| gate-level test of the synthesized minimum build from X: control outputs known after reset, reset values, one read centering job against a plant | passes | passes on the minimum build of the design as it stands (87,086 cells and one RAM macro, 8,852 checked cycles, a read centering job of 5,104 cycles in 5 windows with all 20 centers as expected, 4 of them on eyes that wrap past code zero) | `make pnr` |
+| setup slack at 333 MHz, slow corner, after synthesis | 0 ps or more | +502.4 ps, no failing endpoint, worst hold slack +1.7 ps at the fast corner with ideal clocks (221,710 cells, 34,784.8 um2 with 19 RAM macros) | `make synth` |
+| layout at 333 MHz, slow and fast corners: worst setup and hold slack, unrouted nets, router violations | 0 ps or more, none, none | met by every unit of the minimum build of the design as it stands, each laid out as its own top (up to 25,793 cells after layout): worst +517.2 ps setup and +5.8 ps hold, +317.5 ps setup and +75.8 ps hold on the paths to the outputs through the flops' clears, no unrouted net, no router violation (table below) | `make pnr` |
+| gate-level test of the synthesized minimum build from X: control outputs known after reset, reset values, one read centering job against a plant | passes | passes on the minimum build of the design as it stands (87,370 cells and one RAM macro, 8,852 checked cycles, a read centering job of 5,104 cycles in 5 windows with all 20 centers as expected, 4 of them on eyes that wrap past code zero) | `make pnr` |
 
 `make synth` runs the OpenROAD flow's synthesis step on the default build and
 times the netlist with OpenSTA at the slow corner for setup and the fast corner
@@ -150,21 +150,21 @@ for hold. This is before placement, with ideal clocks and no wire delay, and
 the figures are from the design as it stands. No path fails, so no timing
 exception or pipelining change was needed. The worst path runs from a
 PHY-master acknowledge input through the scheduler into a page's deficit
-(+560.3 ps), and the worst path to an output, from a PHY-master acknowledge
-to `cmd_valid_o`, has +784.5 ps. The worst internal path runs from the
-register block's step-table RAM into its cost summary (+836.6 ps). A second synthesis in the same
+(+502.4 ps), and the worst path to an output, from a PHY-master acknowledge
+to `dly_valid_o`, has +688.0 ps. The worst internal path runs inside the eye
+unit's fold, from its running sums to its shared key (+854.4 ps). A second synthesis in the same
 run keeps each unit as a module, which gives the breakdown below.
 
 | Unit, default build | Cells | Area (um2) | RAM macros |
 |---|---|---|---|
-| tracking (`track`) | 70,028 | 9,612.1 | 5 `fakeregfile_32x46` (write-drift state) |
-| sequencer (`seq`) | 42,743 | 5,753.2 | none |
+| tracking (`track`) | 69,688 | 9,586.8 | 5 `fakeregfile_32x46` (write-drift state) |
+| sequencer (`seq`) | 43,144 | 5,805.2 | none |
 | register block (`regs`) | 36,030 | 5,542.9 | 1 `fakeram_256x64` (step tables) |
 | eye (`eye`) | 27,990 | 6,499.5 | 9 `fakeregfile_128x64` (edge-search state and Vref row history) |
-| scheduler (`sched`) | 24,595 | 3,303.1 | none |
-| compare (`cmp`) | 21,433 | 2,604.8 | none |
+| scheduler (`sched`) | 25,081 | 3,356.1 | none |
+| compare (`cmp`) | 21,350 | 2,594.9 | none |
 | handshake (`dfi`) | 8,334 | 1,043.6 | none |
-| delay unit (`dly`) | 5,752 | 1,831.9 | 4 `fakeregfile_128x64` (shadow) |
+| delay unit (`dly`) | 5,681 | 1,823.0 | 4 `fakeregfile_128x64` (shadow) |
 | reset synchronizer (`rst_sync`) | 2 | 0.7 | none |
 
 `make pnr` lays out on ASAP7 with the OpenROAD flow, from the same
@@ -172,7 +172,7 @@ run keeps each unit as a module, which gives the breakdown below.
 `syn/pnr.mk` (40% core utilization and placement density 0.6, and a fixed
 16.2 um die for the reset synchronizer, which is too small for the power
 straps otherwise). The minimum build of the design as it stands synthesizes
-to 87,086 cells and one RAM macro (the step table of the register block,
+to 87,370 cells and one RAM macro (the step table of the register block,
 `fakeram_256x64`), past the 40,000 cells that we can lay out on our
 machines, so `make pnr` lays out every unit of it as its own top, with the
 SDC's clock and port budgets on the unit's own ports. A unit laid out alone
@@ -191,10 +191,15 @@ whole build instead. The gate-level test runs the whole synthesized minimum
 build in Icarus from X. At the minimum build the delay unit's shadow is
 small enough for flops, so no unit but the register block has a macro.
 
-Every unit below was laid out from the design as it stands. The tracking
-and handshake units, which the last change touched, were laid out by one
-call of `make pnr PNR_UNITS="track dfi"` with the SDC as it stands, beside
-bench builds. The other units were laid out one by one before that change,
+Every unit below was laid out from the design as it stands. The sequencer
+and compare units, which the last change touched, were laid out by one call
+of `make pnr PNR_UNITS="seq cmp"` with the SDC as it stands, beside bench
+builds and a synthesis of the default build. A later commit of that change
+only narrows the sequencer's assertion `cmp_in_slice_a`, and assertions are
+left out of synthesis, so the laid-out netlist is that of the design as it
+stands. The tracking and handshake units were laid out by one call of
+`make pnr PNR_UNITS="track dfi"` before that change, which left their RTL as
+it was. The other units were laid out one by one before both changes,
 which left their RTL as it was, with the flow taking the reset of a unit at
 the 30% input budget of the other inputs, and checked against the SDC as it
 stands. They ran three or four at a time beside bench builds and
@@ -206,14 +211,14 @@ why the wall times are long for the cell counts.
 | scheduler (`sched`) | 4,072 after layout | 505.0 um2, 44.6% | +821.7 / +1,031.5 ps | +6.7 / +25.2 ps | +821.7 / +1,031.5, +181.4 / +106.1 ps | 0, 0 | 16 min |
 | delay unit (`dly`) | 7,101 after layout | 987.0 um2, 41.6% | +517.2 / +894.9 ps | +14.8 / +27.1 ps | +517.2 / +894.9, +169.5 / +100.0 ps | 0, 0 | 17 min |
 | reset synchronizer (`rst_sync`) | 7 after layout | 1.2 um2 in a 141.1 um2 core | +1,893.3 / +2,001.8 ps | +72.8 / +36.8 ps | +1,893.3 / +2,001.8, +174.1 / +75.8 ps | 0, 0 | 10 min |
-| compare (`cmp`) | 7,720 after layout | 1,044.4 um2, 45.1% | +1,223.2 / +1,652.5 ps | +12.1 / +21.1 ps | +1,063.3 / +1,479.0, +229.9 / +108.7 ps | 0, 0 | 22 min |
+| compare (`cmp`) | 7,364 after layout | 1,017.3 um2, 44.7% | +1,273.2 / +1,716.7 ps | +9.7 / +21.2 ps | +1,133.7 / +1,494.8, +229.0 / +108.3 ps | 0, 0 | 12 min |
 | handshake (`dfi`) | 1,258 after layout | 142.6 um2, 44.5% | +803.2 / +1,020.7 ps | +5.8 / +32.3 ps | +803.2 / +1,020.7, +172.4 / +87.3 ps | 0, 0 | 7 min |
 | eye | 25,793 after layout | 3,684.5 um2, 40.9% | +1,285.8 / +1,724.5 ps | +67.5 / +30.6 ps | +746.7 / +1,316.0, +296.4 / +151.8 ps | 0, 0 | 73 min |
-| sequencer (`seq`) | 20,940 after layout | 2,573.0 um2, 44.3% | +551.6 / +908.8 ps | +33.9 / +27.5 ps | +350.6 / +908.8, +253.7 / +130.6 ps | 0, 0 | 60 min |
+| sequencer (`seq`) | 21,172 after layout | 2,601.6 um2, 44.4% | +665.5 / +955.9 ps | +32.8 / +26.1 ps | +317.5 / +955.9, +227.7 / +128.1 ps | 0, 0 | 29 min |
 | register block (`regs`) | 23,354 after layout, one `fakeram_256x64` | 3,549.3 um2, 43.0% | +568.0 / +1,639.5 ps | +49.5 / +12.1 ps | +766.6 / +1,252.5, +305.4 / +155.1 ps | 0, 0 | 75 min |
 | tracking (`track`) | 11,898 after layout | 1,584.2 um2, 41.7% | +663.3 / +981.5 ps | +21.2 / +23.8 ps | +721.7 / +981.5, +177.1 / +101.8 ps | 0, 0 | 32 min |
 
-The units other than tracking and the handshake were laid out one by one
+The units other than the sequencer, compare, tracking and handshake units were laid out one by one
 with the flow and the same checks as `make pnr` (`syn/pnr_check.tcl` and
 `syn/pnr_report.sh`), not by one call of `make pnr` end to end. Earlier layouts found no routing congestion in any
 unit (the eye unit's global placement ended at a weighted routing congestion
@@ -350,17 +355,18 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   in full for their settings, and the rank-order proof covers the unit.
 
 - `make pnr` does not lay out the whole design. The minimum build of the
-  design as it stands is 87,086 cells after synthesis, so only units are
+  design as it stands is 87,370 cells after synthesis, so only units are
   laid out, each with the synchronized reset as an input port. The reset
   tree of the whole block from the synchronizer, the wiring between the
   units and the register block's RAM macro in a floorplan with the other
   units are therefore not timed after layout, and the routed netlist of the
   whole build gets no gate-level test.
-- `make pnr` ran on the design as it stands for the tracking and handshake
+- `make pnr` ran on the design as it stands for the sequencer and compare
   units only, with the synthesis and gate-level test of the whole minimum
-  build. The other seven units were laid out one by one with its flow and
-  sign-off checks before the last change, which did not touch them, and
-  `make pnr` has not run over all nine units in one call.
+  build. The tracking and handshake units were laid out by `make pnr` before
+  the last change, and the other five units one by one with its flow and
+  sign-off checks before that, and neither change touched them. `make pnr`
+  has not run over all nine units in one call.
 - The gate-level test runs one read centering job of one subchannel and rank
   on a plant written for Icarus, with eyes free of jitter, and no other
   training kind, no tracking and no fault. The fakeram models are our own,
