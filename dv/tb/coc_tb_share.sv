@@ -251,6 +251,24 @@ package coc_tb_share_pkg;
   localparam byte unsigned ExampleOscLowAddress = 8'd46;
   localparam byte unsigned ExampleOscHighAddress = 8'd47;
 
+  // A command or delay write of one page, with the window it fell in
+  typedef struct {
+    longint cycle;
+    int unsigned window;
+    bit is_write;
+    cmd_t cmd;
+    dly_write_t write;
+  } page_event_t;
+
+  // Code steps of the leveling sweep that may lose their window
+  localparam int unsigned DropFirstStep = 2;
+  localparam int unsigned DropLastStep = 6;
+
+  // Cycle budget of the drop test: reset, cleanup, drop and recovery, then the second
+  // leveling at about 50 cycles a code, with a quarter to spare
+  localparam longint DropFixedCycles = 4000;
+  localparam longint DropCodeCycles = 64;
+
   // Step-table costs of the Slices and the sequencer section for the table rule. A kind
   // costs the largest of its first piece after the pass start and the prologue with the
   // exit, its cleanup piece with the margin, and for a Vref kind a resumed row's Vref
@@ -2815,6 +2833,421 @@ package coc_tb_share_pkg;
       if (table_delayed == 0) tb_fail("no step-table access waited for the sequencer");
     endtask
 
+    // The acknowledge of a leveling page dropped after the first burst of a code step,
+    // and the commands and delay writes of that page and of the drift page by window
+    int unsigned drop_page;
+    int unsigned drift_page;
+    bit drop_watch_on;
+    bit drop_armed;
+    bit drop_fired;
+    bit drop_write_seen;
+    int unsigned drop_step;
+    int unsigned drop_steps_seen;
+    longint drop_cycle;
+    int unsigned drop_column;
+    int unsigned drop_windows[2];
+    bit drop_req_q[2];
+    page_event_t drop_events[2][$];
+
+    task drop_watch();
+      forever begin
+        @(posedge vif.clk);
+        #1;
+        if (!vif.block_rst_n || !drop_watch_on) continue;
+        for (int i = 0; i < 2; i++) begin
+          int unsigned s;
+          page_event_t seen;
+          s = (i == 0) ? drop_page : drift_page;
+          if (vif.phymstr_req[s] && !drop_req_q[i]) drop_windows[i]++;
+          drop_req_q[i] = vif.phymstr_req[s];
+          seen.cycle = longint'(monitor.cycle);
+          seen.window = drop_windows[i];
+          if (vif.dly_valid && vif.dly_ready && vif.dly_write.subch == s) begin
+            seen.is_write = 1'b1;
+            seen.write = vif.dly_write;
+            drop_events[i].push_back(seen);
+          end
+          if (vif.cmd_valid && vif.cmd_ready && vif.cmd.subch == s) begin
+            seen.is_write = 1'b0;
+            seen.cmd = vif.cmd;
+            drop_events[i].push_back(seen);
+          end
+        end
+
+        // A WR after scratch writes begins a code step. The controller drops the
+        // acknowledge at the next edge, in the cycle after that WR transfers.
+        if (drop_armed && !drop_fired) begin
+          if (vif.dly_valid && vif.dly_ready && vif.dly_write.subch == drop_page)
+            drop_write_seen = 1'b1;
+          if (vif.cmd_valid && vif.cmd_ready && vif.cmd.subch == drop_page &&
+              vif.cmd.kind == CMD_WR) begin
+            if (drop_write_seen) drop_steps_seen++;
+            drop_write_seen = 1'b0;
+            if (drop_steps_seen == drop_step) begin
+              mstr_mc[drop_page].drop_now = 1'b1;
+              drop_fired = 1'b1;
+              drop_cycle = longint'(monitor.cycle);
+              drop_column = vif.cmd.column;
+            end
+          end
+        end
+      end
+    endtask
+
+    // Mode-register table word that an MRW or MRR entry of an example table names
+    function logic [15:0] example_mr(int unsigned kind, int unsigned entry);
+      return ExampleMrTable[ExampleTables[kind][entry][20:16]];
+    endfunction
+
+    function string event_text(page_event_t seen);
+      if (seen.is_write)
+        return $sformatf("cycle %0d window %0d: delay write rank %0d nibble %0d bit %0d %s code %0d",
+                         seen.cycle, seen.window, seen.write.rank, seen.write.nibble,
+                         seen.write.bit_sel, seen.write.field.name(), seen.write.code);
+      return $sformatf("cycle %0d window %0d: %s rank %0d column %0d MR 0x%02h data 0x%02h",
+                       seen.cycle, seen.window, seen.cmd.kind.name(), seen.cmd.rank,
+                       seen.cmd.column, seen.cmd.mr_addr, seen.cmd.mr_data);
+    endfunction
+
+    // Page registers against the expected values, under the given mask
+    task expect_page(int unsigned subch, logic [15:0] offset, logic [31:0] mask,
+                     logic [31:0] value, string what);
+      logic [31:0] data;
+      read_field(subch, offset, data);
+      if ((data & mask) != (value & mask))
+        tb_fail($sformatf("subch %0d %s 0x%08h, expected 0x%08h under mask 0x%08h", subch, what,
+                          data & mask, value & mask, mask));
+    endtask
+
+    // The write-drift job of the drift page, against the example table run alone: its
+    // four commands in one window with the table's waits, each MRR answered by the
+    // plant, and no delay write
+    task check_drift_job();
+      int unsigned entries[4];
+      longint previous;
+      page_event_t commands[$];
+      entries = '{0, 2, 3, 5};
+      foreach (drop_events[1][i]) begin
+        if (drop_events[1][i].is_write)
+          tb_fail($sformatf("subch %0d: %s in its write-drift job", drift_page,
+                            event_text(drop_events[1][i])));
+        commands.push_back(drop_events[1][i]);
+      end
+      if (commands.size() != 4) begin
+        foreach (commands[i]) $display("  %s", event_text(commands[i]));
+        tb_fail($sformatf("subch %0d: %0d commands in its write-drift job, the table has 4",
+                          drift_page, commands.size()));
+      end
+      previous = -1;
+      foreach (commands[i]) begin
+        logic [63:0] entry;
+        logic [15:0] word;
+        cmd_t cmd;
+        longint gap;
+        entry = ExampleTables[KIND_WR_DRIFT][entries[i]];
+        word = example_mr(KIND_WR_DRIFT, entries[i]);
+        cmd = commands[i].cmd;
+        $display("drift page: %s", event_text(commands[i]));
+        if (cmd.kind != ((entry[63:60] == 4'd2) ? CMD_MRR : CMD_MRW) || cmd.rank != 0 ||
+            cmd.mr_addr != word[7:0] || (cmd.kind == CMD_MRW && cmd.mr_data != word[15:8]))
+          tb_fail($sformatf("subch %0d command %0d is %s, table entry %0d names %s of MR 0x%02h data 0x%02h on rank 0",
+                            drift_page, i, event_text(commands[i]), entries[i],
+                            (entry[63:60] == 4'd2) ? "MRR" : "MRW", word[7:0], word[15:8]));
+        if (commands[i].window != 1)
+          tb_fail($sformatf("subch %0d: %s outside the job's one window", drift_page,
+                            event_text(commands[i])));
+
+        // a wait counts after its command transfers, and an MRR holds the next entry
+        // until its data is back
+        if (previous >= 0) begin
+          logic [63:0] last_entry;
+          last_entry = ExampleTables[KIND_WR_DRIFT][entries[i - 1]];
+          gap = longint'(last_entry[15:0]) + 1;
+          if (i == 1) gap += longint'(ExampleTables[KIND_WR_DRIFT][1][15:0]);
+          if (last_entry[63:60] == 4'd2 && gap < longint'(plants[drift_page].read_latency))
+            gap = plants[drift_page].read_latency;
+          if (commands[i].cycle - previous < gap)
+            tb_fail($sformatf("subch %0d: command %0d %0d cycles after the one before, at least %0d expected",
+                              drift_page, i, commands[i].cycle - previous, gap));
+        end
+        previous = commands[i].cycle;
+      end
+      if (drop_windows[1] != 1)
+        tb_fail($sformatf("subch %0d: %0d windows for a one-slice write-drift job", drift_page,
+                          drop_windows[1]));
+      if (train.dq_flight[drift_page].size() != 0)
+        tb_fail($sformatf("subch %0d: %0d MRRs without their data burst", drift_page,
+                          train.dq_flight[drift_page].size()));
+      if (train.stray != 0)
+        tb_fail($sformatf("%0d returned bursts or samples with no command outstanding",
+                          train.stray));
+    endtask
+
+    // A PHY-master acknowledge that falls with its request high after the first write
+    // burst of a leveling code step other than the first. Its page alone is fenced, the
+    // write-drift job queued on another page runs as it would alone, and the page
+    // recovers through its cleanup window and levels again.
+    task test_mstr_drop_mid_step();
+      logic [MaxSubch-1:0] pages;
+      logic [31:0] data;
+      int unsigned unused;
+      int unsigned no_nibbles[MaxNibbles];
+      int unsigned osc_count;
+      int unsigned fenced_window;
+      int unsigned after_drop;
+      int unsigned step_bursts;
+      int unsigned recover_time;
+      bit restored[MaxNibbles];
+      int scratch_dqs[MaxNibbles];
+      int unsigned cleanup_commands;
+      longint start;
+      longint latency;
+      longint cleared;
+      longint clean_cycle;
+      longint cleanup_cycle;
+
+      monitor.cycle_budget = DropFixedCycles + DropCodeCycles * num_codes;
+      if (num_subch < 2) tb_fail("the test needs two subchannels");
+      drop_page = (num_subch > 3) ? 3 : 0;
+      drift_page = num_subch - 1;
+      example_setup(EYES_NONE, 1'b0, unused);
+      focus = drop_page;
+      make_wl_plant(drop_page);
+      osc_count = plants[drift_page].rng.range(0, 65535);
+      for (int r = 0; r < num_ranks; r++) begin
+        plants[drift_page].mr[r][ExampleOscLowAddress] = osc_count[7:0];
+        plants[drift_page].mr[r][ExampleOscHighAddress] = osc_count[15:8];
+      end
+      for (int s = 0; s < num_subch; s++) begin
+        mstr_mc[s].ack_from_rise = 1'b1;
+        mstr_mc[s].ack_min = 1;
+        mstr_mc[s].ack_max = 6;
+      end
+      foreach (no_nibbles[n]) no_nibbles[n] = 0;
+      pages = '0;
+      pages[drop_page] = 1'b1;
+      pages[drift_page] = 1'b1;
+      enable_pages(pages);
+      engine_on("engine enable with the example tables");
+      wait_clean(pages, 100000);
+      clean_cycle = longint'(monitor.cycle);
+      grant_check.active = 1'b1;
+      grant_check.defer = 1'b1;
+
+      // leveling on the drop page, then the drift job queued while its first slice runs
+      drop_step = urange(DropFirstStep, DropLastStep);
+      drop_steps_seen = 0;
+      drop_write_seen = 1'b0;
+      drop_fired = 1'b0;
+      drop_cycle = -1;
+      for (int i = 0; i < 2; i++) begin
+        drop_windows[i] = 0;
+        drop_req_q[i] = vif.phymstr_req[(i == 0) ? drop_page : drift_page];
+        drop_events[i].delete();
+      end
+      drop_watch_on = 1'b1;
+      train.clear();
+      fences.predict(drop_page, ERR_MSTR_ACK_DROP, REF_MSTR_ACK_DROP, 0);
+      drop_armed = 1'b1;
+      submit_kind(drop_page, KIND_WR_LEVEL, MaxRanks'(1));
+      start = now;
+      while (!(vif.phymstr_req[drop_page] && vif.phymstr_ack[drop_page])) begin
+        tick();
+        if (now - start > 4000) tb_fail("no window for the leveling job");
+      end
+      submit_kind(drift_page, KIND_WR_DRIFT, MaxRanks'(1));
+      while (!drop_fired) begin
+        tick();
+        if (!vif.phymstr_req[drop_page])
+          tb_fail($sformatf("first leveling slice ended after %0d code steps, before step %0d",
+                            drop_steps_seen, drop_step));
+      end
+      $display("MSTR_DROP_MID_STEP pages %0d and %0d: acknowledge dropped after the WR of cycle %0d (column %0d), the first burst of code step %0d",
+               drop_page, drift_page, drop_cycle, drop_column, drop_step);
+      if (drop_windows[1] != 0)
+        tb_fail("the drift page had a window before the drop");
+
+      // the drop page fenced for the drop within the flag latency, its request down
+      start = now;
+      while (!vif.fenced[drop_page]) begin
+        tick();
+        if (now - start > FenceBound) tb_fail("no fence after the acknowledge fell early");
+      end
+      if (vif.phymstr_req[drop_page])
+        tb_fail("PHY-master request still high when the fence flag rose");
+      latency = fences.latency(drop_page);
+      $display("fenced %0d cycles after the acknowledge fell", latency);
+      if (latency < 1 || latency > 1 + FenceFlagLatency)
+        tb_fail($sformatf("fence flag %0d cycles after the acknowledge fell, expected 1 to %0d",
+                          latency, 1 + FenceFlagLatency));
+      grant_check.dirty[drop_page] = 1'b1;
+      fenced_window = drop_windows[0];
+
+      // the drift job while the drop page stays fenced
+      wait_jobs(MaxSubch'(1) << drift_page, 1, 20000);
+      start = now;
+      while (vif.phymstr_req[drift_page] || vif.phymstr_ack[drift_page]) begin
+        tick();
+        if (now - start > 200) tb_fail("drift page's window not closed after its job");
+      end
+      $display("drift page's job done %0d cycles after the drop", longint'(monitor.cycle) - drop_cycle);
+      check_drift_job();
+      check_untouched(drift_page, 1);
+      expect_page(drift_page, PageStatus, 32'h5F, 32'h04, "STATUS after its job");
+      expect_page(drift_page, PageIrqStatus, 32'hF, 32'h2, "IRQ_STATUS after its job");
+      expect_page(drift_page, PageDroppedCount, 32'hFFFF, 32'h0, "DROPPED_COUNT");
+      if (monitor.upd_windows[drift_page] != 0)
+        tb_fail($sformatf("subch %0d raised %0d PHY-update requests with tracking off",
+                          drift_page, monitor.upd_windows[drift_page]));
+      for (int r = 0; r < num_ranks; r++)
+        if (plants[drift_page].mr[r][ExampleOscLowAddress] != osc_count[7:0] ||
+            plants[drift_page].mr[r][ExampleOscHighAddress] != osc_count[15:8])
+          tb_fail($sformatf("subch %0d rank %0d oscillator count changed in the plant",
+                            drift_page, r));
+
+      // the lost window: the step's first burst and nothing after it, the record kept
+      step_bursts = 0;
+      after_drop = 0;
+      foreach (drop_events[0][i]) begin
+        if (drop_events[0][i].cycle > drop_cycle) begin
+          after_drop++;
+          $display("  after the drop: %s", event_text(drop_events[0][i]));
+        end
+        if (drop_events[0][i].window != fenced_window) continue;
+        if (drop_events[0][i].is_write) step_bursts = 0;
+        else if (drop_events[0][i].cmd.kind == CMD_WR) step_bursts++;
+      end
+      if (after_drop != 0)
+        tb_fail($sformatf("%0d commands and delay writes of the fenced page after the drop",
+                          after_drop));
+      if (step_bursts != 1)
+        tb_fail($sformatf("%0d WRs of the lost step went out, only its first may", step_bursts));
+      check_fence(drop_page, ERR_MSTR_ACK_DROP);
+      expect_page(drop_page, PageError, 32'h3FFFF, 32'(1 << ERR_MSTR_ACK_DROP),
+                  "ERROR after the drop");
+      expect_page(drop_page, PageErrorInfo, 32'h3FFFF, 32'(ERR_MSTR_ACK_DROP),
+                  "ERROR_INFO after the drop");
+      expect_page(drop_page, PageStatus, 32'h17, 32'h11, "STATUS after the drop");
+      expect_page(drop_page, PageIrqStatus, 32'hF, 32'h5, "IRQ_STATUS after the drop");
+      expect_page(drop_page, PageJobCount, 32'hFFFF, 32'h0, "JOB_COUNT after the drop");
+      expect_page(drop_page, PageDroppedCount, 32'hFFFF, 32'h1, "DROPPED_COUNT after the drop");
+      if (!plants[drop_page].in_wl(0))
+        tb_fail("rank 0 out of write leveling although its window was lost");
+      for (int n = 0; n < num_nibbles; n++)
+        scratch_dqs[n] = plants[drop_page].phy_code(0, n, 0, DLY_WR_DQS);
+      apb.write(page_addr(drop_page, PageIrqStatus), 32'hF);
+
+      // recovery: the fence clears once both acknowledges have been low for RECOVER_TIME
+      read_field(drop_page, PageRecoverTime, data);
+      recover_time = data[11:0];
+      recover(drop_page);
+      cleared = now;
+      $display("fence cleared %0d cycles after the last acknowledge high, recover time %0d",
+               cleared - last_ack_high, recover_time);
+      if (cleared - last_ack_high < recover_time)
+        tb_fail($sformatf("fence cleared %0d cycles after the last acknowledge high, recover time %0d",
+                          cleared - last_ack_high, recover_time));
+      // recovering until the cleanup window has closed
+      read_field(drop_page, PageStatus, data);
+      if ((drop_windows[0] == fenced_window || vif.phymstr_req[drop_page] ||
+           vif.phymstr_ack[drop_page]) && (data[StFenced] || !data[StDirty] || !data[6]))
+        tb_fail($sformatf("STATUS 0x%08h after the fence cleared, before the cleanup window closed",
+                          data));
+
+      // the cleanup window after the recovery
+      start = now;
+      while (!(drop_windows[0] > fenced_window && !vif.phymstr_req[drop_page] &&
+               !vif.phymstr_ack[drop_page])) begin
+        tick();
+        if (now - start > 20000) tb_fail("no cleanup window after the recovery");
+      end
+      cleanup_cycle = longint'(monitor.cycle);
+      grant_check.dirty[drop_page] = 1'b0;
+      expect_page(drop_page, PageStatus, 32'h51, 32'h0, "STATUS after the cleanup window");
+      expect_page(drop_page, PageIrqStatus, 32'hF, 32'h8, "IRQ_STATUS after the cleanup window");
+      // A restore writes only committed slots, so a nibble whose write DQS was never
+      // committed keeps the scratch code of the lost step
+      cleanup_commands = 0;
+      foreach (restored[n]) restored[n] = 1'b0;
+      foreach (drop_events[0][i]) begin
+        page_event_t seen;
+        logic [15:0] exit_word;
+        seen = drop_events[0][i];
+        if (seen.window != fenced_window + 1) continue;
+        $display("cleanup: %s", event_text(seen));
+        exit_word = example_mr(KIND_WR_LEVEL, 3);
+        if (seen.is_write) begin
+          if (seen.write.field != DLY_WR_DQS || seen.write.rank != 0)
+            tb_fail($sformatf("cleanup window: %s", event_text(seen)));
+          apb.read(shadow_addr(drop_page, 0, seen.write.nibble, SlotWrDqs), data);
+          if (!data[8] || int'(seen.write.code) != int'(data[7:0]))
+            tb_fail($sformatf("cleanup window: %s, shadow holds 0x%03h", event_text(seen),
+                              data[8:0]));
+          restored[seen.write.nibble] = 1'b1;
+        end else begin
+          cleanup_commands++;
+          if (seen.cmd.kind != CMD_MRW || seen.cmd.rank != 0 ||
+              seen.cmd.mr_addr != exit_word[7:0] || seen.cmd.mr_data != exit_word[15:8])
+            tb_fail($sformatf("cleanup window: %s, only the leveling exit MRW may go out",
+                              event_text(seen)));
+        end
+      end
+      if (cleanup_commands != 1)
+        tb_fail($sformatf("cleanup window sent %0d commands, the leveling exit is one MRW",
+                          cleanup_commands));
+      for (int n = 0; n < num_nibbles; n++) begin
+        apb.read(shadow_addr(drop_page, 0, n, SlotWrDqs), data);
+        if (data[8] && !restored[n])
+          tb_fail($sformatf("cleanup window restored no write DQS of nibble %0d, shadow 0x%03h",
+                            n, data[8:0]));
+        if (data[8] && plants[drop_page].phy_code(0, n, 0, DLY_WR_DQS) != int'(data[7:0]))
+          tb_fail($sformatf("nibble %0d write DQS %0d in the PHY after the cleanup, shadow 0x%03h",
+                            n, plants[drop_page].phy_code(0, n, 0, DLY_WR_DQS), data[8:0]));
+        if (!data[8] && plants[drop_page].phy_code(0, n, 0, DLY_WR_DQS) != scratch_dqs[n])
+          tb_fail($sformatf("nibble %0d write DQS %0d in the PHY after the cleanup, never committed, scratch code %0d",
+                            n, plants[drop_page].phy_code(0, n, 0, DLY_WR_DQS), scratch_dqs[n]));
+      end
+      if (plants[drop_page].in_wl(0)) tb_fail("rank 0 still in write leveling after the cleanup");
+
+      // the next leveling job against the model and the plant's edges
+      train.clear();
+      submit_kind(drop_page, KIND_WR_LEVEL, MaxRanks'(1));
+      wait_jobs(MaxSubch'(1) << drop_page, 1, monitor.cycle_budget);
+      ticks(64);
+      check_wl(drop_page, 0, '0, no_nibbles);
+
+      // write DQ was never committed, so the leveling commits write DQS alone
+      foreach (drop_events[0][i])
+        if (drop_events[0][i].window > fenced_window + 1 && drop_events[0][i].is_write &&
+            drop_events[0][i].write.field == DLY_WR_DQ)
+          misses.push_back($sformatf("write DQ never committed, yet %s",
+                                     event_text(drop_events[0][i])));
+      for (int d = 0; d < num_bits; d++) begin
+        apb.read(shadow_addr(drop_page, 0, d / BitsPerNibble, SlotWrDq + d % BitsPerNibble),
+                 data);
+        if (data[8]) misses.push_back($sformatf("dq %0d write DQ slot 0x%03h", d, data[8:0]));
+      end
+      report_misses("leveling after the recovery");
+      expect_page(drop_page, PageStatus, 32'h57, 32'h04, "STATUS after the second leveling");
+      expect_page(drop_page, PageJobCount, 32'hFFFF, 32'h1, "JOB_COUNT after the second leveling");
+      expect_page(drop_page, PageIrqStatus, 32'hF, 32'hA, "IRQ_STATUS after the second leveling");
+      expect_page(drop_page, PageFenceCount, 32'hFFFF, 32'h1, "FENCE_COUNT at the end");
+      expect_page(drop_page, PageDroppedCount, 32'hFFFF, 32'h1, "DROPPED_COUNT at the end");
+      if (monitor.upd_windows[drop_page] != 0)
+        tb_fail($sformatf("subch %0d raised %0d PHY-update requests with tracking off",
+                          drop_page, monitor.upd_windows[drop_page]));
+
+      // everyone else, and the grants
+      for (int s = 0; s < num_subch; s++)
+        if (s != drop_page && s != drift_page) check_untouched(s, 0);
+      if (train.stray != 0)
+        tb_fail($sformatf("%0d returned bursts or samples with no command outstanding",
+                          train.stray));
+      grant_verdict();
+      $display("MSTR_DROP_MID_STEP cycles: pages clean %0d, drop %0d, cleanup window closed %0d, end %0d, budget %0d",
+               clean_cycle, drop_cycle, cleanup_cycle, monitor.cycle, monitor.cycle_budget);
+    endtask
+
     task run(string name);
       int unsigned weights[MaxSubch];
       case (name)
@@ -2914,6 +3347,14 @@ package coc_tb_share_pkg;
             stop_watch();
           join_none
           test_batch_stop();
+          check_observers();
+        end
+        "mstr_drop_mid_step": begin
+          start_observers();
+          fork
+            drop_watch();
+          join_none
+          test_mstr_drop_mid_step();
           check_observers();
         end
         "grant_upd_held": begin
