@@ -170,6 +170,9 @@ are named in the known-issues list beside it, with their reasons.
    * - ``mrr_timeout_zero``
      - ``DATA_TIMEOUT`` 0 with every burst returned in the cycle after its command: read centering of one burst a step against the model, then write drift on every rank, both complete with nothing fenced
      - in regression at the default and minimum builds, a known issue
+   * - ``mstr_drop_mid_step``
+     - the example tables on two pages with every other register at its reset value apart from the job-done interrupt enable, every PHY-master request acknowledged one to six cycles after it rises, and the leveling page's acknowledge dropped with its request high in the cycle after the first WR of its second to sixth code step while a write-drift job waits on the other page: the leveling page fenced for the drop within the flag latency with nothing sent after the drop, its record, ``DROPPED_COUNT`` and dirty record. The write-drift job's four commands come in one window with the table's waits, each MRR answered, no delay write, its status and counters. Then the recovery, a cleanup window of the leveling exit MRW alone with the never-committed write DQS left on the lost step's scratch codes, and a second leveling against the model and the plant's edges that commits write DQS alone
+     - in regression at the default and maximum builds. The minimum build has one subchannel and cannot run it
    * - ``setting_rules``
      - engine enable and writes while enabled against the grant, no-progress, table and budget rules (``pslverr`` and nothing changed exactly when a rule breaks), including ``PORT_STALL`` and ``BUDGET`` writes, ``STATUS.fairness_unmet`` against the fairness rule, directed and random writes near the edges
      - in regression
