@@ -923,7 +923,8 @@ after the one before it) runs only what the prologue check paid for. When a
 window is lost, the slice stops at once, and the shadow reads of a pass start
 or a cleanup piece stop with it. A read that ``coc_dly`` has already granted
 returns its word in the next cycle and is dropped, so no shadow read is left
-once the sequencer is idle.
+once the sequencer is idle. The compare's code step and MRR capture end in
+the same cycle as the window (Compare datapath).
 
 A cleanup is split into pieces of one kind and one rank. A lost window leaves
 one piece, the recorded kind and rank. The cleanup after reset has a piece for
@@ -1032,12 +1033,25 @@ slice's fit checks were made with the old value.
 
 An MRR has its own data timeout, counted in the same way from the cycle in
 which the MRR transfers, so its data burst may come up to ``data_timeout``
-cycles after that cycle. A ``data_timeout`` of 0 acts as 1 for read data and
-MRR data alike.
+cycles after that cycle.
 
 An MRR result is the first valid read burst of the owner after the MRR is
 issued. The device of nibble ``n`` returns its 8-bit value on DQ ``4n``, bit
 ``i`` on beat ``i``.
+
+A code step or an MRR capture lives only as long as the slice that started it.
+The sequencer clears the compare (``clear_i`` of ``coc_cmp``) in the cycle in
+which the owner's window is lost and in every cycle in which no slice runs.
+The clear ends the step and the MRR capture at once and empties the compare
+pipeline, and it wins over a step start or an MRR start in the same cycle.
+From the next cycle on, no step result, data timeout or MRR result of the cut
+step or MRR comes out, so the next owner always finds the compare idle. The
+clear is needed because a step cut between its first and last burst command
+never sees that last command transfer. Its data timeout would never start, and
+the step would stay open. The cut step's code never reaches the eye, and its
+job ends with the fence that comes with every lost window (Handshakes and
+fencing). Between slices the clear also drops an MRR capture that an MRR data
+timeout left armed.
 
 Eye search
 ----------

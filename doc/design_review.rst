@@ -1363,6 +1363,26 @@ cause, and the mend changed the specification where the row says.
        seed 1), unit tests ``batch_late_move`` and ``request_after_stream``,
        the rank-order proof of the tracking unit and the assertion
        ``first_write_lowest_rank_a``, pass
+   * - F9
+     - Two pages enabled with tracking off, the example write-leveling and
+       write-drift tables and the example mode-register table. Page 3 ran
+       write leveling on rank 0, and page 7 had a write-drift job queued.
+       The controller dropped page 3's PHY-master acknowledge, with the
+       request still high, in the cycle after the first write burst of a
+       code step. Page 3 was fenced as specified and page 7's job started,
+       but page 3's step was still open in the compare, because its data
+       timeout waits for the step's last burst command. Page 7's MRR met it
+       and ``mrr_owner_a`` fired. Long random runs that dropped
+       acknowledges beside write-drift jobs failed the same way in two of
+       twenty seeds.
+     - medium
+     - The sequencer clears the compare in the cycle the owner's window is
+       lost and while no slice runs. The clear ends the step, the MRR
+       capture and the compare pipeline at once and wins over a step or
+       MRR start in the same cycle (Compare datapath)
+     - ``mstr_drop_mid_step`` (default build seeds 1 and 2, maximum build
+       seed 1), ``mstr_drop_random``, unit test ``clear`` and the
+       assertions ``owner_change_idle_a`` and ``clear_ends_a``, pass
 
 Eighth review
 -------------

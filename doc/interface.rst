@@ -669,6 +669,8 @@ APB, so no unit update meets them.
      - the job tried is the head of the first non-empty queue two cycles before its predecessor's completion sets ``IRQ_STATUS.job_done`` (the cycle from which reads of ``IRQ_STATUS`` and ``JOB_COUNT`` show that completion, and in which ``irq_o`` follows it), which takes every submit whose ``pready_o`` came at least three cycles before that. A job submitted later, of any class, waits behind it. When the tried job's prologue does not fit, it stays queued, and the next grant carries the head in class order at the slice end, which can be the later submit
    * - fence of the owner while the slice tries its next job
      - the window is lost before the job leaves its queue, and the fence flushes it with the queue (``DROPPED_COUNT``). The job that completed before it stays counted in ``JOB_COUNT``
+   * - PHY-master acknowledge falling while its request is high and the owner's code step or MRR is under way, with a job of another page queued
+     - the owner is fenced and its window closed, as for any acknowledge that falls early (design specification, Handshakes and fencing), and its step or MRR ends with the window. The next owner's job runs as it would alone, and none of its results, MRR data included, comes from the cut step or MRR
    * - page or engine enable cleared during a slice
      - a job that the slice is already trying still starts when its prologue fits. No other job is started inside the slice after the write
    * - job submit and a fence of the same subchannel

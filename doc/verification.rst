@@ -183,8 +183,8 @@ are named in the known-issues list beside it, with their reasons.
      - random patterns and hysteresis, wraps, glitches, ties, empty and whole-circle eyes, edge search, restarts, and the fold per nibble and shared over random regions with wraps, split cuts, ties, empty regions, 32 rows, restarted sweeps, repeated fold results and the row fold time against its cost
      - in regression
    * - compare unit tests
-     - fixed and PRBS patterns, thresholds, burst counting with other subchannels active, data timeout counted from the transfer of the last burst command (command stalls past the timeout before it), write bursts, MRR capture
-     - in regression
+     - fixed and PRBS patterns, thresholds, burst counting with other subchannels active, data timeout counted from the transfer of the last burst command (command stalls past the timeout before it), write bursts, MRR capture, and steps and MRRs cut by the clear at random points, checked against the testbench's model (``clear``). The assertions ``owner_change_idle_a`` and ``clear_ends_a`` of ``coc_cmp`` run in these tests and in every top-level test
+     - in regression, ``clear`` at the default build on seeds 1 and 2 and at the minimum build on seed 1
    * - scheduler unit tests
      - class queues, fairness at equal weights and at the widest spread the fairness rule accepts, each share's worst error relative to that share, quantum clamp, budgets, budget occupancy with releases of 250 to 299 cycles against an allowance of 64 (``budget_release``), slice limits, cleanup grants, a PHY-update window held open for 150,000 cycles, slices that overrun their deficit at every grant, a candidate kept in its turn behind one stand-in, an overdue candidate's update hold checked against the lift rule in every cycle (``overdue_lift``), a lone page's rest after each of its slices with tracking enabled and none without (``lone_rest``), and slice ends chosen to push one page's share error up at the register defaults and with one heavy page, measured over every sliding window against the fairness rule's own bound (``fair_adversary``, ``fair_adversary_weighted``)
      - in regression
@@ -305,6 +305,12 @@ are named in the known-issues list beside it, with their reasons.
    * - ``recover_fresh_job``, ``lost_at_finish``
      - a job after recovery from a lost window sweeps every code again, a window lost at each cycle from 8 to 40 after the last read of a sweep followed by a clean recovery
      - in regression
+   * - ``mstr_drop_mid_step``
+     - two pages with the example write-leveling and write-drift tables. The PHY-master acknowledge of one page's write-leveling job falls in the cycle after the first write burst of a code step, with the other page's write-drift job next: the first page fenced, the second page's MRR data and job outcome as in a run alone, the first page's recovery and its next leveling job against the model, and no assertion
+     - in regression at the default build on seeds 1 and 2 and at the maximum build on seed 1
+   * - ``mstr_drop_random``
+     - PHY-master acknowledges dropped at random points of random windows while other pages run jobs, write drift among them: each dropped page fenced alone and recovered, the other pages' jobs completing unfenced, and no assertion
+     - in regression, default build, seeds listed in the regression list, and maximum build seed 1
    * - step-table wait
      - APB reading a step table while the sequencer reads it in consecutive cycles, every access within ten wait states
      - planned. The bound is also an assertion in ``coc_regs`` in every top-level test
