@@ -1381,8 +1381,9 @@ cause, and the mend changed the specification where the row says.
        capture and the compare pipeline at once and wins over a step or
        MRR start in the same cycle (Compare datapath)
      - ``mstr_drop_mid_step`` (default build seeds 1 and 2, maximum build
-       seed 1), ``mstr_drop_random``, unit test ``clear`` and the
-       assertions ``owner_change_idle_a`` and ``clear_ends_a``, pass
+       seed 1), ``mstr_drop_random``, unit test ``clear``, the assertions
+       ``owner_change_idle_a`` and ``clear_ends_a``, and the compare
+       properties of the owner proof, pass
 
 Eighth review
 -------------
@@ -1430,3 +1431,58 @@ not part of the project. The top-level scheduler and sequencer were not in it.
        the README lists it. It needs a window requested before the expiry
        to open during the stream, which the deferral makes rarer
      - none in the project, seen in the scratch bench
+
+Ninth review
+------------
+
+A ninth round worked cases through the mend of F9, reading the compare,
+the sequencer with its slice, sweep, command and Vref parts, and the eye
+unit, for every way a slice can end or lose its window while the compare
+holds a step or an MRR capture, and for the meetings of the clear with a
+step start, an MRR start and the last burst. It ran a scratch bench of the
+whole block in which one page's acknowledge was dropped at random points of
+its windows beside another page's write-drift jobs (four seeds of 40 drops
+each), and the existing top-level tests of lost windows, fences and stalls.
+It found no remaining way for a cut step or MRR to reach another owner, and
+the cases below. The scratch bench is not part of the project.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run, status
+   * - Y1
+     - A first form of the mend gated the compare's burst count and MRR
+       capture with the clear, which follows the PHY-master acknowledge
+       inputs through the sequencer's lost-window logic. That put the
+       acknowledge pins on the load enable of the 640-bit capture register.
+     - low
+     - The clear stops only the valid flags of the compare pipeline and its
+       timeout flag, which has the same effect at its outputs (Compare
+       datapath)
+     - unit test ``clear`` with clears of one cycle, ``make synth`` and
+       ``make pnr`` of the compare and sequencer units, pass
+   * - Y2
+     - The sequencer's assertion ``cmp_in_slice_a`` allowed a compare start
+       in the abandon state, which cannot happen, because the lost window
+       sends the sweep to idle in the same cycle.
+     - low
+     - The assertion allows a start only while the slice is busy
+     - every top-level test, pass
+   * - Y3
+     - After an MRR data timeout the compare's MRR capture stays armed until
+       the slice ends. A late burst of that MRR that comes in the cycle
+       before the next MRR of the same slice transfers reaches the
+       sequencer after that MRR has started its wait, and is taken as its
+       data. The data timeout fences the subchannel, and the next MRR of the
+       slice is one of the epilogue. This was so before the mend, and the
+       specification's rule that an MRR result is the first burst after the
+       MRR does not allow it.
+     - low
+     - None in this landing. The README lists it. It needs MRR data later
+       than the data timeout
+     - none, found by reasoning

@@ -332,6 +332,12 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   therefore hold its next entry up to 4 cycles longer than costed, which only
   the 16-cycle fit margin absorbs. Found by reasoning. The example tables
   wait 8 cycles after an MRR.
+- After an MRR data timeout the compare's MRR capture stays armed until the
+  slice ends. A late burst of that MRR that comes in the cycle before the
+  next MRR of the slice transfers is taken as that MRR's data, although the
+  interface specification makes an MRR's result the first burst after it.
+  The timeout fences the subchannel, and the next MRR of that slice is one
+  of its epilogue. Found by reasoning, not tested (design review Y3).
 - A write DQ bit never committed is swept by write Vref 2D around its shadow
   code, which is 0 after reset, so such a bit's commit is relative to 0
   rather than to a trained code. Found by reasoning and not tested.
