@@ -544,7 +544,9 @@ job on each page, simulated up to the end of both cleanup windows with
 acknowledges that follow the requests, subchannel 0's acknowledge falls in the
 cycle its first code step starts, the step stays active with bursts still to
 count, and subchannel 1's prologue MRR fails the second property at step 48.
-The same two checks on the RTL with the clear pass to depth 45 and 60.
+The same two checks on the RTL with the clear pass to depth 45 and 60. The
+simulated starts and the bounded checks from them are not part of the
+project, and ``make formal`` runs only the proof by induction.
 
 Coverage
 --------
