@@ -226,6 +226,47 @@ module coc_cmp_tb;
     endfunction
   endclass
 
+  // Read errors of one step, spread at random over its beats
+  class bit_flips;
+    int unsigned slots_left[NumBits];
+    int unsigned errors_left[NumBits];
+    int unsigned rate[NumBits];
+
+    function new(int unsigned threshold, int unsigned bursts);
+      for (int d = 0; d < num_bits; d++) begin
+        slots_left[d] = bursts * BeatsPerBurst;
+        rate[d] = 0;
+        case ($urandom % 5)
+          0: errors_left[d] = 0;
+          1: errors_left[d] = threshold;
+          2: errors_left[d] = threshold + 1;
+          3: errors_left[d] = $urandom % (2 * threshold + 3);
+          default: begin
+            errors_left[d] = 0;
+            rate[d] = $urandom % 7;
+          end
+        endcase
+        if (errors_left[d] > slots_left[d]) errors_left[d] = slots_left[d];
+      end
+    endfunction
+
+    function burst_t apply(burst_t data);
+      for (int d = 0; d < num_bits; d++) begin
+        for (int b = 0; b < num_beats; b++) begin
+          logic flip;
+          if (rate[d] != 0) flip = ($urandom % 64) < rate[d];
+          else flip = ($urandom % slots_left[d]) < errors_left[d];
+          if (flip) begin
+            data[b*NumBits+d] = ~data[b*NumBits+d];
+            if (errors_left[d] > 0) errors_left[d]--;
+          end
+          slots_left[d]--;
+        end
+      end
+      return data;
+    endfunction
+  endclass
+
   typedef struct {
     int unsigned subch;
     pattern_e kind;
@@ -387,9 +428,7 @@ module coc_cmp_tb;
       pattern_gen read_gen = new(plan.kind, plan.pattern);
       pattern_gen write_gen = new(plan.kind, plan.pattern);
       int unsigned errors[NumBits];
-      int unsigned slots_left[NumBits];
-      int unsigned errors_left[NumBits];
-      int unsigned rate[NumBits];
+      bit_flips flips;
       burst_t written[$];
       bits_t pass_expected;
       longint unsigned start_cycle;
@@ -405,22 +444,8 @@ module coc_cmp_tb;
       issue_at = pick(0, expect_timeout ? plan.stop_after : plan.bursts - 1);
 
       expect_no_events($sformatf("before %s", label));
-      for (int d = 0; d < num_bits; d++) begin
-        errors[d] = 0;
-        slots_left[d] = plan.bursts * BeatsPerBurst;
-        rate[d] = 0;
-        case ($urandom % 5)
-          0: errors_left[d] = 0;
-          1: errors_left[d] = plan.threshold;
-          2: errors_left[d] = plan.threshold + 1;
-          3: errors_left[d] = pick(0, 2 * plan.threshold + 2);
-          default: begin
-            errors_left[d] = 0;
-            rate[d] = pick(0, 6);
-          end
-        endcase
-        if (errors_left[d] > slots_left[d]) errors_left[d] = slots_left[d];
-      end
+      foreach (errors[d]) errors[d] = 0;
+      flips = new(plan.threshold, plan.bursts);
 
       // Start, with no owner burst in the start cycle
       owner = plan.subch;
@@ -460,18 +485,7 @@ module coc_cmp_tb;
         gap = plan.use_exact_gap ? plan.exact_gap : pick(1, plan.max_gap);
         if (k == 0 && plan.write_first && !plan.use_exact_gap) gap = pick(1, 4);
         while (cycle < restart_cycle + gap) idle(1, 1'b0);
-        for (int d = 0; d < num_bits; d++) begin
-          for (int b = 0; b < num_beats; b++) begin
-            logic flip;
-            if (rate[d] != 0) flip = ($urandom % 64) < rate[d];
-            else flip = ($urandom % slots_left[d]) < errors_left[d];
-            if (flip) begin
-              data[b*NumBits+d] = ~data[b*NumBits+d];
-              if (errors_left[d] > 0) errors_left[d]--;
-            end
-            slots_left[d]--;
-          end
-        end
+        data = flips.apply(data);
         accumulate(errors, data, expected);
         owner_valid_next = 1'b1;
         owner_data_next = data;
@@ -798,9 +812,7 @@ module coc_cmp_tb;
       pattern_gen read_gen = new(plan.kind, plan.pattern);
       pattern_gen write_gen = new(plan.kind, plan.pattern);
       int unsigned errors[NumBits];
-      int unsigned slots_left[NumBits];
-      int unsigned errors_left[NumBits];
-      int unsigned rate[NumBits];
+      bit_flips flips;
       int unsigned ones[NumNibbles];
       int unsigned ones_left[NumNibbles];
       int unsigned samples_left[NumNibbles];
@@ -816,22 +828,8 @@ module coc_cmp_tb;
       issue_slot = -1;
       counted = 0;
 
-      for (int d = 0; d < num_bits; d++) begin
-        errors[d] = 0;
-        slots_left[d] = plan.bursts * BeatsPerBurst;
-        rate[d] = 0;
-        case ($urandom % 5)
-          0: errors_left[d] = 0;
-          1: errors_left[d] = plan.threshold;
-          2: errors_left[d] = plan.threshold + 1;
-          3: errors_left[d] = pick(0, 2 * plan.threshold + 2);
-          default: begin
-            errors_left[d] = 0;
-            rate[d] = pick(0, 6);
-          end
-        endcase
-        if (errors_left[d] > slots_left[d]) errors_left[d] = slots_left[d];
-      end
+      foreach (errors[d]) errors[d] = 0;
+      flips = new(plan.threshold, plan.bursts);
       for (int n = 0; n < num_nibbles; n++) begin
         ones[n] = 0;
         samples_left[n] = plan.bursts;
@@ -884,18 +882,7 @@ module coc_cmp_tb;
         while (slots.size() < restart + gap) add_quiet(1);
 
         if (source == CMP_SRC_READ) begin
-          for (int d = 0; d < num_bits; d++) begin
-            for (int b = 0; b < num_beats; b++) begin
-              logic flip;
-              if (rate[d] != 0) flip = ($urandom % 64) < rate[d];
-              else flip = ($urandom % slots_left[d]) < errors_left[d];
-              if (flip) begin
-                data[b*NumBits+d] = ~data[b*NumBits+d];
-                if (errors_left[d] > 0) errors_left[d]--;
-              end
-              slots_left[d]--;
-            end
-          end
+          data = flips.apply(data);
           accumulate(errors, data, expected);
         end else begin
           data = random_burst();
