@@ -77,6 +77,10 @@ the others. One clock, the 333 MHz DFI clock.
   slices, checked against a transaction-level model and a plant model.
 - Fencing of a subchannel whose acknowledge sticks, recovery with its cleanup
   window, and isolation of the other subchannels, checked at the top level.
+  A window lost in the middle of a code step or an MRR ends that step or MRR
+  in the compare at once, so the next owner's job runs as it would alone
+  (`mstr_drop_mid_step`, `mstr_drop_random`, the compare unit test `clear`
+  and the compare properties of the owner proof).
 - Write leveling with the matching write DQ move, the two-stage read gate
   search, write centering and paired commits that a lost window cannot leave
   split, each checked at the top level against the transaction-level model.
