@@ -305,6 +305,9 @@ are named in the known-issues list beside it, with their reasons.
    * - ``recover_fresh_job``, ``lost_at_finish``
      - a job after recovery from a lost window sweeps every code again, a window lost at each cycle from 8 to 40 after the last read of a sweep followed by a clean recovery
      - in regression
+   * - ``mstr_drop_random``
+     - three to all subchannels with random jobs on the example tables (write leveling, read gate, read and write centering and write drift, alone or in pairs, on one rank or two, in any class, write centering only where reads work), tracking on one or two of them, while the controller drops the PHY-master acknowledge of one victim page under a high request at random points of random windows: a number of cycles into the window, right after a read or write burst command of a code step, or while an MRR waits for its data, most of the last two while another page holds a write-drift job that has had no window yet, and now and then in the cleanup window after a recovery. The victim alone is fenced, with the flag one or two cycles after the drop, ``ERR_MSTR_ACK_DROP`` alone in ``ERROR``, a handshake record, its fence count, and the job in hand in ``DROPPED_COUNT``, and nothing of it moves while fenced. It is recovered, must report the recovery, and gets new jobs. Every completed job of every page, the victim's included, commits what the training model predicts, the other pages keep clean error pages, and the moves of the tracking pages match the NumPy loop model, so none is lost or extra. At least three drops, one of them in a code step and one in an MRR wait, within a budget of 1,500,000 cycles. Both readies are held high while an open window of the port-stall model comes within three cycles of ``PORT_STALL``, because the bench's random backpressure counts only refused cycles and can break the limit when the writes of the two sources alternate
+     - in regression at the default build and at the maximum build
    * - step-table wait
      - APB reading a step table while the sequencer reads it in consecutive cycles, every access within ten wait states
      - planned. The bound is also an assertion in ``coc_regs`` in every top-level test
@@ -329,6 +332,14 @@ longest deferral of a request, so that no move of the last expiry is still on
 its way. The plant of
 ``track_ramp`` and ``track_refused`` gives 4 net late counts per cycle for
 each step of jittered error, within 14 either way.
+
+The tracking pages of ``mstr_drop_random`` also run jobs, so the plant
+drives balanced counts inside their own PHY-master windows and for 16 cycles
+after each acknowledge falls as well. Without that, a difference of a cycle
+in where the block starts counting again after a window moved an integrator
+that sat next to the dead band across it, two to six times in a run of about
+2,000 updates. The test therefore does not check the exact end of the ignored
+span, which ``track_window_pd`` covers only in part.
 
 In every top-level test the observer also checks the rank order of read DQS
 tracking writes at the delay port. A write to a rank at or below one that the

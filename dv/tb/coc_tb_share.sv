@@ -33,6 +33,24 @@ package coc_tb_share_pkg;
   localparam longint StopLimit = 600000;
   localparam longint StopRedraw = 4096;
 
+  // Random acknowledge drops: cycles in which pages get new jobs, the drain after them,
+  // and the watchdog budget of the whole test, bring-up included. A drop is tried in at
+  // most DropTries windows of the job it was drawn for.
+  localparam longint DropRunCycles = 400000;
+  localparam longint DropDrainCycles = 500000;
+  localparam longint DropBudget = 1500000;
+  localparam int unsigned DropTries = 6;
+  localparam int unsigned DropMinimum = 3;
+
+  // Where in a window of the victim its acknowledge falls: a number of cycles after the
+  // rise, right after a read or write burst command of a code step, or while the data of
+  // a mode-register read is still owed
+  typedef enum int {
+    DROP_OFFSET,
+    DROP_BURST,
+    DROP_MRR
+  } drop_style_e;
+
   // Settings that the Scheduling section's rules read
   typedef struct {
     bit engine_enable;
@@ -2815,6 +2833,727 @@ package coc_tb_share_pkg;
       if (table_delayed == 0) tb_fail("no step-table access waited for the sequencer");
     endtask
 
+    // Random PHY-master acknowledge drops on one victim page while the other pages run
+    // jobs. The watcher runs after the observer in every cycle and sets the controller's
+    // drop for the next edge, so the acknowledge falls in the cycle after the one chosen.
+    bit drop_on;
+    int unsigned drop_victim;
+    bit drop_armed;
+    drop_style_e drop_style;
+    longint drop_window;
+    int unsigned drop_param;
+    int unsigned drop_delay;
+    int unsigned drop_tries;
+    bit drop_fired;
+    bit drop_counting;
+    int drop_countdown;
+    longint drop_in_window;
+    int unsigned drop_bursts;
+    int unsigned drop_mrrs;
+    int unsigned drops_taken[3];
+    int unsigned drops_missed;
+    int unsigned drops_drift_waiting;
+    bit drop_need_drift;
+    longint drop_rises_at[MaxSubch];
+    string drop_error;
+
+    // The next command of another page that uses the compare after a drop, an MRR or a
+    // read or write burst, by the style of the drop
+    bit drop_next_watch;
+    drop_style_e drop_next_style;
+    int unsigned drops_then_mrr[3];
+    int unsigned drops_then_burst[3];
+
+    // jobs of each page: the one in hand, completions, and jobs a fence ended
+    bit drop_in_hand[MaxSubch];
+    logic [NumKinds-1:0] drop_kinds[MaxSubch];
+    logic [MaxRanks-1:0] drop_ranks[MaxSubch];
+    int unsigned drop_done[MaxSubch];
+    int unsigned drop_submits[MaxSubch];
+    int unsigned drop_dropped;
+    int unsigned drop_fences;
+    bit drop_clean;
+    bit drop_trace;
+    logic [MaxRanks-1:0] drop_read_ok[MaxSubch];
+
+    function void drop_sample();
+      int unsigned v;
+      bit req;
+      bit ack;
+      bit cmd_here;
+      v = drop_victim;
+      req = vif.phymstr_req[v];
+      ack = vif.phymstr_ack[v];
+      cmd_here = vif.cmd_valid && vif.cmd_ready && vif.cmd.subch == v;
+
+      if (drop_next_watch && vif.cmd_valid && vif.cmd_ready && vif.cmd.subch != v) begin
+        if (vif.cmd.kind == CMD_MRR) begin
+          drops_then_mrr[drop_next_style]++;
+          drop_next_watch = 1'b0;
+        end else if (vif.cmd.kind == CMD_RD || vif.cmd.kind == CMD_WR) begin
+          drops_then_burst[drop_next_style]++;
+          drop_next_watch = 1'b0;
+        end
+      end
+
+      // A drop set in the cycle before counts when the acknowledge fell under a high
+      // request. One that fell with the request is an ordinary release, so the next
+      // window of the job is tried.
+      if (drop_fired) begin
+        drop_fired = 1'b0;
+        if (ack) begin
+          drop_error = $sformatf("cycle %0d: subch %0d acknowledge still high after the controller's drop",
+                                 now, v);
+        end else if (req) begin
+          drops_taken[drop_style]++;
+          if (drop_drift_waiting()) drops_drift_waiting++;
+          drop_armed = 1'b0;
+          drop_next_watch = 1'b1;
+          drop_next_style = drop_style;
+          $display("cycle %0d: subch %0d acknowledge dropped (%s, %0d cycles into its window, after %0d bursts and %0d MRRs)",
+                   now, v, drop_style.name(), drop_in_window, drop_bursts, drop_mrrs);
+        end else begin
+          fences.armed[v] = 1'b0;
+          drops_missed++;
+          drop_counting = 1'b0;
+          drop_window++;
+          if (++drop_tries >= DropTries) drop_armed = 1'b0;
+        end
+      end
+
+      if (drop_armed && !drop_fired && mstr_rise_count[v] == drop_window) begin
+        if (req && ack) begin
+          if (!drop_counting) begin
+            drop_counting = 1'b1;
+            drop_in_window = 0;
+            drop_bursts = 0;
+            drop_mrrs = 0;
+            drop_countdown = -1;
+          end
+          drop_in_window++;
+          if (cmd_here && (vif.cmd.kind == CMD_RD || vif.cmd.kind == CMD_WR)) begin
+            drop_bursts++;
+            if (drop_style == DROP_BURST && drop_countdown < 0 && drop_bursts >= drop_param &&
+                (!drop_need_drift || drop_drift_waiting()))
+              drop_countdown = int'(drop_delay);
+          end
+          if (cmd_here && vif.cmd.kind == CMD_MRR) begin
+            drop_mrrs++;
+            if (drop_style == DROP_MRR && drop_countdown < 0 && drop_mrrs >= drop_param &&
+                (!drop_need_drift || drop_drift_waiting()))
+              drop_countdown = int'(drop_delay);
+          end
+          if (drop_style == DROP_OFFSET && drop_in_window == longint'(drop_param))
+            drop_countdown = 0;
+          if (drop_countdown == 0) begin
+            fences.predict(v, ERR_MSTR_ACK_DROP, REF_MSTR_ACK_DROP, 0);
+            mstr_mc[v].drop_now = 1'b1;
+            drop_fired = 1'b1;
+            drop_countdown = -1;
+          end else if (drop_countdown > 0) begin
+            drop_countdown--;
+          end
+        end else if (drop_counting && !req) begin
+          drop_counting = 1'b0;
+          drop_window++;
+          if (++drop_tries >= DropTries) drop_armed = 1'b0;
+        end
+      end
+    endfunction
+
+    // Counts of the tracking pages net to zero inside their own PHY-master windows and for
+    // LoopGuard cycles after each acknowledge fall, on top of the guard of the loop log.
+    // Without this, the exact cycle in which the block starts counting again after a
+    // window moves an integrator that sits next to the dead band across it now and then.
+    logic [MaxSubch-1:0] drop_tracked;
+    longint drop_ack_fall[MaxSubch];
+    bit drop_ack_seen[MaxSubch];
+
+    // The bench's random backpressure counts only the refused cycles against the port-stall
+    // limit, while a refused write that alternates with the other source's writes also
+    // counts in the cycles in which that write is on offer (Port stalls). We hold both
+    // readies high while the port-stall model has an open window within three cycles of
+    // the limit, so that the PHY meets it.
+    bit drop_pace_on;
+    bit drop_ready_held;
+    int unsigned drop_cmd_pct;
+    int unsigned drop_dly_pct;
+
+    function void drop_pace();
+      bit at_limit;
+      at_limit = 1'b0;
+      for (int s = 0; s < num_subch; s++)
+        if ((stall_model.slice_open[s] || stall_model.upd_open[s]) &&
+            stall_model.count[s] + 3 >= stall_model.limit[s])
+          at_limit = 1'b1;
+      if (at_limit && !drop_ready_held) begin
+        drop_ready_held = 1'b1;
+        cmd_ready_pct = 100;
+        dly_ready_pct = 100;
+      end else if (!at_limit && drop_ready_held) begin
+        drop_ready_held = 1'b0;
+        cmd_ready_pct = drop_cmd_pct;
+        dly_ready_pct = drop_dly_pct;
+      end
+    endfunction
+
+    function longint drop_worst_stall();
+      longint worst;
+      worst = 0;
+      for (int s = 0; s < num_subch; s++)
+        if (stall_model.worst_count[s] > worst) worst = stall_model.worst_count[s];
+      return worst;
+    endfunction
+
+    function void drop_guard();
+      if (drop_pace_on) drop_pace();
+      for (int s = 0; s < num_subch; s++) begin
+        if (!drop_tracked[s]) continue;
+        if (!vif.phymstr_ack[s] && drop_ack_seen[s]) drop_ack_fall[s] = now;
+        drop_ack_seen[s] = vif.phymstr_ack[s];
+        if (vif.phymstr_req[s] || vif.phymstr_ack[s] || now - drop_ack_fall[s] <= LoopGuard)
+          plants[s].pd_balanced = 1'b1;
+      end
+    endfunction
+
+    task drop_watch();
+      forever begin
+        @(posedge vif.clk);
+        #2;
+        if (vif.block_rst_n && drop_on) drop_sample();
+        if (vif.block_rst_n) drop_guard();
+        if (drop_error != "") tb_fail(drop_error);
+      end
+    endtask
+
+    // The first page after the victim in round-robin order that holds a job holds a
+    // write-drift job that has not had a window yet, so the next owner's first use of the
+    // compare is likely an MRR. Deficits can make the scheduler pass that page, so this
+    // is a bias and not a certainty.
+    function bit drop_drift_waiting();
+      for (int k = 1; k < num_subch; k++) begin
+        int unsigned s;
+        s = (drop_victim + k) % num_subch;
+        if (drop_in_hand[s] && !vif.fenced[s])
+          return drop_kinds[s] == NumKinds'(1 << KIND_WR_DRIFT) &&
+                 mstr_rise_count[s] == drop_rises_at[s];
+      end
+      return 1'b0;
+    endfunction
+
+    // A drop in a later window of the victim, counted from the windows it has had. From
+    // the victim's third job on, more than half of the drops in a code step or an MRR wait
+    // also wait for a write-drift job next in line, which is where a step or capture left
+    // behind by the lost window would meet the next owner's MRR.
+    function void arm_drop(drop_style_e style, int unsigned ahead, int unsigned param,
+                           int unsigned delay);
+      drop_armed = 1'b1;
+      drop_need_drift = style != DROP_OFFSET && drop_submits[drop_victim] > 2 && urange(0, 99) < 60;
+      drop_style = style;
+      drop_window = mstr_rise_count[drop_victim] + longint'(ahead);
+      drop_param = param;
+      drop_delay = delay;
+      drop_tries = 0;
+      drop_counting = 1'b0;
+      drop_countdown = -1;
+    endfunction
+
+    // Measurements of one page dropped from the training model before its next job, so
+    // that neither a sweep cut by a fence nor the first gate samples of an earlier job
+    // stand in for the new ones
+    function void forget_page(int unsigned s);
+      longint first;
+      longint last;
+      longint keys[$];
+      for (int f = 0; f < 2; f++)
+        for (int r = 0; r < num_ranks; r++)
+          for (int d = 0; d < num_bits; d++) begin
+            int unsigned lane;
+            lane = train.dq_lane(f, s, r, d);
+            train.dq_fresh[lane] = 1'b0;
+            for (int c = 0; c < num_codes; c++) begin
+              train.dq_errors[lane * num_codes + c] = 0;
+              train.dq_bursts[lane * num_codes + c] = 0;
+            end
+          end
+      for (int r = 0; r < num_ranks; r++)
+        for (int n = 0; n < num_nibbles; n++) begin
+          int unsigned lane;
+          lane = train.nibble_lane(s, r, n);
+          train.wl_fresh[lane] = 1'b0;
+          train.gate_fresh[lane] = 1'b0;
+          for (int c = 0; c < num_codes; c++) begin
+            train.wl_ones[lane * num_codes + c] = 0;
+            train.wl_count[lane * num_codes + c] = 0;
+          end
+        end
+      first = longint'(train.nibble_lane(s, 0, 0)) * num_codes * num_codes;
+      last = longint'(train.nibble_lane(s, num_ranks - 1, num_nibbles - 1) + 1) * num_codes *
+             num_codes;
+      foreach (train.gate_count[key]) if (key >= first && key < last) keys.push_back(key);
+      foreach (keys[i]) begin
+        train.gate_ones.delete(keys[i]);
+        train.gate_count.delete(keys[i]);
+        if (train.gate_first_count.exists(keys[i])) begin
+          train.gate_first_ones.delete(keys[i]);
+          train.gate_first_count.delete(keys[i]);
+        end
+      end
+    endfunction
+
+    // Kinds of a job: write drift often, so that a page with an MRR first is usually
+    // waiting when the victim loses its window
+    function logic [NumKinds-1:0] drop_draw_kinds(bit victim);
+      int unsigned pick;
+      pick = urange(0, 99);
+      if (victim) begin
+        if (pick < 25) return NumKinds'(1 << KIND_WR_DRIFT);
+        if (pick < 50) return NumKinds'(1 << KIND_WR_LEVEL);
+        if (pick < 62) return NumKinds'(1 << KIND_RD_GATE);
+        if (pick < 75) return NumKinds'(1 << KIND_RD_CENTER);
+        if (pick < 88) return NumKinds'(1 << KIND_WR_CENTER);
+        if (pick < 94) return NumKinds'((1 << KIND_WR_LEVEL) | (1 << KIND_WR_DRIFT));
+        return NumKinds'((1 << KIND_RD_GATE) | (1 << KIND_RD_CENTER));
+      end
+      if (pick < 50) return NumKinds'(1 << KIND_WR_DRIFT);
+      if (pick < 63) return NumKinds'(1 << KIND_WR_LEVEL);
+      if (pick < 71) return NumKinds'(1 << KIND_RD_GATE);
+      if (pick < 81) return NumKinds'(1 << KIND_RD_CENTER);
+      if (pick < 90) return NumKinds'(1 << KIND_WR_CENTER);
+      if (pick < 94) return NumKinds'((1 << KIND_WR_LEVEL) | (1 << KIND_WR_CENTER));
+      if (pick < 97) return NumKinds'((1 << KIND_RD_GATE) | (1 << KIND_RD_CENTER));
+      return NumKinds'((1 << KIND_WR_LEVEL) | (1 << KIND_WR_DRIFT));
+    endfunction
+
+    // A job in a random class on one rank or two. Write centering reads its bursts back,
+    // so it runs only on ranks whose reads work, after a read centering there or behind
+    // one in the same job.
+    task drop_submit(int unsigned s, logic [NumKinds-1:0] kinds);
+      logic [15:0] offset;
+      logic [MaxRanks-1:0] ranks;
+      if (urange(0, 99) < 70) begin
+        ranks = MaxRanks'(1 << urange(0, num_ranks - 1));
+      end else if (num_ranks <= 2) begin
+        ranks = all_ranks();
+      end else begin
+        ranks = MaxRanks'(1 << urange(0, num_ranks - 1));
+        while ($countones(ranks) < 2) ranks |= MaxRanks'(1 << urange(0, num_ranks - 1));
+      end
+      if (kinds[KIND_WR_CENTER] && !kinds[KIND_RD_CENTER]) begin
+        if ((ranks & drop_read_ok[s]) != '0) ranks &= drop_read_ok[s];
+        else kinds[KIND_RD_CENTER] = 1'b1;
+      end
+      case (urange(0, 2))
+        0: offset = PageJobInitial;
+        1: offset = PageJobFirmware;
+        default: offset = PageJobPeriodic;
+      endcase
+      forget_page(s);
+      drop_kinds[s] = kinds;
+      drop_ranks[s] = ranks;
+      drop_in_hand[s] = 1'b1;
+      drop_rises_at[s] = mstr_rise_count[s];
+      drop_submits[s]++;
+      if (drop_trace)
+        $display("cycle %0d: subch %0d job %0d submitted, kinds 0x%02h ranks %b", now, s,
+                 drop_submits[s], kinds, ranks);
+      apb.write(page_addr(s, offset), {20'h0, 4'(ranks), 1'b0, 7'(kinds)});
+    endtask
+
+    // A victim job and where its window is lost, if it is. The first job tries to lose its
+    // window while an MRR waits for data and the second inside a code step of write
+    // leveling, so that a run has both.
+    task drop_victim_job(bit final_job);
+      logic [NumKinds-1:0] kinds;
+      bit sweeps;
+      int unsigned pick;
+      int unsigned v;
+      v = drop_victim;
+      if (final_job) begin
+        drop_submit(v, drop_draw_kinds(1'b1));
+        return;
+      end
+      if (drop_submits[v] == 0) begin
+        drop_submit(v, NumKinds'(1 << KIND_WR_DRIFT));
+        arm_drop(DROP_MRR, 1, urange(1, 2), urange(0, 10));
+        return;
+      end
+      if (drop_submits[v] == 1) begin
+        drop_submit(v, NumKinds'(1 << KIND_WR_LEVEL));
+        arm_drop(DROP_BURST, urange(1, 3), urange(1, 9), urange(0, 2));
+        return;
+      end
+      kinds = drop_draw_kinds(1'b1);
+      drop_submit(v, kinds);
+      if (urange(0, 99) >= 70) return;
+      sweeps = (kinds & NumKinds'((1 << KIND_WR_LEVEL) | (1 << KIND_RD_GATE) |
+                                  (1 << KIND_RD_CENTER) | (1 << KIND_WR_CENTER))) != '0;
+      pick = urange(0, 99);
+      if (sweeps && pick < 55) arm_drop(DROP_BURST, urange(1, 3), urange(1, 9), urange(0, 2));
+      else if (!sweeps && pick < 60) arm_drop(DROP_MRR, 1, urange(1, 2), urange(0, 10));
+      else arm_drop(DROP_OFFSET, sweeps ? urange(1, 3) : 1, urange(1, sweeps ? 480 : 240), 0);
+    endtask
+
+    // Every center of a completed job against the training model and the plant
+    task check_drop_job(int unsigned s);
+      int unsigned none[MaxBits];
+      int unsigned zeros[MaxNibbles];
+      foreach (none[d]) none[d] = 0;
+      foreach (zeros[n]) zeros[n] = 0;
+      for (int r = 0; r < num_ranks; r++) begin
+        if (!drop_ranks[s][r]) continue;
+        if (drop_kinds[s][KIND_WR_LEVEL]) check_wl(s, r, '0, zeros);
+        if (drop_kinds[s][KIND_RD_GATE]) check_gate(s, r, '0, zeros, zeros, 1'b0);
+        if (drop_kinds[s][KIND_RD_CENTER]) check_dq(DLY_RD_DQ, s, r, '0, none);
+        if (drop_kinds[s][KIND_WR_CENTER]) check_dq(DLY_WR_DQ, s, r, '0, none);
+      end
+      report_misses($sformatf("subch %0d job %0d, kinds 0x%02h ranks %b", s, drop_done[s],
+                              drop_kinds[s], drop_ranks[s]));
+    endtask
+
+    // A job-done interrupt: the count moves by one for the job in hand, which is checked
+    task drop_job_done(int unsigned s);
+      logic [31:0] data;
+      apb.write(page_addr(s, PageIrqStatus), 32'h2);
+      read_field(s, PageJobCount, data);
+      if (data[15:0] == 16'(drop_done[s])) return;
+      if (!drop_in_hand[s] || data[15:0] != 16'(drop_done[s] + 1))
+        tb_fail($sformatf("subch %0d job count %0d, %0d jobs completed before and %0d in hand",
+                          s, data[15:0], drop_done[s], drop_in_hand[s]));
+      if (s == drop_victim) drop_armed = 1'b0;
+      drop_done[s]++;
+      drop_in_hand[s] = 1'b0;
+      if (drop_kinds[s][KIND_RD_CENTER]) drop_read_ok[s] |= drop_ranks[s];
+      if (drop_trace) $display("cycle %0d: subch %0d job done, %0d so far", now, s, drop_done[s]);
+      check_drop_job(s);
+      if (s == drop_victim) drop_clean = 1'b1;
+    endtask
+
+    // The victim fenced for its drop alone, nothing of it while fenced, then the recovery
+    // and its cleanup window, which may lose its window too
+    task drop_fence();
+      logic [31:0] data;
+      longint start;
+      longint latency;
+      longint rises;
+      int unsigned commands;
+      int unsigned writes;
+      int unsigned v;
+      v = drop_victim;
+      drop_fences++;
+      latency = fences.latency(v);
+      if (latency < 1 || latency > 1 + FenceFlagLatency)
+        tb_fail($sformatf("subch %0d fence flag %0d cycles after the acknowledge fell, expected 1 to %0d",
+                          v, latency, 1 + FenceFlagLatency));
+      if (drops_taken[0] + drops_taken[1] + drops_taken[2] != drop_fences)
+        tb_fail($sformatf("subch %0d fence %0d after %0d drops", v, drop_fences,
+                          drops_taken[0] + drops_taken[1] + drops_taken[2]));
+      read_field(v, PageStatus, data);
+      if (!data[StFenced]) tb_fail($sformatf("subch %0d status 0x%08h while fenced", v, data));
+      read_field(v, PageError, data);
+      if (data[17:0] != 18'(1 << ERR_MSTR_ACK_DROP))
+        tb_fail($sformatf("subch %0d ERROR 0x%05h, expected the acknowledge drop alone", v,
+                          data[17:0]));
+      // a handshake record has kind, rank, nibble and bit zero
+      read_field(v, PageErrorInfo, data);
+      if (data[17:0] != 18'(ERR_MSTR_ACK_DROP))
+        tb_fail($sformatf("subch %0d ERROR_INFO 0x%05h, expected a handshake record 0x%05h", v,
+                          data[17:0], 18'(ERR_MSTR_ACK_DROP)));
+      read_field(v, PageFenceCount, data);
+      if (data[15:0] != 16'(drop_fences))
+        tb_fail($sformatf("subch %0d fence count %0d after %0d fences", v, data[15:0],
+                          drop_fences));
+      read_field(v, PageIrqStatus, data);
+      if ((data[3:0] & 4'h5) != 4'h5)
+        tb_fail($sformatf("subch %0d IRQ_STATUS 0x%01h without the fence and error bits", v,
+                          data[3:0]));
+
+      // the job in hand either completed just before or was ended by the fence
+      read_field(v, PageJobCount, data);
+      if (drop_in_hand[v] && data[15:0] == 16'(drop_done[v] + 1)) begin
+        $display("subch %0d job completed at the drop", v);
+        drop_job_done(v);
+      end else if (data[15:0] != 16'(drop_done[v])) begin
+        tb_fail($sformatf("subch %0d job count %0d at the fence, %0d jobs completed", v,
+                          data[15:0], drop_done[v]));
+      end
+      if (drop_in_hand[v]) drop_dropped++;
+      drop_in_hand[v] = 1'b0;
+      read_field(v, PageDroppedCount, data);
+      if (data[15:0] != 16'(drop_dropped))
+        tb_fail($sformatf("subch %0d DROPPED_COUNT %0d, %0d jobs ended by its fences", v,
+                          data[15:0], drop_dropped));
+      drop_armed = 1'b0;
+      drop_clean = 1'b0;
+
+      // fenced: no request, command or delay write of the victim
+      rises = mstr_rise_count[v];
+      commands = monitor.commands_to[v];
+      writes = monitor.writes_to[v];
+      ticks(urange(0, 1500));
+      if (mstr_rise_count[v] != rises || monitor.commands_to[v] != commands ||
+          monitor.writes_to[v] != writes || vif.phyupd_req[v] || !vif.fenced[v])
+        tb_fail($sformatf("subch %0d active while fenced: %0d requests, %0d commands, %0d writes",
+                          v, mstr_rise_count[v] - rises, monitor.commands_to[v] - commands,
+                          monitor.writes_to[v] - writes));
+
+      // recovery, with a drop in the cleanup window now and then
+      apb.write(page_addr(v, PageError), 32'h0003_FFFF);
+      apb.write(page_addr(v, PageIrqStatus), 32'hF);
+      if (drop_next_style != DROP_OFFSET && urange(0, 99) < 20)
+        arm_drop(DROP_OFFSET, 1, urange(1, 150), 0);
+      recover(v);
+      start = now;
+      forever begin
+        read_field(v, PageStatus, data);
+        if (vif.fenced[v]) return;
+        if (!data[StDirty] && !data[StFenced]) break;
+        if (now - start > 60000)
+          tb_fail($sformatf("subch %0d status 0x%08h 60000 cycles after the recover write", v,
+                            data));
+        ticks(32);
+      end
+      drop_armed = 1'b0;
+      read_field(v, PageIrqStatus, data);
+      if (!data[3])
+        tb_fail($sformatf("subch %0d IRQ_STATUS 0x%01h after the recovery, no recovered bit", v,
+                          data[3:0]));
+      apb.write(page_addr(v, PageIrqStatus), 32'h8);
+      $display("cycle %0d: subch %0d recovered after fence %0d", now, v, drop_fences);
+    endtask
+
+    // One poll: completions, the victim's fence, and new jobs while the run lasts
+    task drop_poll(logic [MaxSubch-1:0] active, bit submit_more);
+      logic [31:0] data;
+      apb.read(GlbIrqSummary, data);
+      for (int s = 0; s < num_subch; s++) if (active[s] && data[s]) drop_job_done(s);
+      if (vif.fenced[drop_victim]) drop_fence();
+      if (submit_more)
+        for (int s = 0; s < num_subch; s++)
+          if (active[s] && !drop_in_hand[s] && !vif.fenced[s]) begin
+            if (s == drop_victim) drop_victim_job(1'b0);
+            else drop_submit(s, drop_draw_kinds(1'b0));
+          end
+      ticks(16);
+    endtask
+
+    function bit drop_jobs_in_hand(logic [MaxSubch-1:0] active);
+      for (int s = 0; s < num_subch; s++) if (active[s] && drop_in_hand[s]) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // Several pages run random jobs of the example tables, some with tracking, while the
+    // controller drops the acknowledges of one victim page at random points of random
+    // windows. Only the victim is fenced, with the drop as its cause, and every job of
+    // every page, the victim's after each recovery included, commits what the training
+    // model predicts. The tracking pages' moves go to the NumPy loop model, which finds
+    // any move that was lost or not predicted.
+    task test_mstr_drop_random();
+      logic [MaxSubch-1:0] active;
+      logic [MaxSubch-1:0] tracked;
+      logic [31:0] data;
+      int unsigned pages[MaxSubch];
+      int unsigned count;
+      int unsigned tracked_count;
+      int unsigned victim;
+      int unsigned longest_interval;
+      int unsigned total_jobs;
+      longint origin;
+      longint start;
+      longint stop_at;
+
+      if (num_subch < 3) tb_fail("the test needs at least three subchannels");
+      drop_trace = $test$plusargs("drop_trace");
+      monitor.cycle_budget = monitor.cycle + DropBudget;
+      origin = now;
+      example_start();
+      set_backpressure(urange(85, 100), urange(85, 100));
+      drop_cmd_pct = cmd_ready_pct;
+      drop_dly_pct = dly_ready_pct;
+      drop_ready_held = 1'b0;
+      drop_pace_on = 1'b1;
+
+      // pages with jobs, the victim among them, and tracking on one or two of the others
+      for (int s = 0; s < num_subch; s++) pages[s] = s;
+      for (int i = num_subch - 1; i > 0; i--) begin
+        int unsigned j;
+        int unsigned swap;
+        j = urange(0, i);
+        swap = pages[i];
+        pages[i] = pages[j];
+        pages[j] = swap;
+      end
+      count = urange(3, num_subch);
+      active = '0;
+      for (int i = 0; i < count; i++) active[pages[i]] = 1'b1;
+      victim = pages[urange(0, count - 1)];
+      tracked = '0;
+      tracked_count = urange(1, 2);
+      for (int i = 0; i < count && tracked_count != 0; i++)
+        if (pages[i] != victim) begin
+          tracked[pages[i]] = 1'b1;
+          tracked_count--;
+        end
+      focus = victim;
+      drop_victim = victim;
+      for (int s = 0; s < MaxSubch; s++) drop_ack_fall[s] = -1000000;
+      drop_tracked = tracked;
+      $display("MSTR_DROP_SETUP pages=%b victim=%0d tracking=%b command_ready=%0d delay_ready=%0d budget=%0d",
+               active, victim, tracked, cmd_ready_pct, dly_ready_pct, DropBudget);
+
+      // plants: leveling edges with write eyes on them, gate edges, read eyes, and eyes
+      // shared by each nibble where read DQS is trained for tracking
+      for (int s = 0; s < num_subch; s++) begin
+        plants[s].vref_model = 1'b0;
+        make_wl_plant(s);
+        for (int r = 0; r < num_ranks; r++)
+          for (int n = 0; n < num_nibbles; n++) plants[s].gate_edge[r][n] = gate_edge_pick();
+        if (tracked[s]) begin
+          make_dqs_eyes(s);
+          plants[s].drift_period = 0;
+        end else begin
+          make_plain_eyes(s);
+        end
+        mstr_mc[s].ack_min = 1;
+        mstr_mc[s].ack_max = 6;
+      end
+
+      program_example_tables();
+      if (tracked != '0)
+        write_step(KIND_RD_CENTER, 4, step_sweep(DLY_RD_DQS, 1'b0, 1'b0, setup.hyst,
+                                                 setup.threshold, setup.bursts,
+                                                 setup.burst_gap, setup.settle, setup.pattern));
+      for (int s = 0; s < num_subch; s++) begin
+        drop_done[s] = 0;
+        drop_submits[s] = 0;
+        drop_in_hand[s] = 1'b0;
+        drop_read_ok[s] = tracked[s] ? all_ranks() : '0;
+        if (!active[s]) begin
+          apb.write(page_addr(s, PageCtrl), 32'h0);
+          continue;
+        end
+        apb.write(page_addr(s, PageIrqEnable), 32'h2);
+        if (s == victim) apb.write(page_addr(s, PageRecoverTime), urange(16, 128));
+        apb.write(page_addr(s, PageCtrl), 32'h1);
+      end
+      enable_engine();
+      wait_clean(active, 200000);
+
+      // read DQS trained on every rank of the tracking pages, then the example read
+      // centering table back and tracking on, with its moves logged for the loop model
+      longest_interval = 0;
+      if (tracked != '0) begin
+        for (int s = 0; s < num_subch; s++)
+          if (tracked[s]) submit_kinds(s, NumKinds'(1 << KIND_RD_CENTER), all_ranks());
+        wait_jobs(tracked, 1, 400000);
+        for (int s = 0; s < num_subch; s++) begin
+          if (!tracked[s]) continue;
+          drop_done[s] = 1;
+          apb.write(page_addr(s, PageIrqStatus), 32'h2);
+          for (int r = 0; r < num_ranks; r++)
+            for (int n = 0; n < num_nibbles; n++) begin
+              apb.read(shadow_addr(s, r, n, SlotRdDqs), data);
+              if (!data[8])
+                tb_fail($sformatf("subch %0d rank %0d nibble %0d read DQS not committed", s, r, n));
+            end
+        end
+        write_step(KIND_RD_CENTER, 4, ExampleTables[KIND_RD_CENTER][4]);
+        loop_open("mstr_drop_random");
+        for (int s = 0; s < num_subch; s++) begin
+          int unsigned interval;
+          if (!tracked[s]) continue;
+          interval = urange(1024, 4096);
+          if (interval > longest_interval) longest_interval = interval;
+          set_loop(s, 16, 2, 1, 1, interval);
+          plants[s].drift_period = DriftPeriod;
+          plants[s].drift_origin = plants[s].cycle;
+          plants[s].pd_jitter = 1;
+          plants[s].pd_gain = 4;
+        end
+        tracking_on(tracked, 1'b1);
+      end
+      $display("cycle %0d: bring-up done, %0d cycles", now, now - origin);
+
+      // jobs on every page while the victim loses windows
+      drop_on = 1'b1;
+      start = now;
+      stop_at = now + DropRunCycles;
+      while (now < stop_at) drop_poll(active, 1'b1);
+      while (drop_jobs_in_hand(active) || vif.fenced[victim]) begin
+        drop_poll(active, 1'b0);
+        if (now - start > DropRunCycles + DropDrainCycles)
+          tb_fail($sformatf("jobs still in hand %0d cycles after the last submit", DropDrainCycles));
+      end
+
+      // a last victim job with no drop, when the last thing it saw was a fence
+      drop_armed = 1'b0;
+      if (!drop_clean) begin
+        drop_victim_job(1'b1);
+        while (drop_in_hand[victim]) begin
+          drop_poll(active, 1'b0);
+          if (vif.fenced[victim]) tb_fail("victim fenced with no drop armed");
+          if (now - start > DropRunCycles + DropDrainCycles)
+            tb_fail("the victim's last job did not complete");
+        end
+      end
+      drop_on = 1'b0;
+      $display("cycle %0d: jobs done, %0d cycles after the first submit", now, now - start);
+      $display("port-stall model: worst window count %0d against a limit of %0d",
+               drop_worst_stall(), stall_model.port_stall);
+
+      // quiet counts let the last tracking moves land before the log closes
+      if (tracked != '0) begin
+        for (int s = 0; s < num_subch; s++) if (tracked[s]) plants[s].pd_force = PD_BALANCED;
+        ticks(3 * longest_interval + 2000);
+        loop_close_and_check();
+      end
+
+      // the other pages untouched apart from their jobs, the victim with its fences
+      total_jobs = 0;
+      for (int s = 0; s < num_subch; s++) begin
+        total_jobs += drop_done[s];
+        if (s == victim) continue;
+        check_untouched(s, drop_done[s]);
+        read_field(s, PageDroppedCount, data);
+        if (data[15:0] != 0) tb_fail($sformatf("subch %0d DROPPED_COUNT %0d", s, data[15:0]));
+        if (active[s] && drop_done[s] < (tracked[s] ? 2 : 1))
+          tb_fail($sformatf("subch %0d completed %0d jobs", s, drop_done[s]));
+        for (int r = 0; r < num_ranks; r++)
+          for (int n = 0; n < num_nibbles; n++)
+            if (wr_moves[s][r][n].size() != 0)
+              tb_fail($sformatf("subch %0d rank %0d nibble %0d: write DQS tracking move with no baseline count",
+                                s, r, n));
+      end
+      read_field(victim, PageStatus, data);
+      if (data[StFenced] || data[StDirty] || vif.fenced[victim])
+        tb_fail($sformatf("victim status 0x%08h at the end", data));
+      read_field(victim, PageFenceCount, data);
+      if (data[15:0] != 16'(drop_fences))
+        tb_fail($sformatf("victim fence count %0d, %0d drops", data[15:0], drop_fences));
+      read_field(victim, PageJobCount, data);
+      if (data[15:0] != 16'(drop_done[victim]))
+        tb_fail($sformatf("victim job count %0d, %0d jobs completed", data[15:0],
+                          drop_done[victim]));
+      if (plants[victim].errors != 0)
+        tb_fail($sformatf("plant of subch %0d: %s", victim, plants[victim].first_error));
+      if (train.stray != 0)
+        tb_fail($sformatf("%0d returned bursts or samples with no command outstanding",
+                          train.stray));
+
+      $display("MSTR_DROP_RESULT victim=%0d fences=%0d offset=%0d burst=%0d mrr=%0d with_release=%0d drift_waiting=%0d then_mrr=%0d,%0d,%0d then_burst=%0d,%0d,%0d jobs=%0d victim_jobs=%0d victim_ended=%0d cycles=%0d truth_misses=%0d",
+               victim, drop_fences, drops_taken[DROP_OFFSET], drops_taken[DROP_BURST],
+               drops_taken[DROP_MRR], drops_missed, drops_drift_waiting,
+               drops_then_mrr[DROP_OFFSET], drops_then_mrr[DROP_BURST], drops_then_mrr[DROP_MRR],
+               drops_then_burst[DROP_OFFSET],
+               drops_then_burst[DROP_BURST], drops_then_burst[DROP_MRR], total_jobs,
+               drop_done[victim], drop_dropped, now - origin, truth_misses.size());
+      if (drop_fences < DropMinimum || drops_taken[DROP_BURST] == 0 || drops_taken[DROP_MRR] == 0)
+        tb_fail($sformatf("%0d drops (%0d in code steps, %0d in MRR waits), the test needs %0d with one of each",
+                          drop_fences, drops_taken[DROP_BURST], drops_taken[DROP_MRR],
+                          DropMinimum));
+      if (drop_done[victim] == 0) tb_fail("the victim completed no job");
+    endtask
+
     task run(string name);
       int unsigned weights[MaxSubch];
       case (name)
@@ -2914,6 +3653,15 @@ package coc_tb_share_pkg;
             stop_watch();
           join_none
           test_batch_stop();
+          check_observers();
+        end
+        "mstr_drop_random": begin
+          start_observers();
+          fork
+            loop_watch();
+            drop_watch();
+          join_none
+          test_mstr_drop_random();
           check_observers();
         end
         "grant_upd_held": begin
