@@ -1040,9 +1040,9 @@ issued. The device of nibble ``n`` returns its 8-bit value on DQ ``4n``, bit
 ``i`` on beat ``i``.
 
 A code step or an MRR capture lives only as long as the slice that started it.
-The sequencer clears the compare (``clear_i`` of ``coc_cmp``) in the cycle in
-which the owner's window is lost and in every cycle in which no slice runs.
-The clear ends the step and the MRR capture at once and empties the compare
+The sequencer clears the compare (``clear_i`` of ``coc_cmp``) from the cycle
+in which the owner's window is lost until the next slice starts, and in every
+cycle in which no slice runs. The clear ends the step and the MRR capture at once and empties the compare
 pipeline, and it wins over a step start or an MRR start in the same cycle.
 From the next cycle on, no step result, data timeout or MRR result of the cut
 step or MRR comes out, so the next owner always finds the compare idle. The
