@@ -596,10 +596,10 @@ There are five kinds today:
   bits, and the largest move is 31 or more at every shipped code width, so
   only the proof build's 4-bit codes reach it.
 
-Measured with ``make coverage`` over 115 tests (the first seed of every
-default-build test that is not a known issue), the RTL has 98.0% of its line
-points (901 of 919) and 97.3% of its branch points (1,261 of 1,296), with 34
-points excluded by 16 rules, and all 32 cover points are hit. The targets are
+Measured with ``make coverage`` over the 123 default-build runs named in
+``dv/coverage/coverage.list``, the RTL has 98.3% of its line points (966 of
+983) and 97.4% of its branch points (1,313 of 1,348), with 26 points excluded
+by 15 rules, and all 34 cover points are hit. The targets are
 met, so ``make coverage`` is part of the CI command. The fence by the
 ownership watchdog is no longer a plan point. The slice limit is clamped at
 ``4,096 - 16 - PORT_STALL`` and a slice releases by its limit plus its

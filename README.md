@@ -143,7 +143,7 @@ See the known issues below for what is not built or not yet shown by a test.
 | tracked read DQS distance from the true phase after lock | 2 steps | 2 steps at the top level (`track_ramp`, seeds 1 and 2, eight subchannels, default loop registers, a detector of 4 net counts per cycle and step, lock within 12,462 cycles); 1.25 and 1.21 steps in the tracking unit test (`pi_numpy`, lock within 30,223 cycles). While every page retrains without a break (`track_retrain_ramp`, seeds 1 and 2, largest distance): 2 steps at eight and at two pages on the default build, 1 step at one page alone on the minimum build | `make test` |
 | mutants: 30 one-line RTL faults, each killed by its test or proved equivalent | every row, at most two waived | 25 killed by their catching tests, 5 proved equivalent by complete SymbiYosys miters (M08, M17, M21, M22, M26, with two invariants of `coc_regs` proved for M08 and M26), none waived. M24 left the table when its line was rewritten, and M34 was drawn in its place | `make mutants-ci` |
 | the four invariants at the proof build | proved | window and ownership proved by induction, step limit proved unbounded, budget per window proved by k-induction (k = 33), grant bound checked to 88 cycles only, with the tracking batch drain left free | `make formal` |
-| RTL line and branch coverage, default build, the runs of the regression named in `dv/coverage/coverage.list` (121 runs), and the plan's cover points (32 covers) | 90%, every cover point hit | 98.3% of line points (963 of 980), 97.1% of branch points (1,309 of 1,348), 32 of 32 cover points hit, with the exclusions and their reasons in `dv/coverage/exclusions.txt` | `make coverage` |
+| RTL line and branch coverage, default build, the runs of the regression named in `dv/coverage/coverage.list` (123 runs), and the plan's cover points (34 covers) | 90%, every cover point hit | 98.3% of line points (966 of 983), 97.4% of branch points (1,313 of 1,348), 34 of 34 cover points hit, with the exclusions and their reasons in `dv/coverage/exclusions.txt` | `make coverage` |
 | setup slack at 333 MHz, slow corner, after synthesis | 0 ps or more | +502.4 ps, no failing endpoint, worst hold slack +1.7 ps at the fast corner with ideal clocks (221,710 cells, 34,784.8 um2 with 19 RAM macros) | `make synth` |
 | layout at 333 MHz, slow and fast corners: worst setup and hold slack, unrouted nets, router violations | 0 ps or more, none, none | met by every unit of the minimum build of the design as it stands, each laid out as its own top (up to 25,793 cells after layout): worst +517.2 ps setup and +5.8 ps hold, +317.5 ps setup and +75.8 ps hold on the paths to the outputs through the flops' clears, no unrouted net, no router violation (table below) | `make pnr` |
 | gate-level test of the synthesized minimum build from X: control outputs known after reset, reset values, one read centering job against a plant | passes | passes on the minimum build of the design as it stands (87,370 cells and one RAM macro, 8,852 checked cycles, a read centering job of 5,104 cycles in 5 windows with all 20 centers as expected, 4 of them on eyes that wrap past code zero) | `make pnr` |
