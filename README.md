@@ -398,7 +398,7 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   written from the macros' pin lists and the RAM wrappers, not from a vendor
   model.
 - The testbench is folded into shared tasks in every layer, the sharing and
-  slice layers included. `duplicates` still lists 55 pairs of places in
-  `dv/tb`, most of them step-table programming of the same shape for
+  slice layers included. `duplicates` run in `dv/tb` still lists 54 pairs of
+  places there, most of them step-table programming of the same shape for
   different kinds and the end of each layer's test dispatch, which we have
   left as they are.
