@@ -296,10 +296,10 @@ missed target or a weakness found by a probe, a proof or by reasoning.
   every rank, because the block keeps no pending move or shadow code across a
   reset. Found by reasoning. No test checks the ranks after such a reset.
 - `.ci/run` is near the half-hour aim only on eight cores. On a clean clone
-  of the design as it stands, on eight cores shared with a few small runs,
-  it passed in 23 minutes (1,379 s) with 358 tests. Restricted to two
-  cores of its own (`taskset -c 6,7`) on the same clone, it passed in 54
-  minutes (3,256 s), well inside the 120-minute limit. Mutant M15, whose
+  of the design as it stands, on eight cores, it passed in 21 minutes
+  (1,256 s) with 368 tests. Restricted to two cores of its own
+  (`taskset -c 6,7`) on a clean clone of the same design, it passed in 46
+  minutes (2,764 s), well inside the 120-minute limit. Mutant M15, whose
   line changes a generated header, rebuilds the top-level bench beside the
   regression, and the four `iso_*` tests and `upd_refused_long` each repeat
   the same fault-free reference run of 400,000 cycles.
